@@ -1,0 +1,406 @@
+Architecture
+============
+
+Cantaloupe-MIMO detects up to 16 uplink layers from 64 receive antennas, one PRB at a
+time, on a slot that the front end has already written to shared memory. For every PRB we
+condition the channel estimate, form W = (H^H H + s2 I)^-1 H^H on a chain of systolic
+arrays, and push every data symbol of that PRB through a 256-MAC combiner. Equalized
+symbols are demapped to 8-bit max-log LLRs and written in codeword order. Single-layer
+DFT-s-OFDM allocations pass through an IDFT store before demapping.
+
+There is one clock and one active-low asynchronous reset, synchronized on deassertion by
+``cm_rst_sync``. Layer, antenna, PRB and allocation counts are parameters of ``cm_top``,
+so the small formal build is the same RTL.
+
+Units
+-----
+
+.. code-block:: text
+
+               AXI4-Lite                  rd C (estimates, masks, descriptors)
+                  |                          |
+               cm_ctl --PRB commands--> cm_fetch <-- rd A, rd B (samples, exponents)
+                  |                      |     \
+                  |          sample rings|      \estimate ring
+                  |                      v       v
+                  |                    cm_cond (masks, alignment, whitening, equilibration)
+                  |            samples /         \ H~ sets
+                  |                   v           v
+                  |              cm_comb <--W-- cm_solve <-- cm_chol <-- cm_gram
+                  |        x (CP-OFDM) |    \ x (DFT-s layers)
+                  |                    v     v
+                  |              cm_demap   cm_tpd --> cm_demap (second instance)
+                  |                    \     /
+                  +--reports, CQ---->  cm_wr --> wr (LLRs, reports, completion entries)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - ``cm_ctl``
+     - registers, descriptor ring, validation, two table banks, PRB scheduler, cycle
+       counter, deadline and abort, completion queue, interrupt, soft reset sequencing
+   * - ``cm_fetch``
+     - three read managers with 32 outstanding bursts, 4 KB splitting, ID reordering,
+       timeouts, the two 1,280-beat sample rings and the estimate ring, clip counts
+   * - ``cm_cond``
+     - antenna masks, noise whitening with the floor clamp, exponent alignment, column
+       equilibration, expected power per PRB-symbol, the 8-set H~ buffer
+   * - ``cm_gram``
+     - 136-cell triangular array forming the loaded, equilibrated Gram matrix
+   * - ``cm_chol``
+     - systolic Cholesky with reciprocal-square-root boundary cells and the pivot guard
+   * - ``cm_solve``
+     - forward and back substitution, W and the full A^-1, per-layer scalars, W commit
+   * - ``cm_comb``
+     - W double buffer, 16 x 16 complex MAC array, exponent application, unbiasing,
+       power check
+   * - ``cm_tpd``
+     - DFT-s-OFDM store and mixed-radix IDFT
+   * - ``cm_demap``
+     - max-log LLRs, requantization, de-weighting, saturation, erasure, distance check
+   * - ``cm_wr``
+     - layer demapping into codeword order, write manager, reports, zero-fill,
+       completion entries
+
+Shared leaf modules (FIFOs, skid buffers, RAM wrappers and reset synchronizer) are in
+``rtl/common`` and the shared constants in ``rtl/include``.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Figure
+     - Derivation
+   * - Slot
+     - 200,000 cycles
+     - 500 us at 400 MHz
+   * - Full-load combining
+     - 170,352 cycles
+     - 273 PRBs x 13 symbols x 48 beats, one beat per cycle
+   * - Combiner time per PRB
+     - 624 cycles
+     - 13 x 12 REs x 4 beats
+   * - Slot target
+     - 190,000 cycles from the descriptor read to the completion entry
+     - leaves about 19,600 cycles for start-up, stalls and drain
+   * - W path initiation interval
+     - 128 cycles per channel update per PRB
+     - two updates fit in 256 of the 624
+   * - W latency
+     - at most 640 cycles from H~ to W committed without guard reruns
+     - Gram 64, Cholesky pass at most 224, two substitutions of 80 columns, margins
+   * - Sample reads
+     - 637 beats per PRB
+     - 624 data, 13 exponent
+   * - Estimate-port reads
+     - 74 beats per PRB and update
+     - 64 H, 8 exponent, 2 noise
+   * - LLR writes
+     - at most 32 beats per PRB-symbol
+     - the port is ready 90% of cycles, about 43 beats in 48
+
+PRB schedule and framed streams
+-------------------------------
+
+``cm_ctl`` walks the PRBs of a slot in ascending order and skips PRBs that no admitted
+allocation covers. For each PRB it issues one command, which becomes the PRB header of
+every stream downstream. The header is ``CM_HDR_W`` = 256 bits with the fields below
+(offsets in ``rtl/include/cm_defs.vh``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - bank
+     - 1
+     - table bank of the slot
+   * - first, last
+     - 1, 1
+     - first and last PRB that the scheduler issues for the slot
+   * - erase, abort, rderr
+     - 1, 1, 1
+     - PRB erased, and its cause (deadline, read error or timeout)
+   * - upd_mask
+     - 2
+     - channel updates used by at least one data symbol of the union
+   * - prb
+     - 9
+     - PRB index
+   * - sym_map
+     - 14
+     - union of the data-symbol bitmaps of the active allocations
+   * - layer_mask
+     - 16
+     - layers of the active allocations
+   * - alloc_map
+     - 24
+     - active allocations
+   * - wseq
+     - 16
+     - sequence number of the PRB's first W set
+   * - slot
+     - 8
+     - slot number modulo 256
+   * - owner
+     - 16 x 5
+     - allocation index that owns each layer on this PRB
+
+Symbol ``l`` uses update 0 when the slot has one update or when ``2 l <= s0 + s1``, and
+update 1 otherwise. A PRB's used-update mask marks the updates that at least one symbol
+of ``sym_map`` selects.
+
+Every framed stream is a valid/ready stream with a 2-bit ``kind`` (head, side item, data)
+and carries the header on its head item. Counts are fixed by the header and the table
+bank alone. Errors, erasures and abort never drop a header or change a count; they zero
+values and set flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Items per PRB, in order
+   * - ``ctl_cmd`` (ctl to fetch)
+     - the header alone
+   * - ``fet_smp`` (fetch to cond)
+     - head; then for each symbol of ``sym_map`` in ascending order one exponent item
+       (``kind`` = side, ``4 NA`` exponent bits in memory order) and 48 sample beats
+   * - ``fet_est`` (fetch to cond)
+     - head (with the 64-bit clip mask ``fet_est_clip``); then for each used update in
+       ascending order the ``4 NL + NL/2 + 2`` beats of its estimate record
+   * - ``cond_smp`` (cond to comb)
+     - head; then for each symbol of ``sym_map`` one side item with the signed block
+       exponent ``cond_smp_sexp`` and expected power ``cond_smp_epow``, and 48 beats of
+       whitened, aligned mantissas (masked antennas zero)
+   * - ``comb_x`` (comb to the first demap)
+     - head; then for each symbol of ``sym_map`` 12 data items, one per subcarrier, each
+       with ``NL`` equalized symbols (``comb_x_lvalid`` marks the CP-OFDM layers whose
+       allocation has data on the symbol), then one side item with the symbol's flags
+       and the per-layer scalars of the W set used
+   * - ``comb_t`` (comb to tpd)
+     - head; then for each symbol of ``sym_map`` on which a transform-precoded
+       allocation of the PRB has data, 12 data items of biased estimates and one side
+       item with per-layer mu, error variance and flags
+   * - ``dm_llr`` (first demap to wr)
+     - head; then for each symbol of ``sym_map`` 12 data items of ``NL x 8`` LLR bytes
+       and one side item with per-layer saturation and zero counts and the burst flags
+   * - ``tpd_x``, ``dt_llr``
+     - framed by chunk instead of PRB: one head item per (allocation, data symbol) and
+       ``12 N / 8`` data items of eight REs in time order
+
+Allocation tables
+-----------------
+
+``cm_ctl`` exports both table banks as one flat vector ``ctl_tab`` of
+``2 x CM_BANK_W`` bits, laid out as in ``rtl/include/cm_tab.vh``: a slot record followed
+by ``CM_MAX_ALLOCS`` allocation records. Units index it with the header's bank and owner
+fields. A bank is written only by validation and stays unchanged from the moment its slot
+starts until it is released.
+
+A bank is released when its slot completes normally, or, after an abort, when three
+things have happened: ``cm_wr`` has captured the zero-fill context
+(``wr_abort_ack``), ``cm_wr`` has retired every PRB that the scheduler issued for the
+slot (``wr_prb_retire``), and ``cm_tpd`` no longer holds data of the bank
+(``tpd_bank_busy``). Erased PRBs therefore never read a table that a later descriptor has
+overwritten.
+
+W commit protocol
+-----------------
+
+W sets form one sequence, numbered in PRB order and then update order, counting used
+updates only. The numbering continues across slots; every header carries the sequence
+number of its PRB's first set. ``cm_solve`` produces and ``cm_comb`` consumes a two-set
+buffer.
+
+* ``cm_solve`` writes set ``k mod 2`` only while ``sol_commit_count - comb_release_count``
+  is below 2, and increments ``sol_commit_count`` after the last coefficient and the
+  per-layer scalars of set ``k`` are written.
+* ``cm_comb`` derives the sequence number it needs from its headers, waits until
+  ``sol_commit_count`` exceeds it (modulo 2^16), and reads set ``k mod 2``. Each set
+  carries a tag (slot, PRB, update, bank, erase) that an assertion compares with the
+  consumer's expectation.
+* ``cm_comb`` increments ``comb_release_count`` after the last symbol that uses the set,
+  so releases are in order and never precede the commit.
+* ``cm_solve`` drives one advance enable ``sol_adv``. When no set is free the whole Gram,
+  Cholesky and solve pipeline freezes, so no partial result is lost.
+* Matrices leave ``cm_chol`` in sequence order. A rerun holds back the matrices behind
+  it. An erased set is committed in its place, marked erased.
+
+Unit boundaries
+---------------
+
+Every unit has ``clk``, ``rst_n`` (synchronized) and ``ctl_clear``, a one-cycle pulse
+from ``cm_ctl`` at the end of a soft reset that returns all processing state to its reset
+value. Units that read the tables take ``ctl_tab`` and ``ctl_abort[1:0]`` (level, per
+bank, set at the deadline until the bank is released). Signals are named after the
+unit that drives them.
+
+.. list-table:: Control, fetch and write
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``ctl_cmd_valid/ready/hdr``
+     - ctl, fetch
+     - PRB commands
+   * - ``ctl_drd_valid/ready/addr/bytes``
+     - ctl, fetch
+     - descriptor or health-mask read on manager C (``bytes`` up to 1,024)
+   * - ``fet_drd_valid/data/last/err``
+     - fetch, ctl
+     - its data beats in order, ``err`` on the last beat if any beat failed
+   * - ``ctl_cfg_*``
+     - ctl, units
+     - ``clip_thresh``, ``dead_thresh``, ``burst_thresh``, ``noise_floor``,
+       ``rd_timeout``, ``evm_thresh``
+   * - ``ctl_quiesce``
+     - ctl, fetch and wr
+     - soft reset in progress: issue no new address, finish accepted bursts
+   * - ``fet_idle``, ``wr_idle``
+     - fetch, wr, to ctl
+     - nothing outstanding on the unit's managers
+   * - ``ctl_slot_valid/ready/bank/empty``
+     - ctl, wr
+     - a slot in ``bank`` starts; ``empty`` when no PRB will be issued for it
+   * - ``wr_prb_retire``, ``wr_prb_retire_bank``
+     - wr, ctl
+     - one pulse per PRB header that the writer has finished with
+   * - ``wr_abort_ack[1:0]``
+     - wr, ctl
+     - zero-fill context of the aborted slot in that bank captured
+   * - ``tpd_bank_busy[1:0]``
+     - tpd, ctl
+     - tpd holds data of that bank or reads its table
+   * - ``wr_done_valid/ready/slot/wrerr/erased``
+     - wr, ctl
+     - every LLR and report write of the slot has its B response
+   * - ``ctl_cqe_valid/ready/addr/data``
+     - ctl, wr
+     - completion entry to write, 256 bits
+   * - ``wr_cqe_done``, ``wr_cqe_err``
+     - wr, ctl
+     - B response of the completion entry
+
+.. list-table:: W path
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``cond_hset_valid/ready/idx/info/dexp``
+     - cond, gram
+     - an H~ set in buffer entry ``idx`` (0 to 7) is complete
+   * - ``gram_hrd_en/set/ant``, ``cond_hrd_data``
+     - gram, cond
+     - read port 1 of the H~ buffer: row ``ant``, all layers, one cycle latency
+   * - ``sol_hrd_en/set/ant``, ``cond_hrd2_data``
+     - solve, cond
+     - read port 2 of the H~ buffer
+   * - ``sol_hset_free/idx``
+     - solve, cond
+     - buffer entry free again
+   * - ``gram_a_valid/ready/kind/info/dexp/load/data``
+     - gram, chol
+     - head, then row ``k`` of the loaded Gram matrix for ``k`` = 0 to ``NL - 1``
+   * - ``chol_l_valid/ready/kind/info/dexp/load/drop/data``
+     - chol, solve
+     - head, then row ``k`` of L with ``l_kk`` and ``1/l_kk``
+   * - ``sol_adv``
+     - solve, gram and chol
+     - advance enable of the W path
+   * - ``sol_w_we/set/ant/data``
+     - solve, comb
+     - W column of one antenna for all layers
+   * - ``sol_w_sc_we/set/tag/data``
+     - solve, comb
+     - per-layer scalars and tag of a set
+   * - ``sol_commit_count``, ``comb_release_count``
+     - solve, comb
+     - W commit protocol counters
+   * - ``sol_rpt_valid/ready/tag/sinr/mu/drop``
+     - solve, wr
+     - per-layer SINR, gain and drop flags of each committed set
+   * - ``cond_rpt_valid/ready/hdr/clip/dead/nfloor``
+     - cond, wr
+     - per-PRB antenna flags
+
+``info`` is the set's travelling record ``{owner, layer_mask, tag, idx}`` of
+``80 + 16 + CM_TAG_W + 3`` bits, least significant field last.
+
+Samples, look-ahead and conditioning
+------------------------------------
+
+Even PRB-symbols are read on manager A and odd ones on manager B. Each has a 1,280-beat
+ring that is both the reorder buffer and the combiner's look-ahead. ``cm_fetch``
+reserves ring space at issue, in PRB-symbol order, and writes each returning beat to the
+slot that its tracker entry names. A PRB's head is emitted on both streams only when
+every read of the PRB has completed or timed out, so the erase flag and the clip mask in
+the head are final.
+
+The antenna mask of PRB ``p`` is the health mask, plus antennas whose clip count crosses
+``CLIP_THRESH``, plus antennas whose whitened estimate energy is below ``DEAD_THRESH``.
+The mask applies to H and to the samples: a masked antenna's samples are forced to zero
+before exponent alignment and the power sum, so a stuck antenna neither sets the common
+exponent nor triggers the burst check.
+
+The power check compares each PRB-symbol's received power, summed by ``cm_comb`` as the
+beats pass, with the expected power from ``cm_cond``: the sum of the whitened column
+norms over the layers whose allocation has data on that symbol, plus the live antenna
+count. ``cm_demap`` adds a second check on the mean squared distance to the nearest
+constellation points, which finds bursts that the power check cannot separate at high
+SNR.
+
+Errors, abort and reset
+-----------------------
+
+* Read error. SLVERR, DECERR or a tracker timeout on any read of PRB ``p`` erases PRB
+  ``p``. Its W sets are committed in sequence, marked erased, and all its LLRs are zero
+  and flagged. A timed-out tracker entry frees its ring space at once. The entry and its
+  ID stay busy until the last beat arrives, and late data is dropped.
+* Pivot guard. A pivot below the floor reruns the Cholesky with raised loading. If it
+  fails again, the pass is rerun with the loading that the numerics prove clears the
+  floor, and the failing layers are flagged as dropped. A dropped layer stays in A. mu
+  and SINR always come from the full A^-1 and the loading applied to each layer.
+* Deadline. At the deadline ``cm_ctl`` issues no more PRBs for the slot and raises
+  ``ctl_abort`` for its bank. PRBs already issued flow on as erased with their full
+  counts. ``cm_wr`` drops their LLRs, captures a zero-fill context (per allocation, the
+  first chunk not yet issued) and writes full beats of zeros over the unwritten ranges in
+  the background, with at least one write beat in four.
+* Soft reset. ``cm_ctl`` raises ``ctl_quiesce``. When ``fet_idle`` and ``wr_idle`` are
+  both high it pulses ``ctl_clear`` and raises ``STATUS.READY`` again.
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size
+     - Ports
+   * - Sample rings
+     - 2 x 1,280 x ``DW`` bits
+     - bus write, one in-order read
+   * - Estimate ring
+     - 512 x ``DW`` bits
+     - bus write, one read
+   * - H~ buffer
+     - 8 sets x ``NA`` rows x ``NL`` complex
+     - one write, two reads
+   * - TPD store
+     - 13 x 3,276 complex
+     - combiner write, lane read and write
+   * - LLR staging
+     - 2 x 12 x ``NL`` x 8 bytes
+     - demap write, chunk read
+
+Every RAM sits behind ``cm_ram_1p`` or ``cm_ram_2p``. The platform's macros are single
+port without write masks, so arrays that need a read and a write in one cycle are banked
+or mapped to the two-port register file.

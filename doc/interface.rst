@@ -1,0 +1,615 @@
+Interface specification
+=======================
+
+Cantaloupe-MIMO is controlled through an AXI4-Lite register port and moves all data
+through shared memory with three AXI4 read managers and one AXI4 write manager. This
+document gives everything that can be seen at those ports: the ports themselves, the
+registers, every memory layout, the order of events where requests meet on one address
+or resource, and what each reset does. Numeric formats inside the block are in
+:doc:`numerics`.
+
+All multi-byte fields in memory are little endian. Addresses are byte addresses of
+``CM_ADDR_W`` = 40 bits.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Production
+     - Small (formal and most random tests)
+     - Meaning
+   * - ``LAYERS``
+     - 16
+     - 4
+     - layers detected per PRB, even
+   * - ``ANTENNAS``
+     - 64
+     - 8
+     - receive antennas, a multiple of 4
+   * - ``PRBS``
+     - 273
+     - 6
+     - PRBs of the carrier
+   * - ``ALLOCS``
+     - 24
+     - 24
+     - allocations per slot descriptor
+
+The AXI data width is ``DW`` = 8 x ``ANTENNAS`` bits, so one beat is ``ANTENNAS`` bytes
+and one RE of all antennas is four beats.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - the only clock, 400 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - active-low asynchronous reset, also the AXI reset of all four interfaces
+   * - ``s_axil_*``
+     - in/out
+     - 12-bit address, 32-bit data
+     - AXI4-Lite subordinate: ``awaddr awprot awvalid awready wdata wstrb wvalid wready
+       bresp bvalid bready araddr arprot arvalid arready rdata rresp rvalid rready``
+   * - ``m_axi_a_*``
+     - in/out
+     - ``DW`` data, 5-bit ID
+     - read manager A (samples of even PRB-symbols): ``arid araddr arlen arsize arburst
+       arvalid arready rid rdata rresp rlast rvalid rready``
+   * - ``m_axi_b_*``
+     - in/out
+     - ``DW`` data, 5-bit ID
+     - read manager B (samples of odd PRB-symbols), same signals as A
+   * - ``m_axi_c_*``
+     - in/out
+     - ``DW`` data, 5-bit ID
+     - read manager C (descriptors, health masks, estimate records), same signals as A
+   * - ``m_axi_w_*``
+     - in/out
+     - ``DW`` data, 4-bit ID
+     - write manager (LLRs, reports, completion entries): ``awid awaddr awlen awsize
+       awburst awvalid awready wdata wstrb wlast wvalid wready bid bresp bvalid bready``
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` nonzero
+
+Every read burst is INCR with ``arsize`` equal to the full data width, at most 256 beats,
+aligned to the beat, and never crosses a 4 KB boundary. Read managers A and B keep up to
+32 bursts outstanding each and C up to 32. Read data may return in any ID order and may
+interleave beats of different IDs. Write bursts are INCR, full width, never cross 4 KB,
+and use byte strobes on partial beats. Write data follows the order of the write
+addresses. A manager never holds ``wvalid`` for a burst whose address has not been
+issued.
+
+Registers
+---------
+
+All registers are 32 bits wide. Writes with a strobe other than ``4'hF`` write only the
+strobed bytes. Reads of unmapped offsets return zero with OKAY; writes to them are
+ignored with OKAY. ``RO`` fields ignore writes. ``W1C`` bits clear where a one is
+written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x434D0100
+     - block identifier and version
+   * - 0x004
+     - ``PARAM0``
+     - RO
+     - build
+     - [7:0] ``LAYERS``, [15:8] ``ANTENNAS``, [31:16] ``PRBS``
+   * - 0x008
+     - ``PARAM1``
+     - RO
+     - build
+     - [7:0] ``ALLOCS``
+   * - 0x010
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``: take descriptors from the ring. [1] ``SOFT_RESET``: write 1 to
+       start a soft reset; reads 1 until the reset is done, then clears itself
+   * - 0x014
+     - ``STATUS``
+     - RO
+     - 0x1
+     - [0] ``READY``: not in soft reset. [1] ``BUSY``: a slot is in flight. [2]
+       ``ZFILL``: a zero-fill is running. [3] ``CQ_WAIT``: a completion waits for queue
+       space
+   * - 0x018
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] ``CQ``: a completion entry was written
+   * - 0x01C
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - [0] ``CQ``
+   * - 0x020
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - descriptor ring base [31:0]; bits [9:0] read as zero
+   * - 0x024
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - [7:0] base [39:32]
+   * - 0x028
+     - ``RING_SIZE``
+     - RW
+     - 1
+     - [8:0] entries, a power of two from 1 to 256
+   * - 0x02C
+     - ``RING_HEAD``
+     - RW
+     - 0
+     - [15:0] producer index, written by software (the doorbell)
+   * - 0x030
+     - ``RING_TAIL``
+     - RO
+     - 0
+     - [15:0] consumer index: descriptors taken by the block
+   * - 0x040
+     - ``CQ_BASE_LO``
+     - RW
+     - 0
+     - completion queue base [31:0]; bits [4:0] read as zero
+   * - 0x044
+     - ``CQ_BASE_HI``
+     - RW
+     - 0
+     - [7:0] base [39:32]
+   * - 0x048
+     - ``CQ_SIZE``
+     - RW
+     - 1
+     - [8:0] entries, a power of two from 1 to 256
+   * - 0x04C
+     - ``CQ_HEAD``
+     - RW
+     - 0
+     - [15:0] consumer index, written by software
+   * - 0x050
+     - ``CQ_TAIL``
+     - RO
+     - 0
+     - [15:0] producer index: entries written by the block
+   * - 0x060
+     - ``CLIP_THRESH``
+     - RW
+     - 0x0010
+     - [15:0] clipped mantissas of one antenna on one PRB at which the antenna is masked
+       on that PRB
+   * - 0x064
+     - ``DEAD_THRESH``
+     - RW
+     - 0x00000100
+     - [31:0] UQ16.16 whitened estimate energy of one antenna below which it is masked
+       as dead on that PRB
+   * - 0x068
+     - ``BURST_THRESH``
+     - RW
+     - 0x2000
+     - [15:0] UQ4.12 ratio of received to expected power of a PRB-symbol above which it
+       is flagged as an interference burst
+   * - 0x06C
+     - ``NOISE_FLOOR``
+     - RW
+     - 0x0001
+     - [15:0] noise variance code; a smaller noise variance is raised to it and flagged
+   * - 0x070
+     - ``RD_TIMEOUT``
+     - RW
+     - 0x1000
+     - [15:0] cycles from a burst's issue to its last beat before the burst times out
+   * - 0x074
+     - ``EVM_THRESH``
+     - RW
+     - 0x4000
+     - [15:0] UQ4.12 ratio of measured to predicted decision distance of a PRB-symbol
+       above which it is flagged as a burst
+   * - 0x078
+     - ``CYCLE_LO``
+     - RO
+     - 0
+     - free-running cycle counter [31:0]; a read also captures [63:32]
+   * - 0x07C
+     - ``CYCLE_HI``
+     - RO
+     - 0
+     - counter [63:32] as captured by the last read of ``CYCLE_LO``
+   * - 0x080
+     - ``SLOTS_DONE``
+     - RO
+     - 0
+     - completion entries written
+   * - 0x084
+     - ``SLOTS_ABORTED``
+     - RO
+     - 0
+     - slots aborted at their deadline
+   * - 0x088
+     - ``LAST_DURATION``
+     - RO
+     - 0
+     - cycles from the descriptor read of the last completed slot to the B response
+       of its completion entry
+
+Ring indices are free-running 16-bit counters. Entry ``i`` of a ring of ``N`` entries
+is at ``base + (i mod N) x stride``. The ring is empty when head equals tail and full
+when head minus tail equals ``N``. A ``RING_HEAD`` write that would make head minus tail
+exceed ``RING_SIZE`` is ignored.
+
+Slot inputs in memory
+---------------------
+
+Each slot names its own buffers in its descriptor. ``NP`` is ``PRBS``, ``NA`` is
+``ANTENNAS`` and ``NL`` is ``LAYERS``.
+
+Received samples
+~~~~~~~~~~~~~~~~
+
+A sample is a 16-bit signed I mantissa followed by a 16-bit signed Q mantissa. The value
+is ``(I + jQ) x 2^e``, with ``e`` taken from the exponent plane. The samples of symbol
+``l`` (0 to 13), PRB ``p``, subcarrier ``s`` (0 to 11) and antenna ``a`` are at
+
+  ``sample_base + ((l x NP + p) x 12 + s) x 4 NA + 4 a``
+
+so one RE is four beats and one PRB-symbol is 48 beats at ``48 x NA`` bytes. Only
+the symbols in the union of the data-symbol bitmaps of the allocations on a PRB are read.
+``sample_base`` must be 64-byte aligned.
+
+Exponent plane
+~~~~~~~~~~~~~~
+
+One beat of ``NA`` bytes per PRB-symbol, at ``exponent_base + (l x NP + p) x NA``. The
+4-bit unsigned exponent of antenna ``a`` is in byte ``a / 2``, in bits [3:0] for even
+``a`` and [7:4] for odd ``a``. Bytes ``NA/2`` and above are ignored.
+
+Estimate record
+~~~~~~~~~~~~~~~
+
+One record per channel update ``u`` (0 or 1) and PRB ``p``, at
+``estimate_base + (u x NP + p) x R`` with ``R = (4 NL + NL/2 + 2) x NA`` bytes
+(74 beats in production).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset in record
+     - Size
+     - Content
+   * - ``(k x NA + a) x 4``
+     - 4
+     - H of layer ``k``, antenna ``a``: 16-bit I, 16-bit Q mantissa
+   * - ``4 NL NA + (k x NA + a) / 2``
+     - nibble
+     - exponent of layer ``k``, antenna ``a``, bits [3:0] for even ``a``, else [7:4]
+   * - ``4 NL NA + NL NA / 2 + 2 a``
+     - 2
+     - noise variance code of antenna ``a``
+
+The noise variance code holds a 5-bit exponent ``E`` in [15:11] and an 11-bit mantissa
+``M`` in [10:0]. The variance is ``M x 4^E`` in squared sample units at exponent zero.
+A code below ``NOISE_FLOOR`` (``M x 4^E`` compared as values) is raised to
+``NOISE_FLOOR``, and the antenna is flagged in the report. The record is read whole for
+every used update of every processed PRB.
+
+Health mask
+~~~~~~~~~~~
+
+Eight bytes at ``health_address`` (8-byte aligned), read once per slot. Bit ``a`` set
+means antenna ``a`` is faulty and is masked on every PRB of the slot.
+
+Descriptor ring
+---------------
+
+A descriptor is a ring entry of 1,024 bytes, of which the block reads the first
+``64 + ALLOCS x 32`` bytes. The header is sixteen 32-bit words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [15:0]
+     - slot id, returned in reports and the completion entry
+   * - 0
+     - [23:16]
+     - allocation count, 0 to ``ALLOCS``
+   * - 0
+     - [27:24]
+     - update count, 1 or 2
+   * - 1
+     - [3:0], [11:8]
+     - update symbols ``s0`` and ``s1`` (``s1`` is ignored with one update)
+   * - 2, 3
+     - [31:0]
+     - deadline, absolute value of the cycle counter [63:0]; zero means none
+   * - 4, 5
+     - [39:0]
+     - ``sample_base``
+   * - 6, 7
+     - [39:0]
+     - ``exponent_base``
+   * - 8, 9
+     - [39:0]
+     - ``estimate_base``
+   * - 10, 11
+     - [39:0]
+     - ``health_address``
+   * - 12 to 15
+     -
+     - reserved, ignored
+
+Allocation record ``i`` is eight words at byte ``64 + 32 i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [8:0]
+     - first PRB ``p0``
+   * - 0
+     - [24:16]
+     - PRB count ``N``, at least 1
+   * - 1
+     - [15:0]
+     - layer indices, four 4-bit fields in list order, [3:0] first
+   * - 1
+     - [18:16]
+     - layer count ``nu``, 1 to 4
+   * - 1
+     - [22:20]
+     - modulation: 0 pi/2-BPSK, 1 QPSK, 2 16QAM, 3 64QAM, 4 256QAM
+   * - 1
+     - [24]
+     - transform precoding (DFT-s-OFDM)
+   * - 2
+     - [13:0]
+     - data-symbol bitmap, bit ``l`` for symbol ``l``
+   * - 4, 5
+     - [39:0]
+     - LLR base, 64-byte aligned
+   * - 6, 7
+     - [39:0]
+     - report address, 64-byte aligned
+   * - 3
+     -
+     - reserved
+
+With modulation order ``Qm`` (1, 2, 4, 6, 8) and ``S`` data symbols, the LLR count of an
+allocation is ``L = 12 x N x nu x Qm x S`` bytes.
+
+Validation
+~~~~~~~~~~
+
+Validation reads the descriptor and sorts each allocation into one of three classes.
+
+* An admitted allocation is processed and written.
+* A malformed allocation has a field outside its legal encoding: ``p0 + N`` above
+  ``PRBS`` or ``N`` zero, ``nu`` 0 or above 4, a layer index at or above ``LAYERS``,
+  modulation above 4, a bitmap that is empty or has 14 symbols, an LLR base or report
+  address not 64-byte aligned, or ``LLR base + L`` above 2^40. Its LLR count is zero,
+  nothing is written but its report, which gives the reason.
+* A rejected allocation is well formed but conflicts. It is zero-filled for its full
+  count ``L`` and flagged. The conflicts are a layer index that appears twice in its own
+  list, a layer index that an earlier admitted allocation uses on an overlapping PRB,
+  pi/2-BPSK or transform precoding with ``nu`` above 1, transform precoding with ``N``
+  not of the form ``2^a 3^b 5^c``, and transform-precoded allocations beyond 273 PRBs in
+  total in the slot (the store holds 3,276 subcarriers). Conflicts are resolved in
+  descriptor order, so the later allocation is rejected.
+
+The whole slot is refused, with no LLR and no report written, when the descriptor read
+fails or the allocation count is above ``ALLOCS``. The completion entry gives the
+reason. Any other header fault (update count not 1 or 2, an update symbol above 13, or
+``s0 >= s1`` with two updates) rejects the slot, but every well-formed allocation in it
+is zero-filled for its full count and flagged, and every allocation gets its report.
+
+Because layer indices are distinct on overlapping PRBs, no PRB carries more than
+``LAYERS`` layers.
+
+Output in memory
+----------------
+
+LLRs
+~~~~
+
+LLRs are 8-bit two's complement values, saturated to [-127, 127], in units of 1/4 of a
+natural-log likelihood ratio. A positive LLR favours bit 0. An allocation's codeword is
+written frequency first, then time, with layers interleaved per RE, as 38.211 maps
+layers and REs. The LLRs of data symbol ``j`` (0 to ``S - 1``, counting the allocation's
+data symbols in ascending order) and PRB ``p`` form one chunk of ``12 nu Qm`` bytes at
+
+  ``LLR base + (j x N + (p - p0)) x 12 nu Qm``
+
+ordered by subcarrier, then layer in list order, then bit. With transform precoding the
+chunk of data symbol ``j`` is ``12 N Qm`` bytes at ``LLR base + j x 12 N Qm``, in
+time-sample order after the IDFT. Every byte of ``[LLR base, LLR base + L)`` is written
+exactly once per slot. A byte written as zero because of rejection, erasure, a dropped
+layer or an abort counts as forced to zero in the report.
+
+Report
+~~~~~~
+
+Each allocation of a slot that is not refused gets one 128-byte report at its report
+address, written after its last LLR write has been issued.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Field
+   * - 0x00
+     - [15:0] slot id, [20:16] allocation index, [31:24] reason code
+   * - 0x04
+     - flags: [0] aborted, [1] zero-filled, [2] malformed, [3] erased PRBs, [7:4] dropped
+       layers in list order, [8] noise floor applied, [9] write error, [10] power burst,
+       [11] distance burst
+   * - 0x08
+     - LLR count ``L``
+   * - 0x0C
+     - LLRs forced to zero
+   * - 0x10
+     - PRB-symbols flagged by the power check
+   * - 0x14
+     - erased PRBs
+   * - 0x18
+     - write responses other than OKAY on this allocation's writes
+   * - 0x1C
+     - PRB-symbols flagged by the distance check
+   * - 0x20 + 4i
+     - layer ``i`` (list order) mean SINR, UQ16.16 linear
+   * - 0x30 + 4i
+     - layer ``i`` mean gain mu, UQ0.16 in [15:0]
+   * - 0x40 + 4i
+     - layer ``i`` saturated LLRs
+   * - 0x50 + 4i
+     - layer ``i`` LLRs forced to zero
+   * - 0x60
+     - health mask of the slot, 64 bits
+   * - 0x68
+     - OR over the allocation's PRBs of the clip flags, 64 bits
+   * - 0x70
+     - OR over the allocation's PRBs of the dead-energy flags, 64 bits
+   * - 0x78
+     - OR over the allocation's PRBs of the noise-floor flags, 64 bits
+
+Means are taken over the W sets that the allocation used (one per PRB and used update),
+erased sets excluded, and truncated. Unused layer fields are zero.
+
+.. list-table:: Reason codes
+   :header-rows: 1
+
+   * - Code
+     - Meaning
+   * - 0
+     - admitted
+   * - 1 to 5
+     - malformed: PRB range, layer count or index, modulation, bitmap, address
+   * - 16
+     - rejected: layer index taken on an overlapping PRB
+   * - 17
+     - rejected: layer index repeated in the allocation's own list
+   * - 18, 19
+     - rejected: pi/2-BPSK or transform precoding with more than one layer
+   * - 20, 21
+     - rejected: transform-precoding size, store capacity
+   * - 22
+     - zero-filled because the slot header was invalid
+   * - 32
+     - admitted, then aborted at the deadline
+
+Completion queue
+~~~~~~~~~~~~~~~~
+
+Each slot taken from the ring produces one 32-byte entry at
+``CQ base + (CQ_TAIL mod CQ_SIZE) x 32``, unless a soft reset abandons it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Field
+   * - 0x00
+     - [15:0] slot id, [23:16] status, [28:24] allocation count
+   * - 0x04
+     - [15:0] descriptor ring index
+   * - 0x08
+     - flags: [0] aborted, [1] erased PRBs, [2] write error, [3] dropped layer, [4]
+       zero-filled allocations, [5] malformed allocations
+   * - 0x0C
+     - write responses other than OKAY
+   * - 0x10
+     - erased PRBs
+   * - 0x14
+     - cycle counter [31:0] at the descriptor read
+   * - 0x18
+     - cycle counter [31:0] when the slot's last write response arrived
+   * - 0x1C
+     - reserved, zero
+
+Status is 0 done, 1 aborted at the deadline, 2 descriptor read failed, 3 allocation
+count above ``ALLOCS``, 4 invalid header (allocations zero-filled). The entry is written
+only after every LLR and report write of its slot has its B response. ``CQ_TAIL``
+advances and ``IRQ_STATUS.CQ`` is set only after the entry's own B response.
+
+Order where requests meet
+-------------------------
+
+* Doorbells. ``RING_HEAD`` may be written at any time. Descriptors are taken in ring
+  order whenever ``ENABLE`` is set and a table bank is free, which can be while the
+  previous slot runs. A slot starts when its descriptor read is issued.
+* Slots. Slots are processed in ring order. A slot's PRBs enter the datapath only after
+  the previous slot's last PRB has. Completion entries are posted in completion order, so
+  an aborted slot that is still zero-filling can complete after its successor.
+* Completion queue full. A completed slot waits with ``STATUS.CQ_WAIT`` set until
+  ``CQ_HEAD`` leaves room. Processing of later slots goes on, and their completions queue
+  behind it in order.
+* Write port. Completion entries have priority over reports, reports over live LLR
+  chunks, and live chunks over zero-fill, except that zero-fill gets at least one write
+  beat in four while it has work.
+* Overlapping output ranges. If software gives two allocations overlapping LLR ranges or
+  report addresses, the order of the writes to the shared bytes is free.
+* Register port. A read and a write that arrive in the same cycle are both accepted; the
+  read returns the value before the write.
+* Deadline. When the cycle counter reaches a running slot's deadline, the slot is
+  aborted. No more of its PRBs are issued, PRBs in flight are erased, every unwritten LLR
+  byte of every allocation is written as zero, reports say aborted, and the completion
+  status is 1. Bytes written before the abort keep their values.
+* Read errors. A read burst that ends with SLVERR or DECERR, or times out, erases the PRB
+  it belongs to. All LLRs of the allocations' chunks on that PRB are written as zero and
+  counted. An error on a descriptor read refuses the slot; an error on the health-mask
+  read treats every antenna as healthy and sets the erased flag of no PRB (it is counted
+  in the completion flags as bit 1).
+* Write errors. A B response other than OKAY is counted in the report of the allocation
+  whose write it answers and in the completion entry. Nothing is retried.
+
+Resets
+------
+
+``rst_n`` is the reset of the whole block and of its four AXI interfaces. While it is
+low, no ``valid`` or ``ready`` output is high. Every register returns to its reset value
+and all processing state is cleared. An access in the first cycle after ``rst_n`` rises
+is accepted normally. The interconnect and memory must be reset with it.
+
+A soft reset (``CTRL.SOFT_RESET``) resets the block alone while the system runs.
+``STATUS.READY`` drops, the block stops taking descriptors and issuing read or write
+addresses, sends the data beats of every write burst whose address was issued (with
+``wstrb`` zero where it has no data), accepts every outstanding R and B beat, and then
+clears all processing state. Slots in flight are abandoned without completion entries.
+Configuration registers (``CTRL.ENABLE``, bases, sizes, thresholds, ``IRQ_ENABLE``)
+keep their values. ``RING_HEAD``, ``RING_TAIL``, ``CQ_HEAD``, ``CQ_TAIL``,
+``IRQ_STATUS`` and the slot counters return to zero. ``STATUS.READY`` and the clearing
+of ``CTRL.SOFT_RESET`` show that the block accepts doorbells again. The register port
+stays live throughout.
