@@ -1,0 +1,39 @@
+# Cantaloupe-MIMO build targets. Tool commands come from tools/flow.mk.
+
+export CM_ROOT := $(CURDIR)
+include tools/flow.mk
+
+SEED ?= 1
+JOBS ?= $(shell nproc)
+TOP_F := rtl/cm_top.f
+BUILD := build
+
+# Shipped builds: production and the small formal size
+SMALL_PARAMS := -GLAYERS=4 -GANTENNAS=8 -GPRBS=6 -GALLOCS=24
+
+$(BUILD):
+	mkdir -p $(BUILD)
+
+.PHONY: all lint lint-verilator lint-slang test elab clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator: | $(BUILD)
+	verilator --lint-only -Wall -f $(TOP_F) --top-module cm_top
+	verilator --lint-only -Wall -f $(TOP_F) --top-module cm_top $(SMALL_PARAMS)
+
+lint-slang:
+	slang -f $(TOP_F) --top cm_top
+	slang -f $(TOP_F) --top cm_top $(SMALL_PARAMS)
+
+test:
+	python3 dv/run_tests.py --sim "$(SIM)" --sim-flags "$(SIM_FLAGS)" --jobs $(JOBS) $(TESTS)
+
+elab:
+	@mkdir -p $(BUILD)
+	$(SYNTH_LINT) --top cm_top -f $(TOP_F)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,5 @@
+cm_rst_sync.v
+cm_fifo.v
+cm_skid.v
+cm_ram_1p.v
+cm_ram_2p.v
