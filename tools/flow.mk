@@ -1,0 +1,8 @@
+# Tool commands of the flow. Everything that names the simulator, synthesis,
+# layout or equivalence tool lives here.
+
+SIM ?= poppy sim
+SIM_FLAGS ?= --timescale 1ns/1ps
+SIM_RANDOM_STATE ?= --two-state=random:$(SEED)
+SYNTH_LINT ?= gatesyn lint --rules chip --no-latches
+SYNTH ?= gatesyn
