@@ -1,0 +1,292 @@
+// Host processor: runs the H records of the case on the register port.
+module tb_host (
+    input  logic        clk,
+    output logic        rst_n,
+    input  logic        start,
+    output logic        done,
+    output logic        reached_end,
+    output logic [11:0] awaddr,
+    output logic [ 2:0] awprot,
+    output logic        awvalid,
+    input  logic        awready,
+    output logic [31:0] wdata,
+    output logic [ 3:0] wstrb,
+    output logic        wvalid,
+    input  logic        wready,
+    input  logic [ 1:0] bresp,
+    input  logic        bvalid,
+    output logic        bready,
+    output logic [11:0] araddr,
+    output logic [ 2:0] arprot,
+    output logic        arvalid,
+    input  logic        arready,
+    input  logic [31:0] rdata,
+    input  logic [ 1:0] rresp,
+    input  logic        rvalid,
+    output logic        rready,
+    input  logic        irq
+);
+  import tb_pkg::*;
+
+  `include "cm_regs.vh"
+
+  localparam integer RESET_CYCLES = 16;
+  localparam integer CQE_BYTES = 32;
+
+  // register shadows
+  logic [31:0] ctrl_shadow;
+  logic [31:0] irq_enable_shadow;
+  logic [31:0] cq_base_lo;
+  logic [31:0] cq_base_hi;
+  logic [31:0] cq_size_shadow;
+  int unsigned cq_seen;
+
+  longint unsigned last_read_cycle;
+  tb_random random;
+
+  initial begin
+    rst_n = 1'b0;
+    done = 1'b0;
+    reached_end = 1'b0;
+    awaddr = '0;
+    awprot = '0;
+    awvalid = 1'b0;
+    wdata = '0;
+    wstrb = '0;
+    wvalid = 1'b0;
+    bready = 1'b0;
+    araddr = '0;
+    arprot = '0;
+    arvalid = 1'b0;
+    rready = 1'b0;
+    reset_shadows();
+  end
+
+  function automatic void reset_shadows();
+    ctrl_shadow = 0;
+    irq_enable_shadow = 0;
+    cq_base_lo = 0;
+    cq_base_hi = 0;
+    cq_size_shadow = 1;
+    cq_seen = 0;
+    doorbell_seen = 0;
+    completion_seen = 0;
+  endfunction
+
+  // REGISTER ACCESS
+  task automatic axil_write(input logic [11:0] offset, input logic [31:0] data,
+                            input logic [3:0] strobe);
+    bit address_done = 0;
+    bit data_done = 0;
+    awaddr <= offset;
+    awprot <= 3'b000;
+    awvalid <= 1'b1;
+    wdata <= data;
+    wstrb <= strobe;
+    wvalid <= 1'b1;
+    while (!(address_done && data_done)) begin
+      @(posedge clk);
+      if (!address_done && awready) begin
+        address_done = 1;
+        awvalid <= 1'b0;
+      end
+      if (!data_done && wready) begin
+        data_done = 1;
+        wvalid <= 1'b0;
+        if (offset == CM_REG_RING_HEAD && !doorbell_seen) begin
+          doorbell_seen = 1;
+          doorbell_cycle = cycle;
+        end
+      end
+    end
+    repeat (random.range(0, 2)) @(posedge clk);
+    bready <= 1'b1;
+    do @(posedge clk); while (!bvalid);
+    bready <= 1'b0;
+    if (bresp != 2'b00)
+      tb_error($sformatf("register write %03h: response %0d, expected OKAY", offset, bresp));
+    note_write(offset, data, strobe);
+  endtask
+
+  task automatic axil_read(input logic [11:0] offset, output logic [31:0] data);
+    araddr <= offset;
+    arprot <= 3'b000;
+    arvalid <= 1'b1;
+    do @(posedge clk); while (!arready);
+    last_read_cycle = cycle;
+    arvalid <= 1'b0;
+    repeat (random.range(0, 2)) @(posedge clk);
+    rready <= 1'b1;
+    do @(posedge clk); while (!rvalid);
+    rready <= 1'b0;
+    data = rdata;
+    if (rresp != 2'b00)
+      tb_error($sformatf("register read %03h: response %0d, expected OKAY", offset, rresp));
+  endtask
+
+  task automatic check_read(input logic [11:0] offset, input logic [31:0] expected,
+                            input logic [31:0] mask, input string what);
+    logic [31:0] data;
+    axil_read(offset, data);
+    if ((data & mask) !== (expected & mask))
+      tb_error($sformatf("%s: register %03h read %08h, expected %08h under mask %08h", what,
+                         offset, data, expected, mask));
+  endtask
+
+  function automatic void note_write(logic [11:0] offset, logic [31:0] data, logic [3:0] strobe);
+    logic [31:0] bytes;
+    for (int i = 0; i < 4; i++) bytes[i*8+:8] = strobe[i] ? 8'hFF : 8'h00;
+    case (offset)
+      CM_REG_CTRL: ctrl_shadow = (ctrl_shadow & ~bytes) | (data & bytes);
+      CM_REG_IRQ_ENABLE: irq_enable_shadow = (irq_enable_shadow & ~bytes) | (data & bytes);
+      CM_REG_CQ_BASE_LO: cq_base_lo = (cq_base_lo & ~bytes) | (data & bytes);
+      CM_REG_CQ_BASE_HI: cq_base_hi = (cq_base_hi & ~bytes) | (data & bytes);
+      CM_REG_CQ_SIZE: cq_size_shadow = (cq_size_shadow & ~bytes) | (data & bytes);
+      default: ;
+    endcase
+  endfunction
+
+  // COMPLETIONS
+  function automatic longint unsigned cq_entry_address(int unsigned index);
+    longint unsigned base = {cq_base_hi[7:0], cq_base_lo[31:5], 5'b00000};
+    int unsigned size = cq_size_shadow[8:0];
+    if (size == 0) size = 1;
+    return base + longint'((index % size) * CQE_BYTES);
+  endfunction
+
+  task automatic take_entries(input logic [31:0] tail);
+    while (cq_seen[15:0] != tail[15:0]) begin
+      longint unsigned address = cq_entry_address(cq_seen);
+      longint unsigned response = scoreboard.response_cycle_of(address);
+      if (!scoreboard.range_written(address, CQE_BYTES))
+        tb_error($sformatf("completion entry %0d at %010h not in memory when CQ_TAIL read %0d",
+                           cq_seen, address, tail[15:0]));
+      if (!completion_seen || response > completion_cycle) completion_cycle = response;
+      completion_seen = 1;
+      completion_detect_cycle = cycle;
+      cq_seen++;
+    end
+  endtask
+
+  task automatic wait_cq(input int unsigned count);
+    logic [31:0] tail;
+    logic [31:0] status;
+    if (irq_enable_shadow[0] !== 1'b1) begin
+      tb_error("H WAIT_CQ with IRQ_ENABLE.CQ clear would never see the interrupt");
+      return;
+    end
+    axil_read(CM_REG_CQ_TAIL, tail);
+    forever begin
+      take_entries(tail);
+      axil_write(CM_REG_CQ_HEAD, tail & 32'hFFFF, 4'hF);
+      if (tail[15:0] >= count[15:0]) break;
+      while (irq !== 1'b1) @(posedge clk);
+      axil_read(CM_REG_IRQ_STATUS, status);
+      if (status[0] !== 1'b1)
+        tb_error($sformatf("irq high with IRQ_STATUS %08h", status));
+      axil_write(CM_REG_IRQ_STATUS, 32'h1, 4'hF);
+      axil_read(CM_REG_CQ_TAIL, tail);
+    end
+  endtask
+
+  // RESETS
+  task automatic first_access();
+    fork
+      check_read(CM_REG_ID, CM_ID_VALUE, 32'hFFFF_FFFF, "first access after reset");
+      axil_write(CM_REG_CQ_HEAD, 32'h0, 4'hF);
+    join
+  endtask
+
+  task automatic hard_reset();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    scoreboard.forget_writes();
+    reset_shadows();
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n <= 1'b1;
+    first_access();
+  endtask
+
+  task automatic soft_reset();
+    logic [31:0] status;
+    logic [31:0] ctrl;
+    axil_write(CM_REG_CTRL, (ctrl_shadow & 32'h1) | 32'h2, 4'hF);
+    ctrl_shadow = ctrl_shadow & 32'h1;
+    do begin
+      axil_read(CM_REG_STATUS, status);
+      axil_read(CM_REG_CTRL, ctrl);
+    end while (status[0] !== 1'b1 || ctrl[1] !== 1'b0);
+
+    check_read(CM_REG_RING_HEAD, 0, 32'hFFFF, "after soft reset");
+    check_read(CM_REG_RING_TAIL, 0, 32'hFFFF, "after soft reset");
+    check_read(CM_REG_CQ_HEAD, 0, 32'hFFFF, "after soft reset");
+    check_read(CM_REG_CQ_TAIL, 0, 32'hFFFF, "after soft reset");
+    check_read(CM_REG_IRQ_STATUS, 0, 32'h1, "after soft reset");
+    check_read(CM_REG_SLOTS_DONE, 0, 32'hFFFF_FFFF, "after soft reset");
+    check_read(CM_REG_CTRL, ctrl_shadow, 32'h3, "after soft reset");
+    scoreboard.forget_writes();
+    cq_seen = 0;
+    doorbell_seen = 0;
+    completion_seen = 0;
+  endtask
+
+  // DUT counter against the testbench's own, over two reads of CYCLE_LO
+  task automatic check_cycle_counter();
+    logic [31:0] first, second, high;
+    longint unsigned first_cycle, second_cycle;
+    longint signed drift;
+    axil_read(CM_REG_CYCLE_LO, first);
+    first_cycle = last_read_cycle;
+    axil_read(CM_REG_CYCLE_HI, high);
+    repeat (37) @(posedge clk);
+    axil_read(CM_REG_CYCLE_LO, second);
+    second_cycle = last_read_cycle;
+    if (high !== 32'h0) tb_error($sformatf("CYCLE_HI captured %08h, expected 0", high));
+    drift = longint'(second - first) - longint'(second_cycle - first_cycle);
+    if (drift > 1 || drift < -1)
+      tb_error($sformatf("CYCLE_LO advanced %0d over %0d cycles", second - first,
+                         second_cycle - first_cycle));
+    $display("MEASURE cycle_counter_offset %0d", longint'(first_cycle) - longint'(first));
+  endtask
+
+  // PROGRAM
+  task automatic run();
+    foreach (test_case.host[i]) begin
+      automatic tb_record record = test_case.host[i];
+      case (record.kind)
+        "H W", "H WS": axil_write(record.address[11:0], record.value[31:0], record.mask[3:0]);
+        "H R":
+        check_read(record.address[11:0], record.value[31:0], record.mask[31:0],
+                   $sformatf("H R on line %0d", record.line));
+        "H RW": begin
+          fork
+            axil_write(record.address[11:0], record.value[31:0], 4'hF);
+            check_read(record.address[11:0], record.count[31:0], record.mask[31:0],
+                       $sformatf("H RW on line %0d", record.line));
+          join
+        end
+        "H WAIT_CQ": wait_cq(record.count);
+        "H DELAY": repeat (record.count) @(posedge clk);
+        "H SOFT_RESET": soft_reset();
+        "H HARD_RESET": hard_reset();
+        "H CYCLE": check_cycle_counter();
+        "H END": begin
+          reached_end = 1'b1;
+          break;
+        end
+        default: tb_error($sformatf("host record %s not handled", record.kind));
+      endcase
+    end
+  endtask
+
+  initial begin
+    wait (start === 1'b1);
+    random = new(test_case.seed * 8 + 7);
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n <= 1'b1;
+    first_access();
+    run();
+    done <= 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,11 @@
+// One parsed record of a case file.
+class tb_record;
+  string kind;  // "H W", "E B", "F SLVERR" and so on
+  int unsigned line;
+  string port;
+  longint unsigned address;
+  longint unsigned value;
+  longint unsigned mask;
+  longint unsigned count;
+  byte unsigned bytes[$];
+endclass
