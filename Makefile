@@ -29,7 +29,8 @@ lint-slang:
 	slang -f $(TOP_F) --top cm_top $(SMALL_PARAMS)
 
 test:
-	python3 dv/run_tests.py --sim "$(SIM)" --sim-flags "$(SIM_FLAGS)" --jobs $(JOBS) $(TESTS)
+	python3 dv/run_tests.py --sim "$(SIM)" --sim-flags "$(SIM_FLAGS)" \
+	  --random-state "$(SIM_RANDOM_STATE)" --sim-seed "$(SIM_SEED)" --jobs $(JOBS) $(TESTS)
 
 elab:
 	@mkdir -p $(BUILD)

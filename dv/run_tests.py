@@ -30,7 +30,7 @@ def parse_list(path, only):
     return tests
 
 
-def run_one(test, sim, sim_flags, timeout):
+def run_one(test, sim, sim_flags, random_state, sim_seed, timeout):
     name, status, kind, spec = test
     work = os.path.join(ROOT, "build", "tests", name)
     os.makedirs(work, exist_ok=True)
@@ -51,6 +51,14 @@ def run_one(test, sim, sim_flags, timeout):
                     handle.write(prelude + "\ncase generation failed\n")
                 return name, status, False, 0.0, log_path
             extra = [w for w in extra if w != word] + ["+case=" + case_path]
+        # seed=N and rand=MODULE select the seed and the module started from a random state
+        seed = "1"
+        for word in [w for w in extra if w.startswith("seed=")]:
+            seed = word[5:]
+        for word in [w for w in extra if w.startswith("rand=")]:
+            extra = extra + shlex.split(random_state.replace("{seed}", seed).replace("{module}", word[5:]))
+        extra = [w for w in extra if not w.startswith(("seed=", "rand="))] + shlex.split(
+            sim_seed.replace("{seed}", seed))
         command = shlex.split(sim) + shlex.split(sim_flags) + [
             "-f", os.path.join(ROOT, filelist), "--top", top] + extra
     else:
@@ -79,6 +87,8 @@ def main():
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
     parser.add_argument("--sim", required=True, help="simulator command")
     parser.add_argument("--sim-flags", default="")
+    parser.add_argument("--random-state", default="", help="flags with {seed} and {module}")
+    parser.add_argument("--sim-seed", default="", help="seed flag with {seed}")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("only", nargs="*", help="run tests whose name contains a word")
@@ -90,7 +100,8 @@ def main():
         return 1
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, test, args.sim, args.sim_flags, args.timeout) for test in tests]
+        futures = [pool.submit(run_one, test, args.sim, args.sim_flags, args.random_state,
+                               args.sim_seed, args.timeout) for test in tests]
         for future in concurrent.futures.as_completed(futures):
             name, status, passed, seconds, log_path = future.result()
             word = "PASS" if passed else ("XFAIL" if status == "xfail" else "FAIL")
