@@ -1,0 +1,201 @@
+Substitution and per-layer scalars
+==================================
+
+``cm_solve`` turns the factor ``L`` of the equilibrated matrix ``A_e`` into the
+equilibrated inverse ``A_e^-1`` and the combiner ``W = D^-1 A_e^-1 Hm^H``, with
+``D = diag(2^dexp_k)`` and ``Hm`` the H~ mantissas. We run two substitutions over the
+same 80 columns: forward with ``L``, then back with ``L^H``. The first ``NL`` columns are
+scaled unit vectors and give ``A_e^-1``, the next ``NA`` columns are the antenna
+columns of ``Hm^H`` and give ``W``. The inverse comes out first, so the row exponents
+of ``W`` and all per-layer scalars are known before the first ``W`` column is written.
+
+Notation (``rhu``, ``sat``, ``msb``, F-formats) is that of the Cholesky numerics. ``n``
+is ``NL`` and ``NA`` the antenna count.
+
+Formats
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+     - Bound
+   * - ``l_ij``, ``l_kk``
+     - int32, F22
+     - from ``cm_chol``
+   * - ``r_k = 1/l_kk``
+     - uint32, F20
+     - at most ``2^10``
+   * - forward vector ``v`` (partial sums and ``y``)
+     - int32 I and Q, F20
+     - ``|y| <= 2`` on every column, partial sums below ``2^9``
+   * - back vector ``w`` (partial sums and ``x``)
+     - int32 I and Q, F16
+     - ``|x_k| <= sqrt(2 [A_e^-1]_kk) <= 2^11``
+   * - ``M_kj``, output of unit column ``j``
+     - int32 I and Q, F16
+     - ``[A_e^-1]_kj = M_kj 2^c_j``
+   * - W mantissa
+     - int16 I and Q, Q1.15
+     - per layer row exponent ``wexp_k``
+
+Columns
+-------
+
+The columns enter in this order, one per cycle.
+
+#. Unit column ``j`` for ``j = 0 .. n-1``: entry ``j`` is ``2^(20 - c_j)`` (real), every
+   other entry zero. The scale is ``c_j = min(max(floor((22 - msb(load_j)) / 2), 0), 10)``
+   and ``c_j = 10`` when ``load_j = 0``. It makes ``2^-2c_j`` lie within a factor of two
+   of ``load_j 2^-22``, which bounds ``||y||^2 = [A_e^-1]_jj 2^-2c_j`` by 2.
+#. Antenna column ``a`` for ``a = 0 .. NA-1``: entry ``k`` is ``conj(m_ak) 2^5``, with
+   ``m_ak`` the Q1.15 H~ mantissa of antenna ``a`` and layer ``k``
+   (``I = m_I 2^5``, ``Q = -m_Q 2^5``). A masked antenna has a zero row.
+
+Four idle cycles separate the two groups. They carry no column and change no value.
+
+Forward substitution
+--------------------
+
+For each column, with ``v`` loaded as above and ``k = 0 .. n-1`` in order:
+
+* ``y_k = sat32(rhu(v_k r_k, 20))`` per component, and ``v_k`` is replaced by ``y_k``.
+* For ``i > k``: ``v_i = sat32(v_i - rhu(l_ik y_k, 22))`` per component, where the
+  complex product is exact (``I = l_I y_I - l_Q y_Q``, ``Q = l_I y_Q + l_Q y_I``).
+
+Then ``w_i = rhu(y_i, 4)`` moves the vector to F16.
+
+Back substitution
+-----------------
+
+For ``k = n-1`` down to ``0``:
+
+* ``x_k = sat32(rhu(w_k r_k, 20))`` per component, and ``w_k`` is replaced by ``x_k``.
+* For ``i < k``: ``w_i = sat32(w_i - rhu(conj(l_ki) x_k, 22))`` per component
+  (``I = l_I x_I + l_Q x_Q``, ``Q = l_I x_Q - l_Q x_I``).
+
+The result of unit column ``j`` is ``M_kj = x_k``. The result of antenna column ``a`` is
+``x_k(a)``, with ``W[k][a] = x_k(a) 2^(-16 - dexp_k)``.
+
+W rows
+------
+
+The row exponent comes from the bound ``|x_k(a)|^2 <= [A_e^-1 G_e A_e^-1]_kk <=
+[A_e^-1]_kk``, which holds because ``G_e <= A_e``.
+
+#. ``p_k = max(Re M_kk, 1)`` and ``q_k = msb(p_k)``.
+#. ``s_k = ceil((q_k + 1 + c_k) / 2) - 7``, in ``[-6, 14]``.
+#. ``wexp_k = sat8(s_k - 1 - dexp_k)``.
+#. For every antenna, ``m = sat16(rhu(x_k(a), s_k))`` per component when ``s_k >= 0``,
+   and ``m = sat16(x_k(a) 2^-s_k)`` otherwise.
+
+Then ``W[k][a] = m 2^-15 2^wexp_k``, and the mantissa stays below one except for the
+rounding at the bound, which the saturation covers.
+
+Per-layer scalars
+-----------------
+
+With ``Lam_e = diag(load 2^-22)`` the loading applied in equilibrated units and
+``Lam = Lam_e D^2`` the same loading in noise units (``s2 = 1``), the gain and SINR of
+layer ``k`` are
+
+* ``mu_k = 1 - Lam_e,k [A_e^-1]_kk``,
+* ``SINR_k = Lam_k mu_k^2 / (mu_k (1 - mu_k) + sum over j != k of (Lam_j - 1) t_kj)``,
+* ``t_kj = Lam_e,k Lam_e,j |[A_e^-1]_kj|^2``,
+
+which is the architecture's formula with ``[A^-1]_kj = [A_e^-1]_kj / (d_k d_j)``
+substituted and multiplied through by ``Lam_e,k``. When no loading was raised, every
+``Lam_j`` is one and ``SINR_k = mu_k / (1 - mu_k)``. The error variance is
+``v_k = mu_k^2 / SINR_k``, which is the denominator divided by ``Lam_k``.
+
+The integer steps, for each layer ``k`` (``j`` runs over the other layers):
+
+#. ``N_kj = sat19(rhu(M_kj, c_k))`` per component. ``N_kj`` is
+   ``2^-c_k 2^-c_j [A_e^-1]_kj`` in F16.
+#. ``kap_j = load_j 2^(2 c_j - 6)`` (left shift, or ``rhu`` for a negative exponent),
+   F16. It is ``Lam_e,j 2^(2 c_j)`` and lies in ``[0.5, 2)`` unless ``c_j`` is clamped.
+#. ``alpha_k = min(max(rhu(kap_k Re N_kk, 8), 0), 2^24)``, F24, which is
+   ``1 - mu_k``.
+#. ``m24_k = 2^24 - alpha_k`` and ``mu_k = min(rhu(m24_k, 8), 65535)``, UQ0.16.
+#. ``lam_k = usat32(load_k 2^(2 dexp_k - 6))``, F16 (``rhu`` for a negative exponent,
+   zero below ``2^-63``), and ``omg_k = max(lam_k - 2^16, 0)``.
+#. ``tp_kj = usat32(rhu((N_kj,I^2 + N_kj,Q^2) kap_j, 24))``, F24.
+#. ``I_k = usat48(rhu(usat52(sum over j != k of rhu(omg_j tp_kj, 16)) kap_k, 16))``, F24.
+#. ``den_k = usat48(rhu(m24_k alpha_k, 24) + I_k)``, F24.
+#. ``num_k = rhu(rhu(m24_k^2, 24) lam_k, 16)``, F24, at most 41 bits.
+#. SINR, UQ16.16: zero when ``num_k = 0``; ``2^32 - 1`` when ``den_k = 0`` and
+   ``num_k > 0``; otherwise ``(y, e) = recip(den_k)`` with ``IN_W = 48`` and
+   ``SINR_k = usat32(rhu(num_k y, 1 + e))``.
+#. Error variance, UQ0.16: ``65535`` when ``lam_k = 0``; otherwise
+   ``(y, e) = recip(lam_k)`` with ``IN_W = 32`` and
+   ``v_k = min(rhu(den_k y, 9 + e), 65535)``.
+#. Unbias: when ``mu_k = 0`` both fields are zero. Otherwise
+   ``(y, e) = recip(mu_k)`` with ``IN_W = 16``, ``u = rhu(y, 2)``, and
+   ``unb_k = u, uexp_k = 16 - e`` when ``u < 2^15``, or ``unb_k = 2^14,
+   uexp_k = 17 - e`` when ``u = 2^15``. The value ``unb 2^(uexp - 15)`` approximates
+   ``1/mu``.
+#. LLR multiplier and shift from ``SINR_k`` and the layer's modulation (next section).
+#. ``drop_k`` is the flag from ``cm_chol``.
+
+An erased set writes every scalar as zero and no W column.
+
+LLR multiplier
+--------------
+
+The target is ``llr_mult 2^-llr_shift ~ 4 SINR / norm 2^-11 = SINR / (512 norm)``.
+The modulation of layer ``k`` is ``CM_AR_MOD`` of allocation ``owner_k`` in the set's
+table bank (bank from the tag, owner from ``info``). The constant ``1/norm`` is
+``cn 2^-(16 + sn)``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - norm
+     - ``cn``
+     - ``sn``
+   * - pi/2-BPSK, QPSK (and any other code)
+     - 2
+     - 32768
+     - 0
+   * - 16QAM
+     - 10
+     - 52429
+     - 3
+   * - 64QAM
+     - 42
+     - 49932
+     - 5
+   * - 256QAM
+     - 170
+     - 49345
+     - 7
+
+With ``S = SINR_k``:
+
+#. ``S = 0`` gives ``llr_mult = 0`` and ``llr_shift = 31``.
+#. ``e = msb(S)``, ``sh = floor(S 2^(15 - e))`` (in ``[2^15, 2^16)``), ``P = sh cn``.
+#. When ``P >= 2^31``: ``m = rhu(P, 16)`` and ``z = 40 + sn - e``. Otherwise
+   ``m = rhu(P, 15)`` and ``z = 41 + sn - e``.
+#. When ``m = 2^16``: ``m = 2^15`` and ``z = z - 1``.
+#. When ``z > 31``: ``m = rhu(m, z - 31)`` and ``z = 31``.
+#. ``llr_mult = m``, ``llr_shift = z``. ``z`` is at least 9.
+
+Transform-precoded layers get the same fields.
+
+Error bound
+-----------
+
+The substitutions keep 20 fraction bits forward and 16 back, and the partial-sum bounds
+above leave at least 9 bits of headroom in every int32, so no value saturates for a
+matrix that passed the guard with a condition number up to 30 dB. The rounding errors
+are at most ``n`` half-LSBs per entry on each side, which is ``2^-16`` relative to an
+entry of size one. The reciprocal cells add ``2^-16`` relative. The gain ``1 - mu_k``
+is formed in F24, so a post-equalization SINR of 40 dB still has 8 significant bits in
+``alpha_k``.
+
+The double-precision model computes MMSE for the same whitened channel and compares
+``SINR_k`` in dB. We require a difference below 0.3 dB for input SNR from -5 to 30 dB
+and Gram condition numbers up to 30 dB, for every layer that is not dropped. The
+integer model and the RTL agree bit for bit on ``W``, the scalars and the tags.
