@@ -1,0 +1,2 @@
+cm_gram_cell.v
+cm_gram.v
