@@ -32,6 +32,7 @@ module tb_host (
 
   localparam integer RESET_CYCLES = 16;
   localparam integer CQE_BYTES = 32;
+  localparam integer CQ_POLL_CYCLES = 32;
 
   // register shadows
   logic [31:0] ctrl_shadow;
@@ -168,24 +169,33 @@ module tb_host (
     end
   endtask
 
+  // IRQ_STATUS is left set, so the program can check the W1C behaviour itself. Once the
+  // level is high, CQ_TAIL is polled.
   task automatic wait_cq(input int unsigned count);
     logic [31:0] tail;
     logic [31:0] status;
+    bit status_checked = 0;
     if (irq_enable_shadow[0] !== 1'b1) begin
       tb_error("H WAIT_CQ with IRQ_ENABLE.CQ clear would never see the interrupt");
       return;
     end
-    axil_read(CM_REG_CQ_TAIL, tail);
     forever begin
-      take_entries(tail);
-      axil_write(CM_REG_CQ_HEAD, tail & 32'hFFFF, 4'hF);
-      if (tail[15:0] >= count[15:0]) break;
-      while (irq !== 1'b1) @(posedge clk);
-      axil_read(CM_REG_IRQ_STATUS, status);
-      if (status[0] !== 1'b1)
-        tb_error($sformatf("irq high with IRQ_STATUS %08h", status));
-      axil_write(CM_REG_IRQ_STATUS, 32'h1, 4'hF);
       axil_read(CM_REG_CQ_TAIL, tail);
+      if (tail[15:0] != cq_seen[15:0]) begin
+        take_entries(tail);
+        axil_write(CM_REG_CQ_HEAD, tail & 32'hFFFF, 4'hF);
+      end
+      if (tail[15:0] >= count[15:0]) break;
+      if (irq === 1'b1) begin
+        repeat (CQ_POLL_CYCLES) @(posedge clk);
+      end else begin
+        while (irq !== 1'b1) @(posedge clk);
+      end
+      if (!status_checked) begin
+        axil_read(CM_REG_IRQ_STATUS, status);
+        if (status[0] !== 1'b1) tb_error($sformatf("irq high with IRQ_STATUS %08h", status));
+        status_checked = 1;
+      end
     end
   endtask
 
