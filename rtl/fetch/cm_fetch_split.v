@@ -1,0 +1,171 @@
+// Job splitter: reserves ring space for a job and cuts it into bursts of at most 256
+// beats that never cross a 4 KB page.
+module cm_fetch_split #(
+    parameter integer ANTENNAS = 64,
+    parameter integer RING_DEPTH = 1280,
+    parameter [1:0] MAIN_KIND = 2'd1,
+    parameter integer ADDR_W = 40,
+    parameter integer CTX_W = 3,
+    parameter integer RING_W = 11,
+    parameter integer FREE_W = $clog2(RING_DEPTH + 1)
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire clear,
+
+    // JOBS
+    input  wire              job_valid,
+    output wire              job_ready,
+    input  wire [ CTX_W-1:0] job_ctx,
+    input  wire              job_has_exp,
+    input  wire [ADDR_W-1:0] job_exp_addr,
+    input  wire [ADDR_W-1:0] job_addr,
+    input  wire [       8:0] job_beats,
+
+    input wire [(1<<CTX_W)-1:0] ctx_skip,
+
+    // RING SPACE
+    input  wire [FREE_W-1:0] ring_free,
+    input  wire [RING_W-1:0] ring_base,
+    output wire              resv_valid,
+    output wire [       8:0] resv_beats,
+
+    // BURSTS
+    output wire              req_valid,
+    input  wire              req_ready,
+    output wire [ADDR_W-1:0] req_addr,
+    output wire [       7:0] req_len,
+    output wire [       1:0] req_kind,
+    output wire [ CTX_W-1:0] req_ctx,
+    output wire [RING_W-1:0] req_ptr,
+    output wire [       1:0] req_group,
+
+    // JOB FINISHED OR SKIPPED
+    output wire             done_valid,
+    output wire [CTX_W-1:0] done_ctx
+);
+
+  // Shared constant files, of which each module uses a few names.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  `include "cm_fetch.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer BEAT_SHIFT = $clog2(ANTENNAS);
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_CALC = 2'd1;
+  localparam [1:0] ST_ISSUE = 2'd2;
+
+  reg  [       1:0] state_q;
+  reg  [ CTX_W-1:0] ctx_q;
+  reg               exp_phase_q;
+  reg  [ADDR_W-1:0] addr_q;
+  reg  [ADDR_W-1:0] main_addr_q;
+  reg  [       8:0] left_q;
+  reg  [       8:0] main_beats_q;
+  reg  [RING_W-1:0] ptr_q;
+  reg  [       1:0] group_q;
+  reg  [       8:0] burst_q;
+  reg               done_q;
+
+  // JOB INTAKE
+  wire [       8:0] job_need = job_beats + {8'd0, job_has_exp};
+  wire              job_fits = ring_free >= {{(FREE_W - 9) {1'b0}}, job_need};
+  wire              job_take = (state_q == ST_IDLE) && job_valid && job_fits;
+
+  assign job_ready  = job_take;
+  assign resv_valid = job_take;
+  assign resv_beats = job_need;
+
+  // BURST LENGTH
+  wire [12:0] page_bytes = 13'd4096 - {1'b0, addr_q[11:0]};
+  wire [12:0] page_beats = page_bytes >> BEAT_SHIFT;
+  wire [8:0] cap_beats = (page_beats > 13'd256) ? 9'd256 : page_beats[8:0];
+  wire [8:0] burst_beats = (left_q < cap_beats) ? left_q : cap_beats;
+
+  // RING POINTER AFTER THE BURST
+  wire [RING_W:0] ptr_sum = {1'b0, ptr_q} + {{(RING_W - 8) {1'b0}}, burst_q};
+  wire [RING_W-1:0] ptr_next = (ptr_sum >= RING_DEPTH[RING_W:0]) ?
+      ptr_sum[RING_W-1:0] - RING_DEPTH[RING_W-1:0] : ptr_sum[RING_W-1:0];
+
+  wire req_fire = (state_q == ST_ISSUE) && req_ready;
+  wire seg_end = (left_q == burst_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= ST_IDLE;
+      ctx_q        <= {CTX_W{1'b0}};
+      exp_phase_q  <= 1'b0;
+      addr_q       <= {ADDR_W{1'b0}};
+      main_addr_q  <= {ADDR_W{1'b0}};
+      left_q       <= 9'd0;
+      main_beats_q <= 9'd0;
+      ptr_q        <= {RING_W{1'b0}};
+      group_q      <= 2'd0;
+      burst_q      <= 9'd0;
+      done_q       <= 1'b0;
+    end else if (clear) begin
+      state_q <= ST_IDLE;
+      done_q  <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      case (state_q)
+        ST_IDLE: begin
+          if (job_take) begin
+            state_q      <= ST_CALC;
+            ctx_q        <= job_ctx;
+            exp_phase_q  <= job_has_exp;
+            addr_q       <= job_has_exp ? job_exp_addr : job_addr;
+            left_q       <= job_has_exp ? 9'd1 : job_beats;
+            main_addr_q  <= job_addr;
+            main_beats_q <= job_beats;
+            ptr_q        <= ring_base;
+            group_q      <= 2'd0;
+          end
+        end
+        ST_CALC: begin
+          // A skipped job keeps its reservation, so the reader stays in step.
+          if (ctx_skip[ctx_q] || (left_q == 9'd0)) begin
+            state_q <= ST_IDLE;
+            done_q  <= 1'b1;
+          end else begin
+            state_q <= ST_ISSUE;
+            burst_q <= burst_beats;
+          end
+        end
+        ST_ISSUE: begin
+          if (req_fire) begin
+            addr_q  <= addr_q + ({{(ADDR_W - 9) {1'b0}}, burst_q} << BEAT_SHIFT);
+            left_q  <= left_q - burst_q;
+            ptr_q   <= ptr_next;
+            group_q <= group_q + burst_q[1:0];
+            if (seg_end && exp_phase_q) begin
+              state_q     <= ST_CALC;
+              exp_phase_q <= 1'b0;
+              addr_q      <= main_addr_q;
+              left_q      <= main_beats_q;
+              group_q     <= 2'd0;
+            end else if (seg_end) begin
+              state_q <= ST_IDLE;
+              done_q  <= 1'b1;
+            end else begin
+              state_q <= ST_CALC;
+            end
+          end
+        end
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  assign req_valid = (state_q == ST_ISSUE);
+  assign req_addr = addr_q;
+  assign req_len = burst_q[7:0] - 8'd1;
+  assign req_kind = exp_phase_q ? CM_FET_K_EXP : MAIN_KIND;
+  assign req_ctx = ctx_q;
+  assign req_ptr = ptr_q;
+  assign req_group = group_q;
+  assign done_valid = done_q;
+  assign done_ctx = ctx_q;
+
+endmodule
