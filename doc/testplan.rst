@@ -1,0 +1,388 @@
+Test plan
+=========
+
+We verify Cantaloupe-MIMO at the top level with one SystemVerilog testbench, ``tb_top``,
+that surrounds ``cm_top`` with models of the devices it meets: the shared memory with its
+three read subordinates and one write subordinate, the front end and channel estimator
+(whose output arrives as the memory image of the case), the LDPC-side reader and the host.
+Each test is one case file in the format below, either written by hand in
+``dv/tests/cases`` or written into the build folder by the case generator in
+``dv/model``. Expected values come from the interface specification or from the Python
+models, never from the design.
+
+Testbench
+---------
+
+* ``tb_top`` takes ``LAYERS``, ``ANTENNAS``, ``PRBS`` and ``ALLOCS`` as parameters and
+  refuses a case whose ``P`` record differs. The clock period is 2.5 ns. The host holds
+  ``rst_n`` low for the first 16 cycles.
+* The cycle count of the testbench starts at zero at time zero. ``F LATE`` cycles and the
+  watchdog (``C MAXCYCLES``, default 2,000,000) use it. The block's own cycle counter
+  runs about 16 cycles behind, and ``H CYCLE`` prints the exact offset as
+  ``MEASURE cycle_counter_offset``, so deadlines in descriptors can be placed.
+* Each read subordinate accepts any number of bursts, gives each a latency drawn from
+  ``C LAT`` (default 150 to 400 cycles), returns beats of different IDs interleaved and
+  out of order, keeps beats of one ID in order, and leaves random gaps in ``rvalid``.
+  ``arready`` is high on 75% of cycles. ``F SLVERR``, ``F DECERR`` and ``F HANG`` apply to
+  every burst whose byte range covers the address. A hung burst never returns, and its ID
+  stays busy until a hard reset.
+* The write subordinate raises ``wready`` on ``C WREADY`` percent of cycles (default 90)
+  and ``awready`` on 70%. B responses follow after 2 to 40 cycles, in order per ID. A
+  burst covering an ``F WSLVERR`` address gets SLVERR.
+* The memory is sparse, so unwritten bytes read as zero. Data of a read beat is taken when
+  the beat is presented, so an ``F LATE`` group is seen only by reads that return after it.
+* The scoreboard counts every byte written with its strobe set. A byte must be written as
+  many times as ``E W`` ranges cover it, which is once unless ranges overlap on purpose
+  (a completion queue that wraps). A write outside every range is reported at once. The
+  first 60 mismatches are printed with address, expected and seen, and all are counted.
+* A hard reset drops every outstanding read and write in the memory model. Both resets
+  clear the scoreboard's counts, a hard reset when ``rst_n`` falls and a soft reset when
+  ``STATUS.READY`` returns, so ``E W`` describes the run after the last reset. Writes
+  outside every range are caught in every run.
+* ``cm_axi_sva`` is bound into ``cm_top``. It checks that valid and payload hold until
+  ready, that bursts are INCR at full width, aligned on reads and inside one 4 KB page,
+  that W beats match ``awlen + 1`` with ``wlast`` on the last, that no W beat precedes its
+  address, that AXI4-Lite responses are OKAY and come after their requests, and that no
+  valid or ready output is high while ``rst_n`` is low.
+* ``TEST PASSED`` is printed only when the host reached ``H END``, the watchdog did not
+  fire, every ``E`` record held and no assertion failed.
+
+Host records
+~~~~~~~~~~~~
+
+The host runs the ``H`` records in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Action
+   * - ``H W``, ``H R``
+     - register write, and read checked under the mask; every response must be OKAY
+   * - ``H WS <offset> <data> <strobe>``
+     - register write with a byte strobe
+   * - ``H RW <offset> <data> <expected> <mask>``
+     - a write and a read of one offset issued in the same cycle; the read must return
+       the old value
+   * - ``H WAIT_CQ <count>``
+     - waits for ``irq``, then polls ``CQ_TAIL`` every 32 cycles until it reaches the
+       count. Each new entry must already be in memory, and ``CQ_HEAD`` is written after
+       the entries are taken. ``IRQ_STATUS`` is checked but left set, so the program
+       checks the W1C behaviour itself
+   * - ``H DELAY <cycles>``
+     - waits
+   * - ``H SOFT_RESET``
+     - writes ``CTRL`` with ``SOFT_RESET`` and the current ``ENABLE``, polls ``STATUS`` and
+       ``CTRL`` back to back until ``READY`` is set and ``SOFT_RESET`` is clear, then at
+       once reads ``RING_HEAD``, ``RING_TAIL``, ``CQ_HEAD``, ``CQ_TAIL``, ``IRQ_STATUS``,
+       ``SLOTS_DONE`` (all zero) and ``CTRL.ENABLE``
+   * - ``H HARD_RESET``
+     - holds ``rst_n`` low for 16 cycles; in the cycle after it rises a read of ``ID`` and
+       a write of ``CQ_HEAD`` are both presented and must complete normally
+   * - ``H CYCLE``
+     - reads ``CYCLE_LO`` twice, 37 cycles apart, and ``CYCLE_HI`` between them; the
+       counter must advance with the testbench cycle count and ``CYCLE_HI`` must read zero
+   * - ``H END``
+     - ends the program
+
+``H WS``, ``H RW`` and ``H CYCLE`` extend the case format for the hand-written cases.
+The same access in the first cycle after ``rst_n`` rises is also made at the start of
+every test.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Meaning
+   * - ``cycles``
+     - from the first ``RING_HEAD`` write since the last reset to the B response of the
+       last completion entry taken; compared with ``E CYCLES``
+   * - ``sample_rate_a``, ``sample_rate_b``
+     - R beats per cycle on managers A and B over the same window
+   * - ``write_rate``
+     - W beats per cycle over the same window
+   * - ``bytes_written``, ``write_error_responses``
+     - totals of the run
+
+Hand-written tests
+------------------
+
+These cases use the small parameter set (4 layers, 8 antennas, 6 PRBs, 24 allocations)
+and need no channel model, because every expected byte follows from the interface
+specification. The descriptor ring is at 0x10000 and the completion queue at 0x20000,
+eight entries each unless stated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+     - Covers
+     - Status
+   * - ``top_regs``
+     - reset value of every register, ``ID`` and ``PARAM``, RW fields and the bits that
+       read as zero, RO registers ignoring writes, W1C on a clear bit, byte strobes
+       (including strobe zero), unmapped offsets, a read and a write in one cycle,
+       ``CYCLE_LO`` and ``CYCLE_HI``, ring head writes that would overfill ignored
+     - Registers, Order where requests meet (register port)
+     - written, not yet run
+   * - ``top_hard_reset_regs``
+     - every register returns to its reset value; access in the first cycle after each
+       of two hard resets
+     - Resets; L5
+     - written, not yet run
+   * - ``top_soft_reset_idle``
+     - configuration kept, indices, counters and ``IRQ_STATUS`` cleared, after an idle
+       block and after a completed slot; the ring restarts at index 0; two soft resets in
+       a row; first access after each
+     - Resets; L5
+     - written, not yet run
+   * - ``top_cq_refused``
+     - allocation count 25 (status 3), SLVERR on the descriptor read (status 2), an
+       empty slot (status 0); nothing written but the three entries
+     - Validation, Completion queue, Read errors
+     - written, not yet run
+   * - ``top_malformed``
+     - ten malformed allocations, one per rule; a report each with reason 1 to 5 and the
+       slot's health mask, no LLR write, completion flag 5
+     - Validation
+     - written, not yet run
+   * - ``top_bad_header``
+     - five slots with invalid headers: update symbols equal (24 allocations) and out of
+       order, update count 3 and 0, update symbol 14; every well-formed allocation
+       zero-filled exactly once over stale memory, including a range across a 4 KB
+       boundary; reports with reason 22, a malformed allocation keeps reason 3; status 4
+     - L4
+     - written, not yet run
+   * - ``top_rejected``
+     - a layer listed twice (reason 17, twice), pi/2-BPSK with two layers (18),
+       transform precoding with two layers (19); zero-fill for the full count, per-layer
+       zero counts, completion flag 4
+     - Validation; second review case 5
+     - written, not yet run
+   * - ``top_cq_full``
+     - a two-entry queue with three slots: ``STATUS.CQ_WAIT`` while full, the third entry
+       after ``CQ_HEAD`` moves, written over entry 0
+     - Order where requests meet (completion queue full)
+     - written, not yet run
+   * - ``top_conflict_zero_input``
+     - a layer taken on an overlapping PRB (reason 16) beside two admitted allocations
+       whose samples, estimates and noise variances are all zero; counts exact, no hang
+     - Validation; invariant 4 (bad input)
+     - written, not yet run
+
+Generated tests
+---------------
+
+The generator writes the whole case, memory image, host program and expectations
+included. Scenarios marked "requested" are described below for the generator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scenario
+     - Checks
+     - Covers
+     - Status
+   * - ``top_qpsk_one``
+     - ``qpsk_one``
+     - first QPSK allocation from doorbell to LLRs, report and completion
+     - build order step 1
+     - generator ready, not yet run
+   * - ``top_hdr_fault``
+     - ``hdr_fault``
+     - invalid headers and every validation class beside admitted allocations
+     - L4, Validation
+     - generator ready, not yet run
+   * - ``top_rd_errors``
+     - ``rd_errors``
+     - SLVERR on samples, exponents and estimates, a hung sample burst with
+       ``RD_TIMEOUT`` lowered; erased PRBs zero, exact LLR counts
+     - Read errors, invariant 1
+     - generator ready, not yet run
+   * - ``top_mu_mix``
+     - ``mu_mix``
+     - MU-MIMO mix of all modulations, half-slot bitmaps, two updates at symbols 1 and 2
+       and at 2 and 11
+     - O2, B4
+     - generator ready, not yet run
+   * - ``top_exp_spread``
+     - ``exp_spread``
+     - PRB gains spread over many exponent steps, 16QAM and above and DFT-s-OFDM
+     - O1
+     - generator ready, not yet run
+   * - ``top_abort``
+     - ``abort``
+     - deadline abort with the write port at 50% and an estimate read failing, then a
+       normal slot; every byte written exactly once
+     - L1, B2, corner case "abort while the write port stalls"
+     - generator ready, not yet run
+   * - ``top_back_to_back``
+     - ``back_to_back``
+     - ten slots rung at once, random allocations, one and two updates
+     - Targets (ten slots)
+     - generator ready, not yet run
+   * - ``top_fault_scenario``
+     - ``fault_scenario``
+     - dead, junk and clipping antennas, a 20 dB burst on every fourth PRB
+     - Robustness target, O4
+     - generator ready, not yet run
+   * - ``top_full_load``
+     - ``full_load_prod``
+     - production size, 16 layers on 273 PRBs, ``E CYCLES 190000``
+     - Throughput target, B1, B3
+     - generator ready, not yet run
+   * - ``top_soft_reset_mid``
+     - ``soft_reset_mid`` (requested)
+     - soft reset with a write burst half sent and reads outstanding, then the slot rerun
+     - L5
+     - not yet written
+   * - ``top_hard_reset_mid``
+     - ``hard_reset_mid`` (requested)
+     - hard reset in mid-traffic, registers programmed again, the slot rerun
+     - L5, Resets
+     - not yet written
+   * - ``top_abort_bank_reuse``
+     - ``abort_bank_reuse`` (requested)
+     - abort with three PRBs in flight while a third descriptor waits
+     - L1, second review case 3
+     - not yet written
+   * - ``top_stuck_antenna``
+     - ``stuck_antenna`` (requested)
+     - masked antenna stuck at full scale
+     - second review case 2
+     - not yet written
+   * - ``top_dfts_colocated``
+     - ``dfts_colocated`` (requested)
+     - DFT-s-OFDM SINR beside a co-located layer with raised loading
+     - second review case 1, L3
+     - not yet written
+   * - ``top_burst_256qam``
+     - ``burst_256qam`` (requested)
+     - 20 dB burst at 30 dB SNR, 16 layers of 256QAM
+     - second review case 4, O4
+     - not yet written
+   * - ``top_identical_columns``
+     - ``identical_columns`` (requested)
+     - identical channel columns at 30 dB and fewer live antennas than layers
+     - O3, L2
+     - not yet written
+   * - ``top_tp_read_error``
+     - ``tp_read_error`` (requested)
+     - SLVERR on one PRB of a 2-PRB DFT-s-OFDM allocation
+     - L3
+     - not yet written
+
+Requested scenarios
+~~~~~~~~~~~~~~~~~~~
+
+These describe what the generator must write. Host programs follow the generator's
+usual start (bases, sizes, ``IRQ_ENABLE``, ``ENABLE``, doorbell) unless stated.
+
+* ``soft_reset_mid``. One slot of 6 PRBs with 256QAM on all four layers, so the write
+  port is busy. ``C WREADY 30`` keeps bursts half sent and ``C LAT 300 400`` keeps reads
+  outstanding. The host rings, waits with ``H DELAY`` until LLR writes have begun (about
+  4,000 cycles), and issues ``H SOFT_RESET``. It then rings ``RING_HEAD 1`` again, since
+  the indices are back at zero and the same descriptor sits at ring index 0, and waits
+  with ``H WAIT_CQ 1``. The expectations are those of one clean run of the slot, so a
+  stale beat written into a new burst shows as a double write or a wrong byte.
+* ``hard_reset_mid``. As ``soft_reset_mid`` with ``H HARD_RESET``, after which the host
+  programs every register again before ringing.
+* ``abort_bank_reuse``. Three slots rung at once. The first has a deadline placed so that
+  it expires while PRBs are in flight (about 1,500 cycles after the doorbell at the small
+  size, using ``cycle_counter_offset``). The third uses other layers, modulations and
+  output addresses than the first, so an erased PRB of the first that read the third's
+  table would write outside every range or twice. The first slot gets ``E W`` on its
+  ranges only, the second and third get full expectations.
+* ``stuck_antenna``. Antenna 3 is set in the health mask, and all of its samples are
+  0x7FFF and 0x7FFF with exponent 15. The expected LLRs are those of the model with the
+  antenna removed, the report has no power-check or distance-check count, and
+  flags 10 and 11 are clear.
+* ``dfts_colocated``. A 4-PRB single-layer DFT-s-OFDM allocation whose PRBs also carry a
+  second UE with a nearly identical channel column, so the pivot guard raises the
+  loading. The report SINR must be within 0.3 dB of the double model and the LLRs
+  bit-exact against the integer model.
+* ``burst_256qam``. Parameter set ``P 16 64 6 24``: 16 layers of 256QAM at 30 dB SNR and
+  a burst 20 dB over the noise on one symbol of one PRB. The report must show the
+  distance check (flag 11 and the count at 0x1C) and the symbol must be de-weighted as the
+  model says.
+* ``identical_columns``. Two UEs with identical channel columns at 30 dB, and a PRB where
+  the health mask leaves fewer live antennas than layers. No LLR may be confident where
+  the double model erases, the dropped-layer flags must be set, and SINR must stay within
+  0.3 dB of the double model.
+* ``tp_read_error``. SLVERR on one PRB of a 2-PRB DFT-s-OFDM 16QAM allocation. The report
+  counts the erased PRB, and SINR follows the double model with that PRB zeroed.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Where it is hit
+     - Status
+   * - Read beats of two IDs interleaved, completion out of order
+     - every generated test (memory model)
+     - written
+   * - 32 bursts outstanding on one read manager
+     - ``top_full_load``, ``top_back_to_back``
+     - not yet measured
+   * - Write burst crossing a 4 KB boundary split by the block
+     - ``top_bad_header``
+     - written
+   * - Write response other than OKAY
+     - requested with ``F WSLVERR`` in ``abort_bank_reuse``
+     - not yet written
+   * - Completion queue full and wrap
+     - ``top_cq_full``
+     - written
+   * - Completions out of slot order
+     - ``top_abort``
+     - generator ready
+   * - Access in the first cycle after each reset
+     - every test, ``top_hard_reset_regs``, ``top_soft_reset_idle``
+     - written
+   * - Reset with a write burst half sent and reads outstanding
+     - ``top_soft_reset_mid``, ``top_hard_reset_mid``
+     - not yet written
+
+Design review findings
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Finding
+     - Tests
+   * - O1 exponent step inside a DFT-s-OFDM allocation
+     - ``top_exp_spread``
+   * - O2 release of an unused update
+     - ``top_mu_mix``; the commit-ordering proof
+   * - O3 SINR from the full inverse
+     - ``top_identical_columns``
+   * - O4 expected power counts layers with data on the symbol
+     - ``top_fault_scenario``, ``top_burst_256qam``
+   * - L1 abort never drops a header or W set
+     - ``top_abort``, ``top_abort_bank_reuse``; the abort-to-idle proof
+   * - L2 failing layer stays in A
+     - ``top_identical_columns``
+   * - L3 erased PRB inside a DFT-s-OFDM allocation
+     - ``top_tp_read_error``, ``top_dfts_colocated``
+   * - L4 invalid header zero-fills
+     - ``top_bad_header``, ``top_hdr_fault``
+   * - L5 reset with traffic in flight
+     - ``top_soft_reset_mid``, ``top_hard_reset_mid``, ``top_hard_reset_regs``,
+       ``top_soft_reset_idle``
+   * - B1 Cholesky pass latency
+     - ``top_full_load`` cycle count; the unit testbench of ``cm_chol``
+   * - B2 zero-fill in the background
+     - ``top_abort``
+   * - B3 one read per sample ring
+     - ``top_full_load`` cycle count
+   * - B4 update symbols 1 and 2
+     - ``top_mu_mix``, with its measured cycles
