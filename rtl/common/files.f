@@ -3,3 +3,5 @@ cm_fifo.v
 cm_skid.v
 cm_ram_1p.v
 cm_ram_2p.v
+cm_recip.v
+cm_rsqrt.v
