@@ -21,7 +21,8 @@ module tb_axi_wr_sub #(
     output logic                 bvalid,
     input  logic                 bready,
     output longint unsigned      beats,
-    output longint unsigned      error_responses
+    output longint unsigned      error_responses,
+    output int unsigned          in_flight
 );
   import tb_pkg::*;
 
@@ -43,6 +44,7 @@ module tb_axi_wr_sub #(
     bresp = '0;
     beats = 0;
     error_responses = 0;
+    in_flight = 0;
   end
 
   function automatic void accept_address();
@@ -114,6 +116,7 @@ module tb_axi_wr_sub #(
       awready <= 1'b0;
       wready <= 1'b0;
       bvalid <= 1'b0;
+      in_flight <= 0;
     end else begin
       if (random == null) random = new(test_case.seed * 8 + 5);
       if (awvalid && awready) accept_address();
@@ -148,7 +151,9 @@ module tb_axi_wr_sub #(
       end
 
       awready <= random.chance(AW_READY_PERCENT);
-      wready <= random.chance(test_case.wready_percent);
+      // wready waits for an accepted address, which AXI allows a subordinate to do
+      wready <= addresses.size() != 0 && random.chance(test_case.wready_percent);
+      in_flight <= addresses.size() + responses.size();
     end
   end
 

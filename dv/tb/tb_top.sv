@@ -84,6 +84,7 @@ module tb_top #(
   longint unsigned beats_a, beats_b, beats_c, beats_w;
   int unsigned outstanding_a, outstanding_b, outstanding_c;
   longint unsigned write_errors;
+  int unsigned writes_in_flight;
 
   tb_axi_rd_sub #(
       .DW  (DW),
@@ -176,7 +177,8 @@ module tb_top #(
       .bvalid         (m_axi_w_bvalid),
       .bready         (m_axi_w_bready),
       .beats          (beats_w),
-      .error_responses(write_errors)
+      .error_responses(write_errors),
+      .in_flight      (writes_in_flight)
   );
 
   // HOST
@@ -286,6 +288,8 @@ module tb_top #(
     $display("MEASURE bytes_written %0d", scoreboard.bytes_written);
     $display("MEASURE write_error_responses %0d", write_errors);
     if (host_reached_end !== 1'b1) tb_error("the host program did not reach H END");
+    if (writes_in_flight != 0)
+      tb_error($sformatf("%0d write bursts still in flight at the end", writes_in_flight));
     $display("SUMMARY %0d errors, %0d bytes outside every range, %0d bytes written too often",
              error_count, scoreboard.outside_bytes, scoreboard.repeated_bytes);
     if (error_count == 0) begin
