@@ -10,6 +10,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import cm_channel as chan  # noqa: E402
 import cm_float as flt  # noqa: E402
+import cm_int as ci  # noqa: E402
 import cm_layout as lay  # noqa: E402
 
 RING_BASE = 0x0010_0000
@@ -122,7 +123,7 @@ DATA13 = bitmap_of(s for s in range(14) if s != 2)
 # SLOT WRITER
 class SlotPlan:
     def __init__(self, slot, number, cfg=None, health=0, erased=(), faults=(), check_llr=True,
-                 check_report=True, check_cqe=True, desc_error=False, uncertain=None):
+                 check_report=True, check_cqe=True, desc_error=False):
         self.slot = slot
         self.number = number
         self.cfg = cfg or chan.SlotConfig()
@@ -133,8 +134,6 @@ class SlotPlan:
         self.check_report = check_report
         self.check_cqe = check_cqe
         self.desc_error = desc_error
-        self.uncertain = uncertain or set()  # (symbol, prb) whose LLRs are not checked
-        self.check_flags = True  # burst flags and counts are known only for clean inputs
 
 
 def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
@@ -151,6 +150,7 @@ def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
     commands = lay.prb_schedule(slot, result, wseq_base) if not result.refused else []
     front = estimates = inputs = None
     llrs = {}
+    prb_flags = {}
     floored_prbs = set()
     if commands and not result.header_fault:
         front, estimates, signal = chan.synthesize(params, slot, result, plan.cfg, rng)
@@ -168,11 +168,14 @@ def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
                         floored_prbs.add((update, cmd.prb))
         inputs = flt.SlotInputs(params, slot, front, estimates, plan.health, cfg_regs, plan.erased)
         llrs, _, _ = flt.run_slot(inputs, result)
+        int_llrs, stats, tp_store, prb_flags = ci.run_slot(inputs, result, cfg_regs["burst_thresh"],
+                                                           cfg_regs["evm_thresh"])
 
     # expected LLRs and zero ranges
     erased_total = 0
     any_zfill = any(r.cls == lay.ZFILL for r in result.results)
     any_malformed = any(r.cls == lay.MALFORMED for r in result.results)
+    any_dropped = False
     for index, (alloc, res) in enumerate(zip(slot.allocs, result.results)):
         if result.refused:
             break
@@ -193,49 +196,46 @@ def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
         symbols = lay.data_symbols(alloc.bitmap)
         prbs = range(alloc.p0, alloc.p0 + alloc.nprb)
         erased_here = [p for p in prbs if p in plan.erased]
-        forced = 0
+        st = stats[index]
+        any_dropped |= st.drop != 0
         for j, symbol in enumerate(symbols):
+            if alloc.tp:
+                start = lay.chunk_address(alloc, j)
+                size = lay.chunk_bytes(alloc)
+                deweighted = any(tp_store[index][(j, p)][2] for p in prbs)
+                if plan.check_llr and not erased_here and not deweighted:
+                    case.tolerant(start, llrs[index][start - alloc.llr_base:start - alloc.llr_base + size])
+                continue
             for p in prbs:
-                if alloc.tp:
-                    continue
                 start = lay.chunk_address(alloc, j, p)
                 size = lay.chunk_bytes(alloc)
                 if p in plan.erased:
                     case.zero(start, size)
-                    forced += size
-                elif plan.check_llr and (symbol, p) not in plan.uncertain:
-                    case.tolerant(start, llrs[index][start - alloc.llr_base:start - alloc.llr_base + size])
-            if alloc.tp and plan.check_llr and not erased_here:
-                start = lay.chunk_address(alloc, j)
-                size = lay.chunk_bytes(alloc)
-                if not any((symbol, p) in plan.uncertain for p in prbs):
-                    case.tolerant(start, llrs[index][start - alloc.llr_base:start - alloc.llr_base + size])
+                elif plan.check_llr:
+                    case.exact(start, [int(v) & 0xFF for v in
+                                       int_llrs[index][start - alloc.llr_base:start - alloc.llr_base + size]])
         if plan.check_report:
-            flags = lay.RF_ERASED if erased_here else 0
-            used = {lay.update_of_symbol(slot, s) for s in symbols}
             clip = dead = nfloor = 0
-            for cmd in commands:
-                if cmd.prb not in prbs:
-                    continue
-                for update in used:
-                    _, clip_mask, dead_mask = flt.antenna_masks(inputs, cmd.prb, cmd.sym_map, update, sorted(cmd.owner))
-                    floored = estimates[update][cmd.prb].floored(cfg_regs["noise_floor"])
-                    clip |= mask_bits(clip_mask)
-                    dead |= mask_bits(dead_mask)
-                    nfloor |= mask_bits(floored)
-            if nfloor:
-                flags |= lay.RF_NFLOOR
+            for p in prbs:
+                if p in prb_flags:
+                    clip |= prb_flags[p][0]
+                    dead |= prb_flags[p][1]
+                    nfloor |= prb_flags[p][2]
+            flags = (lay.RF_ERASED if erased_here else 0) | (st.drop << lay.RF_DROP_LO) | (
+                lay.RF_NFLOOR if nfloor else 0) | (lay.RF_POWER_BURST if st.power else 0) | (
+                lay.RF_DIST_BURST if st.distance else 0)
+            forced = sum(st.zero)
             words = lay.report_header_words(slot.slot_id, index, res.reason, flags, res.count, forced)
-            if plan.check_flags:
-                words += (0, len(erased_here), 0, 0)
-                case.exact(alloc.report_addr, lay.pack_words(words))
-            else:
+            if alloc.tp:
+                # the IDFT path has no integer section yet, so only layout fields are exact
                 case.exact(alloc.report_addr, lay.pack_words(words[:1]))
-                case.exact(alloc.report_addr + 0x08, lay.pack_words(words[2:]))
+                case.exact(alloc.report_addr + 0x08, lay.pack_words(words[2:3]))
                 case.exact(alloc.report_addr + 0x14, lay.pack_words((len(erased_here), 0)))
-            per_layer = [len(erased_here) * len(symbols) * 12 * qm if i < alloc.nu and not alloc.tp else 0
-                         for i in range(4)]
-            case.exact(alloc.report_addr + 0x50, lay.pack_words(per_layer))
+            else:
+                words += (st.power, len(erased_here), 0, st.distance)
+                case.exact(alloc.report_addr, lay.pack_words(words))
+                sinr, mu = st.report_fields()
+                case.exact(alloc.report_addr + 0x20, lay.pack_words(sinr + mu + st.sat + st.zero))
             case.exact(alloc.report_addr + 0x60, lay.pack_words((plan.health, plan.health >> 32, clip, clip >> 32,
                                                                  dead, dead >> 32, nfloor, nfloor >> 32)))
     erased_total = len({cmd.prb for cmd in commands} & plan.erased)
@@ -245,7 +245,7 @@ def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
     case.written(cq_addr, lay.CQE_BYTES)
     if plan.check_cqe:
         flags = (lay.CF_ERASED if erased_total else 0) | (lay.CF_ZFILL if any_zfill else 0) | (
-            lay.CF_MALFORMED if any_malformed else 0)
+            lay.CF_MALFORMED if any_malformed else 0) | (lay.CF_DROPPED if any_dropped else 0)
         nalloc = slot.nalloc
         if result.refused:
             flags = 0
@@ -260,7 +260,7 @@ def mask_bits(mask):
     return sum(1 << a for a, bit in enumerate(mask) if bit)
 
 
-DEFAULT_REGS = dict(clip_thresh=0x10, dead_thresh=0x100, noise_floor=1)
+DEFAULT_REGS = dict(clip_thresh=0x10, dead_thresh=0x100, noise_floor=1, burst_thresh=0x2000, evm_thresh=0x4000)
 
 
 def host_start(case, slots, ring_size=16, cq_size=16, regs=None):
@@ -291,7 +291,8 @@ def host_finish(case, slots, aborted=0):
 
 def build(case, plans, rng, regs=None, aborted=0):
     cfg_regs = dict(DEFAULT_REGS)
-    register_names = {"clip_thresh": "CLIP_THRESH", "dead_thresh": "DEAD_THRESH", "noise_floor": "NOISE_FLOOR"}
+    register_names = {"clip_thresh": "CLIP_THRESH", "dead_thresh": "DEAD_THRESH", "noise_floor": "NOISE_FLOOR",
+                      "burst_thresh": "BURST_THRESH", "evm_thresh": "EVM_THRESH"}
     host_regs = {}
     for key, value in (regs or {}).items():
         if key in cfg_regs:
@@ -460,9 +461,7 @@ def scenario_fault_scenario(case, rng):
     health = (1 << 0) | (1 << 1)
     cfg = chan.SlotConfig(snr_db=12.0, dead_antennas=(2, 3), junk_antennas=(0, 1), clip_antennas=(4, 5), clip_fraction=0.3,
                           burst=(5, lambda p: p % 4 == 0, 20.0))
-    uncertain = {(5, p) for p in range(case.params.prbs) if p % 4 == 0}
-    plan = SlotPlan(slot, 0, cfg, health=health, uncertain=uncertain)
-    plan.check_flags = False
+    plan = SlotPlan(slot, 0, cfg, health=health)
     case.config("MAXCYCLES 200000")
     build(case, [plan], rng)
 
