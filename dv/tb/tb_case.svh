@@ -26,19 +26,24 @@ class tb_case;
 
   // TOKENS AND NUMBERS
   local function void split(string text, ref string words[$]);
-    string word = "";
+    int start = -1;
+    int stop = text.len();
     words.delete();
     for (int i = 0; i < text.len(); i++) begin
-      byte character = text.getc(i);
-      if (character == "#") break;
-      if (character == " " || character == "\t" || character == "\n" || character == "\r") begin
-        if (word.len() > 0) words.push_back(word);
-        word = "";
-      end else begin
-        word = {word, string'(character)};
+      if (text.getc(i) == "#") begin
+        stop = i;
+        break;
       end
     end
-    if (word.len() > 0) words.push_back(word);
+    for (int i = 0; i <= stop; i++) begin
+      byte character = (i == stop) ? " " : text.getc(i);
+      bit blank = character == " " || character == "\t" || character == "\n" || character == "\r";
+      if (!blank && start < 0) start = i;
+      if (blank && start >= 0) begin
+        words.push_back(text.substr(start, i - 1));
+        start = -1;
+      end
+    end
   endfunction
 
   local function int nibble(byte character);
@@ -135,7 +140,7 @@ class tb_case;
         record.address = a;
         record.value = late_cycle;
         if (in_late) late.push_back(record);
-        else foreach (record.bytes[i]) memory.write_byte(a + i, record.bytes[i]);
+        else memory.write_block(a, record.bytes);
       end
 
       "F": begin

@@ -38,6 +38,22 @@ class tb_memory;
     lines[key] = line;
   endfunction
 
+  function void write_block(longint unsigned address, const ref byte unsigned bytes[$]);
+    int unsigned index = 0;
+    while (index < bytes.size()) begin
+      longint unsigned key = (address + index) >> 6;
+      int unsigned offset = int'((address + index) & 63);
+      bit [511:0] line = '0;
+      if (lines.exists(key)) line = lines[key];
+      while (offset < 64 && index < bytes.size()) begin
+        line[offset * 8+:8] = bytes[index];
+        offset++;
+        index++;
+      end
+      lines[key] = line;
+    end
+  endfunction
+
   function void clear();
     lines.delete();
   endfunction

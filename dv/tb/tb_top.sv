@@ -233,7 +233,7 @@ module tb_top #(
     foreach (test_case.late[i]) begin
       automatic tb_record record = test_case.late[i];
       while (cycle < record.value) @(posedge clk);
-      foreach (record.bytes[j]) memory.write_byte(record.address + j, record.bytes[j]);
+      memory.write_block(record.address, record.bytes);
     end
   end
 
