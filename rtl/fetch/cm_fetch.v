@@ -126,7 +126,17 @@ module cm_fetch #(
   reg  [      CTX_W:0] wr_ptr_q;
 
   wire [    CTX_W-1:0] wr_idx = wr_ptr_q[CTX_W-1:0];
-  assign ctl_cmd_ready = !live_q[wr_idx];
+  // No command is taken in the cycle that reset ends.
+  reg                  run_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  assign ctl_cmd_ready = run_q && !live_q[wr_idx];
   wire cmd_fire = ctl_cmd_valid && ctl_cmd_ready;
 
   // JOBS OF A NEW PRB

@@ -43,13 +43,23 @@ module cm_fetch_drd #(
   localparam [2:0] ST_WAIT = 3'd3;
   localparam [2:0] ST_FILL = 3'd4;
 
-  reg  [       2:0] state_q;
-  reg  [ADDR_W-1:0] addr_q;
-  reg  [       8:0] left_q;  // beats of the request not yet issued
-  reg  [       8:0] burst_q;
-  reg  [       8:0] pend_q;  // beats of the current burst not yet returned
-  reg               final_q;
-  reg               err_q;
+  reg [       2:0] state_q;
+  reg [ADDR_W-1:0] addr_q;
+  reg [       8:0] left_q;  // beats of the request not yet issued
+  reg [       8:0] burst_q;
+  reg [       8:0] pend_q;  // beats of the current burst not yet returned
+  reg              final_q;
+  reg              err_q;
+
+  // No request is taken in the cycle that reset ends.
+  reg              run_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
 
   // BEAT RANGE OF THE REQUEST
   wire [      10:0] bytes_eff = (ctl_drd_bytes == 11'd0) ? 11'd1 : ctl_drd_bytes;
@@ -64,7 +74,7 @@ module cm_fetch_drd #(
   wire [       8:0] cap_beats = (page_beats > 13'd256) ? 9'd256 : page_beats[8:0];
   wire [       8:0] burst_beats = (left_q < cap_beats) ? left_q : cap_beats;
 
-  wire              take = (state_q == ST_IDLE) && ctl_drd_valid;
+  wire              take = run_q && (state_q == ST_IDLE) && ctl_drd_valid;
   wire              req_fire = (state_q == ST_ISSUE) && req_ready;
   wire              fill_beat = (state_q == ST_FILL);
   wire [       8:0] pend_after = pend_q - {8'd0, beat_valid};
@@ -132,7 +142,7 @@ module cm_fetch_drd #(
     end
   end
 
-  assign ctl_drd_ready = (state_q == ST_IDLE);
+  assign ctl_drd_ready = run_q && (state_q == ST_IDLE);
   assign req_valid = (state_q == ST_ISSUE);
   assign req_addr = addr_q;
   assign req_len = burst_q[7:0] - 8'd1;

@@ -1,0 +1,808 @@
+// Self-checking bench of cm_fetch: three AXI read responders with random latency, order
+// and faults, a PRB command driver over a fake table bank, and checkers of both streams
+// and of descriptor reads. Expected items come from the memory layouts, not the design.
+module fetch_bench #(
+    parameter integer LAYERS = 4,
+    parameter integer ANTENNAS = 8,
+    parameter integer PRBS = 6,
+    parameter integer SLOTS = 8,
+    parameter integer PRBS_PER_SLOT = 6
+);
+
+  `include "cm_defs.vh"
+  `include "cm_tab.vh"
+
+  localparam integer NA = ANTENNAS;
+  localparam integer DW = 8 * NA;
+  localparam integer TAB_W = 2 * CM_BANK_W;
+  localparam integer REC = 4 * LAYERS + LAYERS / 2 + 2;
+  localparam integer TIMEOUT = 4000;
+  localparam integer LAT_MIN = 150;
+  localparam integer LAT_MAX = 400;
+  localparam integer STALL_LIMIT = 60000;
+  localparam longint WATCHDOG = 3_000_000;
+  localparam real RATE_MIN = 0.95;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+  logic rst_n;
+  initial rst_n = 1'b0;
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT SIGNALS
+  logic ctl_clear = 1'b0;
+  logic ctl_quiesce = 1'b0;
+  wire fet_idle;
+  wire [4:0] arid[3];
+  wire [39:0] araddr[3];
+  wire [7:0] arlen[3];
+  wire [2:0] arsize[3];
+  wire [1:0] arburst[3];
+  wire arvalid[3];
+  logic arready[3];
+  logic [4:0] rid[3];
+  logic [DW-1:0] rdata[3];
+  logic [1:0] rresp[3];
+  logic rlast[3];
+  logic rvalid[3];
+  wire rready[3];
+
+  logic ctl_cmd_valid = 1'b0;
+  wire ctl_cmd_ready;
+  logic [255:0] ctl_cmd_hdr = '0;
+  logic ctl_drd_valid = 1'b0;
+  wire ctl_drd_ready;
+  logic [39:0] ctl_drd_addr = '0;
+  logic [10:0] ctl_drd_bytes = '0;
+  wire fet_drd_valid;
+  wire [DW-1:0] fet_drd_data;
+  wire fet_drd_last;
+  wire fet_drd_err;
+  logic [TAB_W-1:0] ctl_tab = '0;
+  logic [1:0] ctl_abort = 2'b00;
+  logic [15:0] clip_thresh;
+  wire fet_smp_valid;
+  logic fet_smp_ready = 1'b0;
+  wire [1:0] fet_smp_kind;
+  wire [255:0] fet_smp_hdr;
+  wire [DW-1:0] fet_smp_data;
+  wire fet_est_valid;
+  logic fet_est_ready = 1'b0;
+  wire [1:0] fet_est_kind;
+  wire [255:0] fet_est_hdr;
+  wire [63:0] fet_est_clip;
+  wire [DW-1:0] fet_est_data;
+
+  cm_fetch #(
+      .LAYERS  (LAYERS),
+      .ANTENNAS(ANTENNAS),
+      .PRBS    (PRBS),
+      .HDR_W   (256),
+      .TAB_W   (TAB_W)
+  ) dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctl_clear          (ctl_clear),
+      .ctl_quiesce        (ctl_quiesce),
+      .fet_idle           (fet_idle),
+      .m_axi_a_arid       (arid[0]),
+      .m_axi_a_araddr     (araddr[0]),
+      .m_axi_a_arlen      (arlen[0]),
+      .m_axi_a_arsize     (arsize[0]),
+      .m_axi_a_arburst    (arburst[0]),
+      .m_axi_a_arvalid    (arvalid[0]),
+      .m_axi_a_arready    (arready[0]),
+      .m_axi_a_rid        (rid[0]),
+      .m_axi_a_rdata      (rdata[0]),
+      .m_axi_a_rresp      (rresp[0]),
+      .m_axi_a_rlast      (rlast[0]),
+      .m_axi_a_rvalid     (rvalid[0]),
+      .m_axi_a_rready     (rready[0]),
+      .m_axi_b_arid       (arid[1]),
+      .m_axi_b_araddr     (araddr[1]),
+      .m_axi_b_arlen      (arlen[1]),
+      .m_axi_b_arsize     (arsize[1]),
+      .m_axi_b_arburst    (arburst[1]),
+      .m_axi_b_arvalid    (arvalid[1]),
+      .m_axi_b_arready    (arready[1]),
+      .m_axi_b_rid        (rid[1]),
+      .m_axi_b_rdata      (rdata[1]),
+      .m_axi_b_rresp      (rresp[1]),
+      .m_axi_b_rlast      (rlast[1]),
+      .m_axi_b_rvalid     (rvalid[1]),
+      .m_axi_b_rready     (rready[1]),
+      .m_axi_c_arid       (arid[2]),
+      .m_axi_c_araddr     (araddr[2]),
+      .m_axi_c_arlen      (arlen[2]),
+      .m_axi_c_arsize     (arsize[2]),
+      .m_axi_c_arburst    (arburst[2]),
+      .m_axi_c_arvalid    (arvalid[2]),
+      .m_axi_c_arready    (arready[2]),
+      .m_axi_c_rid        (rid[2]),
+      .m_axi_c_rdata      (rdata[2]),
+      .m_axi_c_rresp      (rresp[2]),
+      .m_axi_c_rlast      (rlast[2]),
+      .m_axi_c_rvalid     (rvalid[2]),
+      .m_axi_c_rready     (rready[2]),
+      .ctl_cmd_valid      (ctl_cmd_valid),
+      .ctl_cmd_ready      (ctl_cmd_ready),
+      .ctl_cmd_hdr        (ctl_cmd_hdr),
+      .ctl_drd_valid      (ctl_drd_valid),
+      .ctl_drd_ready      (ctl_drd_ready),
+      .ctl_drd_addr       (ctl_drd_addr),
+      .ctl_drd_bytes      (ctl_drd_bytes),
+      .fet_drd_valid      (fet_drd_valid),
+      .fet_drd_data       (fet_drd_data),
+      .fet_drd_last       (fet_drd_last),
+      .fet_drd_err        (fet_drd_err),
+      .ctl_tab            (ctl_tab),
+      .ctl_abort          (ctl_abort),
+      .ctl_cfg_clip_thresh(clip_thresh),
+      .ctl_cfg_rd_timeout (TIMEOUT[15:0]),
+      .fet_smp_valid      (fet_smp_valid),
+      .fet_smp_ready      (fet_smp_ready),
+      .fet_smp_kind       (fet_smp_kind),
+      .fet_smp_hdr        (fet_smp_hdr),
+      .fet_smp_data       (fet_smp_data),
+      .fet_est_valid      (fet_est_valid),
+      .fet_est_ready      (fet_est_ready),
+      .fet_est_kind       (fet_est_kind),
+      .fet_est_hdr        (fet_est_hdr),
+      .fet_est_clip       (fet_est_clip),
+      .fet_est_data       (fet_est_data)
+  );
+
+  // ERROR COUNT
+  int errors = 0;
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 20) $display("ERROR at cycle %0d: %s", cycle, what);
+  endtask
+
+  // MEMORY CONTENTS
+  // Every 32-bit word is a hash of its address, with about one mantissa in eight
+  // forced to full scale so that clip counts cross the threshold on some antennas.
+  function automatic logic [31:0] word_at(input longint unsigned addr);
+    longint unsigned h;
+    logic [31:0] w;
+    h = (addr >> 2) * 64'h9E3779B97F4A7C15;
+    h = h ^ (h >> 31);
+    h = h * 64'hBF58476D1CE4E5B9;
+    h = h ^ (h >> 29);
+    w = h[63:32];
+    if (h[6:4] == 3'd0) w[15:0] = 16'h7FFF;
+    else if (h[6:4] == 3'd1) w[15:0] = 16'h8000;
+    if (h[10:8] == 3'd0) w[31:16] = 16'h8000;
+    return w;
+  endfunction
+
+  function automatic logic [DW-1:0] beat_at(input longint unsigned addr);
+    logic [DW-1:0] b;
+    for (int k = 0; k < NA / 4; k++) b[32*k+:32] = word_at(addr + 4 * k);
+    return b;
+  endfunction
+
+  function automatic int popcount(input logic [13:0] bits);
+    int n = 0;
+    for (int i = 0; i < 14; i++) n += bits[i];
+    return n;
+  endfunction
+
+  function automatic int sym_of(input logic [13:0] bits, input int rank);
+    int n = 0;
+    for (int l = 0; l < 14; l++) begin
+      if (bits[l]) begin
+        if (n == rank) return l;
+        n++;
+      end
+    end
+    return -1;
+  endfunction
+
+  // COMMANDS
+  typedef struct {
+    logic [255:0] hdr;
+    int slot;
+    int bank;
+    int prb;
+    logic [13:0] sym;
+    logic [1:0] upd;
+    longint unsigned sbase;
+    longint unsigned ebase;
+    longint unsigned cbase;
+    bit err;
+    bit abort_slot;
+    bit must_abort;
+    longint accept_cycle;
+    int first_psym;
+    bit smp_done;
+    bit est_done;
+    bit seen;
+    logic [255:0] seen_hdr;
+  } cmd_t;
+
+  cmd_t cmds[$];
+  int cmd_lo = 0;  // oldest command still in flight
+  int psym_count = 0;
+  int slot_abort_seen[int];
+  int slot_of_abort = -1;
+
+  // DESCRIPTOR READS
+  bit drd_busy = 0;
+  bit drd_fault = 0;
+  longint unsigned drd_lo, drd_hi, drd_next;
+  int drd_done = 0;
+  int drd_beats = 0;
+
+  // FIGURES
+  int max_out[3] = '{0, 0, 0};
+  int page_splits = 0;
+  int bursts_total = 0;
+  int faults_injected = 0;
+  int prb_erased = 0;
+  int prb_aborted = 0;
+  int prb_clean = 0;
+  int clip_set = 0;
+  int clip_clear = 0;
+  longint last_progress = 0;
+
+  // AXI READ RESPONDERS
+  typedef struct {
+    int id;
+    longint unsigned addr;
+    int len;
+    int beat;
+    longint ready_at;
+    longint t_issue;
+    int fault;  // 0 none, 1 SLVERR, 2 DECERR, 3 hung
+    int err_beat;
+  } burst_t;
+
+  burst_t outq[3][$];
+  int cur[3] = '{-1, -1, -1};
+  int ar_ready_pct = 70;
+  int r_gap_pct = 15;
+  int fault_pm = 12;  // faults per thousand bursts
+  bit faults_on = 1;
+  bit prev_arvalid[3] = '{0, 0, 0};
+  bit prev_quiesce = 0;
+
+  function automatic bit in_range(input longint unsigned a, input int beats,
+                                  input longint unsigned lo, input longint unsigned bytes);
+    return (a >= lo) && (a + beats * NA <= lo + bytes);
+  endfunction
+
+  // Finds the command that owns a burst and checks the manager it came on.
+  function automatic int owner(input int m, input longint unsigned a, input int beats);
+    for (int i = cmd_lo; i < cmds.size(); i++) begin
+      if (m < 2) begin
+        for (int r = 0; r < popcount(cmds[i].sym); r++) begin
+          int l = sym_of(cmds[i].sym, r);
+          longint unsigned idx = l * PRBS + cmds[i].prb;
+          if (in_range(a, beats, cmds[i].ebase + idx * NA, NA) ||
+              in_range(a, beats, cmds[i].sbase + idx * 48 * NA, 48 * NA)) begin
+            if ((cmds[i].first_psym + r) % 2 != m)
+              fail($sformatf("PRB-symbol %0d of PRB %0d read on manager %0d",
+                             cmds[i].first_psym + r, cmds[i].prb, m));
+            return i;
+          end
+        end
+      end else begin
+        for (int u = 0; u < 2; u++) begin
+          longint unsigned idx = u * PRBS + cmds[i].prb;
+          if (cmds[i].upd[u] && in_range(a, beats, cmds[i].cbase + idx * REC * NA, REC * NA))
+            return i;
+        end
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic accept_burst(input int m);
+    burst_t b;
+    int i;
+    int roll;
+    b.id = arid[m];
+    b.addr = araddr[m];
+    b.len = arlen[m];
+    b.beat = 0;
+    b.t_issue = cycle;
+    b.fault = 0;
+    b.err_beat = 0;
+    bursts_total++;
+    foreach (outq[m][k]) if (outq[m][k].id == b.id) fail($sformatf("ID %0d reused on manager %0d", b.id, m));
+    if (arsize[m] != $clog2(NA) || arburst[m] != 2'b01) fail("AR size or burst type");
+    if (b.addr % NA != 0) fail("unaligned AR address");
+    if ((b.addr % 4096) + (b.len + 1) * NA > 4096) fail($sformatf("burst at %h crosses 4 KB", b.addr));
+    if (((b.addr + (b.len + 1) * NA) % 4096) == 0) page_splits++;
+    roll = $urandom_range(0, 999);
+    if (faults_on && roll < fault_pm) begin
+      b.fault = 1 + (roll % 3);
+      b.err_beat = $urandom_range(0, b.len);
+      faults_injected++;
+    end
+    b.ready_at = cycle + ((b.fault == 3) ? TIMEOUT + $urandom_range(300, 1500) :
+                                           $urandom_range(LAT_MIN, LAT_MAX));
+    i = owner(m, b.addr, b.len + 1);
+    if (i >= 0) begin
+      if (b.fault != 0) cmds[i].err = 1;
+    end else if (m == 2 && drd_busy && b.addr >= drd_lo && b.addr + (b.len + 1) * NA <= drd_hi) begin
+      if (b.addr != drd_next) fail("descriptor bursts out of order");
+      drd_next = b.addr + (b.len + 1) * NA;
+      if (b.fault != 0) drd_fault = 1;
+    end else begin
+      fail($sformatf("burst at %h on manager %0d belongs to no read", b.addr, m));
+    end
+    outq[m].push_back(b);
+    if (outq[m].size() > max_out[m]) max_out[m] = outq[m].size();
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int m = 0; m < 3; m++) begin
+        arready[m] <= 1'b0;
+        rvalid[m]  <= 1'b0;
+        rlast[m]   <= 1'b0;
+        rid[m]     <= '0;
+        rresp[m]   <= 2'b00;
+        rdata[m]   <= '0;
+        outq[m].delete();
+        cur[m] = -1;
+      end
+    end else begin
+      for (int m = 0; m < 3; m++) begin
+        // beat taken
+        if (rvalid[m] && rready[m]) begin
+          automatic burst_t b = outq[m][cur[m]];
+          if (b.beat == b.len) begin
+            if (b.fault != 3 && cycle - b.t_issue > TIMEOUT - 64)
+              fail("responder latency came within 64 cycles of the timeout");
+            outq[m].delete(cur[m]);
+          end else begin
+            outq[m][cur[m]].beat++;
+          end
+          cur[m] = -1;
+        end
+        if (arvalid[m] && !prev_arvalid[m] && prev_quiesce) fail("new AR during quiesce");
+        prev_arvalid[m] = arvalid[m];
+        if (arvalid[m] && arready[m]) accept_burst(m);
+        arready[m] <= ($urandom_range(0, 99) < ar_ready_pct);
+
+        // next beat, from any ready burst
+        if (cur[m] < 0 || !rvalid[m]) begin
+          automatic int ready[$];
+          foreach (outq[m][k]) if (outq[m][k].ready_at <= cycle) ready.push_back(k);
+          if (ready.size() > 0 && $urandom_range(0, 99) >= r_gap_pct) begin
+            automatic int k = ready[$urandom_range(0, ready.size() - 1)];
+            automatic burst_t b = outq[m][k];
+            cur[m] = k;
+            rvalid[m] <= 1'b1;
+            rid[m] <= b.id[4:0];
+            rlast[m] <= (b.beat == b.len);
+            rdata[m] <= (b.fault == 0) ? beat_at(b.addr + b.beat * NA) :
+                beat_at(b.addr + b.beat * NA) ^ {DW{1'b1}};
+            rresp[m] <= ((b.fault == 1 || b.fault == 2) && b.beat == b.err_beat) ?
+                ((b.fault == 1) ? CM_RESP_SLVERR : CM_RESP_DECERR) : CM_RESP_OKAY;
+          end else begin
+            cur[m] = -1;
+            rvalid[m] <= 1'b0;
+          end
+        end
+      end
+      prev_quiesce = ctl_quiesce;
+    end
+  end
+
+  // SAMPLE STREAM CHECKER
+  int smp_i = 0;
+  int smp_item = -1;
+  bit smp_erased;
+  bit rate_on = 0;
+  int rate_slot = -1;
+  longint rate_start = -1;
+  longint rate_end = 0;
+  longint rate_items = 0;
+
+  function automatic logic [255:0] check_head(input int i, input logic [255:0] got);
+    logic [255:0] expect_hdr = cmds[i].hdr;
+    bit aborted = got[CM_HDR_ABORT];
+    if (aborted && !cmds[i].abort_slot) fail($sformatf("PRB %0d aborted outside the abort", cmds[i].prb));
+    if (!aborted && cmds[i].must_abort) fail($sformatf("PRB %0d accepted under abort not aborted", cmds[i].prb));
+    if (cmds[i].abort_slot) begin
+      if (aborted) slot_abort_seen[cmds[i].slot] = 1;
+      else if (slot_abort_seen.exists(cmds[i].slot)) fail("abort flags not monotone in the slot");
+    end
+    expect_hdr[CM_HDR_RDERR] = cmds[i].err;
+    expect_hdr[CM_HDR_ABORT] = aborted;
+    expect_hdr[CM_HDR_ERASE] = cmds[i].err || aborted;
+    if (got !== expect_hdr)
+      fail($sformatf("head of PRB %0d: got %h expected %h", cmds[i].prb, got, expect_hdr));
+    if (cmds[i].seen && cmds[i].seen_hdr !== got) fail("heads of one PRB differ between streams");
+    if (!cmds[i].seen) begin
+      if (expect_hdr[CM_HDR_ERASE]) prb_erased++;
+      else prb_clean++;
+      if (aborted) prb_aborted++;
+    end
+    cmds[i].seen = 1;
+    cmds[i].seen_hdr = got;
+    return expect_hdr;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && !ctl_clear && fet_smp_valid && fet_smp_ready) begin
+      last_progress = cycle;
+      if (smp_i >= cmds.size()) begin
+        fail("sample item without a command");
+      end else if (smp_item < 0) begin
+        logic [255:0] h;
+        if (fet_smp_kind != CM_KIND_HEAD) fail($sformatf("sample stream: head expected, kind %0d", fet_smp_kind));
+        h = check_head(smp_i, fet_smp_hdr);
+        smp_erased = h[CM_HDR_ERASE];
+        smp_item = 0;
+        if (rate_on && cmds[smp_i].slot == rate_slot && rate_start < 0) rate_start = cycle;
+      end else begin
+        automatic int r = smp_item / 49;
+        automatic int j = smp_item % 49;
+        automatic int l = sym_of(cmds[smp_i].sym, r);
+        automatic longint unsigned idx = l * PRBS + cmds[smp_i].prb;
+        logic [DW-1:0] want;
+        logic [1:0] kind;
+        if (j == 0) begin
+          want = beat_at(cmds[smp_i].ebase + idx * NA);
+          want = want & {{(DW - 4 * NA) {1'b0}}, {(4 * NA) {1'b1}}};
+          kind = CM_KIND_EXP;
+        end else begin
+          want = beat_at(cmds[smp_i].sbase + (idx * 48 + j - 1) * NA);
+          kind = CM_KIND_DATA;
+        end
+        if (smp_erased) want = '0;
+        if (fet_smp_kind != kind) fail($sformatf("sample item %0d of PRB %0d: kind %0d", smp_item, cmds[smp_i].prb, fet_smp_kind));
+        else if (fet_smp_data !== want) fail($sformatf("sample item %0d of PRB %0d: data", smp_item, cmds[smp_i].prb));
+        smp_item++;
+      end
+      if (rate_on && smp_i < cmds.size() && cmds[smp_i].slot == rate_slot) begin
+        rate_items++;
+        rate_end = cycle;
+      end
+      if (smp_i < cmds.size() && smp_item == 49 * popcount(cmds[smp_i].sym)) begin
+        cmds[smp_i].smp_done = 1;
+        smp_i++;
+        smp_item = -1;
+      end
+    end
+  end
+
+  // ESTIMATE STREAM CHECKER
+  int est_i = 0;
+  int est_item = -1;
+  bit est_erased;
+
+  function automatic logic [63:0] clip_mask(input int i);
+    logic [63:0] mask = '0;
+    for (int a = 0; a < NA; a++) begin
+      int count = 0;
+      for (int r = 0; r < popcount(cmds[i].sym); r++) begin
+        longint unsigned idx = sym_of(cmds[i].sym, r) * PRBS + cmds[i].prb;
+        for (int s = 0; s < 12; s++) begin
+          logic [31:0] w = word_at(cmds[i].sbase + (idx * 12 + s) * 4 * NA + 4 * a);
+          count += (w[15:0] == 16'h7FFF || w[15:0] == 16'h8000);
+          count += (w[31:16] == 16'h7FFF || w[31:16] == 16'h8000);
+        end
+      end
+      mask[a] = (count >= clip_thresh);
+    end
+    return mask;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && !ctl_clear && fet_est_valid && fet_est_ready) begin
+      last_progress = cycle;
+      if (est_i >= cmds.size()) begin
+        fail("estimate item without a command");
+      end else if (est_item < 0) begin
+        logic [255:0] h;
+        logic [63:0] want_clip;
+        if (fet_est_kind != CM_KIND_HEAD) fail("estimate stream: head expected");
+        h = check_head(est_i, fet_est_hdr);
+        est_erased = h[CM_HDR_ERASE];
+        want_clip = est_erased ? 64'd0 : clip_mask(est_i);
+        if (fet_est_clip !== want_clip)
+          fail($sformatf("clip mask of PRB %0d: got %h expected %h", cmds[est_i].prb, fet_est_clip, want_clip));
+        if (!est_erased) begin
+          clip_set += $countones(want_clip);
+          clip_clear += NA - $countones(want_clip);
+        end
+        est_item = 0;
+      end else begin
+        automatic int rank = est_item / REC;
+        automatic int u = (cmds[est_i].upd[0] && rank == 0) ? 0 : 1;
+        automatic longint unsigned idx = u * PRBS + cmds[est_i].prb;
+        automatic logic [DW-1:0] want = beat_at(cmds[est_i].cbase + idx * REC * NA + (est_item % REC) * NA);
+        if (est_erased) want = '0;
+        if (fet_est_kind != CM_KIND_DATA) fail("estimate item kind");
+        else if (fet_est_data !== want) fail($sformatf("estimate item %0d of PRB %0d: data", est_item, cmds[est_i].prb));
+        est_item++;
+      end
+      if (est_i < cmds.size() &&
+          est_item == REC * (cmds[est_i].upd[0] + cmds[est_i].upd[1])) begin
+        cmds[est_i].est_done = 1;
+        est_i++;
+        est_item = -1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    while (cmd_lo < cmds.size() && cmds[cmd_lo].smp_done && cmds[cmd_lo].est_done) cmd_lo++;
+  end
+
+  // DESCRIPTOR READ CHECKER
+  always @(posedge clk) begin
+    if (rst_n && fet_drd_valid) begin
+      last_progress = cycle;
+      if (!drd_busy) begin
+        fail("descriptor beat without a request");
+      end else begin
+        automatic bit final_beat = (drd_lo + (drd_beats + 1) * NA == drd_hi);
+        if (!drd_fault && fet_drd_data !== beat_at(drd_lo + drd_beats * NA))
+          fail($sformatf("descriptor beat %0d data", drd_beats));
+        if (fet_drd_last !== final_beat) fail("descriptor last flag");
+        if (final_beat && fet_drd_err !== drd_fault) fail("descriptor error flag");
+        if (!final_beat && fet_drd_err) fail("descriptor error before the last beat");
+        drd_beats++;
+        if (final_beat) begin
+          drd_busy = 0;
+          drd_done++;
+        end
+      end
+    end
+  end
+
+  // STREAM READY
+  bit ready_full = 0;
+  always @(posedge clk) begin
+    fet_smp_ready <= ready_full || ($urandom_range(0, 99) < 75);
+    fet_est_ready <= ready_full || ($urandom_range(0, 99) < 75);
+  end
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG) begin
+      $display("ERROR: watchdog expired at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+    if (rst_n && cycle - last_progress > STALL_LIMIT) begin
+      $display("ERROR: no progress for %0d cycles (sample PRB %0d item %0d, estimate PRB %0d item %0d, %0d commands)",
+               STALL_LIMIT, smp_i, smp_item, est_i, est_item, cmds.size());
+      $fatal(1, "stall");
+    end
+  end
+
+  // DRIVER
+  task automatic wait_slot_done(input int s);
+    if (s < 0) return;
+    forever begin
+      bit done = 1;
+      foreach (cmds[i]) if (cmds[i].slot == s && !(cmds[i].smp_done && cmds[i].est_done)) done = 0;
+      if (done) break;
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic descriptor_read(input longint unsigned region);
+    longint unsigned a = region + 40'h0_3000_0000 + $urandom_range(0, 1 << 14);
+    int bytes = $urandom_range(1, 1024);
+    drd_lo = (a / NA) * NA;
+    drd_hi = ((a + bytes - 1) / NA + 1) * NA;
+    drd_next = drd_lo;
+    drd_fault = 0;
+    drd_beats = 0;
+    drd_busy = 1;
+    ctl_drd_addr <= a[39:0];
+    ctl_drd_bytes <= bytes[10:0];
+    ctl_drd_valid <= 1'b1;
+    do @(posedge clk); while (!ctl_drd_ready);
+    ctl_drd_valid <= 1'b0;
+  endtask
+
+  // Runs one slot: programs its bank, then sends its PRB commands in ascending order.
+  task automatic run_slot(input int s, input bit full_load, input int abort_after,
+                          input int quiesce_after);
+    int bank = s % 2;
+    longint unsigned region = longint'(s + 1) << 32;
+    longint unsigned sbase = region + 64 * $urandom_range(0, 63);
+    longint unsigned ebase = region + 40'h0_1000_0000 + NA * $urandom_range(0, 4096 / NA - 1);
+    longint unsigned cbase = region + 40'h0_2000_0000 + 64 * $urandom_range(0, 63);
+    int prbs[$];
+    int sent = 0;
+    wait_slot_done(s - 2);
+    ctl_tab[bank*CM_BANK_W+CM_SR_SMPBASE_LO+:40] = sbase[39:0];
+    ctl_tab[bank*CM_BANK_W+CM_SR_EXPBASE_LO+:40] = ebase[39:0];
+    ctl_tab[bank*CM_BANK_W+CM_SR_ESTBASE_LO+:40] = cbase[39:0];
+    if (PRBS <= PRBS_PER_SLOT) begin
+      for (int p = 0; p < PRBS; p++) if (full_load || $urandom_range(0, 99) < 75) prbs.push_back(p);
+      if (prbs.size() == 0) prbs.push_back($urandom_range(0, PRBS - 1));
+    end else begin
+      int p = $urandom_range(0, PRBS - 1 - 2 * PRBS_PER_SLOT);
+      for (int k = 0; k < PRBS_PER_SLOT; k++) begin
+        prbs.push_back(p);
+        p += full_load ? 1 : $urandom_range(1, 2);
+      end
+    end
+    foreach (prbs[k]) begin
+      cmd_t c;
+      logic [13:0] sym;
+      logic [1:0] upd;
+      if (full_load) begin
+        sym = 14'h3FFB;
+        upd = 2'b11;
+      end else begin
+        sym = $urandom();
+        if (sym == 14'h3FFF) sym[$urandom_range(0, 13)] = 1'b0;
+        if (sym == 0) sym[$urandom_range(0, 13)] = 1'b1;
+        upd = $urandom_range(1, 3);
+      end
+      c.hdr = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+      c.hdr[CM_HDR_BANK] = bank[0];
+      c.hdr[CM_HDR_FIRST] = (k == 0);
+      c.hdr[CM_HDR_LAST] = (k == prbs.size() - 1);
+      c.hdr[CM_HDR_ERASE] = 1'b0;
+      c.hdr[CM_HDR_ABORT] = 1'b0;
+      c.hdr[CM_HDR_RDERR] = 1'b0;
+      c.hdr[CM_HDR_UPD_LO+:2] = upd;
+      c.hdr[CM_HDR_PRB_LO+:9] = prbs[k][8:0];
+      c.hdr[CM_HDR_SYM_LO+:14] = sym;
+      c.slot = s;
+      c.bank = bank;
+      c.prb = prbs[k];
+      c.sym = sym;
+      c.upd = upd;
+      c.sbase = sbase;
+      c.ebase = ebase;
+      c.cbase = cbase;
+      c.err = 0;
+      c.abort_slot = (abort_after >= 0);
+      c.smp_done = 0;
+      c.est_done = 0;
+      c.seen = 0;
+      if (sent == abort_after) begin
+        ctl_abort[bank] <= 1'b1;
+        slot_of_abort = s;
+        repeat ($urandom_range(0, 200)) @(posedge clk);
+      end
+      if (sent == quiesce_after) return;
+      repeat ($urandom_range(0, full_load ? 0 : 40)) @(posedge clk);
+      ctl_cmd_hdr <= c.hdr;
+      ctl_cmd_valid <= 1'b1;
+      do @(posedge clk); while (!ctl_cmd_ready);
+      ctl_cmd_valid <= 1'b0;
+      c.accept_cycle = cycle;
+      c.must_abort = ctl_abort[bank];
+      c.first_psym = psym_count;
+      psym_count += popcount(sym);
+      cmds.push_back(c);
+      sent++;
+      if (!drd_busy && $urandom_range(0, 99) < 15) fork descriptor_read(region); join_none
+    end
+  endtask
+
+  // Holds the abort of a slot until all its PRBs have left on both streams.
+  task automatic release_abort(input int s);
+    wait_slot_done(s);
+    ctl_abort[s%2] <= 1'b0;
+  endtask
+
+  real rate;
+
+  initial begin
+    int abort_slot;
+    clip_thresh = $urandom_range(4, 24);
+    $display("cm_fetch bench: LAYERS %0d ANTENNAS %0d PRBS %0d, clip threshold %0d",
+             LAYERS, ANTENNAS, PRBS, clip_thresh);
+
+    // reset, with every valid and ready output low
+    repeat (5) begin
+      @(posedge clk);
+      if ({arvalid[0], arvalid[1], arvalid[2], rready[0], rready[1], rready[2], fet_smp_valid,
+           fet_est_valid, fet_drd_valid, ctl_cmd_ready, ctl_drd_ready} !== 11'd0)
+        fail("valid or ready output high in reset");
+    end
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // random traffic with faults and one aborted slot
+    abort_slot = SLOTS / 2;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (s == abort_slot) begin
+        run_slot(s, 0, $urandom_range(1, 3), -1);
+        fork release_abort(abort_slot); join_none
+      end else begin
+        run_slot(s, 0, -1, -1);
+      end
+    end
+    wait_slot_done(SLOTS - 1);
+    wait (!drd_busy);
+
+    // full load, measured with the streams always ready
+    faults_on = 0;
+    ar_ready_pct = 100;
+    r_gap_pct = 0;
+    ready_full = 1;
+    rate_on = 1;
+    rate_slot = SLOTS;
+    run_slot(SLOTS, 1, -1, -1);
+    wait_slot_done(SLOTS);
+    rate = real'(rate_items) / real'(rate_end - rate_start + 1);
+
+    // quiesce in mid-traffic, clear, then one clean slot
+    faults_on = 1;
+    ar_ready_pct = 70;
+    r_gap_pct = 15;
+    ready_full = 0;
+    wait (!drd_busy);
+    run_slot(SLOTS + 1, 0, -1, 3);
+    repeat ($urandom_range(50, 300)) @(posedge clk);
+    ctl_quiesce <= 1'b1;
+    begin
+      automatic longint start = cycle;
+      do @(posedge clk); while (!(fet_idle && outq[0].size() == 0 && outq[1].size() == 0 &&
+                                  outq[2].size() == 0) && cycle - start < 3 * TIMEOUT);
+      if (!fet_idle) fail("fet_idle not reached under quiesce");
+      $display("quiesce to idle: %0d cycles", cycle - start);
+    end
+    wait (!drd_busy);
+    ctl_clear <= 1'b1;
+    @(posedge clk);
+    ctl_clear <= 1'b0;
+    ctl_quiesce <= 1'b0;
+    for (int i = 0; i < cmds.size(); i++) begin
+      cmds[i].smp_done = 1;
+      cmds[i].est_done = 1;
+    end
+    smp_i = cmds.size();
+    est_i = cmds.size();
+    smp_item = -1;
+    est_item = -1;
+    psym_count = 0;
+    last_progress = cycle;
+    repeat (20) begin
+      @(posedge clk);
+      if (fet_smp_valid || fet_est_valid) fail("stream item after clear");
+    end
+    run_slot(SLOTS + 2, 0, -1, -1);
+    wait_slot_done(SLOTS + 2);
+    wait (!drd_busy);
+
+    // drain late bursts
+    begin
+      automatic longint start = cycle;
+      while ((outq[0].size() + outq[1].size() + outq[2].size()) > 0 && cycle - start < 3 * TIMEOUT)
+        @(posedge clk);
+    end
+    repeat (50) @(posedge clk);
+    if (!fet_idle) fail("fet_idle low after all bursts returned");
+
+    // FIGURES AND COVERAGE OF THE CHECKS
+    $display("commands %0d, PRBs clean %0d, erased %0d (aborted %0d)", cmds.size(), prb_clean,
+             prb_erased, prb_aborted);
+    $display("bursts %0d, faults injected %0d, page splits %0d", bursts_total, faults_injected,
+             page_splits);
+    $display("most bursts outstanding: A %0d, B %0d, C %0d", max_out[0], max_out[1], max_out[2]);
+    $display("descriptor reads %0d, clip flags set %0d clear %0d", drd_done, clip_set, clip_clear);
+    $display("full-load sample stream: %0d items in %0d cycles, %0.3f items per cycle", rate_items,
+             rate_end - rate_start + 1, rate);
+    if (max_out[0] < 32) fail("manager A never reached 32 bursts outstanding");
+    if (prb_erased == 0 || prb_clean == 0 || prb_aborted == 0) fail("erase cases not all covered");
+    if (page_splits == 0) fail("no burst was split at a 4 KB boundary");
+    if (drd_done == 0) fail("no descriptor read ran");
+    if (clip_set == 0 || clip_clear == 0) fail("clip flags not both seen");
+    if (rate < RATE_MIN) fail($sformatf("sample stream rate %0.3f below %0.2f", rate, RATE_MIN));
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    if (errors != 0) $error("cm_fetch bench failed");
+    $finish;
+  end
+
+endmodule
