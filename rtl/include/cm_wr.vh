@@ -1,0 +1,72 @@
+// Constants of the write unit: contexts, queue depths, burst caps and source codes.
+// Included inside module bodies, so every name here is a localparam.
+
+// SLOT CONTEXTS
+// Two live banks plus one aborted slot that is still zero-filling.
+localparam integer WR_CTX = 3;
+localparam integer WR_CTX_W = 2;
+
+// QUEUES AND BURST CAPS
+localparam integer WR_OUTSTANDING = 32;  // bursts waiting for their B response
+localparam integer WR_WFIFO_DEPTH = 8;  // write beats behind the arbiter
+localparam integer WR_TP_FIFO_DEPTH = 32;  // packed DFT-s-OFDM beats
+localparam integer WR_TP_MAX_BEATS = 16;
+localparam integer WR_ZF_MAX_BEATS = 16;
+localparam integer WR_RPT_MAX_BEATS = 256;
+localparam integer WR_CQE_MAX_BEATS = 256;
+localparam integer WR_CP_MAX_BEATS = 256;
+localparam integer WR_ZF_CREDIT = 3;  // other beats after which zero-fill goes first
+
+// CHUNK GEOMETRY
+localparam integer WR_CHUNK_MAX_BYTES = 384;  // 12 REs x 4 layers x 8 bits
+localparam integer WR_REC_BYTES = 32;  // one RE of up to 4 layers x 8 bits
+localparam integer WR_BYTES_W = 24;  // byte counts of one range
+
+// WRITE SOURCES, ALSO THE ARBITER INPUT INDEX
+localparam integer WR_SRC_CQE = 0;
+localparam integer WR_SRC_RPT = 1;
+localparam integer WR_SRC_CP = 2;
+localparam integer WR_SRC_TP = 3;
+localparam integer WR_SRC_ZF = 4;
+localparam integer WR_SRCS = 5;
+
+// BURST TAG {chunk end, source, context, allocation}
+localparam integer WR_TAG_ALLOC_LO = 0;
+localparam integer WR_TAG_CTX_LO = 5;
+localparam integer WR_TAG_SRC_LO = 7;
+localparam integer WR_TAG_END = 10;
+localparam integer WR_TAG_W = 11;
+
+// PER-ALLOCATION ACCUMULATORS
+localparam integer WR_ACC_FZ_LO = 0;  // LLRs forced to zero, 24 bits
+localparam integer WR_ACC_PB_LO = 24;  // power bursts, 12 bits
+localparam integer WR_ACC_DB_LO = 36;  // distance bursts, 12 bits
+localparam integer WR_ACC_ER_LO = 48;  // erased PRBs, 9 bits
+localparam integer WR_ACC_WE_LO = 57;  // write errors, 12 bits
+localparam integer WR_ACC_NSET_LO = 69;  // W sets used, 10 bits
+localparam integer WR_ACC_DROP_LO = 79;  // dropped layers, 4 bits
+localparam integer WR_ACC_SAT_LO = 83;  // 4 x 20 bits
+localparam integer WR_ACC_LZ_LO = 163;  // 4 x 20 bits
+localparam integer WR_ACC_SINR_LO = 243;  // 4 x 42 bits
+localparam integer WR_ACC_MU_LO = 411;  // 4 x 26 bits
+localparam integer WR_ACC_CLIP_LO = 515;  // 64 bits
+localparam integer WR_ACC_DEAD_LO = 579;  // 64 bits
+localparam integer WR_ACC_NF_LO = 643;  // 64 bits
+localparam integer WR_ACC_W = 707;
+localparam integer WR_CNT_W = 20;
+localparam integer WR_SINR_SUM_W = 42;
+localparam integer WR_MU_SUM_W = 26;
+localparam integer WR_NSET_W = 10;
+
+// STAGED SYMBOL JOB, THEN LAYERS x 8 SATURATION AND LAYERS x 8 ZERO COUNTS
+localparam integer WR_JOB_BANK = 0;
+localparam integer WR_JOB_PRB_LO = 1;
+localparam integer WR_JOB_AMAP_LO = 10;
+localparam integer WR_JOB_ERASE = 34;
+localparam integer WR_JOB_LASTPRB = 35;
+localparam integer WR_JOB_LASTSYM = 36;
+localparam integer WR_JOB_FIRST = 37;
+localparam integer WR_JOB_SLOT_LO = 38;
+localparam integer WR_JOB_SYM_LO = 46;
+localparam integer WR_JOB_FLAGS_LO = 50;
+localparam integer WR_JOB_SAT_LO = 58;

@@ -1,0 +1,295 @@
+// Report builder: per-allocation means by a shared serial divider, then a 128-byte write.
+module cm_wr_rpt #(
+    parameter integer ANTENNAS = 64,
+    parameter integer ALLOCS   = 24
+) (
+    clk,
+    rst_n,
+    ctl_clear,
+    ctx_ar,
+    ctx_acc,
+    ctx_sr,
+    ctx_aborted,
+    ctx_rpt_ready,
+    ev_done_valid,
+    ev_done_ctx,
+    ev_done_alloc,
+    req_valid,
+    req_addr,
+    req_len,
+    req_tag,
+    grant,
+    take,
+    beat_data,
+    beat_strb
+);
+
+  // Shared constant tables: most names are unused in any one module.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  `include "cm_tab.vh"
+  `include "cm_wr.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ctl_clear;
+
+  input wire [WR_CTX*ALLOCS*CM_AR_W-1:0] ctx_ar;
+  input wire [WR_CTX*ALLOCS*WR_ACC_W-1:0] ctx_acc;
+  input wire [WR_CTX*CM_SR_W-1:0] ctx_sr;
+  input wire [WR_CTX-1:0] ctx_aborted;
+  input wire [WR_CTX*ALLOCS-1:0] ctx_rpt_ready;
+
+  output wire ev_done_valid;
+  output wire [WR_CTX_W-1:0] ev_done_ctx;
+  output wire [4:0] ev_done_alloc;
+
+  // WRITE SOURCE
+  output wire req_valid;
+  output wire [39:0] req_addr;
+  output wire [8:0] req_len;
+  output wire [WR_TAG_W-1:0] req_tag;
+  input wire grant;
+  input wire take;
+  output wire [8*ANTENNAS-1:0] beat_data;
+  output wire [ANTENNAS-1:0] beat_strb;
+
+  localparam integer BEAT = ANTENNAS;
+  localparam integer DW = 8 * ANTENNAS;
+  localparam integer RPT_W = CM_REPORT_BYTES * 8;
+  localparam integer IMG_BEATS = (CM_REPORT_BYTES + BEAT - 1) / BEAT;
+  localparam integer IMG_W = IMG_BEATS * DW;
+  localparam integer QUO_W = WR_SINR_SUM_W;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_DIV = 3'd1;
+  localparam [2:0] ST_BUILD = 3'd2;
+  localparam [2:0] ST_LOAD = 3'd3;
+  localparam [2:0] ST_RUN = 3'd4;
+  localparam [2:0] ST_DONE = 3'd5;
+
+  reg [2:0] state_q;
+  reg [WR_CTX_W-1:0] ctx_q;
+  reg [4:0] alloc_q;
+  reg [CM_AR_W-1:0] rec_q;
+  reg [WR_ACC_W-1:0] acc_q;
+  // Only some fields of the record are used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [CM_SR_W-1:0] sr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg aborted_q;
+  reg [5:0] step_q;
+  reg [8*QUO_W-1:0] num_q;  // dividends, shifted out from the top
+  reg [8*QUO_W-1:0] quo_q;
+  reg [8*(WR_NSET_W+1)-1:0] rem_q;
+  reg [IMG_W-1:0] img_q;
+
+  // NEXT REPORT
+  reg [WR_CTX_W-1:0] pick_ctx;
+  reg [4:0] pick_alloc;
+  reg pick_valid;
+  integer c, a;
+  always @* begin
+    pick_ctx   = {WR_CTX_W{1'b0}};
+    pick_alloc = 5'd0;
+    pick_valid = 1'b0;
+    for (c = WR_CTX - 1; c >= 0; c = c - 1) begin
+      for (a = ALLOCS - 1; a >= 0; a = a - 1) begin
+        if (ctx_rpt_ready[c*ALLOCS+a]) begin
+          pick_ctx   = c[WR_CTX_W-1:0];
+          pick_alloc = a[4:0];
+          pick_valid = 1'b1;
+        end
+      end
+    end
+  end
+
+  wire [6:0] pick_slot = {5'd0, pick_ctx} * ALLOCS[6:0] + {2'd0, pick_alloc};
+  wire [WR_NSET_W-1:0] nset = acc_q[WR_ACC_NSET_LO+:WR_NSET_W];
+  wire planner_idle;
+
+  // SERIAL DIVIDER, EIGHT QUOTIENTS IN PARALLEL
+  reg [8*QUO_W-1:0] num_next;
+  reg [8*QUO_W-1:0] quo_next;
+  reg [8*(WR_NSET_W+1)-1:0] rem_next;
+  reg [WR_NSET_W+1:0] trial;
+  integer d;
+  always @* begin
+    num_next = num_q;
+    quo_next = quo_q;
+    rem_next = rem_q;
+    for (d = 0; d < 8; d = d + 1) begin
+      trial = {rem_q[d*(WR_NSET_W+1)+:WR_NSET_W+1], num_q[d*QUO_W+QUO_W-1]};
+      num_next[d*QUO_W+:QUO_W] = {num_q[d*QUO_W+:QUO_W-1], 1'b0};
+      if (trial >= {2'b00, nset}) begin
+        rem_next[d*(WR_NSET_W+1)+:WR_NSET_W+1] = trial[WR_NSET_W:0] - {1'b0, nset};
+        quo_next[d*QUO_W+:QUO_W] = {quo_q[d*QUO_W+:QUO_W-1], 1'b1};
+      end else begin
+        rem_next[d*(WR_NSET_W+1)+:WR_NSET_W+1] = trial[WR_NSET_W:0];
+        quo_next[d*QUO_W+:QUO_W] = {quo_q[d*QUO_W+:QUO_W-1], 1'b0};
+      end
+    end
+  end
+
+  // REPORT FIELDS
+  wire rec_active = rec_q[CM_AR_ACTIVE];
+  wire rec_zfill = rec_q[CM_AR_ZFILL];
+  wire [7:0] reason = (aborted_q && rec_active) ? CM_RS_ABORTED : rec_q[CM_AR_REASON_LO+:8];
+  wire [23:0] fz = acc_q[WR_ACC_FZ_LO+:24];
+  wire [11:0] pb = acc_q[WR_ACC_PB_LO+:12];
+  wire [11:0] db = acc_q[WR_ACC_DB_LO+:12];
+  wire [8:0] er = acc_q[WR_ACC_ER_LO+:9];
+  wire [11:0] we = acc_q[WR_ACC_WE_LO+:12];
+  wire [3:0] drop = acc_q[WR_ACC_DROP_LO+:4];
+  wire [63:0] clip = acc_q[WR_ACC_CLIP_LO+:64];
+  wire [63:0] dead = acc_q[WR_ACC_DEAD_LO+:64];
+  wire [63:0] nflr = acc_q[WR_ACC_NF_LO+:64];
+  wire [31:0] flags = {
+    20'd0,
+    db != 12'd0,
+    pb != 12'd0,
+    we != 12'd0,
+    nflr != 64'd0,
+    drop,
+    er != 9'd0,
+    !rec_active && !rec_zfill,
+    rec_zfill,
+    aborted_q
+  };
+
+  reg [RPT_W-1:0] report;
+  integer i;
+  always @* begin
+    report = {RPT_W{1'b0}};
+    report[0+:16] = sr_q[CM_SR_ID_LO+:16];
+    report[16+:5] = alloc_q;
+    report[24+:8] = reason;
+    report[32+:32] = flags;
+    report[64+:32] = rec_q[CM_AR_COUNT_LO+:32];
+    report[96+:32] = {8'd0, fz};
+    report[128+:32] = {20'd0, pb};
+    report[160+:32] = {23'd0, er};
+    report[192+:32] = {20'd0, we};
+    report[224+:32] = {20'd0, db};
+    for (i = 0; i < 4; i = i + 1) begin
+      if (nset != {WR_NSET_W{1'b0}}) begin
+        report[256+32*i+:32] = quo_q[i*QUO_W+:32];
+        report[384+32*i+:16] = quo_q[(4+i)*QUO_W+:16];
+      end
+      report[512+32*i+:32] = {12'd0, acc_q[WR_ACC_SAT_LO+i*WR_CNT_W+:WR_CNT_W]};
+      report[640+32*i+:32] = {12'd0, acc_q[WR_ACC_LZ_LO+i*WR_CNT_W+:WR_CNT_W]};
+    end
+    report[768+:64] = sr_q[CM_SR_HEALTH_LO+:64];
+    report[832+:64] = clip;
+    report[896+:64] = dead;
+    report[960+:64] = nflr;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+      step_q  <= 6'd0;
+    end else if (ctl_clear) begin
+      state_q <= ST_IDLE;
+      step_q  <= 6'd0;
+    end else begin
+      case (state_q)
+        ST_IDLE: begin
+          if (pick_valid) begin
+            state_q <= ST_DIV;
+            step_q  <= 6'd0;
+          end
+        end
+        ST_DIV: begin
+          step_q <= step_q + 6'd1;
+          if (step_q == QUO_W[5:0]) begin
+            state_q <= ST_BUILD;
+          end
+        end
+        ST_BUILD: state_q <= ST_LOAD;
+        ST_LOAD:  state_q <= ST_RUN;
+        ST_RUN: begin
+          if (planner_idle) begin
+            state_q <= ST_DONE;
+          end
+        end
+        ST_DONE:  state_q <= ST_IDLE;
+        default:  state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  integer f;
+  always @(posedge clk) begin
+    if (state_q == ST_IDLE) begin
+      ctx_q <= pick_ctx;
+      alloc_q <= pick_alloc;
+      rec_q <= ctx_ar[pick_slot*CM_AR_W+:CM_AR_W];
+      acc_q <= ctx_acc[pick_slot*WR_ACC_W+:WR_ACC_W];
+      sr_q <= ctx_sr[pick_ctx*CM_SR_W+:CM_SR_W];
+      aborted_q <= ctx_aborted[pick_ctx];
+    end
+    if (state_q == ST_IDLE || state_q == ST_DONE) begin
+      quo_q <= {(8 * QUO_W) {1'b0}};
+      rem_q <= {(8 * (WR_NSET_W + 1)) {1'b0}};
+    end
+    if (state_q == ST_DIV) begin
+      if (step_q == 6'd0) begin
+        for (f = 0; f < 4; f = f + 1) begin
+          num_q[f*QUO_W+:QUO_W] <= acc_q[WR_ACC_SINR_LO+f*WR_SINR_SUM_W+:WR_SINR_SUM_W];
+          num_q[(4+f)*QUO_W+:QUO_W] <= {
+            {(QUO_W - WR_MU_SUM_W) {1'b0}}, acc_q[WR_ACC_MU_LO+f*WR_MU_SUM_W+:WR_MU_SUM_W]
+          };
+        end
+      end else begin
+        num_q <= num_next;
+        quo_q <= quo_next;
+        rem_q <= rem_next;
+      end
+    end
+    if (state_q == ST_BUILD) begin
+      img_q <= {{(IMG_W - RPT_W) {1'b0}}, report};
+    end
+  end
+
+  wire [15:0] pl_idx;
+  wire pl_req_last;
+  wire pl_beat_valid;
+  wire pl_beat_end;
+
+  cm_wr_burst #(
+      .BEAT   (BEAT),
+      .MAXLEN (WR_RPT_MAX_BEATS),
+      .BYTES_W(8),
+      .IDX_W  (16)
+  ) u_burst (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (ctl_clear),
+      .load      (state_q == ST_LOAD),
+      .load_addr (rec_q[CM_AR_REPORT_LO+:40]),
+      .load_bytes(CM_REPORT_BYTES[7:0]),
+      .grant     (grant),
+      .take      (take),
+      .idle      (planner_idle),
+      .req_valid (req_valid),
+      .req_addr  (req_addr),
+      .req_len   (req_len),
+      .req_last  (pl_req_last),
+      .beat_valid(pl_beat_valid),
+      .beat_idx  (pl_idx),
+      .beat_strb (beat_strb),
+      .beat_end  (pl_beat_end)
+  );
+
+  assign req_tag = {1'b0, WR_SRC_RPT[2:0], ctx_q, alloc_q};
+  assign beat_data = img_q[pl_idx*DW+:DW];
+
+  assign ev_done_valid = (state_q == ST_DONE);
+  assign ev_done_ctx = ctx_q;
+  assign ev_done_alloc = alloc_q;
+
+  wire unused = ^{pl_req_last, pl_beat_valid, pl_beat_end};
+
+endmodule

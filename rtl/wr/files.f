@@ -1,0 +1,10 @@
+cm_wr_burst.v
+cm_wr_axi.v
+cm_wr_stage.v
+cm_wr_pack.v
+cm_wr_chunk.v
+cm_wr_tp.v
+cm_wr_zf.v
+cm_wr_rpt.v
+cm_wr_ctx.v
+cm_wr.v
