@@ -19,7 +19,8 @@ module tb_axi_rd_sub #(
     output logic                 rvalid,
     input  logic                 rready,
     output longint unsigned      beats,
-    output int unsigned          outstanding
+    output int unsigned          outstanding,
+    output int unsigned          peak_outstanding
 );
   import tb_pkg::*;
 
@@ -40,6 +41,7 @@ module tb_axi_rd_sub #(
     rlast = 1'b0;
     beats = 0;
     outstanding = 0;
+    peak_outstanding = 0;
   end
 
   function automatic void accept();
@@ -113,6 +115,7 @@ module tb_axi_rd_sub #(
 
       arready <= random.chance(AR_READY_PERCENT);
       outstanding <= pending.size();
+      if (pending.size() > peak_outstanding) peak_outstanding <= pending.size();
     end
   end
 

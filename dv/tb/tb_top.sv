@@ -83,6 +83,7 @@ module tb_top #(
   // MEMORY MODEL
   longint unsigned beats_a, beats_b, beats_c, beats_w;
   int unsigned outstanding_a, outstanding_b, outstanding_c;
+  int unsigned peak_a, peak_b, peak_c;
   longint unsigned write_errors;
   int unsigned writes_in_flight;
 
@@ -106,7 +107,8 @@ module tb_top #(
       .rvalid     (m_axi_a_rvalid),
       .rready     (m_axi_a_rready),
       .beats      (beats_a),
-      .outstanding(outstanding_a)
+      .outstanding     (outstanding_a),
+      .peak_outstanding(peak_a)
   );
 
   tb_axi_rd_sub #(
@@ -129,7 +131,8 @@ module tb_top #(
       .rvalid     (m_axi_b_rvalid),
       .rready     (m_axi_b_rready),
       .beats      (beats_b),
-      .outstanding(outstanding_b)
+      .outstanding     (outstanding_b),
+      .peak_outstanding(peak_b)
   );
 
   tb_axi_rd_sub #(
@@ -152,7 +155,8 @@ module tb_top #(
       .rvalid     (m_axi_c_rvalid),
       .rready     (m_axi_c_rready),
       .beats      (beats_c),
-      .outstanding(outstanding_c)
+      .outstanding     (outstanding_c),
+      .peak_outstanding(peak_c)
   );
 
   tb_axi_wr_sub #(
@@ -286,6 +290,9 @@ module tb_top #(
     scoreboard.check_contents(test_case.contents, memory);
     report_measures();
     $display("MEASURE bytes_written %0d", scoreboard.bytes_written);
+    $display("MEASURE peak_outstanding_a %0d", peak_a);
+    $display("MEASURE peak_outstanding_b %0d", peak_b);
+    $display("MEASURE peak_outstanding_c %0d", peak_c);
     $display("MEASURE write_error_responses %0d", write_errors);
     if (host_reached_end !== 1'b1) tb_error("the host program did not reach H END");
     if (writes_in_flight != 0)
