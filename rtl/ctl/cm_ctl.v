@@ -247,6 +247,7 @@ module cm_ctl #(
   wire [7:0] slot_number;
   wire fill_bank;
   wire fill_start;
+  wire fill_start_bank;
   wire fill_done;
   wire fill_refuse;
   wire cap_valid;
@@ -299,6 +300,7 @@ module cm_ctl #(
       .slot_number     (slot_number),
       .fill_bank       (fill_bank),
       .fill_start      (fill_start),
+      .fill_start_bank (fill_start_bank),
       .fill_done       (fill_done),
       .fill_refuse     (fill_refuse),
       .cap_valid       (cap_valid),
@@ -349,6 +351,8 @@ module cm_ctl #(
   );
 
   // TABLE BANKS
+  wire ready_valid;
+  wire ready_bank;
   wire wseq_we;
   wire [15:0] wseq_value;
   wire live_bank;
@@ -369,14 +373,12 @@ module cm_ctl #(
       .slot_we   (slot_we),
       .slot_data (slot_data),
       .wseq_we   (wseq_we),
-      .wseq_bank (live_bank),
+      .wseq_bank (ready_bank),
       .wseq_value(wseq_value),
       .tab       (ctl_tab)
   );
 
   // SCHEDULER
-  wire ready_valid;
-  wire ready_bank;
   wire go_live;
   wire slot_sent;
   wire cmd_issued;
@@ -426,12 +428,14 @@ module cm_ctl #(
       .cycle             (cycle),
       .fill_bank         (fill_bank),
       .fill_start        (fill_start),
+      .fill_start_bank   (fill_start_bank),
       .fill_done         (fill_done),
       .fill_refuse       (fill_refuse),
       .fill_entry        (slot_number[CM_CTL_ENTRY_W-1:0]),
       .fill_deadline     (deadline),
       .live_bank         (live_bank),
       .go_live           (go_live),
+      .go_live_bank      (ready_bank),
       .slot_sent         (slot_sent),
       .cmd_issued        (cmd_issued),
       .sched_done        (sched_done),

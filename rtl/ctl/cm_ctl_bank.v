@@ -10,6 +10,7 @@ module cm_ctl_bank #(
     // FILL
     input wire               fill_bank,
     input wire               fill_start,
+    input wire               fill_start_bank,
     input wire               fill_done,
     input wire               fill_refuse,
     input wire [ENTRY_W-1:0] fill_entry,
@@ -18,6 +19,7 @@ module cm_ctl_bank #(
     // SCHEDULER
     input wire live_bank,
     input wire go_live,
+    input wire go_live_bank,
     input wire slot_sent,
     input wire cmd_issued,
     input wire sched_done,
@@ -117,7 +119,7 @@ module cm_ctl_bank #(
         end else begin
           case (state_q)
             CM_BANK_FREE: begin
-              if (fill_start && filling) begin
+              if (fill_start && (fill_start_bank == bank[0])) begin
                 state_q <= CM_BANK_FILL;
               end
             end
@@ -131,7 +133,7 @@ module cm_ctl_bank #(
               end
             end
             CM_BANK_READY: begin
-              if (go_live && live) begin
+              if (go_live && (go_live_bank == bank[0])) begin
                 state_q   <= CM_BANK_LIVE;
                 sent_q    <= 1'b0;
                 ack_q     <= 1'b0;

@@ -28,6 +28,7 @@ module cm_ctl_desc #(
     slot_number,
     fill_bank,
     fill_start,
+    fill_start_bank,
     fill_done,
     fill_refuse,
     cap_valid,
@@ -95,6 +96,7 @@ module cm_ctl_desc #(
   output wire [7:0] slot_number;
   output wire fill_bank;
   output wire fill_start;
+  output wire fill_start_bank;
   output wire fill_done;
   output wire fill_refuse;
   output wire cap_valid;
@@ -195,7 +197,7 @@ module cm_ctl_desc #(
         D_IDLE: begin
           if (take) begin
             state_q      <= D_DESC_ADDR;
-            fill_bank_q  <= !bank_free[0];
+            fill_bank_q  <= fill_start_bank;
             addr_q       <= {ring_entry, 10'd0};
             bytes_q      <= CM_DESC_READ_BYTES[10:0];
             ring_index_q <= ring_tail;
@@ -349,6 +351,7 @@ module cm_ctl_desc #(
   assign slot_number = slot_number_q;
   assign fill_bank = fill_bank_q;
   assign fill_start = take;
+  assign fill_start_bank = !bank_free[0];
   assign fill_done = (state_q == D_FINAL);
   assign fill_refuse = (state_q == D_REFUSE);
   assign cap_valid = (state_q == D_DESC_DATA) && fet_drd_valid;
@@ -365,7 +368,7 @@ module cm_ctl_desc #(
   assign info_ring_index = ring_index_q;
   assign info_header = (state_q == D_FINAL) || (state_q == D_REFUSE);
   assign info_slot_id = slot_id;
-  assign info_alloc_count = (count_field > 8'd31) ? 5'd31 : count_field[4:0];
+  assign info_alloc_count = count_field[4:0];
   assign info_status = status_q;
   assign info_flags = flags;
 
