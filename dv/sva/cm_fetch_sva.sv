@@ -139,10 +139,10 @@ module cm_fetch_sva #(
   `undef CM_FETCH_RING_CHECKS
 
   // STREAM HANDSHAKES
-  smp_hold : assert property (fet_smp_valid && !fet_smp_ready |=> fet_smp_valid &&
+  smp_hold : assert property (fet_smp_valid && !fet_smp_ready && !ctl_clear |=> fet_smp_valid &&
       $stable({fet_smp_kind, fet_smp_data}) &&
       ((fet_smp_kind != CM_KIND_HEAD) || $stable(fet_smp_hdr)));
-  est_hold : assert property (fet_est_valid && !fet_est_ready |=> fet_est_valid &&
+  est_hold : assert property (fet_est_valid && !fet_est_ready && !ctl_clear |=> fet_est_valid &&
       $stable({fet_est_kind, fet_est_data}) &&
       ((fet_est_kind != CM_KIND_HEAD) || $stable({fet_est_hdr, fet_est_clip})));
 

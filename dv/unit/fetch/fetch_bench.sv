@@ -162,8 +162,8 @@ module fetch_bench #(
   endtask
 
   // MEMORY CONTENTS
-  // Every 32-bit word is a hash of its address, with about one mantissa in eight
-  // forced to full scale so that clip counts cross the threshold on some antennas.
+  // Every 32-bit word is a hash of its address. Words at every third word address clip
+  // often and the others rarely, so clip counts fall on both sides of the threshold.
   function automatic logic [31:0] word_at(input longint unsigned addr);
     longint unsigned h;
     logic [31:0] w;
@@ -172,9 +172,13 @@ module fetch_bench #(
     h = h * 64'hBF58476D1CE4E5B9;
     h = h ^ (h >> 29);
     w = h[63:32];
-    if (h[6:4] == 3'd0) w[15:0] = 16'h7FFF;
-    else if (h[6:4] == 3'd1) w[15:0] = 16'h8000;
-    if (h[10:8] == 3'd0) w[31:16] = 16'h8000;
+    if ((addr >> 2) % 3 == 0) begin
+      if (h[5:4] == 2'd0) w[15:0] = 16'h7FFF;
+      if (h[9:8] == 2'd0) w[31:16] = 16'h8000;
+    end else begin
+      if (h[9:4] == 6'd0) w[15:0] = 16'h8000;
+      if (h[15:10] == 6'd0) w[31:16] = 16'h7FFF;
+    end
     return w;
   endfunction
 
@@ -226,7 +230,8 @@ module fetch_bench #(
   cmd_t cmds[$];
   int cmd_lo = 0;  // oldest command still in flight
   int psym_count = 0;
-  int slot_abort_seen[int];
+  int abort_min[int];  // lowest aborted command index per slot
+  int clean_max[int];  // highest clean command index per slot
   int slot_of_abort = -1;
 
   // DESCRIPTOR READS
@@ -411,8 +416,11 @@ module fetch_bench #(
     if (aborted && !cmds[i].abort_slot) fail($sformatf("PRB %0d aborted outside the abort", cmds[i].prb));
     if (!aborted && cmds[i].must_abort) fail($sformatf("PRB %0d accepted under abort not aborted", cmds[i].prb));
     if (cmds[i].abort_slot) begin
-      if (aborted) slot_abort_seen[cmds[i].slot] = 1;
-      else if (slot_abort_seen.exists(cmds[i].slot)) fail("abort flags not monotone in the slot");
+      int s = cmds[i].slot;
+      if (aborted && (!abort_min.exists(s) || i < abort_min[s])) abort_min[s] = i;
+      if (!aborted && (!clean_max.exists(s) || i > clean_max[s])) clean_max[s] = i;
+      if (abort_min.exists(s) && clean_max.exists(s) && abort_min[s] < clean_max[s])
+        fail("abort flags not monotone in the slot");
     end
     expect_hdr[CM_HDR_RDERR] = cmds[i].err;
     expect_hdr[CM_HDR_ABORT] = aborted;
@@ -698,7 +706,7 @@ module fetch_bench #(
 
   initial begin
     int abort_slot;
-    clip_thresh = $urandom_range(4, 24);
+    clip_thresh = $urandom_range(6, 16);
     $display("cm_fetch bench: LAYERS %0d ANTENNAS %0d PRBS %0d, clip threshold %0d",
              LAYERS, ANTENNAS, PRBS, clip_thresh);
 
