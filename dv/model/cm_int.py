@@ -691,3 +691,22 @@ def run_slot(inputs, result, burst_thresh=0x2000, evm_thresh=0x4000, keep=None):
     if keep is not None:
         keep.extend(sets)
     return llrs, stats, tp_store, prb_flags
+
+
+def w_path(est, layer_mask, hc, mods, dead_thresh=0x100, floor_code=1, erased=False):
+    """cm_cond estimate path, cm_gram, cm_chol and cm_solve for one estimate record."""
+    hset = cond_estimate(est.re, est.im, est.exp, est.codes, layer_mask, hc, dead_thresh, floor_code, erased)
+    AI, AQ, load = gram(hset)
+    factor = cholesky(AI, AQ, load, erased)
+    return hset, (AI, AQ, load), factor, solve(hset, factor, mods)
+
+
+def whitened_value(hset):
+    """H~ as complex values in noise units [antennas, layers]."""
+    scale = 2.0 ** (np.array(hset.dexp, float) - 15)
+    return (hset.q[..., 0] + 1j * hset.q[..., 1]) * scale[None, :]
+
+
+def applied_loading(hset, factor):
+    """Per-layer loading in noise units, Lam = load 2^-22 2^(2 dexp)."""
+    return np.array([factor.load[k] * 2.0 ** (2 * hset.dexp[k] - 22) for k in range(len(hset.dexp))])
