@@ -412,7 +412,8 @@ module cm_ctl #(
   // BANK LIFECYCLE
   wire [CM_CTL_ENTRY_W-1:0] abort_entry;
   wire [5:0] bank_state;  // observed by the bound checker
-  wire unused_bank_state = |bank_state;
+  wire tab_write = cap_valid || rec_we || slot_we;  // observed by the bound checker
+  wire unused_observed = |{bank_state, tab_write};
   wire done_fire = wr_done_valid && wr_done_ready;
 
   // Slot entries are selected by the low bits of the slot number alone.

@@ -1,0 +1,346 @@
+// Bound checker of cm_ctl: register port, stream handshakes, table banks, abort and release.
+module cm_ctl_sva #(
+    parameter integer BANK_W = 5352,
+    parameter integer HDR_W  = 256
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire ctl_clear,
+
+    // AXI4-LITE
+    input wire        s_axil_awvalid,
+    input wire        s_axil_awready,
+    input wire        s_axil_wvalid,
+    input wire        s_axil_wready,
+    input wire [ 1:0] s_axil_bresp,
+    input wire        s_axil_bvalid,
+    input wire        s_axil_bready,
+    input wire        s_axil_arvalid,
+    input wire        s_axil_arready,
+    input wire [31:0] s_axil_rdata,
+    input wire [ 1:0] s_axil_rresp,
+    input wire        s_axil_rvalid,
+    input wire        s_axil_rready,
+
+    // STREAMS
+    input wire             ctl_drd_valid,
+    input wire             ctl_drd_ready,
+    input wire [     39:0] ctl_drd_addr,
+    input wire [     10:0] ctl_drd_bytes,
+    input wire             ctl_cmd_valid,
+    input wire             ctl_cmd_ready,
+    input wire [HDR_W-1:0] ctl_cmd_hdr,
+    input wire             ctl_slot_valid,
+    input wire             ctl_slot_ready,
+    input wire             ctl_slot_bank,
+    input wire             ctl_slot_empty,
+    input wire             ctl_cqe_valid,
+    input wire             ctl_cqe_ready,
+    input wire [     39:0] ctl_cqe_addr,
+    input wire [    255:0] ctl_cqe_data,
+    input wire             wr_cqe_done,
+    input wire             wr_done_valid,
+    input wire             wr_done_ready,
+
+    // BANKS
+    input wire [2*BANK_W-1:0] ctl_tab,
+    input wire [         1:0] ctl_abort,
+    input wire [         5:0] bank_state,
+    input wire                wr_prb_retire,
+    input wire                wr_prb_retire_bank,
+    input wire [         1:0] wr_abort_ack,
+    input wire [         1:0] tpd_bank_busy,
+    input wire                tab_write,
+    input wire                fill_bank
+);
+
+  // Constant file of the unit: most of its names are not used here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_ctl.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer HDR_BANK = 0;
+
+  // BANK STATES
+  wire [2:0] state0 = bank_state[2:0];
+  wire [2:0] state1 = bank_state[5:3];
+
+  function automatic bit is_live(input [2:0] state);
+    return (state == CM_BANK_LIVE) || (state == CM_BANK_DRAIN) || (state == CM_BANK_ABORT);
+  endfunction
+
+  wire [1:0] live = {is_live(state1), is_live(state0)};
+  wire [2:0] fill_state = fill_bank ? state1 : state0;
+  wire cmd_bank = ctl_cmd_hdr[HDR_BANK];
+
+  // CHECKER-SIDE COUNTS
+  // Commands issued and retired per bank since its slot started, and abort acknowledges.
+  reg [15:0] issued_q[0:1];
+  reg [15:0] retired_q[0:1];
+  reg [1:0] ack_seen_q;
+  reg [1:0] slot_open_q;
+  reg cqe_inflight_q;
+  integer bank;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (bank = 0; bank < 2; bank = bank + 1) begin
+        issued_q[bank]  <= 16'd0;
+        retired_q[bank] <= 16'd0;
+      end
+      ack_seen_q     <= 2'b00;
+      slot_open_q    <= 2'b00;
+      cqe_inflight_q <= 1'b0;
+    end else if (ctl_clear) begin
+      for (bank = 0; bank < 2; bank = bank + 1) begin
+        issued_q[bank]  <= 16'd0;
+        retired_q[bank] <= 16'd0;
+      end
+      ack_seen_q     <= 2'b00;
+      slot_open_q    <= 2'b00;
+      cqe_inflight_q <= 1'b0;
+    end else begin
+      for (bank = 0; bank < 2; bank = bank + 1) begin
+        if (ctl_slot_valid && ctl_slot_ready && (ctl_slot_bank == bank[0])) begin
+          issued_q[bank]    <= 16'd0;
+          retired_q[bank]   <= 16'd0;
+          ack_seen_q[bank]  <= 1'b0;
+          slot_open_q[bank] <= 1'b1;
+        end else begin
+          if (ctl_cmd_valid && ctl_cmd_ready && (cmd_bank == bank[0])) begin
+            issued_q[bank] <= issued_q[bank] + 16'd1;
+          end
+          if (wr_prb_retire && (wr_prb_retire_bank == bank[0])) begin
+            retired_q[bank] <= retired_q[bank] + 16'd1;
+          end
+          if (wr_abort_ack[bank] && ctl_abort[bank]) begin
+            ack_seen_q[bank] <= 1'b1;
+          end
+          if (!live[bank]) begin
+            slot_open_q[bank] <= 1'b0;
+          end
+        end
+      end
+      if (ctl_cqe_valid && ctl_cqe_ready) begin
+        cqe_inflight_q <= 1'b1;
+      end else if (wr_cqe_done) begin
+        cqe_inflight_q <= 1'b0;
+      end
+    end
+  end
+
+  // AXI4-LITE HANDSHAKES
+  a_axil_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+      !(s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid));
+  a_axil_aw_w_together :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready == s_axil_wready);
+  a_axil_aw_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_awready |-> (s_axil_awvalid && s_axil_wvalid));
+  a_axil_ar_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arready |-> s_axil_arvalid);
+  a_axil_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_axil_bvalid && !s_axil_bready) |=> s_axil_bvalid);
+  a_axil_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_axil_rvalid && !s_axil_rready) |=> (s_axil_rvalid && $stable(
+      s_axil_rdata
+  )));
+  a_axil_okay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_axil_bvalid |-> s_axil_bresp == 2'b00) and (s_axil_rvalid |-> s_axil_rresp == 2'b00));
+  a_axil_no_b_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_axil_bvalid && !s_axil_bready) |-> !s_axil_awready);
+  a_axil_no_r_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_axil_rvalid && !s_axil_rready) |-> !s_axil_arready);
+
+  // DESCRIPTOR READS
+  a_drd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+      (ctl_drd_valid && !ctl_drd_ready) |=>
+      (ctl_drd_valid && $stable(
+      ctl_drd_addr
+  ) && $stable(
+      ctl_drd_bytes
+  )));
+  a_drd_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_drd_valid |-> (ctl_drd_bytes != 11'd0) && (ctl_drd_bytes <= 11'd1024));
+
+  // PRB COMMANDS
+  // A command may be withdrawn without a handshake only when its bank is aborted.
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+      (ctl_cmd_valid && !ctl_cmd_ready) |=>
+      ((ctl_cmd_valid && $stable(
+      ctl_cmd_hdr
+  )) || ctl_abort[$past(
+      cmd_bank
+  )]));
+  a_cmd_not_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_cmd_valid |-> !ctl_abort[cmd_bank]);
+  a_cmd_after_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_cmd_valid |-> slot_open_q[cmd_bank] && live[cmd_bank]);
+  a_cmd_flags_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_cmd_valid |-> ctl_cmd_hdr[5:3] == 3'b000);
+
+  // SLOT START
+  a_slot_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+      (ctl_slot_valid && !ctl_slot_ready) |=>
+      (ctl_slot_valid && $stable(
+      ctl_slot_bank
+  ) && $stable(
+      ctl_slot_empty
+  )));
+  a_slot_live :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_slot_valid |-> live[ctl_slot_bank]);
+
+  // TABLE BANKS
+  a_bank0_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) live[0] |=> (!live[0] || $stable(
+      ctl_tab[0+:BANK_W]
+  )));
+  a_bank1_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) live[1] |=> (!live[1] || $stable(
+      ctl_tab[BANK_W+:BANK_W]
+  )));
+  a_fill_only_free :
+  assert property (@(posedge clk) disable iff (!rst_n) tab_write |-> fill_state == CM_BANK_FILL);
+  a_one_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !((state0 == CM_BANK_READY) && (state1 == CM_BANK_READY)));
+
+  // ABORT AND RELEASE
+  a_abort_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctl_abort[0] |-> state0 == CM_BANK_ABORT) and (ctl_abort[1] |-> state1 == CM_BANK_ABORT));
+  a_abort_from_running0 :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear) $rose(
+      ctl_abort[0]
+  ) |-> $past(
+      state0 == CM_BANK_LIVE || state0 == CM_BANK_DRAIN
+  ));
+  a_abort_from_running1 :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear) $rose(
+      ctl_abort[1]
+  ) |-> $past(
+      state1 == CM_BANK_LIVE || state1 == CM_BANK_DRAIN
+  ));
+  a_release_after_abort0 :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+      (ctl_abort[0] ##1 !ctl_abort[0]) |->
+      $past(
+      (ack_seen_q[0] || wr_abort_ack[0]) && (issued_q[0] == retired_q[0]) && !tpd_bank_busy[0]
+  ));
+  a_release_after_abort1 :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+      (ctl_abort[1] ##1 !ctl_abort[1]) |->
+      $past(
+      (ack_seen_q[1] || wr_abort_ack[1]) && (issued_q[1] == retired_q[1]) && !tpd_bank_busy[1]
+  ));
+  a_release_normal0 :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+      ((state0 == CM_BANK_LIVE || state0 == CM_BANK_DRAIN) ##1 state0 == CM_BANK_FREE) |->
+      $past(
+      wr_done_valid && wr_done_ready
+  ));
+  a_release_normal1 :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+      ((state1 == CM_BANK_LIVE || state1 == CM_BANK_DRAIN) ##1 state1 == CM_BANK_FREE) |->
+      $past(
+      wr_done_valid && wr_done_ready
+  ));
+
+  // COMPLETION ENTRIES
+  a_cqe_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+      (ctl_cqe_valid && !ctl_cqe_ready) |=>
+      (ctl_cqe_valid && $stable(
+      ctl_cqe_addr
+  ) && $stable(
+      ctl_cqe_data
+  )));
+  a_cqe_one_inflight :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ctl_cqe_valid && cqe_inflight_q));
+  a_cqe_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_cqe_valid |-> ctl_cqe_addr[4:0] == 5'd0);
+
+  // ONE-EXPRESSION FORMS FOR PROOFS
+  f_cmd_not_aborted :
+  assert property (@(posedge clk) !rst_n || !(ctl_cmd_valid && ctl_abort[cmd_bank]));
+  f_abort_live :
+  assert property (@(posedge clk) !rst_n || ((!ctl_abort[0] || state0 == CM_BANK_ABORT) &&
+      (!ctl_abort[1] || state1 == CM_BANK_ABORT)));
+  f_fill_only_free :
+  assert property (@(posedge clk) !rst_n || !tab_write || fill_state == CM_BANK_FILL);
+  f_cqe_one_inflight :
+  assert property (@(posedge clk) !rst_n || !(ctl_cqe_valid && cqe_inflight_q));
+  f_cmd_after_slot :
+  assert property (@(posedge clk) !rst_n || !ctl_cmd_valid || (slot_open_q[cmd_bank] &&
+      live[cmd_bank]));
+
+  // COVER
+  c_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(ctl_abort[0]));
+  c_cmd_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) ctl_cmd_valid && !ctl_cmd_ready);
+  c_both_live :
+  cover property (@(posedge clk) disable iff (!rst_n) live == 2'b11);
+
+endmodule
+
+bind cm_ctl cm_ctl_sva #(
+    .BANK_W(CM_BANK_W),
+    .HDR_W (CM_HDR_W)
+) u_cm_ctl_sva (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ctl_clear         (ctl_clear),
+    .s_axil_awvalid    (s_axil_awvalid),
+    .s_axil_awready    (s_axil_awready),
+    .s_axil_wvalid     (s_axil_wvalid),
+    .s_axil_wready     (s_axil_wready),
+    .s_axil_bresp      (s_axil_bresp),
+    .s_axil_bvalid     (s_axil_bvalid),
+    .s_axil_bready     (s_axil_bready),
+    .s_axil_arvalid    (s_axil_arvalid),
+    .s_axil_arready    (s_axil_arready),
+    .s_axil_rdata      (s_axil_rdata),
+    .s_axil_rresp      (s_axil_rresp),
+    .s_axil_rvalid     (s_axil_rvalid),
+    .s_axil_rready     (s_axil_rready),
+    .ctl_drd_valid     (ctl_drd_valid),
+    .ctl_drd_ready     (ctl_drd_ready),
+    .ctl_drd_addr      (ctl_drd_addr),
+    .ctl_drd_bytes     (ctl_drd_bytes),
+    .ctl_cmd_valid     (ctl_cmd_valid),
+    .ctl_cmd_ready     (ctl_cmd_ready),
+    .ctl_cmd_hdr       (ctl_cmd_hdr),
+    .ctl_slot_valid    (ctl_slot_valid),
+    .ctl_slot_ready    (ctl_slot_ready),
+    .ctl_slot_bank     (ctl_slot_bank),
+    .ctl_slot_empty    (ctl_slot_empty),
+    .ctl_cqe_valid     (ctl_cqe_valid),
+    .ctl_cqe_ready     (ctl_cqe_ready),
+    .ctl_cqe_addr      (ctl_cqe_addr),
+    .ctl_cqe_data      (ctl_cqe_data),
+    .wr_cqe_done       (wr_cqe_done),
+    .wr_done_valid     (wr_done_valid),
+    .wr_done_ready     (wr_done_ready),
+    .ctl_tab           (ctl_tab),
+    .ctl_abort         (ctl_abort),
+    .bank_state        (bank_state),
+    .wr_prb_retire     (wr_prb_retire),
+    .wr_prb_retire_bank(wr_prb_retire_bank),
+    .wr_abort_ack      (wr_abort_ack),
+    .tpd_bank_busy     (tpd_bank_busy),
+    .tab_write         (tab_write),
+    .fill_bank         (fill_bank)
+);
