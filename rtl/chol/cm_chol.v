@@ -1,0 +1,508 @@
+// Cholesky factor of the loaded Gram matrix with the pivot guard and in-order output.
+module cm_chol (
+    clk,
+    rst_n,
+    ctl_clear,
+    sol_adv,
+    gram_a_valid,
+    gram_a_ready,
+    gram_a_kind,
+    gram_a_info,
+    gram_a_dexp,
+    gram_a_load,
+    gram_a_data,
+    chol_l_valid,
+    chol_l_ready,
+    chol_l_kind,
+    chol_l_info,
+    chol_l_dexp,
+    chol_l_load,
+    chol_l_drop,
+    chol_l_data
+);
+
+  parameter integer LAYERS = 16;
+
+  // Shared constants; not every one is used here.
+  // verilator lint_off UNUSEDPARAM
+  `include "cm_defs.vh"
+  `include "cm_chol.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  input wire clk;
+  input wire rst_n;
+  input wire ctl_clear;
+  input wire sol_adv;
+  input wire gram_a_valid;
+  output wire gram_a_ready;
+  input wire [1:0] gram_a_kind;
+  input wire [CM_INFO_W-1:0] gram_a_info;
+  input wire [LAYERS*CM_DEXP_W-1:0] gram_a_dexp;
+  input wire [LAYERS*CM_A_W-1:0] gram_a_load;
+  input wire [LAYERS*2*CM_A_W-1:0] gram_a_data;
+  output wire chol_l_valid;
+  input wire chol_l_ready;
+  output wire [1:0] chol_l_kind;
+  output wire [CM_INFO_W-1:0] chol_l_info;
+  output wire [LAYERS*CM_DEXP_W-1:0] chol_l_dexp;
+  output wire [LAYERS*CM_A_W-1:0] chol_l_load;
+  output wire [LAYERS-1:0] chol_l_drop;
+  output wire [LAYERS*2*CM_A_W-1:0] chol_l_data;
+
+  localparam integer NL = LAYERS;
+  localparam integer PTR_W = CH_ENT_W + 1;
+  localparam integer ROW_W = $clog2(NL + 1);
+  localparam integer TRACE_W = 40;
+  localparam [1:0] PASS_FIRST = 2'd0;
+  localparam [1:0] PASS_RAISED = 2'd1;
+  localparam [1:0] PASS_PROVEN = 2'd2;
+  localparam [31:0] ENTRY_COUNT32 = CH_ENTRIES;
+  localparam [CH_ENT_W:0] ENTRY_COUNT = ENTRY_COUNT32[CH_ENT_W:0];
+  localparam [31:0] LAST_PAIR32 = CH_PAIRS - 1;
+  localparam [CH_PAIR_CNT_W-1:0] LAST_PAIR = LAST_PAIR32[CH_PAIR_CNT_W-1:0];
+  localparam [31:0] LAST_INDEX32 = NL - 1;
+  localparam [CH_IDX_W-1:0] LAST_INDEX = LAST_INDEX32[CH_IDX_W-1:0];
+  localparam [31:0] NL32 = NL;
+  localparam [ROW_W-1:0] NL_ROW = NL32[ROW_W-1:0];
+  localparam ODD_ELEMS = (CH_ELEMS % 2) == 1;
+
+  // ENABLES
+  wire adv = sol_adv;
+  wire pipe_stall;
+  wire pipe_en = adv && !pipe_stall;
+  wire clear = ctl_clear;
+
+  // ENTRY STORE
+  reg [63:0] ent_a[0:CH_ENTRIES*NL*NL-1];
+  reg [CM_INFO_W-1:0] ent_info[0:CH_ENTRIES-1];
+  reg [NL*CM_DEXP_W-1:0] ent_dexp[0:CH_ENTRIES-1];
+  reg [31:0] ent_load0[0:CH_ENTRIES*NL-1];
+  reg [31:0] ent_load[0:CH_ENTRIES*NL-1];
+  reg [TRACE_W-1:0] ent_trace[0:CH_ENTRIES-1];
+  reg [1:0] ent_pass[0:CH_ENTRIES-1];
+  reg [NL-1:0] ent_drop[0:CH_ENTRIES-1];
+  reg [CH_ENTRIES-1:0] ent_erase;
+
+  reg [PTR_W-1:0] wr_ptr;
+  reg [PTR_W-1:0] issue_ptr;
+  reg [PTR_W-1:0] retire_ptr;
+  reg rx_busy;
+  reg [ROW_W-1:0] rx_row;
+
+  wire [PTR_W-1:0] used = wr_ptr - retire_ptr;
+  wire entry_free = used < ENTRY_COUNT;
+  wire [CH_ENT_W-1:0] rx_ent = wr_ptr[CH_ENT_W-1:0];
+
+  assign gram_a_ready = adv && (rx_busy || entry_free);
+
+  wire rx_fire = gram_a_valid && gram_a_ready;
+  wire rx_head = rx_fire && !rx_busy && (gram_a_kind == CM_KIND_HEAD);
+  wire rx_row_fire = rx_fire && rx_busy;
+  wire rx_last_row = rx_row_fire && (rx_row == NL_ROW - 1'b1);
+  wire [31:0] rx_row_n = {{(32 - ROW_W) {1'b0}}, rx_row};
+
+  // RECEIVE
+  integer k;
+  integer j;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr  <= {PTR_W{1'b0}};
+      rx_busy <= 1'b0;
+      rx_row  <= {ROW_W{1'b0}};
+    end else if (clear) begin
+      wr_ptr  <= {PTR_W{1'b0}};
+      rx_busy <= 1'b0;
+      rx_row  <= {ROW_W{1'b0}};
+    end else begin
+      if (rx_head) begin
+        rx_busy <= 1'b1;
+        rx_row  <= {ROW_W{1'b0}};
+      end else if (rx_row_fire) begin
+        rx_row <= rx_row + 1'b1;
+        if (rx_last_row) begin
+          rx_busy <= 1'b0;
+          wr_ptr  <= wr_ptr + 1'b1;
+        end
+      end
+    end
+  end
+
+  wire signed [31:0] rx_diag = gram_a_data[{rx_row[CH_IDX_W-1:0], 6'd0}+:32];
+
+  always @(posedge clk) begin
+    if (rx_head) begin
+      ent_info[rx_ent]  <= gram_a_info;
+      ent_dexp[rx_ent]  <= gram_a_dexp;
+      ent_erase[rx_ent] <= gram_a_info[CM_INFO_TAG_LO+CM_TAG_ERASE];
+      ent_trace[rx_ent] <= {TRACE_W{1'b0}};
+      for (k = 0; k < NL; k = k + 1) begin
+        ent_load0[rx_ent*NL+k] <= gram_a_load[32*k+:32];
+      end
+    end
+    if (rx_row_fire) begin
+      for (j = 0; j < NL; j = j + 1) begin
+        if (j <= rx_row_n) begin
+          ent_a[(rx_ent*NL+rx_row_n)*NL+j] <= gram_a_data[64*j+:64];
+        end
+      end
+      ent_trace[rx_ent] <= ent_trace[rx_ent] + {{(TRACE_W - 32) {rx_diag[31]}}, rx_diag};
+    end
+  end
+
+  // ISSUE
+  reg iss_busy;
+  reg [CH_PAIR_CNT_W-1:0] iss_cnt;
+  reg [CH_ENT_W-1:0] iss_ent;
+  reg [CH_IDX_W-1:0] iss_i;
+  reg [CH_IDX_W-1:0] iss_j;
+  reg cur_gen;
+  reg [63:0] shift_q[0:2*CH_PAIRS-1];
+  reg [CH_P_W-1:0] iss_pair;
+
+  wire [CH_ENT_W-1:0] start_ent = issue_ptr[CH_ENT_W-1:0];
+  wire iss_start = pipe_en && !iss_busy && (issue_ptr != wr_ptr);
+  wire rerun;
+
+  function automatic [2*CH_IDX_W-1:0] next_element;
+    input [CH_IDX_W-1:0] row;
+    input [CH_IDX_W-1:0] col;
+    begin
+      if (row == LAST_INDEX) next_element = {col + 1'b1, col + 1'b1};
+      else next_element = {col, row + 1'b1};
+    end
+  endfunction
+
+  wire [2*CH_IDX_W-1:0] slot1_ij = next_element(iss_i, iss_j);
+  wire [2*CH_IDX_W-1:0] next_ij = next_element(
+      slot1_ij[CH_IDX_W-1:0], slot1_ij[2*CH_IDX_W-1:CH_IDX_W]
+  );
+  wire iss_last = (iss_cnt == LAST_PAIR);
+
+  // Element p of the column-major lower triangle, with the pass loading on the diagonal
+  function automatic [63:0] start_value;
+    input integer row;
+    input integer col;
+    reg signed [33:0] sum;
+    begin
+      if (ent_erase[start_ent]) begin
+        start_value = 64'd0;
+      end else if (row == col) begin
+        sum = $signed({{2{ent_a[(start_ent*NL+row)*NL+col][31]}}, ent_a[(start_ent*NL+row)*NL+col][
+                       31:0]}) + $signed({2'b00, ent_load[start_ent*NL+row]}) -
+            $signed({2'b00, ent_load0[start_ent*NL+row]});
+        if (sum > 34'sh07fffffff) start_value = {32'd0, 32'h7fffffff};
+        else if (sum < -34'sh080000000) start_value = {32'd0, 32'h80000000};
+        else start_value = {32'd0, sum[31:0]};
+      end else begin
+        start_value = ent_a[(start_ent*NL+row)*NL+col];
+      end
+    end
+  endfunction
+
+  integer col;
+  integer row;
+
+  always @(posedge clk) begin
+    if (iss_start) begin
+      for (col = 0; col < NL; col = col + 1) begin
+        for (row = col; row < NL; row = row + 1) begin
+          shift_q[ch_col_start(NL, col)+row-col] <= start_value(row, col);
+        end
+      end
+      if (ODD_ELEMS) shift_q[2*CH_PAIRS-1] <= 64'd0;
+    end else if (pipe_en && iss_busy) begin
+      for (row = 0; row < 2 * CH_PAIRS - 2; row = row + 1) begin
+        shift_q[row] <= shift_q[row+2];
+      end
+      shift_q[2*CH_PAIRS-2] <= 64'd0;
+      shift_q[2*CH_PAIRS-1] <= 64'd0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_busy  <= 1'b0;
+      iss_cnt   <= {CH_PAIR_CNT_W{1'b0}};
+      iss_ent   <= {CH_ENT_W{1'b0}};
+      iss_i     <= {CH_IDX_W{1'b0}};
+      iss_j     <= {CH_IDX_W{1'b0}};
+      issue_ptr <= {PTR_W{1'b0}};
+      iss_pair  <= {CH_P_W{1'b0}};
+    end else if (clear) begin
+      iss_busy  <= 1'b0;
+      iss_cnt   <= {CH_PAIR_CNT_W{1'b0}};
+      iss_ent   <= {CH_ENT_W{1'b0}};
+      iss_i     <= {CH_IDX_W{1'b0}};
+      iss_j     <= {CH_IDX_W{1'b0}};
+      issue_ptr <= {PTR_W{1'b0}};
+      iss_pair  <= {CH_P_W{1'b0}};
+    end else if (pipe_en) begin
+      iss_pair[CH_P_VALID] <= 1'b0;
+      if (rerun) begin
+        iss_busy  <= 1'b0;
+        issue_ptr <= retire_ptr;
+      end else if (iss_start) begin
+        iss_busy  <= 1'b1;
+        iss_cnt   <= {CH_PAIR_CNT_W{1'b0}};
+        iss_ent   <= start_ent;
+        iss_i     <= {CH_IDX_W{1'b0}};
+        iss_j     <= {CH_IDX_W{1'b0}};
+        issue_ptr <= issue_ptr + 1'b1;
+      end else if (iss_busy) begin
+        iss_pair[CH_P_VALID] <= 1'b1;
+        iss_pair[CH_P_GEN] <= cur_gen;
+        iss_pair[CH_P_ENT_LO+:CH_ENT_W] <= iss_ent;
+        iss_pair[CH_P_FIRST] <= (iss_cnt == {CH_PAIR_CNT_W{1'b0}});
+        iss_pair[CH_P_LAST] <= iss_last;
+        iss_pair[CH_P_EV0] <= 1'b1;
+        iss_pair[CH_P_EV1] <= !(iss_last && ODD_ELEMS);
+        iss_pair[CH_P_I0_LO+:CH_IDX_W] <= iss_i;
+        iss_pair[CH_P_J0_LO+:CH_IDX_W] <= iss_j;
+        iss_pair[CH_P_I1_LO+:CH_IDX_W] <= slot1_ij[CH_IDX_W-1:0];
+        iss_pair[CH_P_J1_LO+:CH_IDX_W] <= slot1_ij[2*CH_IDX_W-1:CH_IDX_W];
+        iss_pair[CH_P_DATA_LO+:128] <= {shift_q[1], shift_q[0]};
+        iss_cnt <= iss_cnt + 1'b1;
+        iss_i <= next_ij[CH_IDX_W-1:0];
+        iss_j <= next_ij[2*CH_IDX_W-1:CH_IDX_W];
+        if (iss_last) begin
+          iss_busy <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // PIVOT STAGES
+  wire [CH_P_W-1:0] stage_pair[0:NL-1];
+
+  assign stage_pair[0] = iss_pair;
+
+  genvar gk;
+  generate
+    for (gk = 0; gk < NL - 1; gk = gk + 1) begin : g_stage
+      cm_chol_stage #(
+          .LAYERS(NL),
+          .K     (gk),
+          .PAIR_W(CH_P_W)
+      ) u_stage (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .clear   (clear),
+          .en      (pipe_en),
+          .in_pair (stage_pair[gk]),
+          .out_pair(stage_pair[gk+1])
+      );
+    end
+  endgenerate
+
+  // COLUMN SCALING
+  wire [CH_P_W-1:0] wr_pair;
+  wire [31:0] wr_pivot0;
+  wire [31:0] wr_pivot1;
+
+  cm_chol_collect #(
+      .LAYERS(NL),
+      .PAIR_W(CH_P_W)
+  ) u_collect (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .en        (pipe_en),
+      .in_pair   (stage_pair[NL-1]),
+      .out_pair  (wr_pair),
+      .out_pivot0(wr_pivot0),
+      .out_pivot1(wr_pivot1)
+  );
+
+  // GUARD
+  wire wr_valid = wr_pair[CH_P_VALID] && (wr_pair[CH_P_GEN] == cur_gen);
+  wire [CH_ENT_W-1:0] wr_ent = wr_pair[CH_P_ENT_LO+:CH_ENT_W];
+  wire [CH_IDX_W-1:0] wr_i0 = wr_pair[CH_P_I0_LO+:CH_IDX_W];
+  wire [CH_IDX_W-1:0] wr_j0 = wr_pair[CH_P_J0_LO+:CH_IDX_W];
+  wire [CH_IDX_W-1:0] wr_i1 = wr_pair[CH_P_I1_LO+:CH_IDX_W];
+  wire [CH_IDX_W-1:0] wr_j1 = wr_pair[CH_P_J1_LO+:CH_IDX_W];
+  wire [31:0] wr_i0_n = {{(32 - CH_IDX_W) {1'b0}}, wr_i0};
+  wire [31:0] wr_j0_n = {{(32 - CH_IDX_W) {1'b0}}, wr_j0};
+  wire [31:0] wr_i1_n = {{(32 - CH_IDX_W) {1'b0}}, wr_i1};
+  wire [31:0] wr_j1_n = {{(32 - CH_IDX_W) {1'b0}}, wr_j1};
+  wire wr_ev0 = wr_valid && wr_pair[CH_P_EV0];
+  wire wr_ev1 = wr_valid && wr_pair[CH_P_EV1];
+  wire wr_last = wr_valid && wr_pair[CH_P_LAST];
+
+  function automatic pivot_fails;
+    input [31:0] pivot;
+    input [31:0] load;
+    reg [31:0] floor_value;
+    begin
+      floor_value = load >> 1;
+      if (floor_value < CH_PIVOT_MIN) floor_value = CH_PIVOT_MIN;
+      pivot_fails = pivot[31] || (pivot < floor_value);
+    end
+  endfunction
+
+  reg [NL-1:0] fail_q;
+  reg [NL-1:0] fail_now;
+
+  always @(*) begin
+    fail_now = wr_pair[CH_P_FIRST] ? {NL{1'b0}} : fail_q;
+    if (wr_ev0 && (wr_i0 == wr_j0) && pivot_fails(wr_pivot0, ent_load[wr_ent*NL+wr_i0_n])) begin
+      fail_now[wr_i0] = 1'b1;
+    end
+    if (wr_ev1 && (wr_i1 == wr_j1) && pivot_fails(wr_pivot1, ent_load[wr_ent*NL+wr_i1_n])) begin
+      fail_now[wr_i1] = 1'b1;
+    end
+  end
+
+  wire [1:0] wr_pass = ent_pass[wr_ent];
+  wire wr_erase = ent_erase[wr_ent];
+  wire accept = wr_last && (wr_erase || (fail_now == {NL{1'b0}}) || (wr_pass == PASS_PROVEN));
+  assign rerun = pipe_en && wr_last && !accept;
+
+  // Raised loadings from the trace of the received diagonal
+  wire [TRACE_W-1:0] wr_trace = ent_trace[wr_ent][TRACE_W-1] ? {TRACE_W{1'b0}} : ent_trace[wr_ent];
+  reg [5:0] trace_bits;
+  integer b;
+
+  always @(*) begin
+    trace_bits = 6'd0;
+    for (b = 0; b < TRACE_W; b = b + 1) begin
+      if (wr_trace[b]) trace_bits = b[5:0] + 6'd1;
+    end
+  end
+
+  wire [31:0] lam3 = ((trace_bits > 6'd13) ? (32'd1 << (trace_bits - 6'd13)) : 32'd1) + 32'd4096;
+  wire [31:0] lam2 = lam3 >> 4;
+
+  function automatic [31:0] add_sat;
+    input [31:0] a;
+    input [31:0] c;
+    reg [32:0] sum;
+    begin
+      sum = {1'b0, a} + {1'b0, c};
+      add_sat = sum[32] ? 32'hffffffff : sum[31:0];
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_q     <= {NL{1'b0}};
+      cur_gen    <= 1'b0;
+      retire_ptr <= {PTR_W{1'b0}};
+    end else if (clear) begin
+      fail_q     <= {NL{1'b0}};
+      cur_gen    <= 1'b0;
+      retire_ptr <= {PTR_W{1'b0}};
+    end else if (pipe_en) begin
+      if (wr_valid) begin
+        fail_q <= fail_now;
+      end
+      if (rerun) begin
+        cur_gen <= !cur_gen;
+      end else if (wr_last) begin
+        retire_ptr <= retire_ptr + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rx_head) begin
+      ent_pass[rx_ent] <= PASS_FIRST;
+      ent_drop[rx_ent] <= {NL{1'b0}};
+      for (k = 0; k < NL; k = k + 1) begin
+        ent_load[rx_ent*NL+k] <= gram_a_load[32*k+:32];
+      end
+    end
+    if (rerun) begin
+      if (wr_pass == PASS_FIRST) begin
+        ent_pass[wr_ent] <= PASS_RAISED;
+        for (k = 0; k < NL; k = k + 1) begin
+          if (fail_now[k]) ent_load[wr_ent*NL+k] <= add_sat(ent_load[wr_ent*NL+k], lam2);
+        end
+      end else begin
+        ent_pass[wr_ent] <= PASS_PROVEN;
+        ent_drop[wr_ent] <= fail_now;
+        for (k = 0; k < NL; k = k + 1) begin
+          if (ent_load[wr_ent*NL+k] < lam3) ent_load[wr_ent*NL+k] <= lam3;
+        end
+      end
+    end
+  end
+
+  // FACTOR BUFFER
+  reg [63:0] lbuf[0:NL*NL-1];
+
+  always @(posedge clk) begin
+    if (pipe_en) begin
+      if (wr_ev0) lbuf[wr_i0_n*NL+wr_j0_n] <= wr_pair[CH_P_DATA_LO+:64];
+      if (wr_ev1) lbuf[wr_i1_n*NL+wr_j1_n] <= wr_pair[CH_P_DATA_LO+64+:64];
+    end
+  end
+
+  // EMISSION
+  reg emit_busy;
+  reg [ROW_W-1:0] emit_idx;
+  reg [CM_INFO_W-1:0] out_info;
+  reg [NL*CM_DEXP_W-1:0] out_dexp;
+  reg [NL*32-1:0] out_load;
+  reg [NL-1:0] out_drop;
+  reg out_erase;
+
+  wire out_fire = adv && emit_busy && chol_l_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      emit_busy <= 1'b0;
+      emit_idx  <= {ROW_W{1'b0}};
+    end else if (clear) begin
+      emit_busy <= 1'b0;
+      emit_idx  <= {ROW_W{1'b0}};
+    end else begin
+      if (pipe_en && wr_last && accept) begin
+        emit_busy <= 1'b1;
+        emit_idx  <= {ROW_W{1'b0}};
+      end else if (out_fire) begin
+        if (emit_idx == NL_ROW) emit_busy <= 1'b0;
+        emit_idx <= emit_idx + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_en && wr_last && accept) begin
+      out_info <= ent_info[wr_ent];
+      out_dexp <= ent_dexp[wr_ent];
+      out_erase <= wr_erase;
+      out_drop  <= (!wr_erase && (wr_pass == PASS_PROVEN)) ? (ent_drop[wr_ent] | fail_now) :
+          ent_drop[wr_ent];
+      for (k = 0; k < NL; k = k + 1) begin
+        out_load[32*k+:32] <= ent_load[wr_ent*NL+k];
+      end
+    end
+  end
+
+  // A row of the factor must be sent before the next pass overwrites it.
+  wire [ROW_W-1:0] wr_row0 = {{(ROW_W - CH_IDX_W) {1'b0}}, wr_i0};
+  wire [ROW_W-1:0] wr_row1 = {{(ROW_W - CH_IDX_W) {1'b0}}, wr_i1};
+  assign pipe_stall = emit_busy && ((wr_ev0 && (wr_row0 + 1'b1 >= emit_idx)) ||
+                                    (wr_ev1 && (wr_row1 + 1'b1 >= emit_idx)) || wr_last);
+
+  wire [ROW_W-1:0] out_row = emit_idx - 1'b1;
+  wire [31:0] out_row_n = {{(32 - ROW_W) {1'b0}}, out_row};
+  reg [NL*64-1:0] row_data;
+
+  always @(*) begin
+    row_data = {NL * 64{1'b0}};
+    for (j = 0; j < NL; j = j + 1) begin
+      if ((j <= out_row_n) && !out_erase) row_data[64*j+:64] = lbuf[out_row_n*NL+j];
+    end
+  end
+
+  assign chol_l_valid = emit_busy;
+  assign chol_l_kind  = (emit_idx == {ROW_W{1'b0}}) ? CM_KIND_HEAD : CM_KIND_DATA;
+  assign chol_l_info  = out_info;
+  assign chol_l_dexp  = out_dexp;
+  assign chol_l_load  = out_load;
+  assign chol_l_drop  = out_drop;
+  assign chol_l_data  = (emit_idx == {ROW_W{1'b0}}) ? {NL * 64{1'b0}} : row_data;
+
+endmodule

@@ -1,0 +1,330 @@
+// One pivot of the Cholesky pipeline: pivot reciprocal and the update of the trailing matrix.
+module cm_chol_stage #(
+    parameter integer LAYERS = 16,
+    parameter integer K = 0,
+    parameter integer PAIR_W = 160
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              clear,
+    input  wire              en,
+    input  wire [PAIR_W-1:0] in_pair,
+    output wire [PAIR_W-1:0] out_pair
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "cm_chol.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer START = ch_col_start(LAYERS, K);
+  localparam integer START_NEXT = ch_col_start(LAYERS, K + 1);
+  localparam integer LEAD = START_NEXT / 2 - START / 2;
+  localparam integer PRE = (LEAD >= CH_RECIP_LEAD) ? 0 : CH_RECIP_LEAD - LEAD;
+  localparam [31:0] K32 = K;
+  localparam [CH_IDX_W-1:0] KI = K32[CH_IDX_W-1:0];
+  localparam signed [31:0] PIVOT_MIN = CH_PIVOT_MIN;
+  localparam signed [31:0] MAX32 = 32'sh7fffffff;
+  localparam signed [31:0] MIN32 = 32'sh80000000;
+
+  function automatic [31:0] sat32;
+    input signed [83:0] value;
+    begin
+      if (value > $signed({{52{1'b0}}, MAX32})) sat32 = MAX32;
+      else if (value < $signed({{52{1'b1}}, MIN32})) sat32 = MIN32;
+      else sat32 = value[31:0];
+    end
+  endfunction
+
+  function automatic [31:0] sat33;
+    input signed [32:0] value;
+    begin
+      if (value[32] != value[31]) sat33 = value[32] ? MIN32 : MAX32;
+      else sat33 = value[31:0];
+    end
+  endfunction
+
+  // PIVOT RECIPROCAL
+  wire [CH_IDX_W-1:0] in_i0 = in_pair[CH_P_I0_LO+:CH_IDX_W];
+  wire [CH_IDX_W-1:0] in_j0 = in_pair[CH_P_J0_LO+:CH_IDX_W];
+  wire [CH_IDX_W-1:0] in_i1 = in_pair[CH_P_I1_LO+:CH_IDX_W];
+  wire [CH_IDX_W-1:0] in_j1 = in_pair[CH_P_J1_LO+:CH_IDX_W];
+  wire pivot0 = in_pair[CH_P_VALID] && in_pair[CH_P_EV0] && (in_i0 == KI) && (in_j0 == KI);
+  wire pivot1 = in_pair[CH_P_VALID] && in_pair[CH_P_EV1] && (in_i1 == KI) && (in_j1 == KI);
+  wire signed [31:0] pivot_value = pivot0 ? in_pair[CH_P_DATA_LO+:32] :
+                                            in_pair[CH_P_DATA_LO+64+:32];
+
+  reg [31:0] recip_x_q;
+  reg [6:0] recip_valid_q;
+  reg [17:0] recip_y_q;
+  reg [5:0] recip_e_q;
+  wire [17:0] recip_y;
+  wire [5:0] recip_e;
+
+  always @(posedge clk) begin
+    if (en && (pivot0 || pivot1)) begin
+      recip_x_q <= (pivot_value < PIVOT_MIN) ? PIVOT_MIN : pivot_value;
+    end
+  end
+
+  cm_recip #(
+      .IN_W(32)
+  ) u_recip (
+      .clk  (clk),
+      .en   (en),
+      .in_x (recip_x_q),
+      .out_y(recip_y),
+      .out_e(recip_e)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recip_valid_q <= 7'd0;
+    end else if (clear) begin
+      recip_valid_q <= 7'd0;
+    end else if (en) begin
+      recip_valid_q <= {recip_valid_q[5:0], pivot0 || pivot1};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (en && recip_valid_q[6]) begin
+      recip_y_q <= recip_y;
+      recip_e_q <= recip_e;
+    end
+  end
+
+  wire [17:0] y_use = recip_valid_q[6] ? recip_y : recip_y_q;
+  wire [5:0] e_use = recip_valid_q[6] ? recip_e : recip_e_q;
+
+  // ALIGN TRAILING ELEMENTS WITH THE RECIPROCAL
+  wire [PAIR_W-1:0] head_pair;
+
+  generate
+    if (PRE > 0) begin : g_pre
+      reg [PAIR_W-1:0] pre_q[0:PRE-1];
+      integer p;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (p = 0; p < PRE; p = p + 1) pre_q[p] <= {PAIR_W{1'b0}};
+        end else if (clear) begin
+          for (p = 0; p < PRE; p = p + 1) pre_q[p] <= {PAIR_W{1'b0}};
+        end else if (en) begin
+          pre_q[0] <= in_pair;
+          for (p = 1; p < PRE; p = p + 1) pre_q[p] <= pre_q[p-1];
+        end
+      end
+      assign head_pair = pre_q[PRE-1];
+    end else begin : g_no_pre
+      assign head_pair = in_pair;
+    end
+  endgenerate
+
+  // COLUMN K
+  wire [CH_IDX_W-1:0] hd_i0 = head_pair[CH_P_I0_LO+:CH_IDX_W];
+  wire [CH_IDX_W-1:0] hd_j0 = head_pair[CH_P_J0_LO+:CH_IDX_W];
+  wire [CH_IDX_W-1:0] hd_i1 = head_pair[CH_P_I1_LO+:CH_IDX_W];
+  wire [CH_IDX_W-1:0] hd_j1 = head_pair[CH_P_J1_LO+:CH_IDX_W];
+  wire [63:0] hd_d0 = head_pair[CH_P_DATA_LO+:64];
+  wire [63:0] hd_d1 = head_pair[CH_P_DATA_LO+64+:64];
+  wire hd_valid = head_pair[CH_P_VALID];
+  wire col0 = hd_valid && head_pair[CH_P_EV0] && (hd_j0 == KI) && (hd_i0 > KI);
+  wire col1 = hd_valid && head_pair[CH_P_EV1] && (hd_j1 == KI) && (hd_i1 > KI);
+  wire trail0 = hd_valid && head_pair[CH_P_EV0] && (hd_j0 > KI);
+  wire trail1 = hd_valid && head_pair[CH_P_EV1] && (hd_j1 > KI);
+
+  reg [63:0] column_q[0:LAYERS-1];
+  integer r;
+
+  always @(posedge clk) begin
+    if (en) begin
+      for (r = 0; r < LAYERS; r = r + 1) begin
+        if (col0 && (hd_i0 == r[CH_IDX_W-1:0])) column_q[r] <= hd_d0;
+        if (col1 && (hd_i1 == r[CH_IDX_W-1:0])) column_q[r] <= hd_d1;
+      end
+    end
+  end
+
+  // Slot 1 can need the column-K element that slot 0 writes in the same cycle.
+  function automatic [63:0] column_value;
+    input [CH_IDX_W-1:0] index;
+    begin
+      if (col0 && (hd_i0 == index)) column_value = hd_d0;
+      else column_value = column_q[index];
+    end
+  endfunction
+
+  // OPERANDS
+  reg [PAIR_W-1:0] c1_pair;
+  reg [1:0] c1_trail;
+  reg [63:0] c1_a[0:1];
+  reg [63:0] c1_b[0:1];
+
+  always @(posedge clk) begin
+    if (en) begin
+      c1_a[0] <= column_value(hd_i0);
+      c1_b[0] <= column_value(hd_j0);
+      c1_a[1] <= column_value(hd_i1);
+      c1_b[1] <= column_value(hd_j1);
+    end
+  end
+
+  // PRODUCT PARTIALS
+  reg signed [48:0] c2_pp[0:1][0:7];
+  reg [PAIR_W-1:0] c2_pair;
+  reg [1:0] c2_trail;
+  integer s;
+
+  always @(posedge clk) begin
+    if (en) begin
+      for (s = 0; s < 2; s = s + 1) begin
+        c2_pp[s][0] <= $signed(c1_a[s][31:0]) * $signed({1'b0, c1_b[s][15:0]});
+        c2_pp[s][1] <= $signed(c1_a[s][31:0]) * $signed(c1_b[s][31:16]);
+        c2_pp[s][2] <= $signed(c1_a[s][63:32]) * $signed({1'b0, c1_b[s][47:32]});
+        c2_pp[s][3] <= $signed(c1_a[s][63:32]) * $signed(c1_b[s][63:48]);
+        c2_pp[s][4] <= $signed(c1_a[s][63:32]) * $signed({1'b0, c1_b[s][15:0]});
+        c2_pp[s][5] <= $signed(c1_a[s][63:32]) * $signed(c1_b[s][31:16]);
+        c2_pp[s][6] <= $signed(c1_a[s][31:0]) * $signed({1'b0, c1_b[s][47:32]});
+        c2_pp[s][7] <= $signed(c1_a[s][31:0]) * $signed(c1_b[s][63:48]);
+      end
+    end
+  end
+
+  // P = a conj(b)
+  function automatic signed [64:0] ext65;
+    input signed [48:0] value;
+    begin
+      ext65 = {{16{value[48]}}, value};
+    end
+  endfunction
+
+  reg signed [64:0] c3_p[0:1][0:1];
+  reg [PAIR_W-1:0] c3_pair;
+  reg [1:0] c3_trail;
+
+  always @(posedge clk) begin
+    if (en) begin
+      for (s = 0; s < 2; s = s + 1) begin
+        c3_p[s][0] <= ((ext65(
+            c2_pp[s][1]
+        ) + ext65(
+            c2_pp[s][3]
+        )) <<< 16) + ext65(
+            c2_pp[s][0]
+        ) + ext65(
+            c2_pp[s][2]
+        );
+        c3_p[s][1] <= ((ext65(
+            c2_pp[s][5]
+        ) - ext65(
+            c2_pp[s][7]
+        )) <<< 16) + ext65(
+            c2_pp[s][4]
+        ) - ext65(
+            c2_pp[s][6]
+        );
+      end
+    end
+  end
+
+  // T = P y 2^-(17 + e)
+  reg signed [74:0] c4_lo[0:1][0:1];
+  reg signed [74:0] c4_hi[0:1][0:1];
+  reg [5:0] c4_shift;
+  reg [PAIR_W-1:0] c4_pair;
+  reg [1:0] c4_trail;
+  reg signed [83:0] c5_t[0:1][0:1];
+  reg [5:0] c5_shift;
+  reg [PAIR_W-1:0] c5_pair;
+  reg [1:0] c5_trail;
+  reg [31:0] c6_t[0:1][0:1];
+  reg [PAIR_W-1:0] c6_pair;
+  reg [1:0] c6_trail;
+  reg [PAIR_W-1:0] c7_pair;
+  integer c;
+
+  // rhu(v, n) = ((v >>> (n - 1)) + 1) >>> 1 for n >= 1
+  function automatic [31:0] round_sat;
+    input signed [83:0] value;
+    input [5:0] shift;
+    reg signed [83:0] half;
+    begin
+      half = value >>> (shift - 6'd1);
+      round_sat = sat32((half + 84'sd1) >>> 1);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (en) begin
+      for (s = 0; s < 2; s = s + 1) begin
+        for (c = 0; c < 2; c = c + 1) begin
+          c4_lo[s][c] <= c3_p[s][c] * $signed({1'b0, y_use[8:0]});
+          c4_hi[s][c] <= c3_p[s][c] * $signed({1'b0, y_use[17:9]});
+          c5_t[s][c]  <= ({{9{c4_hi[s][c][74]}}, c4_hi[s][c]} <<< 9) + {{9{c4_lo[s][c][74]}}, c4_lo[s][c]};
+          c6_t[s][c] <= round_sat(c5_t[s][c], c5_shift);
+        end
+      end
+      c4_shift <= e_use + 6'd17;
+      c5_shift <= c4_shift;
+    end
+  end
+
+  // UPDATE
+  wire [63:0] c6_d0 = c6_pair[CH_P_DATA_LO+:64];
+  wire [63:0] c6_d1 = c6_pair[CH_P_DATA_LO+64+:64];
+  wire signed [32:0] diff0_i = {c6_d0[31], c6_d0[31:0]} - {c6_t[0][0][31], c6_t[0][0]};
+  wire signed [32:0] diff0_q = {c6_d0[63], c6_d0[63:32]} - {c6_t[0][1][31], c6_t[0][1]};
+  wire signed [32:0] diff1_i = {c6_d1[31], c6_d1[31:0]} - {c6_t[1][0][31], c6_t[1][0]};
+  wire signed [32:0] diff1_q = {c6_d1[63], c6_d1[63:32]} - {c6_t[1][1][31], c6_t[1][1]};
+  wire [63:0] new0 = c6_trail[0] ? {sat33(diff0_q), sat33(diff0_i)} : c6_d0;
+  wire [63:0] new1 = c6_trail[1] ? {sat33(diff1_q), sat33(diff1_i)} : c6_d1;
+
+  // PIPELINE OF PAIRS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c1_pair  <= {PAIR_W{1'b0}};
+      c2_pair  <= {PAIR_W{1'b0}};
+      c3_pair  <= {PAIR_W{1'b0}};
+      c4_pair  <= {PAIR_W{1'b0}};
+      c5_pair  <= {PAIR_W{1'b0}};
+      c6_pair  <= {PAIR_W{1'b0}};
+      c7_pair  <= {PAIR_W{1'b0}};
+      c1_trail <= 2'b00;
+      c2_trail <= 2'b00;
+      c3_trail <= 2'b00;
+      c4_trail <= 2'b00;
+      c5_trail <= 2'b00;
+      c6_trail <= 2'b00;
+    end else if (clear) begin
+      c1_pair  <= {PAIR_W{1'b0}};
+      c2_pair  <= {PAIR_W{1'b0}};
+      c3_pair  <= {PAIR_W{1'b0}};
+      c4_pair  <= {PAIR_W{1'b0}};
+      c5_pair  <= {PAIR_W{1'b0}};
+      c6_pair  <= {PAIR_W{1'b0}};
+      c7_pair  <= {PAIR_W{1'b0}};
+      c1_trail <= 2'b00;
+      c2_trail <= 2'b00;
+      c3_trail <= 2'b00;
+      c4_trail <= 2'b00;
+      c5_trail <= 2'b00;
+      c6_trail <= 2'b00;
+    end else if (en) begin
+      c1_pair  <= head_pair;
+      c2_pair  <= c1_pair;
+      c3_pair  <= c2_pair;
+      c4_pair  <= c3_pair;
+      c5_pair  <= c4_pair;
+      c6_pair  <= c5_pair;
+      c7_pair  <= {new1, new0, c6_pair[CH_P_DATA_LO-1:0]};
+      c1_trail <= {trail1, trail0};
+      c2_trail <= c1_trail;
+      c3_trail <= c2_trail;
+      c4_trail <= c3_trail;
+      c5_trail <= c4_trail;
+      c6_trail <= c5_trail;
+    end
+  end
+
+  assign out_pair = c7_pair;
+
+endmodule
