@@ -1,0 +1,374 @@
+// First pass over a slot: antenna energies, column norms and column exponents.
+module cm_cond_p1 #(
+    parameter integer LAYERS   = 16,
+    parameter integer ANTENNAS = 64
+) (
+    clk,
+    rst_n,
+    clear,
+    slot_filled,
+    done,
+    done_slot,
+    meta_flat,
+    factor_flat,
+    shift_flat,
+    dead_thresh,
+    raw_re,
+    raw_addr,
+    raw_rdata,
+    exp_re,
+    exp_addr,
+    exp_rdata,
+    res_dexp_flat,
+    res_live_flat,
+    res_dead_flat,
+    res_nq_flat
+);
+
+  // Shared constant files: most of their names are not used by this module.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  `include "cm_cond.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NL = LAYERS;
+  localparam integer NA = ANTENNAS;
+  localparam integer Q = ANTENNAS / 4;
+  localparam integer DW = 8 * ANTENNAS;
+  localparam integer H_BEATS = 4 * NL;
+  localparam integer J_W = $clog2(H_BEATS);
+  localparam integer K_W = J_W - 2;
+  localparam integer RAW_A_W = 2 + J_W;
+  localparam integer EXP_A_W = 2 + ((NL / 2 > 1) ? $clog2(NL / 2) : 1);
+  localparam integer SLOTS = CM_COND_SLOTS;
+  localparam integer SM_W = CM_COND_SM_W;
+  localparam integer C_W = CM_COND_C_W;
+  localparam integer NQ_W = CM_COND_NQ_W;
+  localparam integer E_W = 36;  // antenna energy, Q.16, below 16 2^31
+  localparam integer N_W = 38;  // column norm, Q.16, below 64 2^31
+  localparam integer BS_W = 31 + $clog2(Q);  // norm of one beat
+  localparam integer TREE = $clog2(Q);
+  localparam integer PIPE = 8 + TREE;  // stages from the read to the norm update
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+
+  input wire [SLOTS-1:0] slot_filled;
+  output wire done;
+  output wire [1:0] done_slot;
+
+  input wire [SLOTS*SM_W-1:0] meta_flat;
+  input wire [SLOTS*NA*16-1:0] factor_flat;
+  input wire [SLOTS*NA*C_W-1:0] shift_flat;
+  input wire [31:0] dead_thresh;
+
+  // RECORD STORE, FIRST COPY
+  output wire raw_re;
+  output wire [RAW_A_W-1:0] raw_addr;
+  input wire [DW-1:0] raw_rdata;
+  output wire exp_re;
+  output wire [EXP_A_W-1:0] exp_addr;
+  input wire [DW-1:0] exp_rdata;
+
+  // RESULTS PER SLOT
+  output wire [SLOTS*NL*8-1:0] res_dexp_flat;
+  output wire [SLOTS*NA-1:0] res_live_flat;
+  output wire [SLOTS*NA-1:0] res_dead_flat;
+  output wire [SLOTS*NL*NQ_W-1:0] res_nq_flat;
+
+  genvar g;
+  integer i;
+
+  // STATES
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_RUN = 2'd1;
+  localparam [1:0] ST_DRAIN = 2'd2;
+  localparam [1:0] ST_FIN = 2'd3;
+
+  reg [1:0] state_q;
+  reg [1:0] ptr_q;
+  reg [J_W-1:0] beat_q;
+  reg [PIPE-1:0] pipe_v_q;
+  reg [J_W-1:0] pipe_j_q[0:PIPE-1];
+
+  wire [SM_W-1:0] meta = meta_flat[ptr_q*SM_W+:SM_W];
+  wire skip = meta[CM_COND_SM_ERASE] || meta[CM_COND_SM_NONE];
+  wire [NL-1:0] act = meta[CM_HDR_LMASK_LO+:NL];
+  wire [NA-1:0] hc = meta[CM_COND_SM_HC+:NA];
+  wire start = (state_q == ST_IDLE) && slot_filled[ptr_q];
+  wire issue = state_q == ST_RUN;
+  wire last_issue = beat_q == H_BEATS[J_W-1:0] - 1'b1;
+
+  assign done = (start && skip) || (state_q == ST_FIN);
+  assign done_slot = ptr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q  <= ST_IDLE;
+      ptr_q    <= 2'd0;
+      beat_q   <= {J_W{1'b0}};
+      pipe_v_q <= {PIPE{1'b0}};
+    end else if (clear) begin
+      state_q  <= ST_IDLE;
+      ptr_q    <= 2'd0;
+      beat_q   <= {J_W{1'b0}};
+      pipe_v_q <= {PIPE{1'b0}};
+    end else begin
+      pipe_v_q <= {pipe_v_q[PIPE-2:0], issue};
+      case (state_q)
+        ST_IDLE: begin
+          beat_q <= {J_W{1'b0}};
+          if (start) begin
+            if (skip) begin
+              ptr_q <= (ptr_q == 2'd2) ? 2'd0 : ptr_q + 2'd1;
+            end else begin
+              state_q <= ST_RUN;
+            end
+          end
+        end
+        ST_RUN: begin
+          beat_q <= beat_q + 1'b1;
+          if (last_issue) begin
+            state_q <= ST_DRAIN;
+          end
+        end
+        ST_DRAIN: begin
+          if (pipe_v_q == {PIPE{1'b0}}) begin
+            state_q <= ST_FIN;
+          end
+        end
+        default: begin
+          state_q <= ST_IDLE;
+          ptr_q   <= (ptr_q == 2'd2) ? 2'd0 : ptr_q + 2'd1;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    pipe_j_q[0] <= beat_q;
+    for (i = 1; i < PIPE; i = i + 1) begin
+      pipe_j_q[i] <= pipe_j_q[i-1];
+    end
+  end
+
+  // READS
+  assign raw_re   = issue;
+  assign raw_addr = {ptr_q, beat_q};
+  assign exp_re   = issue;
+  assign exp_addr = {ptr_q, beat_q[J_W-1:3]};
+
+  // LANES
+  // pipe stage s holds the registers written at the end of cycle s after the read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [J_W-1:0] rd_j = pipe_j_q[0];
+  wire [J_W-1:0] jn = pipe_j_q[6+TREE];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] rd_qtr = rd_j[1:0];
+  wire rd_odd = rd_j[2];
+
+  wire [Q*31-1:0] lane_w2;
+  wire [Q*31-1:0] lane_w2_live;
+  wire [Q*8-1:0] lane_l;
+  wire [Q-1:0] lane_elig;
+  wire [Q-1:0] lane_live;
+
+  generate
+    for (g = 0; g < Q; g = g + 1) begin : g_lane
+      wire [31:0] ant_index = rd_qtr * Q + g;
+      wire [31:0] entry = ptr_q * NA + ant_index;
+      wire [3:0] e = exp_rdata[4*(rd_odd*NA+ant_index)+:4];
+      wire [15:0] factor = factor_flat[entry*16+:16];
+      wire signed [7:0] c = {{(8 - C_W) {shift_flat[entry*C_W+C_W-1]}}, shift_flat[entry*C_W+:C_W]};
+      wire signed [7:0] x = $signed({4'b0000, e}) + c;
+
+      // STAGE 1: INPUTS
+      reg [31:0] m_q;
+      reg [15:0] r_q;
+      reg [7:0] n_q;
+      reg signed [7:0] x_q[1:4];
+      reg live_q[1:6];
+
+      always @(posedge clk) begin
+        m_q       <= raw_rdata[32*g+:32];
+        r_q       <= factor;
+        n_q       <= 8'sd0 - (x + 8'sd8);
+        x_q[1]    <= x;
+        live_q[1] <= !hc[ant_index];
+        for (i = 2; i <= 4; i = i + 1) begin
+          x_q[i] <= x_q[i-1];
+        end
+        for (i = 2; i <= 6; i = i + 1) begin
+          live_q[i] <= live_q[i-1];
+        end
+      end
+
+      // STAGES 2 TO 4: WHITENED VALUE IN Q.8
+      wire [31:0] v;
+      wire [ 5:0] blen;
+
+      cm_cond_scale #(
+          .LEFT_MAX(CM_COND_V_SHIFT)
+      ) u_scale (
+          .clk     (clk),
+          .adv     (1'b1),
+          .in_m    (m_q),
+          .in_r    (r_q),
+          .in_n    (n_q),
+          .in_keep (1'b1),
+          .out_s   (v),
+          .out_blen(blen)
+      );
+
+      // STAGE 5: SQUARES AND MAGNITUDE EXPONENT
+      reg [29:0] sq_i_q;
+      reg [29:0] sq_q_q;
+      reg signed [7:0] l5_q;
+      reg elig5_q;
+
+      always @(posedge clk) begin
+        sq_i_q  <= $signed(v[15:0]) * $signed(v[15:0]);
+        sq_q_q  <= $signed(v[31:16]) * $signed(v[31:16]);
+        l5_q    <= $signed({2'b00, blen}) + x_q[4];
+        elig5_q <= live_q[4] && (blen != 6'd0);
+      end
+
+      // STAGE 6: ENERGY
+      reg [30:0] w2_q;
+      reg signed [7:0] l6_q;
+      reg elig6_q;
+
+      always @(posedge clk) begin
+        w2_q    <= {1'b0, sq_i_q} + {1'b0, sq_q_q};
+        l6_q    <= l5_q;
+        elig6_q <= elig5_q;
+      end
+
+      assign lane_w2[g*31+:31] = w2_q;
+      assign lane_w2_live[g*31+:31] = live_q[6] ? w2_q : 31'd0;
+      assign lane_l[g*8+:8] = l6_q;
+      assign lane_elig[g] = elig6_q;
+      assign lane_live[g] = live_q[6];
+    end
+  endgenerate
+
+  // BEAT MAXIMUM OF THE MAGNITUDE EXPONENT
+  reg signed [7:0] beat_max;
+  reg beat_any;
+
+  always @(*) begin
+    beat_max = -8'sd128;
+    beat_any = 1'b0;
+    for (i = 0; i < Q; i = i + 1) begin
+      if (lane_elig[i] && ($signed(lane_l[i*8+:8]) > beat_max)) begin
+        beat_max = lane_l[i*8+:8];
+      end
+      beat_any = beat_any | lane_elig[i];
+    end
+  end
+
+  // BEAT NORM OF LIVE-BY-MASK ANTENNAS
+  wire [BS_W-1:0] beat_norm;
+
+  cm_cond_sum #(
+      .COUNT(Q),
+      .IN_W (31),
+      .OUT_W(BS_W)
+  ) u_norm (
+      .clk     (clk),
+      .adv     (1'b1),
+      .in_terms(lane_w2_live),
+      .out_sum (beat_norm)
+  );
+
+  // ACCUMULATORS
+  wire [J_W-1:0] j6 = pipe_j_q[6];
+  wire [K_W-1:0] k6 = j6[J_W-1:2];
+  wire [1:0] qtr6 = j6[1:0];
+  wire [K_W-1:0] kn = jn[J_W-1:2];
+
+  reg [E_W-1:0] energy_q[0:NA-1];
+  reg [N_W-1:0] norm_q[0:NL-1];
+  reg signed [7:0] colmax_q[0:NL-1];
+  reg [NL-1:0] colany_q;
+
+  always @(posedge clk) begin
+    if (start) begin
+      for (i = 0; i < NA; i = i + 1) begin
+        energy_q[i] <= {E_W{1'b0}};
+      end
+      for (i = 0; i < NL; i = i + 1) begin
+        norm_q[i]   <= {N_W{1'b0}};
+        colmax_q[i] <= -8'sd128;
+      end
+      colany_q <= {NL{1'b0}};
+    end else begin
+      if (pipe_v_q[6]) begin
+        for (i = 0; i < Q; i = i + 1) begin
+          if (act[k6]) begin
+            energy_q[qtr6*Q+i] <= energy_q[qtr6*Q+i] + {{(E_W - 31) {1'b0}}, lane_w2[i*31+:31]};
+          end
+        end
+        if (beat_any && (beat_max > colmax_q[k6])) begin
+          colmax_q[k6] <= beat_max;
+        end
+        colany_q[k6] <= colany_q[k6] | beat_any;
+      end
+      if (pipe_v_q[6+TREE]) begin
+        norm_q[kn] <= norm_q[kn] + {{(N_W - BS_W) {1'b0}}, beat_norm};
+      end
+    end
+  end
+
+  // RESULTS
+  reg [NL*8-1:0] res_dexp_q[0:SLOTS-1];
+  reg [NA-1:0] res_live_q[0:SLOTS-1];
+  reg [NA-1:0] res_dead_q[0:SLOTS-1];
+  reg [NL*NQ_W-1:0] res_nq_q[0:SLOTS-1];
+
+  wire [NA-1:0] fin_dead;
+  wire [NL*8-1:0] fin_dexp;
+  wire [NL*NQ_W-1:0] fin_nq;
+  wire signed [7:0] dexp_min = CM_COND_DEXP_MIN[7:0];
+
+  generate
+    for (g = 0; g < NA; g = g + 1) begin : g_dead
+      assign fin_dead[g] = !hc[g] && (energy_q[g] < {{(E_W - 32) {1'b0}}, dead_thresh});
+    end
+    for (g = 0; g < NL; g = g + 1) begin : g_col
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [N_W-1:0] rounded = norm_q[g] + {{(N_W - 8) {1'b0}}, 8'd128};
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign fin_dexp[g*8+:8] = !act[g] ? 8'sd0 :
+          (!colany_q[g] || (colmax_q[g] < dexp_min)) ? dexp_min : colmax_q[g];
+      assign fin_nq[g*NQ_W+:NQ_W] = act[g] ? rounded[8+:NQ_W] : {NQ_W{1'b0}};
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (start && skip) begin
+      res_dexp_q[ptr_q] <= {(NL * 8) {1'b0}};
+      res_live_q[ptr_q] <= {NA{1'b0}};
+      res_dead_q[ptr_q] <= {NA{1'b0}};
+      res_nq_q[ptr_q]   <= {(NL * NQ_W) {1'b0}};
+    end else if (state_q == ST_FIN) begin
+      res_dexp_q[ptr_q] <= fin_dexp;
+      res_live_q[ptr_q] <= ~hc & ~fin_dead;
+      res_dead_q[ptr_q] <= fin_dead;
+      res_nq_q[ptr_q]   <= fin_nq;
+    end
+  end
+
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_res
+      assign res_dexp_flat[g*NL*8+:NL*8] = res_dexp_q[g];
+      assign res_live_flat[g*NA+:NA] = res_live_q[g];
+      assign res_dead_flat[g*NA+:NA] = res_dead_q[g];
+      assign res_nq_flat[g*NL*NQ_W+:NL*NQ_W] = res_nq_q[g];
+    end
+  endgenerate
+
+  wire unused = &{1'b0, lane_live, meta};
+
+endmodule

@@ -1,0 +1,365 @@
+// Second pass over a slot: H~ mantissas into the buffer, then the set and PRB records.
+module cm_cond_p2 #(
+    parameter integer LAYERS   = 16,
+    parameter integer ANTENNAS = 64
+) (
+    clk,
+    rst_n,
+    clear,
+    slot_ready,
+    done,
+    done_slot,
+    meta_flat,
+    factor_flat,
+    shift_flat,
+    nfloor_flat,
+    res_dexp_flat,
+    res_live_flat,
+    res_dead_flat,
+    res_nq_flat,
+    raw_re,
+    raw_addr,
+    raw_rdata,
+    exp_re,
+    exp_addr,
+    exp_rdata,
+    hset_busy,
+    hset_alloc,
+    hset_alloc_idx,
+    hset_alloc_erased,
+    hwr_en,
+    hwr_set,
+    hwr_layer,
+    hwr_qtr,
+    hwr_data,
+    set_valid,
+    set_ready,
+    set_data,
+    par_valid,
+    par_ready,
+    par_data,
+    rpt_valid,
+    rpt_ready,
+    rpt_data
+);
+
+  // Shared constant files: most of their names are not used by this module.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  `include "cm_cond.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NL = LAYERS;
+  localparam integer NA = ANTENNAS;
+  localparam integer Q = ANTENNAS / 4;
+  localparam integer DW = 8 * ANTENNAS;
+  localparam integer H_BEATS = 4 * NL;
+  localparam integer J_W = $clog2(H_BEATS);
+  localparam integer K_W = J_W - 2;
+  localparam integer RAW_A_W = 2 + J_W;
+  localparam integer EXP_A_W = 2 + ((NL / 2 > 1) ? $clog2(NL / 2) : 1);
+  localparam integer SLOTS = CM_COND_SLOTS;
+  localparam integer SM_W = CM_COND_SM_W;
+  localparam integer C_W = CM_COND_C_W;
+  localparam integer NQ_W = CM_COND_NQ_W;
+  localparam integer SET_W = NL * CM_DEXP_W + CM_INFO_W;
+  localparam integer PE_W = CM_COND_PE_W;
+  localparam integer RP_W = CM_COND_RP_W;
+  localparam integer PIPE = 5;  // read, inputs and three scale stages
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+
+  input wire [SLOTS-1:0] slot_ready;
+  output wire done;
+  output wire [1:0] done_slot;
+
+  input wire [SLOTS*SM_W-1:0] meta_flat;
+  input wire [SLOTS*NA*16-1:0] factor_flat;
+  input wire [SLOTS*NA*C_W-1:0] shift_flat;
+  input wire [SLOTS*NA-1:0] nfloor_flat;
+  input wire [SLOTS*NL*8-1:0] res_dexp_flat;
+  input wire [SLOTS*NA-1:0] res_live_flat;
+  input wire [SLOTS*NA-1:0] res_dead_flat;
+  input wire [SLOTS*NL*NQ_W-1:0] res_nq_flat;
+
+  // RECORD STORE, SECOND COPY
+  output wire raw_re;
+  output wire [RAW_A_W-1:0] raw_addr;
+  input wire [DW-1:0] raw_rdata;
+  output wire exp_re;
+  output wire [EXP_A_W-1:0] exp_addr;
+  input wire [DW-1:0] exp_rdata;
+
+  // H~ BUFFER
+  input wire [7:0] hset_busy;
+  output wire hset_alloc;
+  output wire [2:0] hset_alloc_idx;
+  output wire hset_alloc_erased;
+  output wire hwr_en;
+  output wire [2:0] hwr_set;
+  output wire [$clog2(LAYERS)-1:0] hwr_layer;
+  output wire [1:0] hwr_qtr;
+  output wire [DW-1:0] hwr_data;
+
+  // RECORDS
+  output wire set_valid;
+  input wire set_ready;
+  output wire [SET_W-1:0] set_data;
+  output wire par_valid;
+  input wire par_ready;
+  output wire [PE_W-1:0] par_data;
+  output wire rpt_valid;
+  input wire rpt_ready;
+  output wire [RP_W-1:0] rpt_data;
+
+  genvar g;
+  integer i;
+
+  // STATES
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_RUN = 2'd1;
+  localparam [1:0] ST_DRAIN = 2'd2;
+  localparam [1:0] ST_PUSH = 2'd3;
+
+  reg [1:0] state_q;
+  reg [1:0] ptr_q;
+  reg [2:0] alloc_ptr_q;
+  reg [2:0] set_idx_q;
+  reg [J_W-1:0] beat_q;
+  reg [PIPE-1:0] pipe_v_q;
+  reg [J_W-1:0] pipe_j_q[0:PIPE-1];
+
+  wire [SM_W-1:0] meta = meta_flat[ptr_q*SM_W+:SM_W];
+  wire [CM_HDR_W-1:0] hdr = meta[CM_COND_SM_HDR+:CM_HDR_W];
+  wire erase = meta[CM_COND_SM_ERASE];
+  wire none = meta[CM_COND_SM_NONE];
+  wire last = meta[CM_COND_SM_LAST];
+  wire upd = meta[CM_COND_SM_UPD];
+  wire uidx = meta[CM_COND_SM_UIDX];
+  wire [NL-1:0] act = hdr[CM_HDR_LMASK_LO+:NL];
+  wire [NL*8-1:0] dexp = res_dexp_flat[ptr_q*NL*8+:NL*8];
+  wire [NA-1:0] live = res_live_flat[ptr_q*NA+:NA];
+
+  wire set_ok = none || (set_ready && !hset_busy[alloc_ptr_q]);
+  wire prb_ok = !last || (par_ready && rpt_ready);
+  wire start = (state_q == ST_IDLE) && slot_ready[ptr_q] && set_ok && prb_ok;
+  wire issue = state_q == ST_RUN;
+  wire last_issue = beat_q == H_BEATS[J_W-1:0] - 1'b1;
+  wire push = state_q == ST_PUSH;
+
+  assign hset_alloc = start && !none;
+  assign hset_alloc_idx = alloc_ptr_q;
+  assign hset_alloc_erased = erase;
+  assign done = push;
+  assign done_slot = ptr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q     <= ST_IDLE;
+      ptr_q       <= 2'd0;
+      alloc_ptr_q <= 3'd0;
+      beat_q      <= {J_W{1'b0}};
+      pipe_v_q    <= {PIPE{1'b0}};
+    end else if (clear) begin
+      state_q     <= ST_IDLE;
+      ptr_q       <= 2'd0;
+      alloc_ptr_q <= 3'd0;
+      beat_q      <= {J_W{1'b0}};
+      pipe_v_q    <= {PIPE{1'b0}};
+    end else begin
+      pipe_v_q <= {pipe_v_q[PIPE-2:0], issue};
+      case (state_q)
+        ST_IDLE: begin
+          beat_q <= {J_W{1'b0}};
+          if (start) begin
+            if (!none) begin
+              alloc_ptr_q <= alloc_ptr_q + 3'd1;
+            end
+            state_q <= (erase || none) ? ST_PUSH : ST_RUN;
+          end
+        end
+        ST_RUN: begin
+          beat_q <= beat_q + 1'b1;
+          if (last_issue) begin
+            state_q <= ST_DRAIN;
+          end
+        end
+        ST_DRAIN: begin
+          if (pipe_v_q == {PIPE{1'b0}}) begin
+            state_q <= ST_PUSH;
+          end
+        end
+        default: begin
+          state_q <= ST_IDLE;
+          ptr_q   <= (ptr_q == 2'd2) ? 2'd0 : ptr_q + 2'd1;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      set_idx_q <= alloc_ptr_q;
+    end
+    pipe_j_q[0] <= beat_q;
+    for (i = 1; i < PIPE; i = i + 1) begin
+      pipe_j_q[i] <= pipe_j_q[i-1];
+    end
+  end
+
+  // READS
+  assign raw_re   = issue;
+  assign raw_addr = {ptr_q, beat_q};
+  assign exp_re   = issue;
+  assign exp_addr = {ptr_q, beat_q[J_W-1:3]};
+
+  // LANES
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [J_W-1:0] rd_j = pipe_j_q[0];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] rd_qtr = rd_j[1:0];
+  wire [K_W-1:0] rd_k = rd_j[J_W-1:2];
+  wire signed [7:0] rd_dexp = dexp[rd_k*8+:8];
+
+  generate
+    for (g = 0; g < Q; g = g + 1) begin : g_lane
+      wire [31:0] ant_index = rd_qtr * Q + g;
+      wire [31:0] entry = ptr_q * NA + ant_index;
+      wire [3:0] e = exp_rdata[4*(rd_k[0]*NA+ant_index)+:4];
+      wire [15:0] factor = factor_flat[entry*16+:16];
+      wire signed [7:0] c = {{(8 - C_W) {shift_flat[entry*C_W+C_W-1]}}, shift_flat[entry*C_W+:C_W]};
+      wire signed [7:0] x = $signed({4'b0000, e}) + c;
+
+      // STAGE 1: INPUTS
+      reg [31:0] m_q;
+      reg [15:0] r_q;
+      reg [7:0] n_q;
+      reg keep_q;
+
+      always @(posedge clk) begin
+        m_q    <= raw_rdata[32*g+:32];
+        r_q    <= factor;
+        n_q    <= rd_dexp - x - 8'sd15;
+        keep_q <= act[rd_k] && live[ant_index];
+      end
+
+      // STAGES 2 TO 4: Q1.15 MANTISSA
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [5:0] blen;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      cm_cond_scale #(
+          .LEFT_MAX(19)
+      ) u_scale (
+          .clk     (clk),
+          .adv     (1'b1),
+          .in_m    (m_q),
+          .in_r    (r_q),
+          .in_n    (n_q),
+          .in_keep (keep_q),
+          .out_s   (hwr_data[32*g+:32]),
+          .out_blen(blen)
+      );
+    end
+  endgenerate
+
+  // BUFFER WRITE
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [J_W-1:0] wr_j = pipe_j_q[PIPE-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign hwr_en    = pipe_v_q[PIPE-1];
+  assign hwr_set   = set_idx_q;
+  assign hwr_layer = wr_j[J_W-1:2];
+  assign hwr_qtr   = wr_j[1:0];
+
+  // SET RECORD
+  wire [CM_TAG_W-1:0] tag;
+  assign tag[CM_TAG_SEQ_LO+:16] = hdr[CM_HDR_WSEQ_LO+:16] + {15'd0, uidx};
+  assign tag[CM_TAG_PRB_LO+:9] = hdr[CM_HDR_PRB_LO+:9];
+  assign tag[CM_TAG_UPD] = upd;
+  assign tag[CM_TAG_BANK] = hdr[CM_HDR_BANK];
+  assign tag[CM_TAG_ERASE] = erase;
+  assign tag[CM_TAG_SLOT_LO+:8] = hdr[CM_HDR_SLOT_LO+:8];
+
+  wire [CM_INFO_W-1:0] info = {hdr[CM_HDR_OWNER_LO+:80], hdr[CM_HDR_LMASK_LO+:16], tag, set_idx_q};
+
+  assign set_valid = push && !none;
+  assign set_data  = {(erase ? {(NL * 8) {1'b0}} : dexp), info};
+
+  // PRB ASSEMBLY
+  wire [NA*16-1:0] slot_factor = factor_flat[ptr_q*NA*16+:NA*16];
+  wire [NA*C_W-1:0] slot_shift = shift_flat[ptr_q*NA*C_W+:NA*C_W];
+  wire [NL*NQ_W-1:0] slot_nq = res_nq_flat[ptr_q*NL*NQ_W+:NL*NQ_W];
+  wire [NA-1:0] slot_dead = erase ? {NA{1'b0}} : res_dead_flat[ptr_q*NA+:NA];
+  wire [NA-1:0] slot_nfloor = erase ? {NA{1'b0}} : nfloor_flat[ptr_q*NA+:NA];
+
+  reg [NA*16-1:0] asm_factor_q[0:1];
+  reg [NA*C_W-1:0] asm_shift_q[0:1];
+  reg [NA-1:0] asm_live_q[0:1];
+  reg [NL*NQ_W-1:0] asm_nq_q[0:1];
+  reg [NA-1:0] asm_dead_q;
+  reg [NA-1:0] asm_nfloor_q;
+
+  wire [NA*16-1:0] next_factor0 = (!upd) ? slot_factor : asm_factor_q[0];
+  wire [NA*16-1:0] next_factor1 = upd ? slot_factor : asm_factor_q[1];
+  wire [NA*C_W-1:0] next_shift0 = (!upd) ? slot_shift : asm_shift_q[0];
+  wire [NA*C_W-1:0] next_shift1 = upd ? slot_shift : asm_shift_q[1];
+  wire [NA-1:0] next_live0 = (!upd) ? live : asm_live_q[0];
+  wire [NA-1:0] next_live1 = upd ? live : asm_live_q[1];
+  wire [NL*NQ_W-1:0] next_nq0 = (!upd) ? slot_nq : asm_nq_q[0];
+  wire [NL*NQ_W-1:0] next_nq1 = upd ? slot_nq : asm_nq_q[1];
+  wire [NA-1:0] next_dead = (uidx ? asm_dead_q : {NA{1'b0}}) | slot_dead;
+  wire [NA-1:0] next_nfloor = (uidx ? asm_nfloor_q : {NA{1'b0}}) | slot_nfloor;
+
+  always @(posedge clk) begin
+    if (push) begin
+      asm_factor_q[0] <= next_factor0;
+      asm_factor_q[1] <= next_factor1;
+      asm_shift_q[0]  <= next_shift0;
+      asm_shift_q[1]  <= next_shift1;
+      asm_live_q[0]   <= next_live0;
+      asm_live_q[1]   <= next_live1;
+      asm_nq_q[0]     <= next_nq0;
+      asm_nq_q[1]     <= next_nq1;
+      asm_dead_q      <= next_dead;
+      asm_nfloor_q    <= next_nfloor;
+    end
+  end
+
+  wire [63:0] pad_dead;
+  wire [63:0] pad_nfloor;
+
+  generate
+    if (NA < 64) begin : g_pad
+      assign pad_dead   = {{(64 - NA) {1'b0}}, next_dead};
+      assign pad_nfloor = {{(64 - NA) {1'b0}}, next_nfloor};
+    end else begin : g_full
+      assign pad_dead   = next_dead;
+      assign pad_nfloor = next_nfloor;
+    end
+  endgenerate
+  wire [63:0] rpt_clip = erase ? 64'd0 : meta[CM_COND_SM_CLIP+:64];
+
+  assign par_valid = push && last;
+  assign par_data = {
+    next_nq1,
+    next_nq0,
+    next_live1,
+    next_live0,
+    next_shift1,
+    next_shift0,
+    next_factor1,
+    next_factor0,
+    erase,
+    hdr
+  };
+
+  assign rpt_valid = push && last;
+  assign rpt_data = {pad_nfloor, pad_dead, rpt_clip, hdr};
+
+  wire unused = &{1'b0, meta[CM_COND_SM_HC+:64]};
+
+endmodule

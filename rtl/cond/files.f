@@ -1,0 +1,10 @@
+cm_cond_seed.v
+cm_cond_rsqrt.v
+cm_cond_scale.v
+cm_cond_sum.v
+cm_cond_rx.v
+cm_cond_p1.v
+cm_cond_p2.v
+cm_cond_hbuf.v
+cm_cond_smp.v
+cm_cond.v
