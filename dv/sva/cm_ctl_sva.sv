@@ -1,4 +1,6 @@
 // Bound checker of cm_ctl: register port, stream handshakes, table banks, abort and release.
+// Properties sample the reset that the design uses asynchronously, as checkers must.
+/* verilator lint_off SYNCASYNCNET */
 module cm_ctl_sva #(
     parameter integer BANK_W = 5352,
     parameter integer HDR_W  = 256
@@ -129,6 +131,14 @@ module cm_ctl_sva #(
     end
   end
 
+  // Release condition of an aborted bank as the checker counts it.
+  wire [1:0] release_ok;
+
+  assign release_ok[0] = (ack_seen_q[0] || wr_abort_ack[0]) && (issued_q[0] == retired_q[0]) &&
+      !tpd_bank_busy[0];
+  assign release_ok[1] = (ack_seen_q[1] || wr_abort_ack[1]) && (issued_q[1] == retired_q[1]) &&
+      !tpd_bank_busy[1];
+
   // AXI4-LITE HANDSHAKES
   a_axil_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |->
@@ -237,13 +247,13 @@ module cm_ctl_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
       (ctl_abort[0] ##1 !ctl_abort[0]) |->
       $past(
-      (ack_seen_q[0] || wr_abort_ack[0]) && (issued_q[0] == retired_q[0]) && !tpd_bank_busy[0]
+      release_ok[0]
   ));
   a_release_after_abort1 :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
       (ctl_abort[1] ##1 !ctl_abort[1]) |->
       $past(
-      (ack_seen_q[1] || wr_abort_ack[1]) && (issued_q[1] == retired_q[1]) && !tpd_bank_busy[1]
+      release_ok[1]
   ));
   a_release_normal0 :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
