@@ -88,7 +88,9 @@ module cm_fetch_split #(
   wire [RING_W-1:0] ptr_next = (ptr_sum >= RING_DEPTH[RING_W:0]) ?
       ptr_sum[RING_W-1:0] - RING_DEPTH[RING_W-1:0] : ptr_sum[RING_W-1:0];
 
-  wire req_fire = (state_q == ST_ISSUE) && req_ready;
+  // A burst still waiting for an ID is dropped when its PRB is aborted.
+  wire skip_now = ctx_skip[ctx_q];
+  wire req_fire = (state_q == ST_ISSUE) && !skip_now && req_ready;
   wire seg_end = (left_q == burst_q);
 
   always @(posedge clk or negedge rst_n) begin
@@ -125,7 +127,7 @@ module cm_fetch_split #(
         end
         ST_CALC: begin
           // A skipped job keeps its reservation, so the reader stays in step.
-          if (ctx_skip[ctx_q] || (left_q == 9'd0)) begin
+          if (skip_now || (left_q == 9'd0)) begin
             state_q <= ST_IDLE;
             done_q  <= 1'b1;
           end else begin
@@ -134,7 +136,10 @@ module cm_fetch_split #(
           end
         end
         ST_ISSUE: begin
-          if (req_fire) begin
+          if (skip_now) begin
+            state_q <= ST_IDLE;
+            done_q  <= 1'b1;
+          end else if (req_fire) begin
             addr_q  <= addr_q + ({{(ADDR_W - 9) {1'b0}}, burst_q} << BEAT_SHIFT);
             left_q  <= left_q - burst_q;
             ptr_q   <= ptr_next;
@@ -158,7 +163,7 @@ module cm_fetch_split #(
     end
   end
 
-  assign req_valid = (state_q == ST_ISSUE);
+  assign req_valid = (state_q == ST_ISSUE) && !skip_now;
   assign req_addr = addr_q;
   assign req_len = burst_q[7:0] - 8'd1;
   assign req_kind = exp_phase_q ? CM_FET_K_EXP : MAIN_KIND;

@@ -240,6 +240,7 @@ module fetch_bench #(
   longint unsigned drd_lo, drd_hi, drd_next;
   int drd_done = 0;
   int drd_beats = 0;
+  int drd_faults = 0;
 
   // FIGURES
   int max_out[3] = '{0, 0, 0};
@@ -272,6 +273,8 @@ module fetch_bench #(
   int fault_pm = 12;  // faults per thousand bursts
   bit faults_on = 1;
   bit prev_arvalid[3] = '{0, 0, 0};
+  bit prev_ar_fire[3] = '{0, 0, 0};
+  int abort_age[2] = '{0, 0};
   bit prev_quiesce = 0;
 
   function automatic bit in_range(input longint unsigned a, input int beats,
@@ -322,21 +325,23 @@ module fetch_bench #(
     if (b.addr % NA != 0) fail("unaligned AR address");
     if ((b.addr % 4096) + (b.len + 1) * NA > 4096) fail($sformatf("burst at %h crosses 4 KB", b.addr));
     if (((b.addr + (b.len + 1) * NA) % 4096) == 0) page_splits++;
+    i = owner(m, b.addr, b.len + 1);
+    // Descriptor bursts are few, so they fail far more often, half of them on the last beat.
     roll = $urandom_range(0, 999);
-    if (faults_on && roll < fault_pm) begin
+    if (faults_on && roll < ((i < 0) ? 500 : fault_pm)) begin
       b.fault = 1 + (roll % 3);
-      b.err_beat = $urandom_range(0, b.len);
+      b.err_beat = $urandom_range(0, 1) ? b.len : $urandom_range(0, b.len);
       faults_injected++;
     end
     b.ready_at = cycle + ((b.fault == 3) ? TIMEOUT + $urandom_range(300, 1500) :
                                            $urandom_range(LAT_MIN, LAT_MAX));
-    i = owner(m, b.addr, b.len + 1);
     if (i >= 0) begin
       if (b.fault != 0) cmds[i].err = 1;
     end else if (m == 2 && drd_busy && b.addr >= drd_lo && b.addr + (b.len + 1) * NA <= drd_hi) begin
       if (b.addr != drd_next) fail("descriptor bursts out of order");
       drd_next = b.addr + (b.len + 1) * NA;
       if (b.fault != 0) drd_fault = 1;
+      if (b.fault != 0) drd_faults++;
     end else begin
       fail($sformatf("burst at %h on manager %0d belongs to no read", b.addr, m));
     end
@@ -371,7 +376,15 @@ module fetch_bench #(
           cur[m] = -1;
         end
         if (arvalid[m] && !prev_arvalid[m] && prev_quiesce) fail("new AR during quiesce");
+        if (arvalid[m] && (!prev_arvalid[m] || prev_ar_fire[m])) begin
+          automatic int i = owner(m, araddr[m], arlen[m] + 1);
+          if (i >= 0 && abort_age[cmds[i].bank] >= 2)
+            fail($sformatf("read of PRB %0d issued under abort", cmds[i].prb));
+          if (i >= 0 && cmds[i].hdr[CM_HDR_ERASE])
+            fail($sformatf("read of PRB %0d issued although erased by its command", cmds[i].prb));
+        end
         prev_arvalid[m] = arvalid[m];
+        prev_ar_fire[m] = arvalid[m] && arready[m];
         if (arvalid[m] && arready[m]) accept_burst(m);
         arready[m] <= ($urandom_range(0, 99) < ar_ready_pct);
 
@@ -397,6 +410,7 @@ module fetch_bench #(
         end
       end
       prev_quiesce = ctl_quiesce;
+      for (int b = 0; b < 2; b++) abort_age[b] = ctl_abort[b] ? abort_age[b] + 1 : 0;
     end
   end
 
@@ -424,7 +438,7 @@ module fetch_bench #(
     end
     expect_hdr[CM_HDR_RDERR] = cmds[i].err;
     expect_hdr[CM_HDR_ABORT] = aborted;
-    expect_hdr[CM_HDR_ERASE] = cmds[i].err || aborted;
+    expect_hdr[CM_HDR_ERASE] = cmds[i].hdr[CM_HDR_ERASE] || cmds[i].err || aborted;
     if (got !== expect_hdr)
       fail($sformatf("head of PRB %0d: got %h expected %h", cmds[i].prb, got, expect_hdr));
     if (cmds[i].seen && cmds[i].seen_hdr !== got) fail("heads of one PRB differ between streams");
@@ -656,7 +670,7 @@ module fetch_bench #(
       c.hdr[CM_HDR_BANK] = bank[0];
       c.hdr[CM_HDR_FIRST] = (k == 0);
       c.hdr[CM_HDR_LAST] = (k == prbs.size() - 1);
-      c.hdr[CM_HDR_ERASE] = 1'b0;
+      c.hdr[CM_HDR_ERASE] = !full_load && ($urandom_range(0, 99) < 5);
       c.hdr[CM_HDR_ABORT] = 1'b0;
       c.hdr[CM_HDR_RDERR] = 1'b0;
       c.hdr[CM_HDR_UPD_LO+:2] = upd;
@@ -692,7 +706,7 @@ module fetch_bench #(
       psym_count += popcount(sym);
       cmds.push_back(c);
       sent++;
-      if (!drd_busy && $urandom_range(0, 99) < 15) fork descriptor_read(region); join_none
+      if (!drd_busy && $urandom_range(0, 99) < 40) fork descriptor_read(region); join_none
     end
   endtask
 
@@ -760,11 +774,12 @@ module fetch_bench #(
       if (!fet_idle) fail("fet_idle not reached under quiesce");
       $display("quiesce to idle: %0d cycles", cycle - start);
     end
-    wait (!drd_busy);
+    // A descriptor read cut off by the quiesce is abandoned by the clear.
     ctl_clear <= 1'b1;
     @(posedge clk);
     ctl_clear <= 1'b0;
     ctl_quiesce <= 1'b0;
+    drd_busy = 0;
     for (int i = 0; i < cmds.size(); i++) begin
       cmds[i].smp_done = 1;
       cmds[i].est_done = 1;
@@ -798,7 +813,8 @@ module fetch_bench #(
     $display("bursts %0d, faults injected %0d, page splits %0d", bursts_total, faults_injected,
              page_splits);
     $display("most bursts outstanding: A %0d, B %0d, C %0d", max_out[0], max_out[1], max_out[2]);
-    $display("descriptor reads %0d, clip flags set %0d clear %0d", drd_done, clip_set, clip_clear);
+    $display("descriptor reads %0d with %0d failed bursts, clip flags set %0d clear %0d", drd_done,
+             drd_faults, clip_set, clip_clear);
     $display("full-load sample stream: %0d items in %0d cycles, %0.3f items per cycle", rate_items,
              rate_end - rate_start + 1, rate);
     if (max_out[0] < 32) fail("manager A never reached 32 bursts outstanding");
