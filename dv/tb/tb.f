@@ -1,6 +1,8 @@
 -f ${CM_ROOT}/rtl/cm_top.f
 +incdir+${CM_ROOT}/dv/tb
 ${CM_ROOT}/dv/sva/cm_axi_sva.sv
+${CM_ROOT}/dv/sva/cm_ctl_sva.sv
+${CM_ROOT}/dv/sva/cm_fetch_sva.sv
 ${CM_ROOT}/dv/tb/tb_pkg.sv
 ${CM_ROOT}/dv/tb/tb_axi_rd_sub.sv
 ${CM_ROOT}/dv/tb/tb_axi_wr_sub.sv
