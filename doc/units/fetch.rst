@@ -1,0 +1,163 @@
+Fetch unit
+==========
+
+``cm_fetch`` turns each PRB command into AXI4 reads on the three read managers, lands the
+returning beats in reorder rings and sends the PRB out again on two framed streams,
+``fet_smp`` (exponents and samples) and ``fet_est`` (estimate records). Manager C also
+serves the descriptor and health-mask reads of ``cm_ctl``. Constants are in
+``rtl/include/cm_fetch.vh``.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``cm_fetch``
+     - PRB contexts, per-PRB completion counts, erase and abort flags, wiring
+   * - ``cm_fetch_plan``
+     - walks the accepted PRBs in order and computes one job per PRB-symbol (to A or B)
+       and one per used update (to C)
+   * - ``cm_fetch_split``
+     - one per manager; reserves ring space for a job and cuts it into bursts
+   * - ``cm_fetch_rdm``
+     - one per manager; ID free list, tracker entries, AR register, R input stage,
+       timeout scan
+   * - ``cm_fetch_drd``
+     - descriptor reads on manager C, returned in order on ``fet_drd``
+   * - ``cm_fetch_ring``
+     - ``cm_ram_2p`` with reservation pointer, read pointer and free count
+   * - ``cm_fetch_clip``
+     - full-scale mantissa counters per PRB context and antenna
+   * - ``cm_fetch_smp_out``, ``cm_fetch_est_out``
+     - the in-order readers of the rings and the two stream emitters
+
+PRB contexts
+------------
+
+An accepted command takes one of eight contexts, in order. The context holds the header,
+the number of jobs not yet issued (``popcount(sym_map) + popcount(upd_mask)``) and, per
+manager, the number of bursts outstanding. A context is complete when both counts are
+zero. It is freed when both emitters have sent the PRB, so ``ctl_cmd_ready`` is low only
+when eight PRBs are between the command port and the end of the slower stream. A command
+with ``CM_HDR_ERASE`` already set issues no reads and leaves as erased.
+
+Jobs and bursts
+---------------
+
+PRB-symbols are numbered in issue order across PRBs and slots, starting from zero after
+reset or ``ctl_clear``. Even ones go to manager A and odd ones to B. A PRB-symbol job is
+the exponent beat followed by the 48 sample beats and reserves 49 consecutive ring slots
+(exponent first). An estimate job is one record of ``4 NL + NL/2 + 2`` beats and reserves
+that many slots of the estimate ring. A job waits until its ring has the space, so the
+rings fill as far ahead as the consumer allows.
+
+The splitter cuts each segment into bursts of ``min(beats left, beats to the 4 KB page,
+256)``. It takes two cycles per burst, which is far above the rate needed (about three
+bursts per 49 beats). Descriptor bursts are arbitrated ahead of estimate bursts at every
+burst boundary.
+
+Trackers and IDs
+----------------
+
+Each manager has 32 tracker entries, one per ID. A burst takes the lowest free ID when it
+enters the AR register, and the entry records the context, the kind of beat, the ring slot
+of the next beat and the issue time. Each returning beat is looked up by ``rid``, written
+to the slot that the entry names, and the slot pointer of the entry advances, so any ID
+order and any interleaving land correctly. ``rready`` is always high after reset, because
+every beat has its slot reserved before its burst is issued. The ID is freed by the last
+beat.
+
+Timeout rule
+------------
+
+A scan checks one tracker entry per cycle. An entry whose burst is older than
+``ctl_cfg_rd_timeout`` cycles (counted from the cycle it entered the AR register) is marked timed
+out, so a hung burst is detected at most 32 cycles after its deadline. A timeout of zero
+disables the scan. A timed-out entry counts as finished for its PRB at once, and the PRB
+is erased with ``CM_HDR_RDERR``. The entry and its ID stay busy until the last beat
+arrives, and every late beat is dropped before the ring. SLVERR or DECERR on any beat
+erases the PRB in the same way, and the beat still lands.
+
+Ring reservation
+----------------
+
+Each ring keeps a reservation pointer, an in-order read pointer and a free count. The
+free count drops by the job size at reservation and rises by one for every beat that the
+reader takes, so space is freed behind the reader and a slot is never written before it
+has been read. A skipped or timed-out job keeps its reservation. The reader reads its
+slots as usual and the emitter sends zeros, so the reader never has to skip.
+
+Head emission rule
+------------------
+
+Each emitter walks the contexts in order. It sends a PRB's head only when the context is
+complete, then all items of the PRB from the ring, one per cycle while the consumer is
+ready. The samples of consecutive PRB-symbols alternate between rings A and B. The first
+emitter to send a PRB's head freezes its erase, abort and read-error flags, so both heads
+of a PRB are identical. On an erased PRB every item after the head carries zero data and
+the clip mask is zero. The estimate emitter waits three cycles after completion before the
+head, to let the clip counters take the last beat.
+
+Clip counting
+-------------
+
+Each landed sample beat (not exponent beats) holds ``NA/4`` antennas, chosen by the beat's
+position in the RE. Every I or Q mantissa equal to 0x7FFF or 0x8000 adds one to the
+counter of its antenna and context, for the beats of both sample managers in the same
+cycle. A counter needs 9 bits (13 symbols, 12 subcarriers, two mantissas). Antenna ``a``
+is flagged in ``fet_est_clip`` when its count is at or above ``ctl_cfg_clip_thresh``.
+
+Abort, quiesce and clear
+------------------------
+
+While ``ctl_abort`` is high for a PRB's bank, no further burst of that PRB is issued (a
+burst still waiting for an ID is dropped), the PRB's flags get ``CM_HDR_ABORT``, and it
+leaves as erased once its outstanding bursts have finished or timed out. A PRB whose head
+has already been sent is not changed. Under ``ctl_quiesce`` no new AR is presented, every
+R beat is still accepted, and ``fet_idle`` rises when no tracker entry is busy.
+``ctl_clear`` returns all state to reset.
+
+Rules this unit adds to the contract
+------------------------------------
+
+* ``ctl_tab`` and the header width enter as parameters ``TAB_W`` and ``HDR_W`` with the
+  defaults of ``cm_tab.vh`` and ``cm_defs.vh``.
+* Sample, exponent and estimate bases must be aligned to the beat (``NA`` bytes).
+* The exponent item carries the exponent beat's low ``4 NA`` bits, the rest zero.
+* A descriptor read of zero bytes returns one beat. A descriptor burst that times out is
+  completed with zero beats and ``fet_drd_err``. Descriptor bursts of one request are
+  issued one at a time.
+* The clip mask of an erased PRB is zero.
+* A command that arrives with ``CM_HDR_ERASE`` set issues no reads.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/fetch``) runs at the small size (``tb_fetch_small``) and at
+the production size (``tb_fetch_prod``). Each manager has its own responder with a latency
+of 150 to 400 cycles, random ``arready``, out-of-order and interleaved IDs, ``rvalid``
+gaps, and SLVERR, DECERR and hung bursts (a hung burst returns after the timeout plus 300
+to 1,500 cycles). Memory words are a hash of their address, so the expected items come
+from the layouts of the interface specification. The bench checks every item of both
+streams, the heads and their flags, the clip masks, the manager of every PRB-symbol, 4 KB
+splits, ID reuse, reads under abort or erase, descriptor reads, quiesce to idle and a
+clear in mid-traffic. The checker ``dv/sva/cm_fetch_sva.sv`` is bound in both benches.
+
+.. list-table:: Results on seeds 1 to 4
+   :header-rows: 1
+
+   * - Figure
+     - Small
+     - Production
+   * - Most bursts outstanding on manager A
+     - 32
+     - 32
+   * - Full-load sample stream, items per cycle with the consumer always ready
+     - 1.000
+     - 1.000
+   * - Quiesce to ``fet_idle``
+     - 376 to 505 cycles
+     - about 700 cycles
