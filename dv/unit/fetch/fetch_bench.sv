@@ -629,6 +629,23 @@ module fetch_bench #(
     ctl_drd_valid <= 1'b0;
   endtask
 
+  bit first_at_once = 0;
+
+  // Drops every expectation after a clear or a hard reset.
+  task automatic forget_all();
+    for (int i = 0; i < cmds.size(); i++) begin
+      cmds[i].smp_done = 1;
+      cmds[i].est_done = 1;
+    end
+    smp_i = cmds.size();
+    est_i = cmds.size();
+    smp_item = -1;
+    est_item = -1;
+    psym_count = 0;
+    drd_busy = 0;
+    last_progress = cycle;
+  endtask
+
   // Runs one slot: programs its bank, then sends its PRB commands in ascending order.
   task automatic run_slot(input int s, input bit full_load, input int abort_after,
                           input int quiesce_after);
@@ -695,7 +712,7 @@ module fetch_bench #(
         repeat ($urandom_range(0, 200)) @(posedge clk);
       end
       if (sent == quiesce_after) return;
-      repeat ($urandom_range(0, full_load ? 0 : 40)) @(posedge clk);
+      if (!(first_at_once && k == 0)) repeat ($urandom_range(0, full_load ? 0 : 40)) @(posedge clk);
       ctl_cmd_hdr <= c.hdr;
       ctl_cmd_valid <= 1'b1;
       do @(posedge clk); while (!ctl_cmd_ready);
@@ -779,17 +796,7 @@ module fetch_bench #(
     @(posedge clk);
     ctl_clear <= 1'b0;
     ctl_quiesce <= 1'b0;
-    drd_busy = 0;
-    for (int i = 0; i < cmds.size(); i++) begin
-      cmds[i].smp_done = 1;
-      cmds[i].est_done = 1;
-    end
-    smp_i = cmds.size();
-    est_i = cmds.size();
-    smp_item = -1;
-    est_item = -1;
-    psym_count = 0;
-    last_progress = cycle;
+    forget_all();
     repeat (20) begin
       @(posedge clk);
       if (fet_smp_valid || fet_est_valid) fail("stream item after clear");
@@ -806,6 +813,32 @@ module fetch_bench #(
     end
     repeat (50) @(posedge clk);
     if (!fet_idle) fail("fet_idle low after all bursts returned");
+
+    // hard reset in mid-traffic, then a command in the first cycle after it
+    run_slot(SLOTS + 3, 0, -1, 4);
+    repeat ($urandom_range(100, 600)) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    forget_all();
+    repeat (4) begin
+      @(posedge clk);
+      if ({arvalid[0], arvalid[1], arvalid[2], rready[0], rready[1], rready[2], fet_smp_valid,
+           fet_est_valid, fet_drd_valid, ctl_cmd_ready, ctl_drd_ready} !== 11'd0)
+        fail("valid or ready output high in reset");
+    end
+    rst_n <= 1'b1;
+    first_at_once = 1;
+    run_slot(SLOTS + 4, 0, -1, -1);
+    first_at_once = 0;
+    wait_slot_done(SLOTS + 4);
+    wait (!drd_busy);
+    begin
+      automatic longint start = cycle;
+      while ((outq[0].size() + outq[1].size() + outq[2].size()) > 0 && cycle - start < 3 * TIMEOUT)
+        @(posedge clk);
+    end
+    repeat (50) @(posedge clk);
+    if (!fet_idle) fail("fet_idle low at the end");
 
     // FIGURES AND COVERAGE OF THE CHECKS
     $display("commands %0d, PRBs clean %0d, erased %0d (aborted %0d)", cmds.size(), prb_clean,
