@@ -1,0 +1,180 @@
+Control unit (cm_ctl)
+=====================
+
+``cm_ctl`` owns the register port, takes descriptors from the ring, validates them into
+two allocation-table banks, schedules the live slot's PRBs, watches the deadline and
+writes the completion queue. Everything is in flops. The unit is split into one module
+per job:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``cm_ctl_regs``
+     - AXI4-Lite register file, 64-bit cycle counter, interrupt, soft reset sequencing
+   * - ``cm_ctl_desc``
+     - descriptor and health-mask reads on ``ctl_drd``, header checks, slot record
+   * - ``cm_ctl_valid``
+     - allocation validation, one record at a time
+   * - ``cm_ctl_tab``
+     - the two banks, loaded from descriptor beats and validation results
+   * - ``cm_ctl_sched``
+     - PRB scheduler and the ``ctl_slot`` and ``ctl_cmd`` handshakes
+   * - ``cm_ctl_bank``
+     - bank lifecycle, deadline compare, abort and release
+   * - ``cm_ctl_cq``
+     - per-slot bookkeeping from descriptor read to completion entry, queue writer
+
+Register port
+-------------
+
+Write address and write data are accepted together, in the cycle both are valid and
+no B response is stalled. A read is accepted whenever the R channel is free. Ready is a
+combinational function of valid, gated by the reset, so an access in the first cycle
+after reset is taken at once and nothing is ready while in reset. A read and a write in
+one cycle are both accepted and the read returns the value before the write. Reading
+``CYCLE_LO`` captures the upper half of the counter into ``CYCLE_HI``.
+
+Descriptor fetch
+----------------
+
+The fetch state machine takes a descriptor when ``ENABLE`` is set, the ring is not
+empty, no soft reset is running, a bank is free and the bookkeeping entry of the next
+slot number is free. It then:
+
+#. reads ``CM_DESC_READ_BYTES`` (832) from ``ring base + (tail mod size) x 1024``. The
+   cycle counter is sampled when the read is accepted. Allocation words go straight into
+   the bank records as beats arrive and header words into a small header buffer.
+   ``RING_TAIL`` advances on the last beat, so software never sees an entry as free
+   while it is still being read.
+#. refuses the slot if the read ended with an error (status 2) or the allocation count
+   is above ``ALLOCS`` (status 3). A refused slot posts its completion entry and frees
+   its bank at once. No ``ctl_slot`` is sent.
+#. otherwise reads the 8-byte health mask. An error there leaves the mask zero and sets
+   completion flag 1.
+#. runs validation, writes the slot record and marks the bank ready.
+
+Every slot taken from the ring, refused or not, advances the slot number by one.
+
+Validation
+----------
+
+Validation visits all 24 records in order, six cycles each (load, decode, products,
+count, decide, write), so a descriptor is validated in 144 cycles. Records at or above
+the allocation count are written as zero. The conflict check compares the current
+record with every admitted record at once: each admitted record keeps its layer mask and
+PRB range in a side table, and the 24 range-and-mask compares are registered before
+they are ORed. The admitted transform-precoded PRBs are summed for the store capacity
+check and give the store offsets (12 N per admitted allocation, in admission order). A
+PRB count of the form 2^a 3^b 5^c is checked against a 512-bit constant table.
+
+When several rules apply, the lowest reason code wins, among the malformed codes (1 to
+5) and among the rejected codes (16 to 21). Malformed rules are checked first, then the
+slot header (code 22), then the conflicts. The LLR count uses two small multiplies
+(``12 nu Qm`` times ``N S``) and is zero for malformed records. The address rule
+``LLR base + L > 2^40`` uses that count.
+
+Scheduler
+---------
+
+The scheduler takes the ready bank, writes the base W sequence number into its slot
+record, loads per-allocation copies of the range, layer mask and bitmap, and sends
+``ctl_slot``. ``empty`` is set when no record is admitted. After the handshake it walks
+the PRBs with two three-stage pipelines that run side by side:
+
+* the next-PRB search computes, for every admitted allocation, the smallest PRB at or
+  above ``from`` that it covers, then takes the minimum in a 4:1 and a 6:1 stage.
+* the header build makes the 24 range compares, then the unions of bitmaps and layer
+  masks and the owner of each layer, then the used-update mask.
+
+The header of PRB ``p`` and the search from ``p + 1`` finish together, so ``last`` is
+known when the command is presented. A command is issued every five cycles while
+``ctl_cmd_ready`` is high. ``wseq`` advances by the number of used updates of every
+issued command and carries across slots, including aborted ones.
+
+Lifecycle
+---------
+
+Each bank moves through free, fill, ready, live, drain and abort.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - When
+   * - free
+     - fill
+     - the fetch state machine takes a descriptor into it
+   * - fill
+     - free
+     - the slot is refused
+   * - fill
+     - ready
+     - validation and the slot record are written
+   * - ready
+     - live
+     - the scheduler is idle (the previous slot's last command was issued)
+   * - live
+     - drain
+     - the last command is issued, or ``ctl_slot`` of an empty slot is accepted
+   * - live, drain
+     - free
+     - ``wr_done`` of the slot is accepted
+   * - live, drain
+     - abort
+     - the deadline is reached after ``ctl_slot`` was accepted and before ``wr_done``
+   * - abort
+     - free
+     - ``wr_abort_ack`` seen, every issued command retired, ``tpd_bank_busy`` low
+
+``ctl_abort[b]`` is high exactly in the abort state. The deadline compare is split over
+two registered halves, so the abort follows the counter by two cycles. A deadline that
+passes before the slot goes live aborts it right after its ``ctl_slot`` handshake,
+before any command. A command that is presented when the abort rises is withdrawn
+without a handshake and does not count as issued.
+
+Each slot taken from the ring holds one of four bookkeeping entries, selected by the
+slot number modulo 4, from the descriptor read to the completion entry's B response.
+``wr_done_slot`` selects the entry, so completions can arrive in any order. Completed and
+refused slots queue their entry numbers in completion order. The queue writer builds the
+32-byte entry only when ``CQ_TAIL - CQ_HEAD < CQ_SIZE`` (``STATUS.CQ_WAIT`` is set
+while it waits), sends it on ``ctl_cqe`` and waits for ``wr_cqe_done`` before it advances
+``CQ_TAIL``, sets ``IRQ_STATUS.CQ``, counts ``SLOTS_DONE`` and loads ``LAST_DURATION``.
+Processing goes on while an entry waits, until all four entries are taken.
+
+Completion entry fields that ``cm_ctl`` adds:
+
+* status 1 and flag 0 for a slot aborted at its deadline, which takes precedence over
+  status 4.
+* flag 1 when the health-mask read failed or ``wr_done_erased`` is nonzero, flag 2
+  when ``wr_done_wrerr`` is nonzero, flag 4 for zero-filled and flag 5 for malformed
+  allocations. The rest comes from ``wr_done_flags``.
+* the allocation count in bits [28:24] holds the low five bits of the descriptor field.
+* the second cycle stamp is taken when ``wr_done`` is accepted.
+
+Soft reset
+----------
+
+Writing ``CTRL.SOFT_RESET`` raises ``ctl_quiesce`` and clears ``STATUS.READY``. No
+descriptor is taken, no new slot starts and no new command is built. Ring head writes
+are ignored. Once ``fet_idle`` and ``wr_idle`` have been high for two cycles in a row,
+``ctl_clear`` pulses for one cycle. It returns every state machine, both banks' states,
+the bookkeeping entries, the slot number and the W sequence number to zero, and clears
+``RING_HEAD``, ``RING_TAIL``, ``CQ_HEAD``, ``CQ_TAIL``, ``IRQ_STATUS``, ``SLOTS_DONE``,
+``SLOTS_ABORTED`` and ``LAST_DURATION``. ``SOFT_RESET`` clears in the next cycle. The
+cycle counter keeps running.
+
+Decisions beyond the interface
+------------------------------
+
+* ``ctl_cmd_valid`` may fall without a handshake in the cycle ``ctl_abort`` of the
+  command's bank rises.
+* ``ctl_abort`` rises only after the slot's ``ctl_slot`` handshake.
+* ``RING_TAIL`` advances on the last beat of the descriptor read, not when the read is
+  issued.
+* The beat width must be at least 8 bytes (``ANTENNAS`` of 8 or more), so the health mask
+  lies in one beat.
+* A failed completion-entry write (``wr_cqe_err``) still advances ``CQ_TAIL``.
+* ``STATUS.ZFILL`` is set while an aborted slot has not yet completed.
