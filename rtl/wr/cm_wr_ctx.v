@@ -297,6 +297,8 @@ module cm_wr_ctx #(
       && ((grant_tag[WR_TAG_SRC_LO+:3] == WR_SRC_CP[2:0])
       || (grant_tag[WR_TAG_SRC_LO+:3] == WR_SRC_TP[2:0]));
   wire resp_ctx_ev = resp_valid && (resp_tag[WR_TAG_SRC_LO+:3] != WR_SRC_CQE[2:0]);
+  wire grant_llr = grant_ctx_ev && (grant_tag[WR_TAG_SRC_LO+:3] != WR_SRC_RPT[2:0]);
+  wire resp_llr = resp_ctx_ev && (resp_tag[WR_TAG_SRC_LO+:3] != WR_SRC_RPT[2:0]);
   wire [WR_CTX_W-1:0] grant_ctx = grant_tag[WR_TAG_CTX_LO+:WR_CTX_W];
   wire [WR_CTX_W-1:0] resp_ctx = resp_tag[WR_TAG_CTX_LO+:WR_CTX_W];
   wire [4:0] resp_alloc = resp_tag[WR_TAG_ALLOC_LO+:5];
@@ -319,6 +321,7 @@ module cm_wr_ctx #(
       reg [15:0] erased_q;
       reg [15:0] wrerr_q;
       reg [6:0] outst_q;
+      reg [6:0] outst_llr_q;  // LLR and zero-fill bursts still waiting for B
       reg [5:0] pend_q;
       reg [CM_SR_W-1:0] sr_q;
 
@@ -341,6 +344,8 @@ module cm_wr_ctx #(
       wire pend_down = grant_chunk_end && (grant_ctx == gc);
       wire outst_up = grant_ctx_ev && (grant_ctx == gc);
       wire outst_down = resp_ctx_ev && (resp_ctx == gc);
+      wire llr_up = grant_llr && (grant_ctx == gc);
+      wire llr_down = resp_llr && (resp_ctx == gc);
 
       assign capture[gc] = live_q && !aborted_q && ctl_abort[bank_q];
       assign done_ok[gc] = live_q && (empty_q || last_q || aborted_q) && (&rpt_done)
@@ -356,6 +361,7 @@ module cm_wr_ctx #(
           erased_q <= 16'd0;
           wrerr_q <= 16'd0;
           outst_q <= 7'd0;
+          outst_llr_q <= 7'd0;
           pend_q <= 6'd0;
           sr_q <= {CM_SR_W{1'b0}};
         end else if (ctl_clear) begin
@@ -367,6 +373,7 @@ module cm_wr_ctx #(
           erased_q <= 16'd0;
           wrerr_q <= 16'd0;
           outst_q <= 7'd0;
+          outst_llr_q <= 7'd0;
           pend_q <= 6'd0;
           sr_q <= {CM_SR_W{1'b0}};
         end else if (start_c) begin
@@ -378,6 +385,7 @@ module cm_wr_ctx #(
           erased_q <= 16'd0;
           wrerr_q <= 16'd0;
           outst_q <= 7'd0;
+          outst_llr_q <= 7'd0;
           pend_q <= 6'd0;
           sr_q <= start_tab[0+:CM_SR_W];
         end else begin
@@ -397,6 +405,7 @@ module cm_wr_ctx #(
             wrerr_q <= wrerr_q + 16'd1;
           end
           outst_q <= outst_q + {6'd0, outst_up} - {6'd0, outst_down};
+          outst_llr_q <= outst_llr_q + {6'd0, llr_up} - {6'd0, llr_down};
           pend_q  <= pend_q + {5'd0, pend_up} - {5'd0, pend_down};
         end
       end
@@ -462,10 +471,12 @@ module cm_wr_ctx #(
 
         wire tp_full = ((tpmask_q | ~((13'd1 << n_sym) - 13'd1)) == 13'h1fff);
         wire complete = tp ? tp_full : (ndone_q == n_prb);
+        // Reports wait for the B responses of the context's LLR writes, so the error count is final.
+        wire llr_quiet = (pend_q == 6'd0) && (outst_llr_q == 7'd0);
         wire ready_now = !active && !zfill ? 1'b1
-            : zfill ? !zf_pend_q
-            : aborted_q ? (!zf_pend_q && pend_q == 6'd0)
-            : (complete && pend_q == 6'd0);
+            : zfill ? (!zf_pend_q && llr_quiet)
+            : aborted_q ? (!zf_pend_q && llr_quiet)
+            : (complete && llr_quiet);
 
         wire hit_chunk = ev_chunk_valid && ev_chunk_ctx == gc && ev_chunk_alloc == AIDX;
         wire hit_tph = ev_tph_valid && ev_tph_ctx == gc && ev_tph_alloc == AIDX;

@@ -1,0 +1,18 @@
+// Unit testbench tops of cm_wr at the small and the production size.
+module tb_wr_small;
+  wr_bench #(
+      .LAYERS  (4),
+      .ANTENNAS(8),
+      .PRBS    (6),
+      .ALLOCS  (24)
+  ) u_bench ();
+endmodule
+
+module tb_wr_prod;
+  wr_bench #(
+      .LAYERS  (16),
+      .ANTENNAS(64),
+      .PRBS    (273),
+      .ALLOCS  (24)
+  ) u_bench ();
+endmodule
