@@ -26,8 +26,8 @@ module cm_demap_tp (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer LANES = CM_TP_LANES;
-  localparam integer DEPTH = CM_DM_GRID_LAT + CM_DM_LLR_LAT;
-  localparam integer DIST_STAGE = CM_DM_GRID_LAT;
+  localparam integer DEPTH = CM_DM_GRID_LAT - 1 + CM_DM_LLR_LAT;
+  localparam integer DIST_STAGE = CM_DM_GRID_LAT - 1;  // token index of the grid outputs
   localparam integer RE_W = 13;
   localparam integer COUNT_W = 16;
   localparam integer OUT_W = 2 + CM_CHK_W + 64 * LANES + 2 * COUNT_W + 8;
