@@ -12,6 +12,7 @@ import cm_channel as chan  # noqa: E402
 import cm_float as flt  # noqa: E402
 import cm_int as ci  # noqa: E402
 import cm_layout as lay  # noqa: E402
+import wpath_vectors  # noqa: E402
 
 RING_BASE = 0x0010_0000
 CQ_BASE = 0x0018_0000
@@ -487,6 +488,9 @@ SCENARIOS = {
     "full_load_prod": (scenario_full_load_prod, lay.PRODUCTION),
 }
 
+# W path unit bench vectors instead of a top-level case
+WPATH = {"wpath_small": lay.SMALL, "wpath_prod": lay.PRODUCTION}
+
 
 def generate(name, seed=1):
     function, params = SCENARIOS[name]
@@ -497,10 +501,14 @@ def generate(name, seed=1):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("scenario", choices=sorted(SCENARIOS))
+    parser.add_argument("scenario", choices=sorted(SCENARIOS) + sorted(WPATH))
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
+    if args.scenario in WPATH:
+        sets = wpath_vectors.write_vectors(WPATH[args.scenario], np.random.default_rng(args.seed), args.out)
+        print(f"{args.scenario}: {len(sets)} W sets written to {args.out}")
+        return 0
     case = generate(args.scenario, args.seed)
     with open(args.out, "w") as handle:
         handle.write(case.text())

@@ -1,0 +1,178 @@
+import numpy as np
+
+import cm_channel as chan
+import cm_int as ci
+import cm_layout as lay
+
+TAG_W = 36
+SC_FIELDS = (("wexp", 8), ("mu", 16), ("var", 16), ("sinr", 32), ("unb", 16), ("uexp", 6), ("llr_mult", 16),
+             ("llr_shift", 5), ("drop", 1))
+SC_W = sum(width for _, width in SC_FIELDS)
+THROUGHPUT_SETS = 24
+
+
+def table_mod(bank, alloc):
+    return (alloc + 2 * bank) % 5
+
+
+def pack(values, width):
+    word = 0
+    for position, value in enumerate(values):
+        word |= (int(value) & ((1 << width) - 1)) << (width * position)
+    return word
+
+
+def complex_word(pairs):
+    """Layer k at [32k+31:32k], I in the low half."""
+    return pack([(int(re) & 0xFFFF) | ((int(im) & 0xFFFF) << 16) for re, im in pairs], 32)
+
+
+def tag_word(seq, prb, update, bank, erase, slot):
+    return (seq & 0xFFFF) | ((prb & 0x1FF) << 16) | ((update & 1) << 25) | ((bank & 1) << 26) | (
+        (erase & 1) << 27) | ((slot & 0xFF) << 28)
+
+
+def info_word(owner, layer_mask, tag):
+    return (tag << 3) | (layer_mask << (3 + TAG_W)) | (pack(owner, 5) << (3 + TAG_W + 16))
+
+
+def scalar_word(wset, layers):
+    fields = []
+    for k in range(layers):
+        word = 0
+        offset = 0
+        for name, width in SC_FIELDS:
+            value = (wset.drop >> k) & 1 if name == "drop" else getattr(wset, name)[k]
+            word |= (int(value) & ((1 << width) - 1)) << offset
+            offset += width
+        fields.append(word)
+    return pack(fields, SC_W)
+
+
+class SetSource:
+    def __init__(self, params, rng):
+        self.params = params
+        self.rng = rng
+
+    def estimate(self, layers, snr_db, kind="rayleigh", codes=None, pairs=((0, 1),)):
+        params, rng = self.params, self.rng
+        noise = 65536.0 * np.exp(rng.uniform(-0.7, 0.7, params.antennas))
+        if kind == "correlated":
+            h = chan.correlated(rng, params.antennas, layers, 0.9, 0.8)
+        elif kind == "colocated":
+            h = chan.colocated(rng, params.antennas, layers, pairs, 0.05)
+        elif kind == "identical":
+            h = chan.colocated(rng, params.antennas, layers, pairs, 0.0)
+        else:
+            h = chan.rayleigh(rng, params.antennas, layers)
+        h = np.sqrt(noise * 10 ** (snr_db / 10))[:, None] * h
+        est = chan.Estimate(params, h, noise)
+        if codes is not None:
+            est.codes = list(codes)
+        return est
+
+
+def full_scale_set(params, rng, mask, mods, want_rerun, attempts=200):
+    """Whitened entries near 128 with pairs of identical columns, drawn until the guard reruns."""
+    nl, na = params.layers, params.antennas
+    for _ in range(attempts):
+        q = np.zeros((na, nl, 2), np.int64)
+        q[..., 0] = rng.integers(-23000, 23000, (na, nl))
+        q[..., 1] = rng.integers(-23000, 23000, (na, nl))
+        for k in range(1, nl, 2):
+            q[:, k] = q[:, k - 1]
+        hset = ci.HSet(q, [7] * nl, mask, False, np.ones(na, bool), np.zeros(na, bool), np.zeros(na, bool),
+                       [0] * na, [0] * na, [0] * nl)
+        AI, AQ, load = ci.gram(hset)
+        factor = ci.cholesky(AI, AQ, load)
+        if (factor.passes > 1) == want_rerun:
+            break
+    return hset, (AI, AQ, load), factor, ci.solve(hset, factor, mods)
+
+
+def build_sets(params, rng):
+    """(hset, factor, wset, info fields) for the throughput run, then the corner cases."""
+    nl, na = params.layers, params.antennas
+    source = SetSource(params, rng)
+    full = (1 << nl) - 1
+    cases = []
+    for _ in range(THROUGHPUT_SETS):
+        cases.append(dict(est=source.estimate(nl, float(rng.uniform(0, 20))), mask=full))
+    kinds = ["rayleigh", "correlated", "colocated", "identical"]
+    for count in range(1, nl + 1):
+        mask = 0
+        for layer in rng.permutation(nl)[:count]:
+            mask |= 1 << int(layer)
+        kind = kinds[count % 4]
+        cases.append(dict(est=source.estimate(nl, float(rng.uniform(-5, 30)), kind), mask=mask))
+    few = np.zeros(na, bool)
+    few[: na - max(nl // 2, 1)] = True  # fewer live antennas than layers
+    cases.append(dict(est=source.estimate(nl, 15.0), mask=full, hc=few))
+    cases.append(dict(est=source.estimate(nl, 20.0, codes=[0] * na), mask=full, floor=0))
+    cases.append(dict(est=source.estimate(nl, 10.0, codes=[0xFFFF] * na), mask=full))
+    cases.append(dict(est=source.estimate(nl, 30.0, "identical", pairs=((0, nl - 1),)), mask=full))
+    cases.append(dict(est=source.estimate(nl, 10.0), mask=full, erased=True))
+    cases.append(dict(est=source.estimate(nl, 25.0, "correlated"), mask=full))
+    all_hc = np.ones(na, bool)
+    cases.append(dict(est=source.estimate(nl, 10.0), mask=full, hc=all_hc))
+    for want_rerun in (True, True, False):
+        cases.append(dict(full_scale=True, mask=full, want_rerun=want_rerun))
+    for _ in range(8):
+        mask = int(rng.integers(1, full + 1))
+        cases.append(dict(est=source.estimate(nl, float(rng.uniform(-5, 30)), kinds[int(rng.integers(0, 4))]),
+                          mask=mask, erased=bool(rng.random() < 0.2)))
+
+    out = []
+    for seq, case in enumerate(cases):
+        bank = seq % 2
+        owner = [int(rng.integers(0, 24)) for _ in range(nl)]
+        mods = [table_mod(bank, owner[k]) for k in range(nl)]
+        erased = case.get("erased", False)
+        if case.get("full_scale"):
+            hset, gram, factor, wset = full_scale_set(params, rng, case["mask"], mods, case["want_rerun"])
+        else:
+            hc = case.get("hc", np.zeros(na, bool))
+            hset, gram, factor, wset = ci.w_path(case["est"], case["mask"], hc, mods, 0x100, case.get("floor", 1),
+                                                 erased)
+        tag = tag_word(seq, seq % params.prbs, seq % 2, bank, erased, seq // 7)
+        out.append(dict(hset=hset, gram=gram, factor=factor, wset=wset, info=info_word(owner, case["mask"], tag),
+                        tag=tag))
+    return out
+
+
+def write_vectors(params, rng, path):
+    sets = build_sets(params, rng)
+    nl, na = params.layers, params.antennas
+    lines = [f"P {nl} {na} {len(sets)} {THROUGHPUT_SETS}"]
+    for bank in range(2):
+        for alloc in range(24):
+            lines.append(f"TAB {bank} {alloc} {table_mod(bank, alloc)}")
+    for item in sets:
+        hset, factor, wset = item["hset"], item["factor"], item["wset"]
+        erased = 1 if wset.erased else 0
+        lines.append(f"SET {item['info']:x} {pack(hset.dexp, 8):x} {factor.passes} {erased}")
+        for a in range(na):
+            lines.append(f"Q {complex_word(hset.q[a]):x}")
+        AI, AQ, load = item["gram"]
+        lines.append(f"GA {pack(load, 32):x}")
+        for k in range(nl):
+            lines.append(f"A {pack([(AI[k][j] & 0xFFFFFFFF) | ((AQ[k][j] & 0xFFFFFFFF) << 32) if j <= k else 0 for j in range(nl)], 64):x}")
+        lines.append(f"CL {pack(factor.load, 32):x} {factor.drop:x}")
+        for k in range(nl):
+            row = []
+            for j in range(nl):
+                if j < k:
+                    row.append((factor.lI[k][j] & 0xFFFFFFFF) | ((factor.lQ[k][j] & 0xFFFFFFFF) << 32))
+                elif j == k:
+                    row.append((factor.ldiag[k] & 0xFFFFFFFF) | ((factor.rdiag[k] & 0xFFFFFFFF) << 32))
+                else:
+                    row.append(0)
+            lines.append(f"L {pack(row, 64):x}")
+        for a in range(na):
+            lines.append(f"W {complex_word(wset.w[:, a]):x}")
+        lines.append(f"SC {scalar_word(wset, nl):x}")
+        lines.append(f"R {pack(wset.sinr, 32):x} {pack(wset.mu, 16):x} {wset.drop:x}")
+    lines.append("END")
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return sets
