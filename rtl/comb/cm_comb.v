@@ -205,7 +205,18 @@ module cm_comb #(
   end
 
   // COMMIT CHECK AND TAG
-  wire [CM_SEQ_W-1:0] commit_ahead = sol_commit_count - next_seq_q;
+  // The commit count is registered to keep the producer's counter off the ready path.
+  reg [CM_SEQ_W-1:0] commit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_q <= {CM_SEQ_W{1'b0}};
+    end else begin
+      commit_q <= sol_commit_count;
+    end
+  end
+
+  wire [CM_SEQ_W-1:0] commit_ahead = commit_q - next_seq_q;
   wire committed = (commit_ahead != {CM_SEQ_W{1'b0}}) && !commit_ahead[CM_SEQ_W-1];
   wire [LAYERS*CM_SC_W-1:0] next_scal;
   wire [CM_TAG_W-1:0] next_tag;
@@ -594,8 +605,8 @@ module cm_comb #(
     x_item = {
       end_kind,
       end_head ? hdr_q : {CM_HDR_W{1'b0}},
-      sym_q[end_par],
-      end_lvalid_x,
+      end_head ? {CM_SYM_W{1'b0}} : sym_q[end_par],
+      end_head ? {LAYERS{1'b0}} : end_lvalid_x,
       end_re ? data_x : {(32 * LAYERS) {1'b0}},
       end_side ? out_scal : {(LAYERS * CM_SC_W) {1'b0}},
       end_side ? side_flags : 8'd0
@@ -603,8 +614,8 @@ module cm_comb #(
     t_item = {
       end_kind,
       end_head ? hdr_q : {CM_HDR_W{1'b0}},
-      sym_q[end_par],
-      end_lvalid_t,
+      end_head ? {CM_SYM_W{1'b0}} : sym_q[end_par],
+      end_head ? {LAYERS{1'b0}} : end_lvalid_t,
       end_re ? data_t : {(32 * LAYERS) {1'b0}},
       end_side ? side_mu : {(LAYERS * CM_MU_W) {1'b0}},
       end_side ? side_var : {(LAYERS * CM_MU_W) {1'b0}},
