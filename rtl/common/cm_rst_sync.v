@@ -5,7 +5,10 @@ module cm_rst_sync (
     output wire rst_sync_n
 );
 
+  // The synchronized reset drives asynchronous resets downstream by design.
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -95,8 +95,11 @@ module cm_top #(
     output wire irq
 );
 
+  // Shared constant files: most of their names are not used by this module.
+  /* verilator lint_off UNUSEDPARAM */
   `include "cm_defs.vh"
   `include "cm_tab.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer DW = 8 * ANTENNAS;
   localparam integer ANT_W = $clog2(ANTENNAS);
