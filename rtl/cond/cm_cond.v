@@ -131,6 +131,25 @@ module cm_cond #(
 
   genvar g;
 
+  // No stream is taken while the unit is in reset
+  reg run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  wire est_valid = fet_est_valid && run_q;
+  wire est_ready;
+  wire smp_valid = fet_smp_valid && run_q;
+  wire smp_ready;
+
+  assign fet_est_ready = est_ready && run_q;
+  assign fet_smp_ready = smp_ready && run_q;
+
   // SLOT STATE
   localparam [1:0] SL_FREE = 2'd0;
   localparam [1:0] SL_RX = 2'd1;
@@ -198,8 +217,8 @@ module cm_cond #(
       .ctl_tab       (ctl_tab),
       .ctl_abort     (ctl_abort),
       .floor_code    (ctl_cfg_noise_floor),
-      .fet_est_valid (fet_est_valid),
-      .fet_est_ready (fet_est_ready),
+      .fet_est_valid (est_valid),
+      .fet_est_ready (est_ready),
       .fet_est_kind  (fet_est_kind),
       .fet_est_hdr   (fet_est_hdr),
       .fet_est_clip  (fet_est_clip),
@@ -500,8 +519,8 @@ module cm_cond #(
       .rst_n         (rst_n),
       .clear         (ctl_clear),
       .ctl_tab       (ctl_tab),
-      .fet_smp_valid (fet_smp_valid),
-      .fet_smp_ready (fet_smp_ready),
+      .fet_smp_valid (smp_valid),
+      .fet_smp_ready (smp_ready),
       .fet_smp_kind  (fet_smp_kind),
       .fet_smp_hdr   (fet_smp_hdr),
       .fet_smp_data  (fet_smp_data),

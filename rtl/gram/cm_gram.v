@@ -90,7 +90,18 @@ module cm_gram #(
   wire feed_free = !feed_busy_q || (feed_last && arr_adv);
   wire set_take = cond_hset_valid && cond_hset_ready;
 
-  assign cond_hset_ready = sol_adv && feed_free && set_fifo_ready;
+  // No set is taken while the unit is in reset
+  reg run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  assign cond_hset_ready = run_q && sol_adv && feed_free && set_fifo_ready;
 
   // Loading of each layer from its column exponent
   wire [NL*CM_A_W-1:0] set_load;

@@ -1,0 +1,321 @@
+// Bound checker of cm_cond: handshakes, counts per PRB, H~ buffer ownership and set order.
+/* verilator lint_off SYNCASYNCNET */
+module cm_cond_sva #(
+    parameter integer LAYERS   = 16,
+    parameter integer ANTENNAS = 64,
+    parameter integer INFO_W   = 135
+) (
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        ctl_clear,
+    input wire                        fet_est_valid,
+    input wire                        fet_est_ready,
+    input wire [                 1:0] fet_est_kind,
+    input wire [               255:0] fet_est_hdr,
+    input wire [      8*ANTENNAS-1:0] fet_est_data,
+    input wire                        fet_smp_valid,
+    input wire                        fet_smp_ready,
+    input wire [                 1:0] fet_smp_kind,
+    input wire [               255:0] fet_smp_hdr,
+    input wire [      8*ANTENNAS-1:0] fet_smp_data,
+    input wire                        cond_smp_valid,
+    input wire                        cond_smp_ready,
+    input wire [                 1:0] cond_smp_kind,
+    input wire [               255:0] cond_smp_hdr,
+    input wire [                 7:0] cond_smp_sexp,
+    input wire [                31:0] cond_smp_epow,
+    input wire [      8*ANTENNAS-1:0] cond_smp_data,
+    input wire                        cond_hset_valid,
+    input wire                        cond_hset_ready,
+    input wire [          INFO_W-1:0] cond_hset_info,
+    input wire [        LAYERS*8-1:0] cond_hset_dexp,
+    input wire                        sol_hset_free,
+    input wire [                 2:0] sol_hset_free_idx,
+    input wire                        cond_rpt_valid,
+    input wire                        cond_rpt_ready,
+    input wire [               255:0] cond_rpt_hdr,
+    input wire [                63:0] cond_rpt_dead,
+    input wire [                 7:0] hset_busy,
+    input wire                        hset_alloc,
+    input wire [                 2:0] hset_alloc_idx,
+    input wire                        hwr_en,
+    input wire [                 2:0] hwr_set
+);
+
+  localparam integer NL = LAYERS;
+  localparam integer REC_BEATS = 4 * NL + NL / 2 + 2;
+  localparam [1:0] KIND_HEAD = 2'd0;
+  localparam [1:0] KIND_EXP = 2'd1;
+  localparam [1:0] KIND_DATA = 2'd2;
+  localparam integer HDR_UPD_LO = 6;
+  localparam integer HDR_PRB_LO = 8;
+  localparam integer HDR_SYM_LO = 17;
+  localparam integer HDR_WSEQ_LO = 72;
+  localparam integer TAG_LO = 3;
+  localparam integer TAG_PRB_LO = TAG_LO + 16;
+  localparam integer TAG_UPD = TAG_LO + 25;
+
+  wire est_take = fet_est_valid && fet_est_ready;
+  wire smp_in_take = fet_smp_valid && fet_smp_ready;
+  wire smp_take = cond_smp_valid && cond_smp_ready;
+  wire set_take = cond_hset_valid && cond_hset_ready;
+  wire rpt_take = cond_rpt_valid && cond_rpt_ready;
+  wire [2:0] set_idx = cond_hset_info[2:0];
+  wire [15:0] set_seq = cond_hset_info[TAG_LO+:16];
+
+  // CHECKER-SIDE STATE
+  // Estimate beats still due on the current PRB, sample items still due, ownership of the
+  // buffer entries, and the headers whose sets are not all out yet.
+  reg [8:0] est_due_q;
+  reg [1:0] in_kind_q;
+  reg [5:0] in_beat_q;
+  reg [13:0] in_remain_q;
+  reg [1:0] out_kind_q;
+  reg [5:0] out_beat_q;
+  reg [13:0] out_remain_q;
+  reg [7:0] handed_q;
+  reg [15:0] heads_q;
+  reg [15:0] rpts_q;
+  reg [15:0] next_seq_q;
+  reg seq_known_q;
+  reg [255:0] pend_hdr_q[0:15];
+  reg [3:0] pend_rd_q;
+  reg [3:0] pend_wr_q;
+  reg set_second_q;
+
+  wire [255:0] pend_hdr = pend_hdr_q[pend_rd_q];
+  wire [1:0] pend_umask = pend_hdr[HDR_UPD_LO+:2];
+  wire pend_two = pend_umask == 2'b11;
+  wire exp_upd = set_second_q ? 1'b1 : !pend_umask[0];
+  wire [15:0] exp_seq = pend_hdr[HDR_WSEQ_LO+:16] + {15'd0, set_second_q};
+  wire [1:0] head_umask = fet_est_hdr[HDR_UPD_LO+:2];
+  wire [8:0] head_beats = (head_umask[0] + head_umask[1]) * REC_BEATS;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      est_due_q    <= 9'd0;
+      in_kind_q    <= KIND_HEAD;
+      out_kind_q   <= KIND_HEAD;
+      handed_q     <= 8'd0;
+      heads_q      <= 16'd0;
+      rpts_q       <= 16'd0;
+      seq_known_q  <= 1'b0;
+      pend_rd_q    <= 4'd0;
+      pend_wr_q    <= 4'd0;
+      set_second_q <= 1'b0;
+    end else if (ctl_clear) begin
+      est_due_q    <= 9'd0;
+      in_kind_q    <= KIND_HEAD;
+      out_kind_q   <= KIND_HEAD;
+      handed_q     <= 8'd0;
+      heads_q      <= 16'd0;
+      rpts_q       <= 16'd0;
+      seq_known_q  <= 1'b0;
+      pend_rd_q    <= 4'd0;
+      pend_wr_q    <= 4'd0;
+      set_second_q <= 1'b0;
+    end else begin
+      // estimate stream
+      if (est_take) begin
+        if (fet_est_kind == KIND_HEAD) begin
+          est_due_q <= head_beats;
+          heads_q <= heads_q + 16'd1;
+          pend_hdr_q[pend_wr_q] <= fet_est_hdr;
+          pend_wr_q <= pend_wr_q + 4'd1;
+        end else begin
+          est_due_q <= est_due_q - 9'd1;
+        end
+      end
+
+      // PRBs without a used update yield no set
+      if (!set_take && (pend_rd_q != pend_wr_q) && (pend_umask == 2'b00)) begin
+        pend_rd_q <= pend_rd_q + 4'd1;
+      end
+
+      // sets
+      if (set_take) begin
+        next_seq_q  <= set_seq + 16'd1;
+        seq_known_q <= 1'b1;
+        if (pend_two && !set_second_q) begin
+          set_second_q <= 1'b1;
+        end else begin
+          set_second_q <= 1'b0;
+          pend_rd_q    <= pend_rd_q + 4'd1;
+        end
+      end
+      if (set_take) begin
+        handed_q[set_idx] <= 1'b1;
+      end
+      if (sol_hset_free) begin
+        handed_q[sol_hset_free_idx] <= 1'b0;
+      end
+
+      if (rpt_take) begin
+        rpts_q <= rpts_q + 16'd1;
+      end
+
+      // sample stream in
+      if (smp_in_take) begin
+        case (in_kind_q)
+          KIND_HEAD: begin
+            in_remain_q <= fet_smp_hdr[HDR_SYM_LO+:14];
+            in_kind_q   <= (fet_smp_hdr[HDR_SYM_LO+:14] == 14'd0) ? KIND_HEAD : KIND_EXP;
+          end
+          KIND_EXP: begin
+            in_remain_q <= in_remain_q & (in_remain_q - 14'd1);
+            in_beat_q   <= 6'd0;
+            in_kind_q   <= KIND_DATA;
+          end
+          default: begin
+            in_beat_q <= in_beat_q + 6'd1;
+            if (in_beat_q == 6'd47) begin
+              in_kind_q <= (in_remain_q == 14'd0) ? KIND_HEAD : KIND_EXP;
+            end
+          end
+        endcase
+      end
+
+      // sample stream out
+      if (smp_take) begin
+        case (out_kind_q)
+          KIND_HEAD: begin
+            out_remain_q <= cond_smp_hdr[HDR_SYM_LO+:14];
+            out_kind_q   <= (cond_smp_hdr[HDR_SYM_LO+:14] == 14'd0) ? KIND_HEAD : KIND_EXP;
+          end
+          KIND_EXP: begin
+            out_remain_q <= out_remain_q & (out_remain_q - 14'd1);
+            out_beat_q   <= 6'd0;
+            out_kind_q   <= KIND_DATA;
+          end
+          default: begin
+            out_beat_q <= out_beat_q + 6'd1;
+            if (out_beat_q == 6'd47) begin
+              out_kind_q <= (out_remain_q == 14'd0) ? KIND_HEAD : KIND_EXP;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // HANDSHAKES
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+      !(fet_est_ready || fet_smp_ready || cond_smp_valid || cond_hset_valid || cond_rpt_valid));
+  a_smp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+      (cond_smp_valid && !cond_smp_ready) |=>
+      (cond_smp_valid && $stable(cond_smp_kind) && $stable(cond_smp_data) && $stable(cond_smp_sexp)
+      && $stable(cond_smp_epow) && $stable(cond_smp_hdr)));
+  a_hset_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+      (cond_hset_valid && !cond_hset_ready) |=>
+      (cond_hset_valid && $stable(cond_hset_info) && $stable(cond_hset_dexp)));
+  a_rpt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+      (cond_rpt_valid && !cond_rpt_ready) |=>
+      (cond_rpt_valid && $stable(cond_rpt_hdr) && $stable(cond_rpt_dead)));
+  a_in_est_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+      (fet_est_valid && !fet_est_ready) |=> (fet_est_valid && $stable(fet_est_data)));
+  a_in_smp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+      (fet_smp_valid && !fet_smp_ready) |=> (fet_smp_valid && $stable(fet_smp_data)));
+
+  // COUNTS PER PRB
+  a_est_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fet_est_valid |-> (fet_est_kind == ((est_due_q == 9'd0) ? KIND_HEAD : KIND_DATA)));
+  a_smp_out_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) cond_smp_valid |-> (cond_smp_kind == out_kind_q));
+  a_smp_out_kind_f :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cond_smp_valid || (cond_smp_kind == out_kind_q));
+  a_smp_in_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fet_smp_valid |-> (fet_smp_kind == in_kind_q));
+  a_rpt_per_prb :
+  assert property (@(posedge clk) disable iff (!rst_n) rpt_take |-> (rpts_q != heads_q));
+  a_exp_sexp_zero_on_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cond_smp_valid && (cond_smp_kind != KIND_EXP)) |-> (cond_smp_sexp == 8'd0));
+
+  // H~ BUFFER OWNERSHIP
+  a_alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) hset_alloc |-> !hset_busy[hset_alloc_idx]);
+  a_alloc_free_entry_f :
+  assert property (@(posedge clk) disable iff (!rst_n) !hset_alloc || !hset_busy[hset_alloc_idx]);
+  a_write_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hwr_en |-> (hset_busy[hwr_set] && !handed_q[hwr_set]));
+  a_write_owned_f :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !hwr_en || (hset_busy[hwr_set] && !handed_q[hwr_set]));
+  a_handed_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) cond_hset_valid |-> hset_busy[set_idx]);
+  a_free_handed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sol_hset_free |-> (hset_busy[sol_hset_free_idx] && handed_q[sol_hset_free_idx]));
+
+  // SET ORDER
+  // One set per used update, in PRB order and then update order, numbered without gaps.
+  a_set_seq :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+      (set_take && seq_known_q) |-> (set_seq == next_seq_q));
+  a_set_seq_f :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+      !(set_take && seq_known_q) || (set_seq == next_seq_q));
+  a_set_has_prb :
+  assert property (@(posedge clk) disable iff (!rst_n) set_take |-> (pend_rd_q != pend_wr_q));
+  a_set_matches_prb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      set_take |-> ((set_seq == exp_seq) && (cond_hset_info[TAG_UPD] == exp_upd) &&
+      (cond_hset_info[TAG_PRB_LO+:9] == pend_hdr[HDR_PRB_LO+:9])));
+
+  c_two_updates :
+  cover property (@(posedge clk) disable iff (!rst_n) set_take && set_second_q);
+  c_erased_set :
+  cover property (@(posedge clk) disable iff (!rst_n) set_take && cond_hset_info[TAG_LO+27]);
+
+endmodule
+
+bind cm_cond cm_cond_sva #(
+    .LAYERS  (LAYERS),
+    .ANTENNAS(ANTENNAS)
+) u_cm_cond_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ctl_clear        (ctl_clear),
+    .fet_est_valid    (fet_est_valid),
+    .fet_est_ready    (fet_est_ready),
+    .fet_est_kind     (fet_est_kind),
+    .fet_est_hdr      (fet_est_hdr),
+    .fet_est_data     (fet_est_data),
+    .fet_smp_valid    (fet_smp_valid),
+    .fet_smp_ready    (fet_smp_ready),
+    .fet_smp_kind     (fet_smp_kind),
+    .fet_smp_hdr      (fet_smp_hdr),
+    .fet_smp_data     (fet_smp_data),
+    .cond_smp_valid   (cond_smp_valid),
+    .cond_smp_ready   (cond_smp_ready),
+    .cond_smp_kind    (cond_smp_kind),
+    .cond_smp_hdr     (cond_smp_hdr),
+    .cond_smp_sexp    (cond_smp_sexp),
+    .cond_smp_epow    (cond_smp_epow),
+    .cond_smp_data    (cond_smp_data),
+    .cond_hset_valid  (cond_hset_valid),
+    .cond_hset_ready  (cond_hset_ready),
+    .cond_hset_info   (cond_hset_info),
+    .cond_hset_dexp   (cond_hset_dexp),
+    .sol_hset_free    (sol_hset_free),
+    .sol_hset_free_idx(sol_hset_free_idx),
+    .cond_rpt_valid   (cond_rpt_valid),
+    .cond_rpt_ready   (cond_rpt_ready),
+    .cond_rpt_hdr     (cond_rpt_hdr),
+    .cond_rpt_dead    (cond_rpt_dead),
+    .hset_busy        (hset_busy),
+    .hset_alloc       (hset_alloc),
+    .hset_alloc_idx   (hset_alloc_idx),
+    .hwr_en           (hwr_en),
+    .hwr_set          (hwr_set)
+);
