@@ -149,7 +149,8 @@ Per layer ``llr_mult`` (uint16) and ``llr_shift`` (uint5) come from the W set's 
    llr  = clip(y, -127, 127)
    sat  = (y < -127) or (y > 127)
 
-Bytes ``b >= Qm`` of a lane are zero. Saturation is counted per LLR (at most ``12 Qm``
+Bytes ``b >= Qm`` of a lane are zero, and so are the lanes of a chunk's last data item
+that lie past its ``12 N`` REs. Saturation is counted per LLR (at most ``12 Qm``
 per layer and symbol, so it fits the 8-bit ``dm_llr_sat`` field).
 
 Forced zeros
