@@ -131,9 +131,8 @@ Schedule
 * A set is taken on ``cond_hset`` when the row reader is free. Rows ``a`` = 0 to
   ``NA - 1`` are read on ``gram_hrd`` in consecutive advancing cycles, so a new set can
   start every ``NA`` cycles. The result of one set moves to an output register bank while
-  the next set accumulates, so the initiation interval is ``max(NA, NL + 1)`` cycles plus
-  stalls. The first row reaches the accumulators five cycles after its read, which is why
-  ``NA`` must be at least 8.
+  the next set accumulates, so the initiation interval is ``max(NA, NL + 2)`` cycles plus
+  stalls (64 cycles at the production size).
 * ``sol_adv`` low freezes every register of the unit. No row is read, no set is taken on
   ``cond_hset``, and no ``gram_a`` item is transferred: an item moves only in a cycle
   where ``gram_a_valid``, ``gram_a_ready`` and ``sol_adv`` are all high. The outputs hold

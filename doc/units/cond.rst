@@ -1,0 +1,126 @@
+Conditioning and Gram units
+===========================
+
+``cm_cond`` has two independent paths. The estimate path turns each used channel update
+of a PRB into an H~ set in an eight-entry buffer and hands it to ``cm_gram``. The sample
+path whitens and aligns the data symbols of the same PRB with parameters that the
+estimate path leaves in a small FIFO. The arithmetic of both is in
+:doc:`../numerics/cond`, and that of ``cm_gram`` in :doc:`../numerics/gram`.
+
+Estimate path
+-------------
+
+The noise codes come last in an estimate record, so nothing can be whitened before the
+whole record has arrived. We therefore store each record in one of three slots and work on
+it in three stages that run at the same time on different slots:
+
+* Receive. The H beats and exponent beats are written to the record store. Each of the
+  two noise beats is held in a register and fed to four reciprocal-square-root lanes
+  (``cm_cond_rsqrt``, seven stages) over ``NA/8`` cycles, during which ``fet_est_ready``
+  is low. The slot is complete when the last factor is written.
+* First pass (``cm_cond_p1``). The ``4 NL`` H beats are read back one per cycle through
+  ``NA/4`` lanes that form the whitened Q.8 value and the magnitude exponent of every
+  entry. Antenna energies, column norms and column maxima are accumulated, and at the end
+  the dead mask, the column exponents and the rounded norms are stored with the slot.
+* Second pass (``cm_cond_p2``). The H beats are read again and requantized to Q1.15 with
+  the column exponents, one layer-quarter per cycle straight into the H~ buffer. The set
+  record goes to a two-entry FIFO towards ``cm_gram``. After the last used update of a PRB
+  the PRB's parameter set and its flag report are pushed.
+
+The record store is kept twice (one copy per pass), so both passes read in the same
+cycle. Erased slots and PRBs without a used update skip both passes.
+
+Measured at the production size with no backpressure, a new set leaves every 92 cycles
+(74 record beats plus 16 cycles of noise lanes plus handoff), below the 128-cycle budget
+of the W path. The first set of a PRB leaves about 250 cycles after its head.
+
+.. list-table:: Storage of the estimate path at 16 layers and 64 antennas
+   :header-rows: 1
+
+   * - Array
+     - Size
+     - Ports
+   * - Record store
+     - 2 copies of 192 x 512 bits
+     - receive write, one pass read each
+   * - Exponent store
+     - 2 copies of 24 x 512 bits
+     - receive write, one pass read each
+   * - H~ buffer
+     - 16 banks x 2 copies of 32 x 512 bits
+     - second-pass write, gram read, solve read
+   * - Whitening factors, slot results
+     - flops, 3 slots
+     -
+   * - PRB parameter FIFO
+     - flops, 4 x 4,289 bits
+     - estimate path push, sample path pop
+
+H~ buffer
+---------
+
+Bank ``k`` holds layer ``k`` and its word ``{set, quarter}`` holds antennas
+``quarter NA/4`` to ``quarter NA/4 + NA/4 - 1``, exactly as an estimate beat does, so the
+second pass writes one word per cycle with no transpose. A read of row ``a`` reads word
+``{set, a / (NA/4)}`` of every bank and selects lane ``a mod (NA/4)``. The lane and an
+erased flag are registered with the read, so a paused reader sees its data held. Rows of
+an erased set read as zero.
+
+Entries are allocated in round-robin order when the second pass starts a set and freed by
+``sol_hset_free``. Because ``cm_solve`` frees sets in sequence order, the next entry in
+round-robin order is always the oldest one. The checker asserts that an entry is only
+allocated free, only written before it is handed over, and only freed after.
+
+Sample path
+-----------
+
+The sample path is a pipeline of eight register stages and an output skid buffer. It
+advances as a whole whenever the skid buffer can take an item, so it sustains one item
+per cycle.
+
+* Stage 1 registers the item. Its framing is counted from ``sym_map`` on the way in, and
+  an exponent item gets its symbol index, its update and the layer selection of the power
+  sum there.
+* Stage 2 takes from the parameter set at the FIFO head the factors of the beat's
+  quarter, or the shifts, live mask and selected norms of the symbol's update.
+* Stage 3 forms the antenna exponents ``y_a``, stage 4 the maxima and live counts of
+  groups of eight antennas, and stage 5 the block exponent ``sexp``. When an exponent item
+  leaves stage 5 the per-antenna shifts are registered, so the beats behind it use them
+  and the beats ahead of it have already gone.
+* Stages 6 to 8 are the three ``cm_cond_scale`` stages of each lane (product, rounding
+  bias, shift and saturation). The expected power is summed alongside.
+
+A PRB's head enters stage 1 only when its parameter set is in the FIFO, and the set is
+popped when the PRB's last item moves on to stage 2.
+
+Gram array
+----------
+
+``cm_gram`` reads one row per advancing cycle, registers it, and broadcasts it to the
+136 cells. Each cell registers its products, then the pair sums, then accumulates, so no
+stage holds a multiply and an add. The accumulators start at the rounding offset plus the
+shifted loading, so the result needs no adder after the sum. A finished sum moves to an
+output bank while the next set accumulates, and ``gram_a`` reads rows out of the bank.
+The array stalls only when a sum is finished and the bank is still busy.
+
+Every register of ``cm_gram`` is enabled by ``sol_adv``. The set FIFO, the row counter
+and the output bank move only with it, and no read is issued without it. The first row of
+a set reaches the accumulators four cycles after its read and uses the loading of the set
+at the reader, so ``NA`` must be at least 5.
+
+Build limits
+------------
+
+* ``ANTENNAS`` is a power of two from 8 to 64. Entry ``{slot, antenna}`` addressing and
+  the bank lane select rely on it.
+* ``LAYERS`` is even and from 4 to 16.
+* ``cm_solve`` frees H~ sets in the order it receives them.
+
+Contract notes
+--------------
+
+* An abort seen at the estimate head sets ``CM_HDR_ERASE`` and ``CM_HDR_ABORT`` in the
+  header that leaves on ``cond_smp`` and ``cond_rpt``, and the tag's erase bit.
+* ``fet_est`` carries the full record count of every used update, erased PRBs included.
+* A ``gram_a`` item moves only in a cycle with ``gram_a_valid``, ``gram_a_ready`` and
+  ``sol_adv`` all high.
