@@ -264,7 +264,7 @@ def mask_bits(mask):
 DEFAULT_REGS = dict(clip_thresh=0x10, dead_thresh=0x100, noise_floor=1, burst_thresh=0x2000, evm_thresh=0x4000)
 
 
-def host_start(case, slots, ring_size=16, cq_size=16, regs=None):
+def host_start(case, slots, ring_size=16, cq_size=16, regs=None, serialize=False):
     case.reg_read("ID", lay.ID_VALUE)
     case.reg_write("RING_BASE_LO", RING_BASE & 0xFFFFFFFF)
     case.reg_write("RING_BASE_HI", RING_BASE >> 32)
@@ -276,7 +276,13 @@ def host_start(case, slots, ring_size=16, cq_size=16, regs=None):
         case.reg_write(name, value)
     case.reg_write("IRQ_ENABLE", 1)
     case.reg_write("CTRL", 1)
-    case.reg_write("RING_HEAD", slots)
+    if not serialize:
+        case.reg_write("RING_HEAD", slots)
+        return
+    # one doorbell per slot, so completion entries land in ring order
+    for count in range(1, slots + 1):
+        case.reg_write("RING_HEAD", count)
+        case.host.append(f"H WAIT_CQ {count}")
 
 
 def host_finish(case, slots, aborted=0):
@@ -290,7 +296,7 @@ def host_finish(case, slots, aborted=0):
     case.reg_read("IRQ_STATUS", 0, 1)
 
 
-def build(case, plans, rng, regs=None, aborted=0):
+def build(case, plans, rng, regs=None, aborted=0, serialize=False):
     cfg_regs = dict(DEFAULT_REGS)
     register_names = {"clip_thresh": "CLIP_THRESH", "dead_thresh": "DEAD_THRESH", "noise_floor": "NOISE_FLOOR",
                       "burst_thresh": "BURST_THRESH", "evm_thresh": "EVM_THRESH"}
@@ -304,7 +310,7 @@ def build(case, plans, rng, regs=None, aborted=0):
     wseq = 0
     for number, plan in enumerate(plans):
         wseq = write_slot(case, plan, rng, number, number, wseq, cfg_regs)
-    host_start(case, len(plans), regs=host_regs)
+    host_start(case, len(plans), regs=host_regs, serialize=serialize)
     host_finish(case, len(plans), aborted)
 
 
@@ -354,7 +360,8 @@ def scenario_hdr_fault(case, rng):
     case.config("MAXCYCLES 400000")
     plans = [SlotPlan(equal, 0), SlotPlan(reversed_slot, 1), SlotPlan(bad_count, 2), SlotPlan(too_many, 3),
              SlotPlan(classes, 4, chan.SlotConfig(snr_db=0.0))]
-    build(case, plans, rng)
+    # A zero-filled slot can complete after its successor, so the doorbells go one at a time.
+    build(case, plans, rng, serialize=True)
 
 
 def scenario_rd_errors(case, rng):
