@@ -62,32 +62,40 @@ module cm_fetch_drd #(
   end
 
   // BEAT RANGE OF THE REQUEST
-  wire [      10:0] bytes_eff = (ctl_drd_bytes == 11'd0) ? 11'd1 : ctl_drd_bytes;
+  wire [10:0] bytes_eff = (ctl_drd_bytes == 11'd0) ? 11'd1 : ctl_drd_bytes;
   wire [ADDR_W-1:0] end_addr = ctl_drd_addr + {{(ADDR_W - 11) {1'b0}}, bytes_eff} - 1'b1;
   wire [ADDR_W-1:0] first_beat = ctl_drd_addr >> BEAT_SHIFT;
-  wire [       8:0] span = end_addr[BEAT_SHIFT+:9] - ctl_drd_addr[BEAT_SHIFT+:9] + 1'b1;
-  wire              unused_end = ^end_addr;
+  wire [8:0] span = end_addr[BEAT_SHIFT+:9] - ctl_drd_addr[BEAT_SHIFT+:9] + 1'b1;
+  wire unused_end = ^end_addr;
+
+  // NEXT ADDRESS
+  // A burst never crosses a page, so only the page offset is added. The page number
+  // plus one is formed in the length cycle, ahead of a burst that ends on the boundary.
+  reg [ADDR_W-13:0] page_next_q;
+  wire [12:0] page_sum = {1'b0, addr_q[11:0]} + ({4'd0, burst_q} << BEAT_SHIFT);
+  wire [ADDR_W-1:0] addr_after = {page_sum[12] ? page_next_q : addr_q[ADDR_W-1:12], page_sum[11:0]};
 
   // BURST LENGTH
-  wire [      12:0] page_bytes = 13'd4096 - {1'b0, addr_q[11:0]};
-  wire [      12:0] page_beats = page_bytes >> BEAT_SHIFT;
-  wire [       8:0] cap_beats = (page_beats > 13'd256) ? 9'd256 : page_beats[8:0];
-  wire [       8:0] burst_beats = (left_q < cap_beats) ? left_q : cap_beats;
+  wire [12:0] page_bytes = 13'd4096 - {1'b0, addr_q[11:0]};
+  wire [12:0] page_beats = page_bytes >> BEAT_SHIFT;
+  wire [8:0] cap_beats = (page_beats > 13'd256) ? 9'd256 : page_beats[8:0];
+  wire [8:0] burst_beats = (left_q < cap_beats) ? left_q : cap_beats;
 
-  wire              take = run_q && (state_q == ST_IDLE) && ctl_drd_valid;
-  wire              req_fire = (state_q == ST_ISSUE) && req_ready;
-  wire              fill_beat = (state_q == ST_FILL);
-  wire [       8:0] pend_after = pend_q - {8'd0, beat_valid};
+  wire take = run_q && (state_q == ST_IDLE) && ctl_drd_valid;
+  wire req_fire = (state_q == ST_ISSUE) && req_ready;
+  wire fill_beat = (state_q == ST_FILL);
+  wire [8:0] pend_after = pend_q - {8'd0, beat_valid};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
-      addr_q  <= {ADDR_W{1'b0}};
-      left_q  <= 9'd0;
+      addr_q <= {ADDR_W{1'b0}};
+      left_q <= 9'd0;
       burst_q <= 9'd0;
-      pend_q  <= 9'd0;
+      page_next_q <= {(ADDR_W - 12) {1'b0}};
+      pend_q <= 9'd0;
       final_q <= 1'b0;
-      err_q   <= 1'b0;
+      err_q <= 1'b0;
     end else if (clear) begin
       state_q <= ST_IDLE;
       err_q   <= 1'b0;
@@ -102,13 +110,14 @@ module cm_fetch_drd #(
           end
         end
         ST_CALC: begin
-          state_q <= ST_ISSUE;
-          burst_q <= burst_beats;
+          state_q     <= ST_ISSUE;
+          burst_q     <= burst_beats;
+          page_next_q <= addr_q[ADDR_W-1:12] + 1'b1;
         end
         ST_ISSUE: begin
           if (req_fire) begin
             state_q <= ST_WAIT;
-            addr_q  <= addr_q + ({{(ADDR_W - 9) {1'b0}}, burst_q} << BEAT_SHIFT);
+            addr_q  <= addr_after;
             left_q  <= left_q - burst_q;
             pend_q  <= burst_q;
             final_q <= (left_q == burst_q);

@@ -77,6 +77,13 @@ module cm_fetch_split #(
   assign resv_valid = job_take;
   assign resv_beats = job_need;
 
+  // NEXT ADDRESS
+  // A burst never crosses a page, so only the page offset is added. The page number
+  // plus one is formed in the length cycle, ahead of a burst that ends on the boundary.
+  reg [ADDR_W-13:0] page_next_q;
+  wire [12:0] page_sum = {1'b0, addr_q[11:0]} + ({4'd0, burst_q} << BEAT_SHIFT);
+  wire [ADDR_W-1:0] addr_after = {page_sum[12] ? page_next_q : addr_q[ADDR_W-1:12], page_sum[11:0]};
+
   // BURST LENGTH
   wire [12:0] page_bytes = 13'd4096 - {1'b0, addr_q[11:0]};
   wire [12:0] page_beats = page_bytes >> BEAT_SHIFT;
@@ -105,6 +112,7 @@ module cm_fetch_split #(
       ptr_q        <= {RING_W{1'b0}};
       group_q      <= 2'd0;
       burst_q      <= 9'd0;
+      page_next_q  <= {(ADDR_W - 12) {1'b0}};
       done_q       <= 1'b0;
     end else if (clear) begin
       state_q <= ST_IDLE;
@@ -131,8 +139,9 @@ module cm_fetch_split #(
             state_q <= ST_IDLE;
             done_q  <= 1'b1;
           end else begin
-            state_q <= ST_ISSUE;
-            burst_q <= burst_beats;
+            state_q     <= ST_ISSUE;
+            burst_q     <= burst_beats;
+            page_next_q <= addr_q[ADDR_W-1:12] + 1'b1;
           end
         end
         ST_ISSUE: begin
@@ -140,7 +149,7 @@ module cm_fetch_split #(
             state_q <= ST_IDLE;
             done_q  <= 1'b1;
           end else if (req_fire) begin
-            addr_q  <= addr_q + ({{(ADDR_W - 9) {1'b0}}, burst_q} << BEAT_SHIFT);
+            addr_q  <= addr_after;
             left_q  <= left_q - burst_q;
             ptr_q   <= ptr_next;
             group_q <= group_q + burst_q[1:0];
