@@ -102,7 +102,18 @@ module cm_ctl_cq #(
   wire order_pop = (state_q == C_IDLE) && order_valid;
   wire [ENTRY_W:0] unused_order_count;
 
-  assign wr_done_ready = !refuse && order_in_ready;
+  // Nothing is accepted before the first cycle out of reset.
+  reg run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  assign wr_done_ready = run_q && !refuse && order_in_ready;
 
   cm_fifo #(
       .WIDTH(ENTRY_W),

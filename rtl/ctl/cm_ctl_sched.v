@@ -104,10 +104,20 @@ module cm_ctl_sched (
   integer position;
   integer symbol;
 
+  // Admitted allocations are reset, so that ctl_slot_empty is known from reset on.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= {NA{1'b0}};
+    end else if (state_q == S_LOAD) begin
+      for (alloc = 0; alloc < NA; alloc = alloc + 1) begin
+        active_q[alloc] <= live_tab[CM_SR_W+alloc*CM_AR_W+CM_AR_ACTIVE];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (state_q == S_LOAD) begin
       for (alloc = 0; alloc < NA; alloc = alloc + 1) begin
-        active_q[alloc] <= live_tab[CM_SR_W+alloc*CM_AR_W+CM_AR_ACTIVE];
         first_prb_q[alloc] <= live_tab[CM_SR_W+alloc*CM_AR_W+CM_AR_PRB0_LO+:9];
         end_prb_q[alloc] <= {1'b0, live_tab[CM_SR_W+alloc*CM_AR_W+CM_AR_PRB0_LO+:9]} +
             {1'b0, live_tab[CM_SR_W+alloc*CM_AR_W+CM_AR_NPRB_LO+:9]};
