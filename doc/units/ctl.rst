@@ -124,7 +124,8 @@ Each bank moves through free, fill, ready, live, drain and abort.
      - ``wr_done`` of the slot is accepted
    * - live, drain
      - abort
-     - the deadline is reached after ``ctl_slot`` was accepted and before ``wr_done``
+     - the deadline is reached after ``ctl_slot`` was accepted and before ``wr_done`` is
+       presented
    * - abort
      - free
      - ``wr_abort_ack`` seen, every issued command retired, ``tpd_bank_busy`` low

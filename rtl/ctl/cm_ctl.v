@@ -444,6 +444,7 @@ module cm_ctl #(
       .wr_prb_retire_bank(wr_prb_retire_bank),
       .wr_abort_ack      (wr_abort_ack),
       .tpd_bank_busy     (tpd_bank_busy),
+      .done_valid        (wr_done_valid),
       .done_fire         (done_fire),
       .done_entry        (wr_done_slot[CM_CTL_ENTRY_W-1:0]),
       .bank_free         (bank_free),

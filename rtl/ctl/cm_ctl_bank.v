@@ -29,6 +29,7 @@ module cm_ctl_bank #(
     input wire               wr_prb_retire_bank,
     input wire [        1:0] wr_abort_ack,
     input wire [        1:0] tpd_bank_busy,
+    input wire               done_valid,
     input wire               done_fire,
     input wire [ENTRY_W-1:0] done_entry,
 
@@ -75,13 +76,16 @@ module cm_ctl_bank #(
       wire filling = fill_bank == bank[0];
       wire live = live_bank == bank[0];
       wire running = (state_q == CM_BANK_LIVE) || (state_q == CM_BANK_DRAIN);
-      wire done_here = done_fire && running && (done_entry == entry_q);
+      wire done_match = running && (done_entry == entry_q);
+      wire done_here = done_fire && done_match;
       wire deadline_on = (deadline_q != 64'd0);
       wire deadline_hit = high_after_q || (high_equal_q && low_reached_q);
       wire released = (state_q == CM_BANK_ABORT) && (ack_q || wr_abort_ack[bank]) &&
           (issued_q == retired_q) && !tpd_bank_busy[bank];
 
-      assign abort_want[bank] = running && sent_q && deadline_on && deadline_hit && !done_here;
+      // A slot whose wr_done is already presented has finished, so it is not aborted.
+      assign abort_want[bank] = running && sent_q && deadline_on && deadline_hit &&
+          !(done_valid && done_match);
       assign state[bank] = state_q;
       assign entry[bank] = entry_q;
 
