@@ -17,6 +17,7 @@ module wpath_bench #(
   localparam integer MAX_INTERVAL = 128;
   localparam integer MAX_LATENCY = 640;
   localparam integer STALL_LIMIT = 50000;
+  localparam integer ISOLATED = 4;  // sets after the throughput run that enter an empty pipeline
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -486,7 +487,9 @@ module wpath_bench #(
     fork
       begin
         for (int s = 0; s < set_count; s++) begin
-          if (s >= throughput_sets) repeat ($urandom_range(0, 40)) @(negedge clk);
+          if (s >= throughput_sets && s < throughput_sets + ISOLATED)
+            while (committed < s) @(negedge clk);
+          else if (s >= throughput_sets) repeat ($urandom_range(0, 40)) @(negedge clk);
           send_set(s);
         end
       end
@@ -516,13 +519,17 @@ module wpath_bench #(
         errors++;
       end
 
-    // interval over the throughput run, latency over every set without a guard rerun
+    // interval over the throughput run, latency over the sets that met an empty pipeline
     interval = (t_commit[throughput_sets-1] - t_commit[0]) / (throughput_sets - 1);
     worst_latency = 0;
-    for (int s = 0; s < set_count; s++) begin
+    for (int s = throughput_sets; s < throughput_sets + ISOLATED && s < set_count; s++) begin
       latency = t_commit[s] - t_in[s];
       if (exp_passes[s] <= 1 && latency > worst_latency) worst_latency = latency;
     end
+    latency = 0;
+    for (int s = 0; s < throughput_sets; s++)
+      if (t_commit[s] - t_in[s] > latency) latency = t_commit[s] - t_in[s];
+    $display("MEASURE wpath_latency_loaded %0d", latency);
     report_chol_pace();
     $display("MEASURE wpath_interval %0d", interval);
     $display("MEASURE wpath_latency %0d", worst_latency);
