@@ -1,0 +1,291 @@
+// Bound checker of cm_wr: AXI write rules, stream framing, retire and abort pulses, chunk uniqueness.
+module cm_wr_sva #(
+    parameter integer LAYERS = 16,
+    parameter integer ANTENNAS = 64,
+    parameter integer PRBS = 273,
+    parameter integer ALLOCS = 24
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ctl_clear,
+    input logic ctl_quiesce,
+    input logic wr_idle,
+    input logic [39:0] m_axi_w_awaddr,
+    input logic [7:0] m_axi_w_awlen,
+    input logic [2:0] m_axi_w_awsize,
+    input logic [1:0] m_axi_w_awburst,
+    input logic m_axi_w_awvalid,
+    input logic m_axi_w_awready,
+    input logic [8*ANTENNAS-1:0] m_axi_w_wdata,
+    input logic [ANTENNAS-1:0] m_axi_w_wstrb,
+    input logic m_axi_w_wlast,
+    input logic m_axi_w_wvalid,
+    input logic m_axi_w_wready,
+    input logic m_axi_w_bvalid,
+    input logic m_axi_w_bready,
+    input logic [1:0] ctl_abort,
+    input logic ctl_slot_valid,
+    input logic ctl_slot_ready,
+    input logic wr_prb_retire,
+    input logic wr_prb_retire_bank,
+    input logic [1:0] wr_abort_ack,
+    input logic wr_done_valid,
+    input logic wr_done_ready,
+    input logic [7:0] wr_done_slot,
+    input logic ctl_cqe_valid,
+    input logic ctl_cqe_ready,
+    input logic dm_llr_valid,
+    input logic dm_llr_ready,
+    input logic [1:0] dm_llr_kind,
+    input logic [255:0] dm_llr_hdr,
+    input logic [3:0] dm_llr_sym,
+    input logic dt_llr_valid,
+    input logic dt_llr_ready,
+    input logic [1:0] dt_llr_kind,
+    // internal events of the chunk scheduler and zero-fill engine
+    input logic ev_chunk_valid,
+    input logic [1:0] ev_chunk_ctx,
+    input logic [4:0] ev_chunk_alloc,
+    input logic [3:0] ev_chunk_j,
+    input logic [8:0] ev_chunk_prb,
+    input logic slot_start,
+    input logic [1:0] slot_ctx,
+    input logic zf_grant,
+    input logic other_grant,
+    input logic zf_waiting,
+    input logic [1:0] bank_live
+);
+
+  localparam integer BEAT = ANTENNAS;
+  localparam int SIZE = $clog2(BEAT);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  // AW CHANNEL
+  a_aw_stable :
+  assert property (m_axi_w_awvalid && !m_axi_w_awready |=> m_axi_w_awvalid
+      && $stable(m_axi_w_awaddr) && $stable(m_axi_w_awlen));
+  a_aw_shape :
+  assert property (m_axi_w_awvalid |-> m_axi_w_awsize == SIZE && m_axi_w_awburst == 2'b01
+      && m_axi_w_awaddr[SIZE-1:0] == '0);
+  a_aw_4k :
+  assert property (m_axi_w_awvalid |-> ({1'b0, m_axi_w_awaddr[11:0]} + (m_axi_w_awlen + 13'd1) * BEAT) <= 13'd4096);
+
+  // W CHANNEL
+  a_w_stable :
+  assert property (m_axi_w_wvalid && !m_axi_w_wready |=> m_axi_w_wvalid
+      && $stable(m_axi_w_wdata) && $stable(m_axi_w_wstrb) && $stable(m_axi_w_wlast));
+
+  // Beats per burst and data behind its address
+  int unsigned aw_done;
+  int unsigned w_done;
+  int unsigned b_done;
+  int unsigned beat;
+  int unsigned len_q[$];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ctl_clear) begin
+      aw_done <= 0;
+      w_done <= 0;
+      b_done <= 0;
+      beat <= 0;
+      len_q.delete();
+    end else begin
+      if (m_axi_w_awvalid && m_axi_w_awready) begin
+        aw_done <= aw_done + 1;
+        len_q.push_back(m_axi_w_awlen + 1);
+      end
+      if (m_axi_w_wvalid && m_axi_w_wready) begin
+        if (m_axi_w_wlast) begin
+          beat <= 0;
+          w_done <= w_done + 1;
+          void'(len_q.pop_front());
+        end else begin
+          beat <= beat + 1;
+        end
+      end
+      if (m_axi_w_bvalid && m_axi_w_bready) b_done <= b_done + 1;
+    end
+  end
+
+  // one-expression forms, also used by the formal build
+  a_w_after_aw :
+  assert property (@(posedge clk) !(rst_n && !ctl_clear && m_axi_w_wvalid && aw_done == w_done));
+  a_b_after_w :
+  assert property (@(posedge clk) !(rst_n && !ctl_clear && m_axi_w_bvalid && m_axi_w_bready
+      && b_done >= w_done));
+
+  a_wlast :
+  assert property (m_axi_w_wvalid && len_q.size() > 0 |-> m_axi_w_wlast == (beat + 1 == len_q[0]));
+  a_strobe_any :
+  assert property (m_axi_w_wvalid |-> m_axi_w_wstrb != '0 || ctl_quiesce);
+
+  // QUIESCE AND IDLE
+  a_quiesce_no_aw :
+  assert property (ctl_quiesce && !m_axi_w_awvalid |=> !m_axi_w_awvalid);
+  a_idle :
+  assert property (wr_idle |-> aw_done == w_done && w_done == b_done && !m_axi_w_awvalid);
+
+  // LLR STREAM FRAMING
+  logic [13:0] syms_left;
+  int unsigned items;
+  int unsigned heads[2];
+  int unsigned retired[2];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ctl_clear) begin
+      syms_left <= '0;
+      items <= 0;
+      heads <= '{0, 0};
+      retired <= '{0, 0};
+    end else begin
+      if (dm_llr_valid && dm_llr_ready) begin
+        if (dm_llr_kind == 2'd0) begin
+          syms_left <= dm_llr_hdr[17+:14];
+          items <= 0;
+          heads[dm_llr_hdr[0]] <= heads[dm_llr_hdr[0]] + 1;
+        end else if (dm_llr_kind == 2'd2) begin
+          items <= items + 1;
+        end else begin
+          items <= 0;
+          syms_left[dm_llr_sym] <= 1'b0;
+        end
+      end
+      if (wr_prb_retire) retired[wr_prb_retire_bank] <= retired[wr_prb_retire_bank] + 1;
+    end
+  end
+
+  a_dm_data_count :
+  assert property (dm_llr_valid && dm_llr_kind == 2'd2 |-> items < 12 && syms_left[dm_llr_sym]);
+  a_dm_side_count :
+  assert property (dm_llr_valid && dm_llr_kind == 2'd1 |-> items == 12 && syms_left[dm_llr_sym]);
+  a_dm_head_after_prb :
+  assert property (dm_llr_valid && dm_llr_kind == 2'd0 |-> syms_left == '0);
+  a_dm_kind :
+  assert property (dm_llr_valid |-> dm_llr_kind != 2'd3);
+  a_dt_kind :
+  assert property (dt_llr_valid |-> dt_llr_kind != 2'd3);
+
+  // RETIRE, ABORT AND COMPLETION PULSES
+  a_retire_once :
+  assert property (@(posedge clk) !(rst_n && !ctl_clear && wr_prb_retire
+      && retired[wr_prb_retire_bank] >= heads[wr_prb_retire_bank]));
+  a_ack_needs_abort :
+  assert property (wr_abort_ack[0] |-> ctl_abort[0]);
+  a_ack_needs_abort_1 :
+  assert property (wr_abort_ack[1] |-> ctl_abort[1]);
+  a_ack_pulse :
+  assert property (wr_abort_ack[0] |=> !wr_abort_ack[0]);
+  a_ack_pulse_1 :
+  assert property (wr_abort_ack[1] |=> !wr_abort_ack[1]);
+  a_done_stable :
+  assert property (wr_done_valid && !wr_done_ready |=> wr_done_valid && $stable(wr_done_slot));
+
+  // Abort is acknowledged within a bounded number of cycles
+  a_ack_bound :
+  assert property (ctl_abort[0] && bank_live[0] |-> ##[0:2] wr_abort_ack[0]);
+  a_ack_bound_1 :
+  assert property (ctl_abort[1] && bank_live[1] |-> ##[0:2] wr_abort_ack[1]);
+
+  // EVERY CHUNK ISSUED AT MOST ONCE PER SLOT
+  bit issued[int];
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctl_clear) begin
+      issued.delete();
+    end else begin
+      if (slot_start) begin
+        foreach (issued[k]) if (k / (32 * 16 * 512) == slot_ctx) issued.delete(k);
+      end
+      if (ev_chunk_valid) begin
+        int key;
+        key = ((ev_chunk_ctx * 32 + ev_chunk_alloc) * 16 + ev_chunk_j) * 512 + ev_chunk_prb;
+        a_chunk_once :
+        assert (!issued.exists(key))
+        else $error("chunk ctx %0d alloc %0d j %0d prb %0d issued twice", ev_chunk_ctx,
+                    ev_chunk_alloc, ev_chunk_j, ev_chunk_prb);
+        issued[key] = 1'b1;
+      end
+    end
+  end
+
+  // ZERO-FILL SHARE
+  // Zero-fill waits for at most a few bursts of other traffic.
+  int unsigned zf_wait;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ctl_clear) zf_wait <= 0;
+    else if (zf_grant || !zf_waiting) zf_wait <= 0;
+    else if (other_grant) zf_wait <= zf_wait + 1;
+  end
+  a_zf_share :
+  assert property (@(posedge clk) !(rst_n && zf_wait > 3));
+
+  // COVERAGE
+  c_abort_ack :
+  cover property (wr_abort_ack != 2'b00);
+  c_zf_grant :
+  cover property (zf_grant);
+  c_page_split :
+  cover property (m_axi_w_awvalid && m_axi_w_awready
+      && ({1'b0, m_axi_w_awaddr[11:0]} + (m_axi_w_awlen + 13'd1) * BEAT) == 13'd4096);
+  c_done :
+  cover property (wr_done_valid && wr_done_ready);
+  c_cqe :
+  cover property (ctl_cqe_valid && ctl_cqe_ready);
+
+endmodule
+
+bind cm_wr cm_wr_sva #(
+    .LAYERS  (LAYERS),
+    .ANTENNAS(ANTENNAS),
+    .PRBS    (PRBS),
+    .ALLOCS  (ALLOCS)
+) u_cm_wr_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ctl_clear       (ctl_clear),
+    .ctl_quiesce     (ctl_quiesce),
+    .wr_idle         (wr_idle),
+    .m_axi_w_awaddr  (m_axi_w_awaddr),
+    .m_axi_w_awlen   (m_axi_w_awlen),
+    .m_axi_w_awsize  (m_axi_w_awsize),
+    .m_axi_w_awburst (m_axi_w_awburst),
+    .m_axi_w_awvalid (m_axi_w_awvalid),
+    .m_axi_w_awready (m_axi_w_awready),
+    .m_axi_w_wdata   (m_axi_w_wdata),
+    .m_axi_w_wstrb   (m_axi_w_wstrb),
+    .m_axi_w_wlast   (m_axi_w_wlast),
+    .m_axi_w_wvalid  (m_axi_w_wvalid),
+    .m_axi_w_wready  (m_axi_w_wready),
+    .m_axi_w_bvalid  (m_axi_w_bvalid),
+    .m_axi_w_bready  (m_axi_w_bready),
+    .ctl_abort       (ctl_abort),
+    .ctl_slot_valid  (ctl_slot_valid),
+    .ctl_slot_ready  (ctl_slot_ready),
+    .wr_prb_retire   (wr_prb_retire),
+    .wr_prb_retire_bank(wr_prb_retire_bank),
+    .wr_abort_ack    (wr_abort_ack),
+    .wr_done_valid   (wr_done_valid),
+    .wr_done_ready   (wr_done_ready),
+    .wr_done_slot    (wr_done_slot),
+    .ctl_cqe_valid   (ctl_cqe_valid),
+    .ctl_cqe_ready   (ctl_cqe_ready),
+    .dm_llr_valid    (dm_llr_valid),
+    .dm_llr_ready    (dm_llr_ready),
+    .dm_llr_kind     (dm_llr_kind),
+    .dm_llr_hdr      (dm_llr_hdr),
+    .dm_llr_sym      (dm_llr_sym),
+    .dt_llr_valid    (dt_llr_valid),
+    .dt_llr_ready    (dt_llr_ready),
+    .dt_llr_kind     (dt_llr_kind),
+    .ev_chunk_valid  (ev_chunk_valid),
+    .ev_chunk_ctx    (ev_chunk_ctx),
+    .ev_chunk_alloc  (ev_chunk_alloc),
+    .ev_chunk_j      (ev_chunk_j),
+    .ev_chunk_prb    (u_chunk.job_prb),
+    .slot_start      (ctl_slot_valid && ctl_slot_ready),
+    .slot_ctx        (u_ctx.free_pick),
+    .zf_grant        (u_axi.grant && u_axi.pick == 3'd4),
+    .other_grant     (u_axi.grant && u_axi.pick != 3'd4),
+    .zf_waiting      (src_req_valid[4]),
+    .bank_live       (bank_ctx_valid)
+);

@@ -15,6 +15,7 @@ localparam integer WR_ZF_MAX_BEATS = 16;
 localparam integer WR_RPT_MAX_BEATS = 256;
 localparam integer WR_CQE_MAX_BEATS = 256;
 localparam integer WR_CP_MAX_BEATS = 256;
+localparam integer WR_IMG_SLOTS = 4;  // packed chunks waiting for the write port, a power of two
 localparam integer WR_ZF_CREDIT = 3;  // other beats after which zero-fill goes first
 
 // CHUNK GEOMETRY

@@ -98,6 +98,8 @@ module cm_wr_chunk #(
   localparam integer IMG_W = (384 + BEAT) * 8;
   localparam integer IMG_BEATS = (384 + BEAT + BEAT - 1) / BEAT;
   localparam integer IDX_W = $clog2(IMG_BEATS + 1);
+  localparam integer NIMG = WR_IMG_SLOTS;
+  localparam integer IMG_PTR_W = $clog2(NIMG);
 
   // JOB FIELDS
   wire                 job_bank = rd_job[WR_JOB_BANK];
@@ -342,13 +344,14 @@ module cm_wr_chunk #(
   end
 
   // IMAGE SLOTS
-  reg  [   IMG_W-1:0] img_q      [0:1];
-  reg  [         1:0] img_full_q;
-  reg  [WR_CTX_W-1:0] img_ctx_q  [0:1];
-  reg  [         4:0] img_alloc_q[0:1];
-  reg                 img_wr_q;
-  reg                 img_rd_q;
-  wire [   IMG_W-1:0] image;
+  reg  [    IMG_W-1:0] img_q                                      [0:NIMG-1];
+  reg  [     NIMG-1:0] img_full_q;
+  reg  [ WR_CTX_W-1:0] img_ctx_q                                  [0:NIMG-1];
+  reg  [          4:0] img_alloc_q                                [0:NIMG-1];
+  reg  [IMG_PTR_W-1:0] img_wr_q;
+  reg  [IMG_PTR_W-1:0] img_rd_q;  // slot whose beats are pushed
+  reg  [IMG_PTR_W-1:0] img_gr_q;  // slot whose bursts are offered
+  wire [    IMG_W-1:0] image;
 
   cm_wr_pack #(
       .LAYERS(LAYERS),
@@ -363,22 +366,23 @@ module cm_wr_chunk #(
   );
 
   assign stall = s4_v_q && img_full_q[img_wr_q];
-  wire img_load = s4_v_q && !img_full_q[img_wr_q];
+  wire                  img_load = s4_v_q && !img_full_q[img_wr_q];
 
   // one planner per image slot, so the next chunk is ready when a burst ends
-  wire [1:0] pl_idle;
-  wire [1:0] pl_req_valid;
-  wire [79:0] pl_req_addr;
-  wire [17:0] pl_req_len;
-  wire [1:0] pl_req_last;
-  wire [1:0] pl_beat_valid;
-  wire [2*IDX_W-1:0] pl_beat_idx;
-  wire [2*BEAT-1:0] pl_beat_strb;
-  wire [1:0] pl_beat_end;
+  wire [      NIMG-1:0] pl_idle;
+  wire [      NIMG-1:0] pl_req_valid;
+  wire [   NIMG*40-1:0] pl_req_addr;
+  wire [    NIMG*9-1:0] pl_req_len;
+  wire [      NIMG-1:0] pl_req_last;
+  wire [      NIMG-1:0] pl_beat_valid;
+  wire [NIMG*IDX_W-1:0] pl_beat_idx;
+  wire [ NIMG*BEAT-1:0] pl_beat_strb;
+  wire [      NIMG-1:0] pl_beat_end;
 
   genvar gp;
   generate
-    for (gp = 0; gp < 2; gp = gp + 1) begin : g_plan
+    for (gp = 0; gp < NIMG; gp = gp + 1) begin : g_plan
+      localparam [IMG_PTR_W-1:0] SLOT = gp;
       cm_wr_burst #(
           .BEAT   (BEAT),
           .MAXLEN (WR_CP_MAX_BEATS),
@@ -388,11 +392,11 @@ module cm_wr_chunk #(
           .clk       (clk),
           .rst_n     (rst_n),
           .clear     (ctl_clear),
-          .load      (img_load && (img_wr_q == gp)),
+          .load      (img_load && (img_wr_q == SLOT)),
           .load_addr (s4_addr_q),
           .load_bytes(s4_chunk_q),
-          .grant     (grant && (img_rd_q == gp)),
-          .take      (take && (img_rd_q == gp)),
+          .grant     (grant && (img_gr_q == SLOT)),
+          .take      (take && (img_rd_q == SLOT)),
           .idle      (pl_idle[gp]),
           .req_valid (pl_req_valid[gp]),
           .req_addr  (pl_req_addr[gp*40+:40]),
@@ -406,26 +410,33 @@ module cm_wr_chunk #(
     end
   endgenerate
 
-  wire rd_sel = img_rd_q;
+  wire [IMG_PTR_W-1:0] rd_sel = img_rd_q;
   wire img_done = take && pl_beat_end[rd_sel];
+  wire [IMG_PTR_W-1:0] gr_sel = img_gr_q;
+  wire img_granted = grant && pl_req_last[gr_sel];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      img_full_q <= 2'b00;
-      img_wr_q   <= 1'b0;
-      img_rd_q   <= 1'b0;
+      img_full_q <= {NIMG{1'b0}};
+      img_wr_q   <= {IMG_PTR_W{1'b0}};
+      img_rd_q   <= {IMG_PTR_W{1'b0}};
+      img_gr_q   <= {IMG_PTR_W{1'b0}};
     end else if (ctl_clear) begin
-      img_full_q <= 2'b00;
-      img_wr_q   <= 1'b0;
-      img_rd_q   <= 1'b0;
+      img_full_q <= {NIMG{1'b0}};
+      img_wr_q   <= {IMG_PTR_W{1'b0}};
+      img_rd_q   <= {IMG_PTR_W{1'b0}};
+      img_gr_q   <= {IMG_PTR_W{1'b0}};
     end else begin
       if (img_load) begin
         img_full_q[img_wr_q] <= 1'b1;
-        img_wr_q <= !img_wr_q;
+        img_wr_q <= img_wr_q + 1'b1;
       end
       if (img_done) begin
         img_full_q[img_rd_q] <= 1'b0;
-        img_rd_q <= !img_rd_q;
+        img_rd_q <= img_rd_q + 1'b1;
+      end
+      if (img_granted) begin
+        img_gr_q <= img_gr_q + 1'b1;
       end
     end
   end
@@ -442,13 +453,13 @@ module cm_wr_chunk #(
   wire [IDX_W-1:0] out_idx = pl_beat_idx[rd_sel*IDX_W+:IDX_W];
   wire [IMG_W-1:0] out_img = img_q[rd_sel];
 
-  assign req_valid = img_full_q[rd_sel] && pl_req_valid[rd_sel];
-  assign req_addr = pl_req_addr[rd_sel*40+:40];
-  assign req_len = pl_req_len[rd_sel*9+:9];
-  assign req_tag = {pl_req_last[rd_sel], WR_SRC_CP[2:0], img_ctx_q[rd_sel], img_alloc_q[rd_sel]};
+  assign req_valid = img_full_q[gr_sel] && pl_req_valid[gr_sel];
+  assign req_addr = pl_req_addr[gr_sel*40+:40];
+  assign req_len = pl_req_len[gr_sel*9+:9];
+  assign req_tag = {pl_req_last[gr_sel], WR_SRC_CP[2:0], img_ctx_q[gr_sel], img_alloc_q[gr_sel]};
   assign beat_data = out_img[out_idx*DW+:DW];
   assign beat_strb = pl_beat_strb[rd_sel*BEAT+:BEAT];
-  assign busy = (state_q != ST_IDLE) || (img_full_q != 2'b00) || rd_full;
+  assign busy = (state_q != ST_IDLE) || (img_full_q != {NIMG{1'b0}}) || rd_full;
 
   wire unused = ^{pl_idle, pl_beat_valid};
 

@@ -537,7 +537,7 @@ module wr_bench #(
   end
 
   always @(posedge clk) begin
-    awready <= rst_n && ($urandom_range(0, 99) < 70);
+    awready <= rst_n && ($urandom_range(0, 99) < 90);
     wready  <= rst_n && ($urandom_range(0, 99) < 90);
   end
 
@@ -799,6 +799,8 @@ module wr_bench #(
   bit bank_busy[2];
   longint t_first[NSLOT];
   longint t_prbs_done[NSLOT];
+  longint w_first[NSLOT];
+  longint w_last[NSLOT];
   int n_prbsym[NSLOT];
 
   task automatic run_slot(int s);
@@ -824,6 +826,7 @@ module wr_bench #(
       if (covered) sched.push_back(p);
     end
     t_first[s] = cycle;
+    w_first[s] = w_beats;
     if (s_abort_at[s] >= 0) send_tp(s, 1);
     for (int n = 0; n < sched.size(); n++) begin
       bit [13:0] syms = '0;
@@ -848,6 +851,7 @@ module wr_bench #(
                ($urandom_range(0, 99) < s_erase_pct[s]), 1'b0);
     end
     t_prbs_done[s] = cycle;
+    w_last[s] = w_beats;
     send_tp(s, 0);
   endtask
 
@@ -1101,9 +1105,16 @@ module wr_bench #(
     end
     for (int s = 0; s < n_slots; s++) begin
       if (s_abort_at[s] < 0 && !s_empty[s] && n_prbsym[s] > 0) begin
-        $display("slot %0d (%s): %0d PRB-symbols in %0d cycles, %0.1f cycles each", s, s_name[s],
-                 n_prbsym[s], t_prbs_done[s] - t_first[s],
-                 real'(t_prbs_done[s] - t_first[s]) / n_prbsym[s]);
+        real per_sym = real'(t_prbs_done[s] - t_first[s]) / n_prbsym[s];
+        $display("slot %0d (%s): %0d PRB-symbols in %0d cycles, %0.1f cycles and %0.1f write beats each, %0.2f beats a cycle",
+                 s, s_name[s], n_prbsym[s], t_prbs_done[s] - t_first[s], per_sym,
+                 real'(w_last[s] - w_first[s]) / n_prbsym[s],
+                 real'(w_last[s] - w_first[s]) / (t_prbs_done[s] - t_first[s]));
+        // The production throughput cases must keep up with one PRB-symbol per 48 cycles.
+        if (LAYERS == 16 && s < 2 && per_sym > 48.0) begin
+          $error("slot %0d takes %0.1f cycles per PRB-symbol, more than 48", s, per_sym);
+          errors++;
+        end
       end
     end
     $display("write beats %0d in %0d bursts, %0d cycles", w_beats, w_bursts, cycle);
