@@ -86,6 +86,7 @@ module cm_ctl_cq #(
 
   reg [1:0] state_q;
   reg [ENTRY_W-1:0] current_q;
+  reg [31:0] current_start_q;  // start cycle of the entry being written
   reg [39:0] addr_q;
   reg [255:0] data_q;
 
@@ -225,6 +226,7 @@ module cm_ctl_cq #(
     if (!rst_n) begin
       state_q   <= C_IDLE;
       current_q <= {ENTRY_W{1'b0}};
+      current_start_q <= 32'd0;
       addr_q    <= 40'd0;
       data_q    <= 256'd0;
     end else if (clear) begin
@@ -234,7 +236,8 @@ module cm_ctl_cq #(
         C_IDLE: begin
           if (order_valid) begin
             current_q <= order_out;
-            state_q   <= C_WAIT;
+            current_start_q <= start_q[order_out];
+            state_q <= C_WAIT;
           end
         end
         C_WAIT: begin
@@ -277,7 +280,7 @@ module cm_ctl_cq #(
   assign ctl_cqe_addr = addr_q;
   assign ctl_cqe_data = data_q;
   assign cq_post = posted;
-  assign cq_duration = cycle - start_q[current_q];
+  assign cq_duration = cycle - current_start_q;
   assign slot_busy = |valid_q;
   assign zfill_busy = |(valid_q & ~done_q & aborted);
   assign cq_wait = (state_q == C_WAIT) && !queue_space;
