@@ -72,21 +72,25 @@ module cm_solve_scalar #(
     end
   end
 
-  // Q2 N = sat19(rhu(M, c))
-  function automatic [18:0] scale_entry;
+  // Q2 N = sat27(M 2^(8 - c)), F24
+  function automatic [26:0] scale_entry;
     input [31:0] value;
     input [3:0] shift;
-    reg signed [32:0] rounded;
+    reg signed [40:0] wide;
     begin
-      if (shift == 4'd0) rounded = {value[31], value};
-      else rounded = ($signed({value[31], value}) + $signed(33'd1 << (shift - 4'd1))) >>> shift;
-      if (rounded > 33'sd262143) scale_entry = 19'sd262143;
-      else if (rounded < -33'sd262144) scale_entry = -19'sd262144;
-      else scale_entry = rounded[18:0];
+      if (shift <= 4'd8) begin
+        wide = $signed({{9{value[31]}}, value}) <<< (4'd8 - shift);
+      end else begin
+        wide = $signed({{9{value[31]}}, value}) >>> (shift - 4'd9);
+        wide = (wide + 41'sd1) >>> 1;
+      end
+      if (wide > 41'sd67108863) scale_entry = 27'sd67108863;
+      else if (wide < -41'sd67108864) scale_entry = -27'sd67108864;
+      else scale_entry = wide[26:0];
     end
   endfunction
 
-  reg [LAYERS*38-1:0] q2_n;  // {Q, I} 19 bits each
+  reg [LAYERS*54-1:0] q2_n;  // {Q, I} 27 bits each
   reg [26:0] q2_kappa;
   reg [31:0] q2_lambda;
   reg [2:0] q2_mod;
@@ -95,7 +99,7 @@ module cm_solve_scalar #(
   always @(posedge clk) begin
     if (en) begin
       for (j = 0; j < LAYERS; j = j + 1) begin
-        q2_n[38*j+:38] <= {
+        q2_n[54*j+:54] <= {
           scale_entry(q1_row[64*j+32+:32], q1_shift), scale_entry(q1_row[64*j+:32], q1_shift)
         };
       end
@@ -106,10 +110,10 @@ module cm_solve_scalar #(
   end
 
   // Q3 PRODUCTS OF THE ROW
-  wire [18:0] q2_diag = q2_n[38*layer_q[2]+:19];
-  reg signed [46:0] q3_aprod;
-  reg [37:0] q3_sq_i[0:LAYERS-1];
-  reg [37:0] q3_sq_q[0:LAYERS-1];
+  wire [26:0] q2_diag = q2_n[54*layer_q[2]+:27];
+  reg signed [54:0] q3_aprod;
+  reg [53:0] q3_sq_i[0:LAYERS-1];
+  reg [53:0] q3_sq_q[0:LAYERS-1];
   reg [26:0] q3_kappa;
   reg [31:0] q3_lambda;
   reg [2:0] q3_mod;
@@ -118,8 +122,8 @@ module cm_solve_scalar #(
     if (en) begin
       q3_aprod <= $signed({1'b0, q2_kappa}) * $signed(q2_diag);
       for (j = 0; j < LAYERS; j = j + 1) begin
-        q3_sq_i[j] <= $signed(q2_n[38*j+:19]) * $signed(q2_n[38*j+:19]);
-        q3_sq_q[j] <= $signed(q2_n[38*j+19+:19]) * $signed(q2_n[38*j+19+:19]);
+        q3_sq_i[j] <= $signed(q2_n[54*j+:27]) * $signed(q2_n[54*j+:27]);
+        q3_sq_q[j] <= $signed(q2_n[54*j+27+:27]) * $signed(q2_n[54*j+27+:27]);
       end
       q3_kappa  <= q2_kappa;
       q3_lambda <= q2_lambda;
@@ -128,9 +132,9 @@ module cm_solve_scalar #(
   end
 
   // Q4 ALPHA = 1 - MU IN F24
-  wire signed [46:0] alpha_round = (q3_aprod + 47'sd128) >>> 8;
+  wire signed [54:0] alpha_round = (q3_aprod + 55'sd32768) >>> 16;
   reg [24:0] q4_alpha;
-  reg [38:0] q4_n2[0:LAYERS-1];
+  reg [54:0] q4_n2[0:LAYERS-1];
   reg [26:0] q4_kappa;
   reg [31:0] q4_lambda;
   reg [2:0] q4_mod;
@@ -138,7 +142,7 @@ module cm_solve_scalar #(
   always @(posedge clk) begin
     if (en) begin
       if (alpha_round < 0) q4_alpha <= 25'd0;
-      else if (alpha_round > $signed({22'd0, ONE24})) q4_alpha <= ONE24;
+      else if (alpha_round > $signed({30'd0, ONE24})) q4_alpha <= ONE24;
       else q4_alpha <= alpha_round[24:0];
       for (j = 0; j < LAYERS; j = j + 1) q4_n2[j] <= {1'b0, q3_sq_i[j]} + {1'b0, q3_sq_q[j]};
       q4_kappa  <= q3_kappa;
@@ -150,7 +154,7 @@ module cm_solve_scalar #(
   // Q5 t' = |N|^2 kap_j
   reg [24:0] q5_alpha;
   reg [24:0] q5_m24;
-  reg [65:0] q5_tprod  [0:LAYERS-1];
+  reg [81:0] q5_tprod  [0:LAYERS-1];
   reg [26:0] q5_kappa;
   reg [31:0] q5_lambda;
   reg [ 2:0] q5_mod;
@@ -168,11 +172,11 @@ module cm_solve_scalar #(
 
   // Q6
   function automatic [31:0] round_t;
-    input [65:0] value;
-    reg [66:0] wide;
+    input [81:0] value;
+    reg [82:0] wide;
     begin
-      wide = ({1'b0, value} + 67'd8388608) >> 24;
-      round_t = (wide > 67'hffffffff) ? 32'hffffffff : wide[31:0];
+      wide = ({1'b0, value} + 83'd549755813888) >> 40;
+      round_t = (wide > 83'hffffffff) ? 32'hffffffff : wide[31:0];
     end
   endfunction
 
