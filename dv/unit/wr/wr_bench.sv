@@ -13,7 +13,7 @@ module wr_bench #(
   localparam integer BEAT = ANTENNAS;
   localparam integer DW = 8 * ANTENNAS;
   localparam integer TAB_W = 2 * CM_BANK_W;
-  localparam integer NSLOT = 8;
+  localparam integer NSLOT = 10;
   localparam integer MAXA = 24;
   localparam longint WATCHDOG = 4_000_000;
   localparam longint LLR_REGION = 64'h10_0000_0000 >> 4;
@@ -196,6 +196,8 @@ module wr_bench #(
   int s_empty[NSLOT];
   int s_err_pct[NSLOT];
   int s_erase_pct[NSLOT];
+  int s_reset_at[NSLOT];  // PRB at which a soft (0) or hard (1) reset hits the slot
+  int s_reset_kind[NSLOT];
   bit [63:0] s_health[NSLOT];
   string s_name[NSLOT];
   alloc_kind_e a_kind[NSLOT][MAXA];
@@ -369,6 +371,8 @@ module wr_bench #(
     s_err_pct[s] = err_pct;
     s_erase_pct[s] = erase_pct;
     s_empty[s] = empty;
+    s_reset_at[s] = -1;
+    s_reset_kind[s] = 0;
     s_health[s] = {$urandom, $urandom};
     return s;
   endfunction
@@ -405,6 +409,19 @@ module wr_bench #(
       add_alloc(s, AK_ZFILL, 0, 6, 2, 0, 1, 0, 0, 2, 0, all, CM_RS_SLOT_HEADER);
       add_alloc(s, AK_BAD, 0, 0, 1, 0, 0, 0, 0, 1, 0, all, CM_RS_BAD_PRB);
       add_alloc(s, AK_ZFILL, 1, 2, 1, 3, 0, 0, 0, 4, 0, half, CM_RS_SLOT_HEADER);
+      s = new_slot("soft reset in mid-slot", -1, 0, 0, 0);
+      s_reset_at[s] = 2;
+      add_alloc(s, AK_ACTIVE, 0, 6, 4, 0, 1, 2, 3, 4, 0, all, 0);
+      add_alloc(s, AK_ZFILL, 0, 6, 2, 0, 1, 0, 0, 4, 0, all, CM_RS_LAYER_CONFLICT);
+      s = new_slot("after the soft reset", -1, 0, 0, 0);
+      add_alloc(s, AK_ACTIVE, 0, 6, 2, 3, 1, 0, 0, 2, 0, all, 0);
+      s = new_slot("hard reset in mid-slot", -1, 0, 0, 0);
+      s_reset_at[s] = 3;
+      s_reset_kind[s] = 1;
+      add_alloc(s, AK_ACTIVE, 0, 6, 4, 0, 1, 2, 3, 3, 0, all, 0);
+      s = new_slot("after the hard reset", -1, 10, 0, 0);
+      add_alloc(s, AK_ACTIVE, 1, 5, 3, 2, 0, 3, 0, 1, 0, late, 0);
+      add_alloc(s, AK_ZFILL, 0, 2, 1, 1, 0, 0, 0, 2, 0, all, CM_RS_BPSK_LAYERS);
     end else begin
       s = new_slot("16 layers of 256QAM", -1, 0, 0, 0);
       for (int a = 0; a < 4; a++)
@@ -423,6 +440,13 @@ module wr_bench #(
       add_alloc(s, AK_BAD, 0, 2, 5, 0, 0, 0, 0, 1, 0, all, CM_RS_BAD_LAYERS);
       add_alloc(s, AK_ACTIVE, 1, 3, 1, 8, 0, 0, 0, 0, 0, half, 0);
       add_alloc(s, AK_ACTIVE, 4, 5, 1, 9, 0, 0, 0, 1, 1, all, 0);
+      s = new_slot("soft reset in mid-slot", -1, 0, 0, 0);
+      s_reset_at[s] = 2;
+      for (int a = 0; a < 4; a++)
+      add_alloc(s, AK_ACTIVE, 0, 6, 4, 4 * a, 4 * a + 1, 4 * a + 2, 4 * a + 3, 4, 0, all, 0);
+      s = new_slot("after the soft reset", -1, 0, 0, 0);
+      add_alloc(s, AK_ACTIVE, 0, 4, 2, 3, 1, 0, 0, 2, 0, all, 0);
+      add_alloc(s, AK_ZFILL, 2, 30, 4, 4, 5, 6, 7, 4, 0, all, CM_RS_LAYER_CONFLICT);
     end
   endtask
 
@@ -443,7 +467,13 @@ module wr_bench #(
   int err_pct = 0;
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      // the memory side is reset with the block
+      aw_q.delete();
+      b_wait.delete();
+      b_time.delete();
+      bvalid <= 1'b0;
+    end else begin
       // address channel
       if (awvalid && awready) begin
         burst_t b;
@@ -806,6 +836,9 @@ module wr_bench #(
   task automatic run_slot(int s);
     int sched[$];
     int b = s_bank[s];
+    if (s_reset_at[s] >= 0) begin
+      for (int x = 0; x < s; x++) while (!s_done[x]) @(posedge clk);
+    end
     while (bank_busy[b]) @(posedge clk);
     bank_busy[b] = 1'b1;
     load_bank(s);
@@ -830,6 +863,10 @@ module wr_bench #(
     if (s_abort_at[s] >= 0) send_tp(s, 1);
     for (int n = 0; n < sched.size(); n++) begin
       bit [13:0] syms = '0;
+      if (n == s_reset_at[s]) begin
+        apply_reset(s);
+        return;
+      end
       if (n == s_abort_at[s]) begin
         int ack_before = acks[b];
         ctl_abort[b] <= 1'b1;
@@ -853,6 +890,39 @@ module wr_bench #(
     t_prbs_done[s] = cycle;
     w_last[s] = w_beats;
     send_tp(s, 0);
+  endtask
+
+  // Soft reset: quiesce, wait for idle, clear. Hard reset: pull rst_n. Either way the slot
+  // is abandoned and the next one starts in the first cycle after the reset.
+  task automatic apply_reset(int s);
+    if (s_reset_kind[s] == 0) begin
+      longint t0 = cycle;
+      ctl_quiesce <= 1'b1;
+      @(posedge clk);
+      while (!wr_idle) begin
+        @(posedge clk);
+        if (cycle - t0 > 20000) begin
+          $error("write unit not idle %0d cycles after quiesce", cycle - t0);
+          errors++;
+          break;
+        end
+      end
+      $display("soft reset: idle %0d cycles after quiesce", cycle - t0);
+      ctl_clear <= 1'b1;
+      @(posedge clk);
+      ctl_clear <= 1'b0;
+      ctl_quiesce <= 1'b0;
+    end else begin
+      rst_n <= 1'b0;
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+    end
+    e_heads = '{0, 0};
+    retires = '{0, 0};
+    acks = '{0, 0};
+    bank_busy = '{0, 0};
+    ctl_abort <= 2'b00;
+    s_done[s] = 1;
   endtask
 
   // COMPLETION HANDLER
@@ -1104,7 +1174,7 @@ module wr_bench #(
       errors++;
     end
     for (int s = 0; s < n_slots; s++) begin
-      if (s_abort_at[s] < 0 && !s_empty[s] && n_prbsym[s] > 0) begin
+      if (s_abort_at[s] < 0 && s_reset_at[s] < 0 && !s_empty[s] && n_prbsym[s] > 0) begin
         real per_sym = real'(t_prbs_done[s] - t_first[s]) / n_prbsym[s];
         $display("slot %0d (%s): %0d PRB-symbols in %0d cycles, %0.1f cycles and %0.1f write beats each, %0.2f beats a cycle",
                  s, s_name[s], n_prbsym[s], t_prbs_done[s] - t_first[s], per_sym,
@@ -1116,6 +1186,9 @@ module wr_bench #(
           errors++;
         end
       end
+    end
+    for (int s = 0; s < n_slots; s++) begin
+      if (e_slot_err[s] != 0) $display("slot %0d (%s): %0d write errors injected", s, s_name[s], e_slot_err[s]);
     end
     $display("write beats %0d in %0d bursts, %0d cycles", w_beats, w_bursts, cycle);
     if (errors == 0) $display("TEST PASSED");
