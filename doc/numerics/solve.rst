@@ -36,6 +36,9 @@ Formats
    * - ``M_kj``, output of unit column ``j``
      - int32 I and Q, F16
      - ``[A_e^-1]_kj = M_kj 2^c_j``
+   * - ``N_kj``
+     - int27 I and Q, F24
+     - ``|N_kj| <= 2`` (``Lam_e``-weighted inverse)
    * - W mantissa
      - int16 I and Q, Q1.15
      - per layer row exponent ``wexp_k``
@@ -109,18 +112,21 @@ substituted and multiplied through by ``Lam_e,k``. When no loading was raised, e
 ``Lam_j`` is one and ``SINR_k = mu_k / (1 - mu_k)``. The error variance is
 ``v_k = mu_k^2 / SINR_k``, which is the denominator divided by ``Lam_k``.
 
-The integer steps, for each layer ``k`` (``j`` runs over the other layers):
+The integer steps, for each layer ``k`` (``j`` runs over all layers unless stated):
 
-#. ``N_kj = sat19(rhu(M_kj, c_k))`` per component. ``N_kj`` is
-   ``2^-c_k 2^-c_j [A_e^-1]_kj`` in F16.
+#. ``N_kj = sat27(M_kj 2^(8 - c_k))`` per component, a left shift when ``c_k <= 8`` and
+   ``rhu(M_kj, c_k - 8)`` otherwise. ``N_kj`` is ``2^-c_k 2^-c_j [A_e^-1]_kj`` in F24.
 #. ``kap_j = load_j 2^(2 c_j - 6)`` (left shift, or ``rhu`` for a negative exponent),
-   F16. It is ``Lam_e,j 2^(2 c_j)`` and lies in ``[0.5, 2)`` unless ``c_j`` is clamped.
-#. ``alpha_k = min(max(rhu(kap_k Re N_kk, 8), 0), 2^24)``, F24, which is
+   F16, at most 27 bits. It is ``Lam_e,j 2^(2 c_j)`` and lies in ``[0.5, 2)`` unless
+   ``c_j`` is clamped.
+#. ``alpha_k = min(max(rhu(kap_k Re N_kk, 16), 0), 2^24)``, F24, which is
    ``1 - mu_k``.
 #. ``m24_k = 2^24 - alpha_k`` and ``mu_k = min(rhu(m24_k, 8), 65535)``, UQ0.16.
-#. ``lam_k = usat32(load_k 2^(2 dexp_k - 6))``, F16 (``rhu`` for a negative exponent,
-   zero below ``2^-63``), and ``omg_k = max(lam_k - 2^16, 0)``.
-#. ``tp_kj = usat32(rhu((N_kj,I^2 + N_kj,Q^2) kap_j, 24))``, F24.
+#. ``lam_k = usat32(load_k 2^(2 dexp_k - 6))``, F16: a left shift for a non-negative
+   exponent (``2^32 - 1`` from an exponent of 32 up when ``load_k > 0``), ``rhu`` for a
+   negative one, and zero when the right shift is above 32 or ``load_k = 0``. Then
+   ``omg_k = max(lam_k - 2^16, 0)``.
+#. ``tp_kj = usat32(rhu((N_kj,I^2 + N_kj,Q^2) kap_j, 40))`` for ``j != k``, F24.
 #. ``I_k = usat48(rhu(usat52(sum over j != k of rhu(omg_j tp_kj, 16)) kap_k, 16))``, F24.
 #. ``den_k = usat48(rhu(m24_k alpha_k, 24) + I_k)``, F24.
 #. ``num_k = rhu(rhu(m24_k^2, 24) lam_k, 16)``, F24, at most 41 bits.
@@ -187,15 +193,33 @@ Transform-precoded layers get the same fields.
 Error bound
 -----------
 
-The substitutions keep 20 fraction bits forward and 16 back, and the partial-sum bounds
-above leave at least 9 bits of headroom in every int32, so no value saturates for a
-matrix that passed the guard with a condition number up to 30 dB. The rounding errors
-are at most ``n`` half-LSBs per entry on each side, which is ``2^-16`` relative to an
-entry of size one. The reciprocal cells add ``2^-16`` relative. The gain ``1 - mu_k``
-is formed in F24, so a post-equalization SINR of 40 dB still has 8 significant bits in
-``alpha_k``.
+The substitutions keep 20 fraction bits forward and 16 back. For the antenna columns
+``G_e >= h^H h`` gives ``||y|| <= 1``, and for the unit columns the scale ``c_j`` gives
+``||y|| <= sqrt(2)``, so the forward values use at most 12 of the 31 magnitude bits.
+Back values are bounded by ``sqrt(2 [A_e^-1]_kk)``, at most ``2^11`` for a pivot of at
+least ``2^-20``. Partial sums can exceed the final values only through cancellation and
+saturate, never wrap.
+
+The accuracy of ``mu_k`` is set by ``M_kk``. ``Re M_kk`` is ``alpha_k 2^(16 + c_k)`` in
+LSBs up to a factor of two, so at 40 dB post-equalization SINR and ``c_k = 5`` it still
+holds about 200 LSBs, and ``alpha_k`` is within 0.5 % (0.02 dB). The reciprocal cells add
+``2^-16`` relative.
 
 The double-precision model computes MMSE for the same whitened channel and compares
 ``SINR_k`` in dB. We require a difference below 0.3 dB for input SNR from -5 to 30 dB
 and Gram condition numbers up to 30 dB, for every layer that is not dropped. The
 integer model and the RTL agree bit for bit on ``W``, the scalars and the tags.
+
+.. list-table:: Measured with the bring-up models (Gram, Cholesky and solve in integers,
+   H~ quantized to Q1.15 with one exponent per column)
+   :header-rows: 1
+
+   * - Build
+     - Trials
+     - Largest SINR difference to double MMSE
+   * - 4 layers, 8 antennas
+     - 60, SNR -5 to 30 dB, Gram condition 0 to 30 dB
+     - 0.006 dB reported, 0.001 dB for the SINR that the integer W achieves
+   * - 16 layers, 64 antennas
+     - 10, same ranges
+     - 0.007 dB reported, 0.001 dB achieved
