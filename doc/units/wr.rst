@@ -1,0 +1,165 @@
+cm_wr design notes
+==================
+
+``cm_wr`` turns the two LLR streams into codeword-ordered writes, zero-fills what was
+never delivered, writes one report per allocation and the completion entries, all on
+the one AXI4 write manager. We keep the unit split into small modules around one write
+arbiter, so every source offers whole bursts and the arbiter never waits for data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``cm_wr_stage``
+     - two PRB-symbol buffers in flops (12 REs x ``LAYERS`` x 8 bytes each), written from
+       ``dm_llr``, with the header and side item of each staged symbol
+   * - ``cm_wr_chunk``
+     - picks the CP-OFDM allocations of a staged symbol, computes chunk addresses in a
+       four-stage pipeline, packs each chunk into an image and offers its bursts
+   * - ``cm_wr_pack``
+     - combinational gather of one chunk: layer selection, RE records, alignment
+   * - ``cm_wr_tp``
+     - DFT-s-OFDM chunk packer with a 32-beat FIFO
+   * - ``cm_wr_zf``
+     - background zero-fill from the slot contexts
+   * - ``cm_wr_rpt``
+     - report builder with a shared serial divider
+   * - ``cm_wr_burst``
+     - burst planner and beat sequencer used by every source
+   * - ``cm_wr_axi``
+     - arbiter, AW register, W FIFO and the response tracker
+   * - ``cm_wr_ctx``
+     - three slot contexts: table copies, progress, accumulators, abort capture, completion
+
+Normal operation
+----------------
+
+A staged symbol becomes one job. The scheduler walks the allocations of the header's
+``alloc_map`` that are admitted, not transform precoded and have data on the symbol, one
+per cycle and lowest index first. For each it computes the data-symbol index ``j`` (a
+popcount of the bitmap below the symbol), then ``j N + p - p0``, the byte offset and the
+address, one step per stage. In the fourth stage ``cm_wr_pack`` builds the chunk image:
+
+* the four list layers are selected per subcarrier,
+* their ``Qm`` valid bytes are packed into a 32-byte RE record,
+* the records are concatenated at the record length ``nu Qm``,
+* and the result is shifted by the address offset inside the first beat.
+
+The image (384 bytes plus one beat) goes into one of four slots, each with its own burst
+planner. The planner splits at 4 KB and sets strobes on the first and last beat only.
+The next slot's bursts are offered as soon as the previous slot's last burst has been
+granted, so single-beat chunks go out back to back. The staging buffer is released when
+the job's last chunk has its image, and the PRB is retired after its last symbol's job.
+
+DFT-s-OFDM chunks arrive whole on ``dt_llr``. The head is looked up in the table, the
+address ``base + j 12 N Qm`` is formed in two cycles, and the items are compacted to
+``8 Qm`` bytes and appended to a window that emits one beat per cycle into the FIFO. A
+burst (at most 16 beats) is offered only when all its beats are in the FIFO.
+
+Write port
+----------
+
+The arbiter grants whole bursts. On a grant the AW register is loaded and the source
+pushes the burst's beats into an 8-beat W FIFO, one per cycle. A beat leaves the FIFO
+only when the AW of its burst has been accepted. Every burst uses ID 0, so the B
+responses return in order and a 32-entry FIFO of burst tags (source, context,
+allocation) attributes each response.
+
+Priority is completion entry, report, CP-OFDM chunk, DFT-s-OFDM chunk, zero-fill. A
+credit counter adds the beats granted to other sources while zero-fill has work; at
+three or more the next grant goes to zero-fill. Zero-fill bursts are at most 16 beats.
+
+Slot contexts and reports
+-------------------------
+
+``ctl_slot`` takes a free context and copies the whole table bank into it, so nothing
+after the start reads a bank that may be released. ``ctl_slot_ready`` is low while all
+three contexts are in use. Each context keeps, per allocation:
+
+* issue progress: PRBs fully issued and data symbols issued of the next PRB (CP-OFDM),
+  and a mask of issued data symbols (DFT-s-OFDM),
+* accumulators for forced zeros, saturation, bursts, erased PRBs, write errors, W set
+  count, SINR and mu sums, dropped layers and the antenna flag ORs,
+* a zero-fill pending bit and a report done bit.
+
+A report is built when the allocation is complete (or malformed), no chunk of the
+context is between the scheduler and the arbiter, and every LLR and zero-fill burst of
+the context has its B response. The last condition makes the write error count final.
+The builder runs eight restoring dividers in parallel for 43 cycles, assembles the
+128 bytes and writes them as one or two bursts.
+
+The context presents ``wr_done`` when its last PRB is retired (or the slot is empty or
+aborted), every report is written, no zero-fill is pending and every B response is in.
+Completion entries are written as their own source with top priority, and
+``wr_cqe_done`` pulses one cycle after the entry's B response.
+
+Abort and zero-fill
+-------------------
+
+When ``ctl_abort`` of a live context's bank is high, the context is marked aborted in
+that cycle and ``wr_abort_ack`` pulses in the next. From the same cycle the scheduler
+and the DFT-s-OFDM head check drop the bank's items, so the captured progress is final.
+Chunks already past the first scheduler stage are still written. The admitted
+allocations without a report get a zero-fill pending bit.
+
+The zero-fill engine takes pending allocations in index order. A rejected allocation is
+one range of its whole count. An aborted CP-OFDM allocation gives, per data symbol, the
+range from its first unissued chunk (PRBs done, plus one where that symbol of the next
+PRB was issued) to the end of the symbol. An aborted DFT-s-OFDM allocation gives each
+unissued chunk. Each range adds its bytes to the forced-zero count.
+
+Soft reset
+----------
+
+Under ``ctl_quiesce`` the arbiter grants nothing. A granted burst already has all its
+data, so the W FIFO drains and the tracker collects the B responses. ``wr_idle`` is high
+when the AW register, the push path, the W FIFO and the tracker are empty.
+``ctl_clear`` returns every register to its reset value.
+
+Rules where the shared documents are silent
+-------------------------------------------
+
+* ``dm_llr_zero`` and ``dt_llr_zero`` count LLR bytes forced to zero. On a PRB with the
+  erase bit the unit counts ``12 Qm`` per layer and chunk instead of ``dm_llr_zero``.
+* With an odd PRB count a DFT-s-OFDM chunk has ``ceil(12 N / 8)`` data items and the last
+  carries four REs.
+* PRBs erased by the deadline and dropped after the capture are not counted as erased
+  PRBs. Their bytes are counted as forced to zero by the zero-fill.
+* A report counts the write errors of its allocation's LLR and zero-fill writes. The
+  report's own response counts only in the completion entry.
+* EXOKAY counts as a write error, as every response other than OKAY does.
+* An allocation uses a W set when it owns the set's lead layer (first list layer) and at
+  least one of its data symbols selects the set's update. Erased sets are excluded.
+* Every report of an aborted slot has the aborted flag. Reason 32 replaces the reason
+  of admitted allocations only. A report written before the abort is not rewritten.
+* ``wr_done_flags`` bit 3 is the OR of the dropped-layer flags, bit 4 is set when the
+  slot has a rejected (zero-filled) allocation and bit 5 when it has a malformed one.
+* ``sol_rpt`` and ``cond_rpt`` are always accepted and matched to a context by bank and
+  slot number. Items of aborted or unknown slots are dropped.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/wr``) drives the streams, the table banks and the slot
+control, and checks every written byte against the memory layouts of the interface
+specification. The bound checker ``cm_wr_sva`` holds the AXI rules, stream framing,
+retire and acknowledge pulses, chunk uniqueness and the zero-fill share.
+
+.. list-table:: Measured at the production size (seed 1, both AXI ready signals 90%)
+   :header-rows: 1
+
+   * - Case
+     - Cycles per PRB-symbol
+     - Write beats per PRB-symbol
+   * - 16 layers of 256QAM (four 4-layer allocations)
+     - 26.2
+     - 23.4
+   * - 16 single-layer allocations, mixed modulations
+     - 31.8
+     - 25.1
+
+Area is dominated by flops: two staging buffers (24,576 bits), four chunk images
+(14,336 bits) and three contexts of table copies and accumulators (about 68,000 bits at
+24 allocations). Moving the accumulators into a two-port RAM with a read-modify-write
+pipeline is the obvious saving and has not been done.
