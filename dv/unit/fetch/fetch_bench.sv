@@ -156,10 +156,10 @@ module fetch_bench #(
 
   // ERROR COUNT
   int errors = 0;
-  task automatic fail(input string what);
+  function automatic void fail(input string what);
     errors++;
     if (errors <= 20) $display("ERROR at cycle %0d: %s", cycle, what);
-  endtask
+  endfunction
 
   // MEMORY CONTENTS
   // Every 32-bit word is a hash of its address. Words at every third word address clip
@@ -589,6 +589,14 @@ module fetch_bench #(
     fet_est_ready <= ready_full || ($urandom_range(0, 99) < 75);
   end
 
+  // HANDSHAKE COUNTS SEEN AT THE PORTS
+  int port_cmds = 0;
+  int port_smp_heads = 0;
+  always @(posedge clk) begin
+    if (rst_n && ctl_cmd_valid && ctl_cmd_ready) port_cmds++;
+    if (rst_n && fet_smp_valid && fet_smp_ready && fet_smp_kind == CM_KIND_HEAD) port_smp_heads++;
+  end
+
   // WATCHDOG
   always @(posedge clk) begin
     if (cycle > WATCHDOG) begin
@@ -598,6 +606,14 @@ module fetch_bench #(
     if (rst_n && cycle - last_progress > STALL_LIMIT) begin
       $display("ERROR: no progress for %0d cycles (sample PRB %0d item %0d, estimate PRB %0d item %0d, %0d commands)",
                STALL_LIMIT, smp_i, smp_item, est_i, est_item, cmds.size());
+      $display("  commands taken at the port %0d, sample heads %0d", port_cmds, port_smp_heads);
+      $display("  live %b complete %b smp ptr %0d est ptr %0d quiesce %b abort %b",
+               dut.live_q, dut.ctx_complete, dut.smp_ptr, dut.est_ptr, ctl_quiesce, ctl_abort);
+      for (int c = 0; c < 8; c++)
+        $display("  context %0d: jobs %0d out %0d %0d %0d", c, dut.jobs_q[c], dut.out_a_q[c],
+                 dut.out_b_q[c], dut.out_c_q[c]);
+      $display("  responder queues %0d %0d %0d, ring free %0d %0d %0d", outq[0].size(),
+               outq[1].size(), outq[2].size(), dut.ring_a_free, dut.ring_b_free, dut.ring_c_free);
       $fatal(1, "stall");
     end
   end
@@ -613,6 +629,16 @@ module fetch_bench #(
     end
   endtask
 
+  // Ready is sampled at the falling edge, where it is settled for the rising edge that
+  // takes the transfer; this keeps the handshake free of races in every simulator.
+  task automatic wait_handshake(input bit drd);
+    forever begin
+      @(negedge clk);
+      if (drd ? ctl_drd_ready : ctl_cmd_ready) break;
+    end
+    @(posedge clk);
+  endtask
+
   task automatic descriptor_read(input longint unsigned region);
     longint unsigned a = region + 40'h0_3000_0000 + $urandom_range(0, 1 << 14);
     int bytes = $urandom_range(1, 1024);
@@ -625,7 +651,7 @@ module fetch_bench #(
     ctl_drd_addr <= a[39:0];
     ctl_drd_bytes <= bytes[10:0];
     ctl_drd_valid <= 1'b1;
-    do @(posedge clk); while (!ctl_drd_ready);
+    wait_handshake(1);
     ctl_drd_valid <= 1'b0;
   endtask
 
@@ -656,6 +682,7 @@ module fetch_bench #(
     longint unsigned cbase = region + 40'h0_2000_0000 + 64 * $urandom_range(0, 63);
     int prbs[$];
     int sent = 0;
+    int gap;
     wait_slot_done(s - 2);
     ctl_tab[bank*CM_BANK_W+CM_SR_SMPBASE_LO+:40] = sbase[39:0];
     ctl_tab[bank*CM_BANK_W+CM_SR_EXPBASE_LO+:40] = ebase[39:0];
@@ -706,17 +733,19 @@ module fetch_bench #(
       c.smp_done = 0;
       c.est_done = 0;
       c.seen = 0;
+      // Valid stays high between back-to-back commands; it drops only for a gap.
+      gap = (first_at_once && k == 0) ? 0 : $urandom_range(0, full_load ? 0 : 40);
+      if (sent == abort_after || sent == quiesce_after || gap > 0) ctl_cmd_valid <= 1'b0;
       if (sent == abort_after) begin
         ctl_abort[bank] <= 1'b1;
         slot_of_abort = s;
         repeat ($urandom_range(0, 200)) @(posedge clk);
       end
       if (sent == quiesce_after) return;
-      if (!(first_at_once && k == 0)) repeat ($urandom_range(0, full_load ? 0 : 40)) @(posedge clk);
+      repeat (gap) @(posedge clk);
       ctl_cmd_hdr <= c.hdr;
       ctl_cmd_valid <= 1'b1;
-      do @(posedge clk); while (!ctl_cmd_ready);
-      ctl_cmd_valid <= 1'b0;
+      wait_handshake(0);
       c.accept_cycle = cycle;
       c.must_abort = ctl_abort[bank];
       c.first_psym = psym_count;
@@ -725,6 +754,7 @@ module fetch_bench #(
       sent++;
       if (!drd_busy && $urandom_range(0, 99) < 40) fork descriptor_read(region); join_none
     end
+    ctl_cmd_valid <= 1'b0;
   endtask
 
   // Holds the abort of a slot until all its PRBs have left on both streams.
