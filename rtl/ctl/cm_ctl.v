@@ -1,4 +1,4 @@
-// Control unit: registers, descriptor ring, validation, table banks, PRB scheduler and completions.
+// Control unit with registers, descriptor ring, validation, table banks, scheduler and completions.
 module cm_ctl #(
     parameter integer LAYERS = 16,
     parameter integer ANTENNAS = 64,
@@ -72,7 +72,7 @@ module cm_ctl #(
     wr_cqe_err
 );
 
-  // Shared constant files: most of their names are not used by this module.
+  // Most names of the shared constant files are not used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "cm_defs.vh"
   `include "cm_tab.vh"
@@ -183,7 +183,7 @@ module cm_ctl #(
   wire zfill_busy;
   wire cq_wait;
 
-  // Protection types are not used; every access is treated alike.
+  // Protection types are ignored, so every access is treated alike.
   wire unused_prot = |{s_axil_awprot, s_axil_arprot};
 
   cm_ctl_regs #(

@@ -1,4 +1,4 @@
-// Table bank lifecycle: fill, start, deadline abort and release.
+// Table bank lifecycle from fill through slot start, deadline abort and release.
 module cm_ctl_bank #(
     parameter integer ENTRY_W = 2
 ) (
@@ -42,7 +42,7 @@ module cm_ctl_bank #(
     output wire [        5:0] bank_state
 );
 
-  // Shared constant files: most of their names are not used by this module.
+  // Most names of the shared constant files are not used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "cm_ctl.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -56,7 +56,7 @@ module cm_ctl_bank #(
   wire [2:0] state[0:1];
   wire [ENTRY_W-1:0] entry[0:1];
 
-  // Both banks can reach their deadlines in one cycle; the upper bank then aborts a cycle
+  // Both banks can reach their deadlines in one cycle. The upper bank then aborts a cycle
   // later, so that one abort event is reported at a time.
   assign abort_now = {abort_want[1] && !abort_want[0], abort_want[0]};
 
@@ -90,7 +90,7 @@ module cm_ctl_bank #(
       assign entry[bank] = entry_q;
 
       // DEADLINE COMPARE
-      // Split over two cycles; the counter only grows, so a one-cycle-old compare is safe.
+      // The compare is split over two cycles. The counter only grows, so an old compare is safe.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           high_after_q  <= 1'b0;

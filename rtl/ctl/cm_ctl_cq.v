@@ -57,7 +57,7 @@ module cm_ctl_cq #(
     output wire        cq_wait
 );
 
-  // Shared constant files: most of their names are not used by this module.
+  // Most names of the shared constant files are not used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "cm_defs.vh"
   `include "cm_ctl.vh"
@@ -272,7 +272,7 @@ module cm_ctl_cq #(
   end
 
   // OUTPUTS
-  // A completion entry whose own write fails is still counted; nothing is retried.
+  // A completion entry whose own write fails is still counted, and nothing is retried.
   wire unused_cqe_err = wr_cqe_err;
 
   assign entry_free = !valid_q[take_entry];

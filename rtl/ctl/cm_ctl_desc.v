@@ -1,4 +1,4 @@
-// Descriptor ring consumer: descriptor and health-mask reads, header checks, bank fill.
+// Descriptor ring consumer that reads descriptors and health masks and fills a bank.
 module cm_ctl_desc #(
     parameter integer ANTENNAS = 64,
     parameter integer ALLOCS   = 24,
@@ -53,7 +53,7 @@ module cm_ctl_desc #(
     info_flags
 );
 
-  // Shared constant files: most of their names are not used by this module.
+  // Most names of the shared constant files are not used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "cm_defs.vh"
   `include "cm_tab.vh"

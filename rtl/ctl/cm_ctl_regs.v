@@ -62,7 +62,7 @@ module cm_ctl_regs #(
     input wire        status_cq_wait
 );
 
-  // Shared constant files: most of their names are not used by this module.
+  // Most names of the shared constant files are not used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "cm_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -101,8 +101,8 @@ module cm_ctl_regs #(
   reg  [31:0] rdata_q;
 
   // HANDSHAKES
-  // Ready is a function of valid so that an access in the first cycle out of reset
-  // is taken at once; rst_n gates it so that nothing is ready while in reset.
+  // Ready is a function of valid, so an access in the first cycle out of reset is taken
+  // at once. The reset gates it, so nothing is ready while in reset.
   wire        write_fire = rst_n && s_axil_awvalid && s_axil_wvalid && (!bvalid_q || s_axil_bready);
   wire        read_fire = rst_n && s_axil_arvalid && (!rvalid_q || s_axil_rready);
 

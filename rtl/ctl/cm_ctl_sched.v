@@ -1,4 +1,4 @@
-// PRB scheduler: walks the live slot's covered PRBs in ascending order and issues their headers.
+// PRB scheduler that walks the live slot's covered PRBs in ascending order.
 module cm_ctl_sched (
     clk,
     rst_n,
@@ -24,7 +24,7 @@ module cm_ctl_sched (
     sched_done
 );
 
-  // Shared constant files: most of their names are not used by this module.
+  // Most names of the shared constant files are not used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "cm_defs.vh"
   `include "cm_tab.vh"

@@ -20,7 +20,7 @@ module cm_ctl_tab #(
     tab
 );
 
-  // Shared constant files: most of their names are not used by this module.
+  // Most names of the shared constant files are not used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "cm_defs.vh"
   `include "cm_tab.vh"

@@ -1,4 +1,4 @@
-// Allocation validation: one record at a time, conflicts against every admitted record at once.
+// Allocation validation, one record at a time against every admitted record at once.
 module cm_ctl_valid #(
     parameter integer LAYERS = 16,
     parameter integer PRBS   = 273
@@ -19,7 +19,7 @@ module cm_ctl_valid #(
     any_malformed
 );
 
-  // Shared constant files: most of their names are not used by this module.
+  // Most names of the shared constant files are not used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "cm_defs.vh"
   `include "cm_tab.vh"
