@@ -169,9 +169,17 @@ class tb_scoreboard;
         end
         default: ;
       endcase
-      if (bad != 0)
+      if (bad != 0) begin
+        string want = "";
+        string seen = "";
+        for (int unsigned i = 0; i < 32 && i < checks[r].bytes.size(); i++) begin
+          want = {want, $sformatf("%02h", checks[r].bytes[i])};
+          seen = {seen, $sformatf("%02h", memory.read_byte(checks[r].address + i))};
+        end
         $display("CONTENTS %s at %010h (line %0d): %0d bytes differ", checks[r].kind,
                  checks[r].address, checks[r].line, bad);
+        if (checks[r].kind != "E Z") $display("  expected %s\n  seen     %s", want, seen);
+      end
     end
   endfunction
 endclass

@@ -313,6 +313,7 @@ module tb_top #(
     memory = new;
     scoreboard = new;
     test_case = new;
+    void'($value$plusargs("error_limit=%d", error_print_limit));
     if (!$value$plusargs("case=%s", path)) begin
       tb_error("no +case= given");
       finish_test();
