@@ -38,7 +38,7 @@ Inputs
      -
    * - Unbias factor
      - ``unb_k`` uint16 (``CM_SC_UNB``), ``uexp_k`` uint6 (``CM_SC_UEXP``)
-     - ``unb_k 2^(uexp_k - 30)``, about ``1/mu_k``
+     - ``unb_k 2^(uexp_k - 15)`` with ``unb_k`` taken as an integer, about ``1/mu_k``
    * - Burst threshold
      - ``bt`` uint16 (``BURST_THRESH``)
      - ``bt 2^-12``
@@ -96,17 +96,17 @@ the unbias factor. Both are applied in one step so there is a single rounding:
 
 .. code-block:: text
 
-   if layer k is transform precoded:   g_k = 32768,  f_k = 15
+   if layer k is transform precoded:   g_k = 32768,  f_k = 0
    else:                               g_k = unb_k,  f_k = uexp_k
-   e_k = wexp_k + sexp + f_k - 34
+   e_k = wexp_k + sexp + f_k - 19
    P   = acc * g_k                                  (per component, 54 bits signed)
    y   = P * 2^e_k                 if e_k >= 0
    y   = (P + 2^(-e_k - 1)) >> (-e_k)   if e_k < 0   (round half up)
    x   = clip(y, -32767, 32767)
 
-``|P| < 2^37 2^16 = 2^53``, so ``P`` is 54 bits. ``e_k`` lies in ``[-290, 220]``. The
+``|P| < 2^37 2^16 = 2^53``, so ``P`` is 54 bits. ``e_k`` lies in ``[-275, 298]``. The
 saturation is symmetric, so ``x`` never takes -32768 and a negation of ``x`` fits in
-int16. With ``g_k = 32768, f_k = 15`` the unbias factor is exactly one, which is how
+int16. With ``g_k = 32768, f_k = 0`` the unbias factor is exactly one, which is how
 transform-precoded layers keep their biased estimate (cm_tpd divides by the averaged
 gain later).
 

@@ -5,8 +5,8 @@ localparam integer CM_CB_TERM_W = 32;  // one complex product component
 localparam integer CM_CB_SQ_W = 32;  // sI^2 + sQ^2 of one antenna
 localparam integer CM_CB_GAIN_W = 17;  // unbias mantissa, signed container
 localparam integer CM_CB_ONE_UNB = 32768;  // unbias mantissa of one, with CM_CB_ONE_UEXP
-localparam integer CM_CB_ONE_UEXP = 15;
-localparam integer CM_CB_EXP_BIAS = 34;  // e = wexp + sexp + uexp - 34
+localparam integer CM_CB_ONE_UEXP = 0;
+localparam integer CM_CB_EXP_BIAS = 19;  // e = wexp + sexp + uexp - 19
 localparam integer CM_CB_RSH_W = 7;  // right shift of P 2^17, 0 to 72
 localparam integer CM_CB_RSH_MAX = 72;
 localparam integer CM_CB_Q_W = 18;  // doubled output before rounding
