@@ -1,0 +1,130 @@
+// Bound checks of cm_chol: output handshake, set order, freeze, guard outcome and cell ranges.
+/* verilator lint_off SYNCASYNCNET */
+module cm_chol_sva #(
+    parameter integer LAYERS = 16
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire sol_adv,
+    input wire gram_a_ready,
+    input wire chol_l_valid,
+    input wire chol_l_ready,
+    input wire [1:0] chol_l_kind,
+    input wire [LAYERS*64-1:0] chol_l_data,
+    input wire [LAYERS*32-1:0] chol_l_load,
+    input wire [LAYERS-1:0] chol_l_drop,
+    input wire [15:0] chol_l_seq,
+    input wire proven_fail,
+    input wire rsqrt_load,
+    input wire [31:0] rsqrt_x
+);
+
+  wire out_stall = chol_l_valid && !(chol_l_ready && sol_adv);
+  wire out_head = chol_l_valid && chol_l_ready && sol_adv && (chol_l_kind == 2'd0);
+
+  // OUTPUT HANDSHAKE
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) out_stall |=> chol_l_valid && $stable(
+      chol_l_kind
+  ) && $stable(
+      chol_l_data
+  ) && $stable(
+      chol_l_load
+  ) && $stable(
+      chol_l_drop
+  ) && $stable(
+      chol_l_seq
+  ));
+
+  // FREEZE
+  a_no_input_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) !(gram_a_ready && !sol_adv));
+
+  a_frozen_outputs :
+  assert property (@(posedge clk) disable iff (!rst_n) !sol_adv |=> $stable(
+      chol_l_valid
+  ) && $stable(
+      chol_l_kind
+  ) && $stable(
+      chol_l_data
+  ));
+
+  // SETS LEAVE IN SEQUENCE ORDER
+  reg [15:0] last_seq;
+  reg seen_head;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_head <= 1'b0;
+      last_seq  <= 16'd0;
+    end else if (out_head) begin
+      seen_head <= 1'b1;
+      last_seq  <= chol_l_seq;
+    end
+  end
+
+  a_seq_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_head && seen_head |-> chol_l_seq == last_seq + 16'd1);
+
+  // The loading of the third pass is proven to clear the floor for a Gram matrix plus loading.
+  a_proven_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) !proven_fail);
+
+  // CELL INPUT RANGE
+  a_rsqrt_range :
+  assert property (@(posedge clk) disable iff (!rst_n) rsqrt_load |=> rsqrt_x >= 32'd4);
+
+  // One-expression forms for the formal build
+  a_freeze_input_formal :
+  assert property (@(posedge clk) !rst_n || !gram_a_ready || sol_adv);
+
+  c_rerun :
+  cover property (@(posedge clk) disable iff (!rst_n) chol_l_valid && (chol_l_drop != 0));
+  c_frozen_output :
+  cover property (@(posedge clk) disable iff (!rst_n) chol_l_valid && !sol_adv);
+
+endmodule
+
+// Reciprocal input of every pivot stage: clamped to at least 4 whenever a pivot enters.
+// The stage checker shares this file so that the unit keeps one checker file.
+/* verilator lint_off DECLFILENAME */
+module cm_chol_stage_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire en,
+    input wire pivot,
+    input wire [31:0] recip_x
+);
+
+  a_recip_range :
+  assert property (@(posedge clk) disable iff (!rst_n) en && pivot |=> recip_x >= 32'd4);
+
+endmodule
+
+bind cm_chol cm_chol_sva #(
+    .LAYERS(LAYERS)
+) u_chol_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .sol_adv     (sol_adv),
+    .gram_a_ready(gram_a_ready),
+    .chol_l_valid(chol_l_valid),
+    .chol_l_ready(chol_l_ready),
+    .chol_l_kind (chol_l_kind),
+    .chol_l_data (chol_l_data),
+    .chol_l_load (chol_l_load),
+    .chol_l_drop (chol_l_drop),
+    .chol_l_seq  (chol_l_info[CM_INFO_TAG_LO+:16]),
+    .proven_fail (pipe_en && wr_last && (wr_pass == 2'd2) && !wr_erase && (fail_now != 0)),
+    .rsqrt_load  (pipe_en && (u_collect.diag0 || u_collect.diag1)),
+    .rsqrt_x     (u_collect.rsqrt_x_q)
+);
+
+bind cm_chol_stage cm_chol_stage_sva u_stage_sva (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .en     (en),
+    .pivot  (pivot0 || pivot1),
+    .recip_x(recip_x_q)
+);

@@ -1,0 +1,139 @@
+// Bound checks of cm_solve: W commit protocol, write order, freeze, report handshake, cell ranges.
+/* verilator lint_off SYNCASYNCNET */
+module cm_solve_sva #(
+    parameter integer ANTENNAS = 64,
+    parameter integer INFO_W = 135,
+    parameter integer TAG_W = 36
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire ctl_clear,
+    input wire sol_adv,
+    input wire chol_l_ready,
+    input wire sol_w_we,
+    input wire sol_w_set,
+    input wire [$clog2(ANTENNAS)-1:0] sol_w_ant,
+    input wire sol_w_sc_we,
+    input wire sol_w_sc_set,
+    input wire [TAG_W-1:0] sol_w_sc_tag,
+    input wire [15:0] sol_commit_count,
+    input wire [15:0] comb_release_count,
+    input wire sol_rpt_valid,
+    input wire sol_rpt_ready,
+    input wire [INFO_W-1:0] sol_rpt_info,
+    input wire recip_valid,
+    input wire [47:0] recip_den,
+    input wire [31:0] recip_lambda,
+    input wire [15:0] recip_mu
+);
+
+  localparam integer ANT_W = $clog2(ANTENNAS);
+  localparam integer ERASE_BIT = 27;  // erase bit of the tag
+  localparam [31:0] NA32 = ANTENNAS;
+  localparam [ANT_W:0] NA_COUNT = NA32[ANT_W:0];
+
+  wire [15:0] in_use = sol_commit_count - comb_release_count;
+
+  // COMMIT PROTOCOL
+  a_in_use :
+  assert property (@(posedge clk) !rst_n || (in_use <= 16'd2));
+  a_write_free :
+  assert property (@(posedge clk) !rst_n || !(sol_w_we || sol_w_sc_we) || (in_use < 16'd2));
+  a_write_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sol_w_we || sol_w_sc_we |-> sol_w_set == sol_commit_count[0] &&
+                                sol_w_sc_set == sol_commit_count[0]);
+  a_commit_step :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear) ##1 sol_commit_count == $past(
+      sol_commit_count
+  ) + {15'd0, $past(
+      sol_w_sc_we
+  )});
+
+  // WRITE ORDER: antennas 0 to NA-1, then the scalars; an erased set only the scalars
+  reg [ANT_W:0] next_ant;
+  reg [15:0] last_seq;
+  reg seen_commit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_ant    <= {(ANT_W + 1) {1'b0}};
+      last_seq    <= 16'd0;
+      seen_commit <= 1'b0;
+    end else if (ctl_clear) begin
+      next_ant    <= {(ANT_W + 1) {1'b0}};
+      seen_commit <= 1'b0;
+    end else begin
+      if (sol_w_sc_we) begin
+        next_ant    <= {(ANT_W + 1) {1'b0}};
+        last_seq    <= sol_w_sc_tag[15:0];
+        seen_commit <= 1'b1;
+      end else if (sol_w_we) begin
+        next_ant <= next_ant + 1'b1;
+      end
+    end
+  end
+
+  a_ant_order :
+  assert property (@(posedge clk) disable iff (!rst_n) sol_w_we |-> {1'b0, sol_w_ant} == next_ant);
+  a_full_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sol_w_sc_we && !sol_w_sc_tag[ERASE_BIT] |-> (next_ant + {{ANT_W{1'b0}}, sol_w_we}) == NA_COUNT);
+  a_erased_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sol_w_sc_we && sol_w_sc_tag[ERASE_BIT] |-> next_ant == 0 && !sol_w_we);
+  a_seq_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sol_w_sc_we && seen_commit |-> sol_w_sc_tag[15:0] == last_seq + 16'd1);
+
+  // FREEZE
+  a_frozen_writes :
+  assert property (@(posedge clk) !rst_n || sol_adv || !(sol_w_we || sol_w_sc_we || chol_l_ready));
+  a_frozen_count :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear) !sol_adv |=> $stable(
+      sol_commit_count
+  ));
+
+  // REPORT HANDSHAKE
+  a_rpt_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+    sol_rpt_valid && !sol_rpt_ready |=> sol_rpt_valid && $stable(
+      sol_rpt_info
+  ));
+
+  // CELL INPUT RANGES
+  a_recip_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    recip_valid |-> recip_den != 0 && recip_lambda != 0 && recip_mu != 0);
+
+  c_no_free_set :
+  cover property (@(posedge clk) disable iff (!rst_n) !sol_adv);
+  c_erased_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) sol_w_sc_we && sol_w_sc_tag[ERASE_BIT]);
+
+endmodule
+
+bind cm_solve cm_solve_sva #(
+    .ANTENNAS(ANTENNAS)
+) u_solve_sva (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ctl_clear         (ctl_clear),
+    .sol_adv           (sol_adv),
+    .chol_l_ready      (chol_l_ready),
+    .sol_w_we          (sol_w_we),
+    .sol_w_set         (sol_w_set),
+    .sol_w_ant         (sol_w_ant),
+    .sol_w_sc_we       (sol_w_sc_we),
+    .sol_w_sc_set      (sol_w_sc_set),
+    .sol_w_sc_tag      (sol_w_sc_tag),
+    .sol_commit_count  (sol_commit_count),
+    .comb_release_count(comb_release_count),
+    .sol_rpt_valid     (sol_rpt_valid),
+    .sol_rpt_ready     (sol_rpt_ready),
+    .sol_rpt_info      (sol_rpt_info),
+    .recip_valid       (u_scalar.valid_q[14]),
+    .recip_den         (u_scalar.q14_den_x),
+    .recip_lambda      (u_scalar.q14_lambda_x),
+    .recip_mu          (u_scalar.q14_mu_x)
+);
