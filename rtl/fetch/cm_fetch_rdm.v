@@ -120,18 +120,19 @@ module cm_fetch_rdm #(
 
   // TRACKER FIELDS
   // Written when the ID is handed out, so they need no reset.
-  reg [        RING_W-1:0] ptr_q     [0:CM_FET_IDS-1];
-  reg [               1:0] group_q   [0:CM_FET_IDS-1];
-  reg [               1:0] kind_q    [0:CM_FET_IDS-1];
-  reg [         CTX_W-1:0] ctx_q     [0:CM_FET_IDS-1];
-  reg                      final_q   [0:CM_FET_IDS-1];
-  reg [CM_FET_STAMP_W-1:0] stamp_q   [0:CM_FET_IDS-1];
+  reg [        RING_W-1:0] ptr_q                                   [0:CM_FET_IDS-1];
+  reg [               1:0] group_q                                 [0:CM_FET_IDS-1];
+  reg [               1:0] kind_q                                  [0:CM_FET_IDS-1];
+  reg [         CTX_W-1:0] ctx_q                                   [0:CM_FET_IDS-1];
+  reg                      final_q                                 [0:CM_FET_IDS-1];
+  reg [CM_FET_STAMP_W-1:0] stamp_q                                 [0:CM_FET_IDS-1];
   reg [CM_FET_STAMP_W-1:0] now_q;
 
   // READ DATA INPUT STAGE
   reg                      rready_q;
   reg                      r_valid_q;
   reg [          ID_W-1:0] r_id_q;
+  reg [    CM_FET_IDS-1:0] r_hot_q;  // decoded rid of a valid beat
   reg [            DW-1:0] r_data_q;
   reg                      r_err_q;
   reg                      r_last_q;
@@ -144,14 +145,17 @@ module cm_fetch_rdm #(
       rready_q  <= 1'b0;
       r_valid_q <= 1'b0;
       r_id_q    <= {ID_W{1'b0}};
+      r_hot_q   <= {CM_FET_IDS{1'b0}};
       r_err_q   <= 1'b0;
       r_last_q  <= 1'b0;
     end else begin
-      rready_q  <= 1'b1;
+      rready_q <= 1'b1;
       r_valid_q <= m_axi_rvalid && rready_q;
-      r_id_q    <= m_axi_rid;
-      r_err_q   <= m_axi_rresp[1];  // SLVERR or DECERR
-      r_last_q  <= m_axi_rlast;
+      r_id_q <= m_axi_rid;
+      r_hot_q   <= (m_axi_rvalid && rready_q) ? ({{(CM_FET_IDS - 1) {1'b0}}, 1'b1} << m_axi_rid) :
+          {CM_FET_IDS{1'b0}};
+      r_err_q <= m_axi_rresp[1];  // SLVERR or DECERR
+      r_last_q <= m_axi_rlast;
     end
   end
 
@@ -159,11 +163,39 @@ module cm_fetch_rdm #(
     r_data_q <= m_axi_rdata;
   end
 
-  wire [RING_W-1:0] sel_ptr = ptr_q[r_id_q];
+  // The tracker is read through the decoded rid, which keeps the read, the increment and
+  // the write back of the slot pointer within one cycle.
+  reg [RING_W-1:0] sel_ptr;
+  reg [1:0] sel_group;
+  reg [1:0] sel_kind;
+  reg [CTX_W-1:0] sel_ctx;
+  reg sel_final;
+  reg sel_drop;
+  integer e;
+  integer w;
+  always @* begin
+    sel_ptr   = {RING_W{1'b0}};
+    sel_group = 2'd0;
+    sel_kind  = 2'd0;
+    sel_ctx   = {CTX_W{1'b0}};
+    sel_final = 1'b0;
+    sel_drop  = 1'b0;
+    for (e = 0; e < CM_FET_IDS; e = e + 1) begin
+      if (r_hot_q[e]) begin
+        sel_ptr   = sel_ptr | ptr_q[e];
+        sel_group = sel_group | group_q[e];
+        sel_kind  = sel_kind | kind_q[e];
+        sel_ctx   = sel_ctx | ctx_q[e];
+        sel_final = sel_final | final_q[e];
+        sel_drop  = sel_drop | timed_out_q[e] | !busy_q[e];
+      end
+    end
+  end
+
   wire [RING_W:0] ptr_inc = {1'b0, sel_ptr} + 1'b1;
   wire [RING_W-1:0] ptr_next = (ptr_inc == RING_DEPTH[RING_W:0]) ?
       {RING_W{1'b0}} : ptr_inc[RING_W-1:0];
-  wire r_drop = timed_out_q[r_id_q] || !busy_q[r_id_q];
+  wire r_drop = sel_drop;
   wire r_free = r_valid_q && r_last_q;
 
   // TIMEOUT SCAN
@@ -212,9 +244,11 @@ module cm_fetch_rdm #(
       final_q[alloc_id] <= req_final;
       stamp_q[alloc_id] <= now_q;
     end
-    if (r_valid_q && !r_drop) begin
-      ptr_q[r_id_q]   <= ptr_next;
-      group_q[r_id_q] <= group_q[r_id_q] + 1'b1;
+    for (w = 0; w < CM_FET_IDS; w = w + 1) begin
+      if (r_hot_q[w] && !r_drop) begin
+        ptr_q[w]   <= ptr_next;
+        group_q[w] <= sel_group + 1'b1;
+      end
     end
   end
 
@@ -250,12 +284,12 @@ module cm_fetch_rdm #(
       tmo_valid_q  <= 1'b0;
     end else begin
       beat_valid_q <= r_valid_q && !r_drop;
-      beat_kind_q  <= kind_q[r_id_q];
-      beat_ctx_q   <= ctx_q[r_id_q];
+      beat_kind_q  <= sel_kind;
+      beat_ctx_q   <= sel_ctx;
       beat_ptr_q   <= sel_ptr;
-      beat_group_q <= group_q[r_id_q];
+      beat_group_q <= sel_group;
       beat_last_q  <= r_last_q;
-      beat_final_q <= final_q[r_id_q];
+      beat_final_q <= sel_final;
       beat_err_q   <= r_err_q;
       tmo_valid_q  <= scan_expire;
       tmo_kind_q   <= kind_q[scan_q];

@@ -811,8 +811,9 @@ module fetch_bench #(
     r_gap_pct = 15;
     ready_full = 0;
     wait (!drd_busy);
+    // The quiesce comes while the last PRBs still have reads to issue.
     run_slot(SLOTS + 1, 0, -1, 3);
-    repeat ($urandom_range(50, 300)) @(posedge clk);
+    repeat ($urandom_range(0, 10)) @(posedge clk);
     ctl_quiesce <= 1'b1;
     begin
       automatic longint start = cycle;
