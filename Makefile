@@ -14,7 +14,7 @@ SMALL_PARAMS := -GLAYERS=4 -GANTENNAS=8 -GPRBS=6 -GALLOCS=24
 $(BUILD):
 	mkdir -p $(BUILD)
 
-.PHONY: all lint lint-verilator lint-slang test elab clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants clean
 
 all: lint test elab
 
@@ -35,6 +35,13 @@ test:
 elab:
 	@mkdir -p $(BUILD)
 	$(SYNTH_LINT) --top cm_top -f $(TOP_F)
+
+# Deliberate one-line faults, each on its own copy of the RTL (dv/mutants/mutants.tsv)
+MUTANT_UNITS ?=
+mutants:
+	python3 dv/mutants/run.py --sim "$(SIM)" --sim-flags "$(SIM_FLAGS)" \
+	  --random-state "$(SIM_RANDOM_STATE)" --sim-seed "$(SIM_SEED)" --jobs $(JOBS) \
+	  --units "$(MUTANT_UNITS)" $(MUTANTS)
 
 clean:
 	rm -rf $(BUILD)

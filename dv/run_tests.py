@@ -13,7 +13,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 PASS_MARK = "TEST PASSED"
 
 
-def parse_list(path, only):
+def parse_list(path, only, exact=False):
     tests = []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
@@ -24,7 +24,7 @@ def parse_list(path, only):
             if len(fields) < 4 or fields[1] not in ("must", "xfail") or fields[2] not in ("sim", "py"):
                 raise SystemExit(f"{path}:{number}: cannot parse '{line}'")
             name, status, kind, spec = fields[0], fields[1], fields[2], fields[3:]
-            if only and not any(word in name for word in only):
+            if only and not any((word == name) if exact else (word in name) for word in only):
                 continue
             tests.append((name, status, kind, spec))
     return tests
@@ -91,10 +91,11 @@ def main():
     parser.add_argument("--sim-seed", default="", help="seed flag with {seed}")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--exact", action="store_true", help="match test names exactly")
     parser.add_argument("only", nargs="*", help="run tests whose name contains a word")
     args = parser.parse_args()
 
-    tests = parse_list(args.list, args.only)
+    tests = parse_list(args.list, args.only, args.exact)
     if not tests:
         print("no test selected")
         return 1
