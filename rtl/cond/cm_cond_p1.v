@@ -34,6 +34,8 @@ module cm_cond_p1 #(
   localparam integer NL = LAYERS;
   localparam integer NA = ANTENNAS;
   localparam integer Q = ANTENNAS / 4;
+  localparam integer ANT_W = $clog2(ANTENNAS);
+  localparam integer LANE_W = ANT_W - 2;
   localparam integer DW = 8 * ANTENNAS;
   localparam integer H_BEATS = 4 * NL;
   localparam integer J_W = $clog2(H_BEATS);
@@ -92,11 +94,36 @@ module cm_cond_p1 #(
   reg [PIPE-1:0] pipe_v_q;
   reg [J_W-1:0] pipe_j_q[0:PIPE-1];
 
-  wire [SM_W-1:0] meta = meta_flat[ptr_q*SM_W+:SM_W];
+  // SLOT IN WORK
+  reg [SM_W-1:0] meta;
+  reg [NA*16-1:0] slot_factor;
+  reg [NA*C_W-1:0] slot_shift;
+
+  always @(*) begin
+    case (ptr_q)
+      2'd1: begin
+        meta        = meta_flat[SM_W+:SM_W];
+        slot_factor = factor_flat[NA*16+:NA*16];
+        slot_shift  = shift_flat[NA*C_W+:NA*C_W];
+      end
+      2'd2: begin
+        meta        = meta_flat[2*SM_W+:SM_W];
+        slot_factor = factor_flat[2*NA*16+:NA*16];
+        slot_shift  = shift_flat[2*NA*C_W+:NA*C_W];
+      end
+      default: begin
+        meta        = meta_flat[0+:SM_W];
+        slot_factor = factor_flat[0+:NA*16];
+        slot_shift  = shift_flat[0+:NA*C_W];
+      end
+    endcase
+  end
+
+  wire [3:0] filled = {1'b0, slot_filled};
   wire skip = meta[CM_COND_SM_ERASE] || meta[CM_COND_SM_NONE];
   wire [NL-1:0] act = meta[CM_HDR_LMASK_LO+:NL];
   wire [NA-1:0] hc = meta[CM_COND_SM_HC+:NA];
-  wire start = (state_q == ST_IDLE) && slot_filled[ptr_q];
+  wire start = (state_q == ST_IDLE) && filled[ptr_q];
   wire issue = state_q == ST_RUN;
   wire last_issue = beat_q == H_BEATS[J_W-1:0] - 1'b1;
 
@@ -176,11 +203,14 @@ module cm_cond_p1 #(
 
   generate
     for (g = 0; g < Q; g = g + 1) begin : g_lane
-      wire [31:0] ant_index = rd_qtr * Q + g;
-      wire [31:0] entry = ptr_q * NA + ant_index;
-      wire [3:0] e = exp_rdata[4*(rd_odd*NA+ant_index)+:4];
-      wire [15:0] factor = factor_flat[entry*16+:16];
-      wire signed [7:0] c = {{(8 - C_W) {shift_flat[entry*C_W+C_W-1]}}, shift_flat[entry*C_W+:C_W]};
+      // NA is a power of two, so antenna quarter Q + g is {quarter, g}
+      wire [LANE_W-1:0] lane = g;
+      wire [ANT_W-1:0] ant_index = {rd_qtr, lane};
+      wire [3:0] e = exp_rdata[{rd_odd, ant_index}*4+:4];
+      wire [15:0] factor = slot_factor[ant_index*16+:16];
+      wire signed [7:0] c = {
+        {(8 - C_W) {slot_shift[ant_index*C_W+C_W-1]}}, slot_shift[ant_index*C_W+:C_W]
+      };
       wire signed [7:0] x = $signed({4'b0000, e}) + c;
 
       // STAGE 1: INPUTS

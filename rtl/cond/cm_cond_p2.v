@@ -52,6 +52,8 @@ module cm_cond_p2 #(
   localparam integer NL = LAYERS;
   localparam integer NA = ANTENNAS;
   localparam integer Q = ANTENNAS / 4;
+  localparam integer ANT_W = $clog2(ANTENNAS);
+  localparam integer LANE_W = ANT_W - 2;
   localparam integer DW = 8 * ANTENNAS;
   localparam integer H_BEATS = 4 * NL;
   localparam integer J_W = $clog2(H_BEATS);
@@ -131,7 +133,52 @@ module cm_cond_p2 #(
   reg [PIPE-1:0] pipe_v_q;
   reg [J_W-1:0] pipe_j_q[0:PIPE-1];
 
-  wire [SM_W-1:0] meta = meta_flat[ptr_q*SM_W+:SM_W];
+  // SLOT IN WORK
+  reg [SM_W-1:0] meta;
+  reg [NA*16-1:0] slot_factor;
+  reg [NA*C_W-1:0] slot_shift;
+  reg [NA-1:0] slot_nfloor_raw;
+  reg [NL*8-1:0] dexp;
+  reg [NA-1:0] live;
+  reg [NA-1:0] slot_dead_raw;
+  reg [NL*NQ_W-1:0] slot_nq;
+
+  always @(*) begin
+    case (ptr_q)
+      2'd1: begin
+        meta            = meta_flat[SM_W+:SM_W];
+        slot_factor     = factor_flat[NA*16+:NA*16];
+        slot_shift      = shift_flat[NA*C_W+:NA*C_W];
+        slot_nfloor_raw = nfloor_flat[NA+:NA];
+        dexp            = res_dexp_flat[NL*8+:NL*8];
+        live            = res_live_flat[NA+:NA];
+        slot_dead_raw   = res_dead_flat[NA+:NA];
+        slot_nq         = res_nq_flat[NL*NQ_W+:NL*NQ_W];
+      end
+      2'd2: begin
+        meta            = meta_flat[2*SM_W+:SM_W];
+        slot_factor     = factor_flat[2*NA*16+:NA*16];
+        slot_shift      = shift_flat[2*NA*C_W+:NA*C_W];
+        slot_nfloor_raw = nfloor_flat[2*NA+:NA];
+        dexp            = res_dexp_flat[2*NL*8+:NL*8];
+        live            = res_live_flat[2*NA+:NA];
+        slot_dead_raw   = res_dead_flat[2*NA+:NA];
+        slot_nq         = res_nq_flat[2*NL*NQ_W+:NL*NQ_W];
+      end
+      default: begin
+        meta            = meta_flat[0+:SM_W];
+        slot_factor     = factor_flat[0+:NA*16];
+        slot_shift      = shift_flat[0+:NA*C_W];
+        slot_nfloor_raw = nfloor_flat[0+:NA];
+        dexp            = res_dexp_flat[0+:NL*8];
+        live            = res_live_flat[0+:NA];
+        slot_dead_raw   = res_dead_flat[0+:NA];
+        slot_nq         = res_nq_flat[0+:NL*NQ_W];
+      end
+    endcase
+  end
+
+  wire [3:0] ready4 = {1'b0, slot_ready};
   wire [CM_HDR_W-1:0] hdr = meta[CM_COND_SM_HDR+:CM_HDR_W];
   wire erase = meta[CM_COND_SM_ERASE];
   wire none = meta[CM_COND_SM_NONE];
@@ -139,12 +186,10 @@ module cm_cond_p2 #(
   wire upd = meta[CM_COND_SM_UPD];
   wire uidx = meta[CM_COND_SM_UIDX];
   wire [NL-1:0] act = hdr[CM_HDR_LMASK_LO+:NL];
-  wire [NL*8-1:0] dexp = res_dexp_flat[ptr_q*NL*8+:NL*8];
-  wire [NA-1:0] live = res_live_flat[ptr_q*NA+:NA];
 
   wire set_ok = none || (set_ready && !hset_busy[alloc_ptr_q]);
   wire prb_ok = !last || (par_ready && rpt_ready);
-  wire start = (state_q == ST_IDLE) && slot_ready[ptr_q] && set_ok && prb_ok;
+  wire start = (state_q == ST_IDLE) && ready4[ptr_q] && set_ok && prb_ok;
   wire issue = state_q == ST_RUN;
   wire last_issue = beat_q == H_BEATS[J_W-1:0] - 1'b1;
   wire push = state_q == ST_PUSH;
@@ -225,11 +270,13 @@ module cm_cond_p2 #(
 
   generate
     for (g = 0; g < Q; g = g + 1) begin : g_lane
-      wire [31:0] ant_index = rd_qtr * Q + g;
-      wire [31:0] entry = ptr_q * NA + ant_index;
-      wire [3:0] e = exp_rdata[4*(rd_k[0]*NA+ant_index)+:4];
-      wire [15:0] factor = factor_flat[entry*16+:16];
-      wire signed [7:0] c = {{(8 - C_W) {shift_flat[entry*C_W+C_W-1]}}, shift_flat[entry*C_W+:C_W]};
+      wire [LANE_W-1:0] lane = g;
+      wire [ANT_W-1:0] ant_index = {rd_qtr, lane};
+      wire [3:0] e = exp_rdata[{rd_k[0], ant_index}*4+:4];
+      wire [15:0] factor = slot_factor[ant_index*16+:16];
+      wire signed [7:0] c = {
+        {(8 - C_W) {slot_shift[ant_index*C_W+C_W-1]}}, slot_shift[ant_index*C_W+:C_W]
+      };
       wire signed [7:0] x = $signed({4'b0000, e}) + c;
 
       // STAGE 1: INPUTS
@@ -290,11 +337,8 @@ module cm_cond_p2 #(
   assign set_data  = {(erase ? {(NL * 8) {1'b0}} : dexp), info};
 
   // PRB ASSEMBLY
-  wire [NA*16-1:0] slot_factor = factor_flat[ptr_q*NA*16+:NA*16];
-  wire [NA*C_W-1:0] slot_shift = shift_flat[ptr_q*NA*C_W+:NA*C_W];
-  wire [NL*NQ_W-1:0] slot_nq = res_nq_flat[ptr_q*NL*NQ_W+:NL*NQ_W];
-  wire [NA-1:0] slot_dead = erase ? {NA{1'b0}} : res_dead_flat[ptr_q*NA+:NA];
-  wire [NA-1:0] slot_nfloor = erase ? {NA{1'b0}} : nfloor_flat[ptr_q*NA+:NA];
+  wire [NA-1:0] slot_dead = erase ? {NA{1'b0}} : slot_dead_raw;
+  wire [NA-1:0] slot_nfloor = erase ? {NA{1'b0}} : slot_nfloor_raw;
 
   reg [NA*16-1:0] asm_factor_q[0:1];
   reg [NA*C_W-1:0] asm_shift_q[0:1];

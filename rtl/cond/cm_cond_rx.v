@@ -134,7 +134,8 @@ module cm_cond_rx #(
   wire abort_now = ctl_abort[head_bank] && !fet_est_hdr[CM_HDR_ERASE];
   wire [1:0] head_umask = fet_est_hdr[CM_HDR_UPD_LO+:2];
 
-  wire slot_ok = slot_free[ptr_q];
+  wire [3:0] free4 = {1'b0, slot_free};
+  wire slot_ok = free4[ptr_q];
   wire none_prb = umask_q == 2'b00;
   wire last_upd = none_prb || upd_q || !umask_q[1];
   wire last_beat = beat_q == REC_BEATS[BEAT_W-1:0] - 1'b1;

@@ -35,6 +35,8 @@ module cm_cond_smp #(
   localparam integer NL = LAYERS;
   localparam integer NA = ANTENNAS;
   localparam integer Q = ANTENNAS / 4;
+  localparam integer ANT_W = $clog2(ANTENNAS);
+  localparam integer LANE_W = ANT_W - 2;
   localparam integer DW = 8 * ANTENNAS;
   localparam integer C_W = CM_COND_C_W;
   localparam integer NQ_W = CM_COND_NQ_W;
@@ -108,7 +110,14 @@ module cm_cond_smp #(
     for (g = 0; g < NL; g = g + 1) begin : g_map
       wire [4:0] owner = fet_smp_hdr[CM_HDR_OWNER_LO+5*g+:5];
       wire in_range = owner < CM_MAX_ALLOCS[4:0];
-      wire [13:0] bitmap = bank[CM_SR_W+owner*CM_AR_W+CM_AR_BITMAP_LO+:14];
+      reg [13:0] bitmap;
+      integer alloc;
+      always @(*) begin
+        bitmap = 14'd0;
+        for (alloc = 0; alloc < CM_MAX_ALLOCS; alloc = alloc + 1) begin
+          if (owner == alloc[4:0]) bitmap = bank[CM_SR_W+alloc*CM_AR_W+CM_AR_BITMAP_LO+:14];
+        end
+      end
       assign head_map[g*14+:14] = (in_range && fet_smp_hdr[CM_HDR_LMASK_LO+g]) ? bitmap : 14'd0;
     end
   endgenerate
@@ -177,7 +186,8 @@ module cm_cond_smp #(
   wire [NL-1:0] sym_sel;
   generate
     for (g = 0; g < NL; g = g + 1) begin : g_sel
-      assign sym_sel[g] = layer_map_q[g*14+sym_l];
+      wire [15:0] map16 = {2'b00, layer_map_q[g*14+:14]};
+      assign sym_sel[g] = map16[sym_l];
     end
   endgenerate
 
@@ -469,9 +479,10 @@ module cm_cond_smp #(
 
   generate
     for (g = 0; g < Q; g = g + 1) begin : g_lane
-      wire [31:0] ant_index = s5_qtr_q * Q + g;
+      wire [LANE_W-1:0] lane = g;
+      wire [ANT_W-1:0] ant_index = {s5_qtr_q, lane};
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [ 5:0] blen;
+      wire [5:0] blen;
       /* verilator lint_on UNUSEDSIGNAL */
 
       cm_cond_scale #(
