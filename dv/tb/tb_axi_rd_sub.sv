@@ -78,6 +78,7 @@ module tb_axi_rd_sub #(
       rvalid <= 1'b0;
       rlast <= 1'b0;
       outstanding <= 0;
+      reads_in_flight[PORT] = 0;
     end else begin
       if (random == null) random = new(test_case.seed * 8 + longint'(PORT.getc(0)));
       if (arvalid && arready) accept();
@@ -115,6 +116,7 @@ module tb_axi_rd_sub #(
 
       arready <= random.chance(AR_READY_PERCENT);
       outstanding <= pending.size();
+      reads_in_flight[PORT] = pending.size();
       if (pending.size() > peak_outstanding) peak_outstanding <= pending.size();
     end
   end

@@ -117,6 +117,7 @@ module tb_axi_wr_sub #(
       wready <= 1'b0;
       bvalid <= 1'b0;
       in_flight <= 0;
+      write_beats_sent = 0;
     end else begin
       if (random == null) random = new(test_case.seed * 8 + 5);
       if (awvalid && awready) accept_address();
@@ -154,6 +155,7 @@ module tb_axi_wr_sub #(
       // wready waits for an accepted address, which AXI allows a subordinate to do
       wready <= addresses.size() != 0 && random.chance(test_case.wready_percent);
       in_flight <= addresses.size() + responses.size();
+      write_beats_sent = addresses.size() != 0 ? addresses[0].beat : 0;
     end
   end
 

@@ -207,12 +207,23 @@ module tb_host (
     join
   endtask
 
+  function automatic void report_traffic(string reset);
+    $display("MEASURE %s_reads_in_flight %0d", reset,
+             reads_in_flight["a"] + reads_in_flight["b"] + reads_in_flight["c"]);
+    $display("MEASURE %s_write_beats_sent %0d", reset, write_beats_sent);
+  endfunction
+
   task automatic hard_reset();
     @(posedge clk);
+    report_traffic("hard_reset");
     rst_n <= 1'b0;
+
+    // A beat taken in the cycle of the falling edge still belongs to the old run, so the
+    // counts are cleared one cycle later, when the memory model is held in reset.
+    @(posedge clk);
     scoreboard.forget_writes();
     reset_shadows();
-    repeat (RESET_CYCLES) @(posedge clk);
+    repeat (RESET_CYCLES - 1) @(posedge clk);
     rst_n <= 1'b1;
     first_access();
   endtask
@@ -220,6 +231,7 @@ module tb_host (
   task automatic soft_reset();
     logic [31:0] status;
     logic [31:0] ctrl;
+    report_traffic("soft_reset");
     axil_write(CM_REG_CTRL, (ctrl_shadow & 32'h1) | 32'h2, 4'hF);
     ctrl_shadow = ctrl_shadow & 32'h1;
     do begin

@@ -33,4 +33,8 @@ package tb_pkg;
   longint unsigned completion_cycle;  // B response of the last completion entry taken
   longint unsigned completion_detect_cycle;
 
+  // TRAFFIC IN FLIGHT, FOR THE RESET COVER POINTS
+  int unsigned reads_in_flight[string];
+  int unsigned write_beats_sent;  // beats of the write burst in progress
+
 endpackage
