@@ -1,0 +1,175 @@
+Cholesky and solve
+==================
+
+These notes cover ``cm_chol`` and ``cm_solve``, the back half of the W path. The integer
+steps that both units compute are defined in the Cholesky and solve numerics; here we
+describe how the work is scheduled, how matrices share the pipelines, how the pivot guard
+reruns a matrix, and how W sets are committed to the combiner.
+
+Cholesky pipeline
+-----------------
+
+We factor with one pipeline stage per pivot rather than with one array that loops over
+the pivots. Stage ``k`` computes the reciprocal of pivot ``k`` and applies the update of
+pivot ``k`` to the trailing matrix while the matrix streams through it, so several
+matrices are in the pipeline at once, each in a different stage. This is how the unit
+reaches its interval with a pass latency of about two intervals.
+
+* The lower triangle travels in column-major order, two elements per cycle (a *pair*),
+  with the row and column of each element beside it. A 16-layer matrix is 68 pairs.
+* Elements keep their position in the stream. Stage ``k`` captures column ``k`` as it
+  passes, starts ``cm_recip`` on the pivot, and rewrites every element of a later column
+  with ``a - P y 2^-(17+e)``. Earlier columns and column ``k`` pass unchanged.
+* The reciprocal is ready 7 cycles after the pivot enters a stage, and a trailing
+  element needs it 3 cycles after it enters. When fewer than 4 pairs separate the pivot
+  from the first trailing element (the last columns), the stage delays the whole stream
+  by the difference. Every stage is then a fixed delay of 7 to 11 cycles, which keeps the
+  control to a valid bit per pair.
+* After the last stage a collector takes the reciprocal square root of each diagonal
+  element with ``cm_rsqrt``, scales its column, and writes the factor into a buffer of
+  ``NL x NL`` entries. The collector compares each pivot with its floor on the way.
+
+Matrices are held in four entries from arrival until their factor has been sent. An
+issuer copies the oldest unissued entry, with the pass loading added to its diagonal,
+into a shift register and sends it as pairs on consecutive cycles. One pass occupies the
+issuer for 69 cycles.
+
+.. list-table:: Cholesky timing at 16 layers (bring-up bench)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Stage delays, pivots 0 to 14
+     - 7 cycles for pivots 0 to 8, then 8, 8, 8, 9, 10, 10 (116 in all)
+   * - Last matrix row accepted to last factor row sent
+     - 214 cycles (bound 224)
+   * - Factors sent back to back
+     - one every 78 cycles (bound 128), 9 of them the row hold below
+   * - Entries
+     - 4
+
+Output and hazards
+~~~~~~~~~~~~~~~~~~
+
+The head of a set is sent in the cycle after the last pair of its pass has been written
+to the factor buffer and the guard has accepted the pass, and the ``NL`` rows follow one
+per cycle. Rows are read from the buffer while the next pass is already writing it. To
+avoid overwriting a row that has not been sent, the issuer, the stages and the collector
+hold when the collector is about to write a row at or after the next unsent one. The next
+pass writes column 0, which touches every row, in its first pairs, so the hold costs about
+9 cycles per set at 16 layers. That is the difference between the 69 cycles of a pass and
+the 78 of the measured interval; a second factor buffer would remove it at the cost of
+8,704 flops.
+
+Enables
+~~~~~~~
+
+``sol_adv`` low holds every register of the unit, the input and output handshakes
+included (``gram_a_ready`` is low and no ``chol_l`` transfer counts). The pipeline has a
+second hold, the one above, which stops the issuer, the stages and the collector but not
+the input store or the output, so an output stall can never wait on the pipeline.
+
+Pivot guard
+~~~~~~~~~~~
+
+A pass is judged when its last pair reaches the collector. If a pivot failed and the pass
+was not the third, the guard raises the loading in the entry as the numerics define it,
+moves the issue pointer back to that entry, and flips a generation bit. Pairs of the old
+generation that are still in the pipeline (the passes of later matrices issued behind the
+failing one) are dropped by the collector and reissued in order after the rerun, so
+matrices still leave in sequence order. A one-bit generation is enough: the next
+decision can only come from the rerun itself, which enters the pipeline after every pair
+of the old generation.
+
+Each rerun costs one pass latency (about 200 cycles) for the failing matrix and holds the
+matrices behind it for the same time. The third pass uses the proven loading, so a set
+takes at most three passes.
+
+Erased sets
+~~~~~~~~~~~
+
+An erased set takes an entry and one pass like any other, so it keeps its place in the
+sequence, but the issuer sends zeros, the guard does not judge it, and its rows leave as
+zero with the loading as received.
+
+Solve arrays
+------------
+
+``cm_solve`` keeps each factor in one of four slots from its reception until its W set is
+committed. A column source walks the slots in order and feeds one column per cycle into
+the forward array: the ``NL`` scaled unit columns, an idle gap, then the ``NA`` antenna
+columns read from the H~ buffer. The gap is four cycles in production and longer in small
+builds, where the per-layer scalars would otherwise not be ready by the last W column.
+
+* The forward array has ``NL`` stages and the back array ``NL`` more. A stage holds the
+  whole column vector and does one step of the substitution in 5 cycles: scale the pivot
+  entry by ``1/l_kk`` (2 cycles), then update the other entries with the new value (3
+  cycles). Each stage picks its ``L`` operands from the slot named in the column tag, so
+  columns of several factors can be in the arrays at once.
+* A one-cycle stage between the arrays rounds the vector from F20 to F16.
+* The unit columns come out of the back array first. Each one is stored as a column of
+  ``M`` (the equilibrated inverse) and fixes the row exponent of its layer. After the last
+  unit column the scalar pipeline starts and produces one layer per cycle, 26 cycles deep.
+* Each antenna column is turned into W mantissas with the row exponents and written to
+  the combiner. The last column of a set also writes the scalars and the tag, and
+  commits.
+
+.. list-table:: Solve timing at 16 layers and 64 antennas (bring-up bench)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Columns per set
+     - 16 unit, 4 idle, 64 antenna (84 cycles)
+   * - Factor head accepted to commit
+     - 265 cycles
+   * - Sets committed back to back
+     - one every 94 cycles (bound 128)
+   * - Gram head accepted by ``cm_chol`` to commit, both units together
+     - 479 cycles, one set every 85 cycles back to back
+
+With ``cm_gram`` taking about 70 cycles from a complete H~ set to its head, the W latency
+is about 550 cycles against the bound of 640.
+
+H~ reads
+~~~~~~~~
+
+The H~ buffer answers one cycle after the address. So that a freeze cannot separate an
+address from its data, the address in each cycle belongs to the column that the first
+tag register will hold in the next cycle: the next column when ``sol_adv`` is high, and
+the column already held when it is low. The data that arrives in any cycle therefore
+belongs to the held column. ``sol_hset_free`` is raised in the cycle that the last
+antenna row of a set is taken, and for an erased set in the cycle its single column is
+taken.
+
+Commit
+~~~~~~
+
+The unit writes set ``commit_count mod 2`` only while ``commit_count - release_count``
+is below 2. Writes leave from one output register. ``sol_adv`` is
+
+``!(out_valid && in_use >= 2) && !(out_last && report_full)``
+
+so when the next write would need a set that the combiner still holds, or a report has
+no room, the whole W path holds and the write waits in the output register. The scalars
+and tag are written with the last W column, and ``sol_commit_count`` increments at the
+same clock edge, so the combiner sees the new count one cycle after the last write. An
+erased set writes no W column, only zero scalars and its tag, and is committed in its
+place in the sequence. Reports go through a two-entry FIFO to ``cm_wr``.
+
+Design decisions
+----------------
+
+These points are not fixed by the shared contract. We chose the smallest rule that works
+and list them here until the shared documents take them over.
+
+* The Cholesky pass latency is counted from the last matrix row accepted to the last
+  factor row sent, because no column can start before the whole lower triangle has
+  arrived.
+* ``cm_chol`` relies on diagonal entries from ``cm_gram`` below 511 for the guard proof.
+* Every set, erased or not, arrives with an H~ buffer entry, and ``cm_solve`` frees it
+  with ``sol_hset_free``.
+* An erased set writes no W column, only its zero scalars and tag.
+* An owner index above 23 in the set record reads the modulation of allocation 0.
+* ``cm_chol`` instantiates no RAM. Its matrix store and factor buffer are flops, because
+  the pipeline reads and writes many entries per cycle.
