@@ -57,27 +57,39 @@ module cm_comb_wbuf #(
   output wire [LAYERS*CM_SC_W-1:0] sc_data_b;
 
   // COEFFICIENTS
-  reg [COL_W-1:0] coef_q[0:2*ANTENNAS-1];
+  // One register per column, written by decode, so the set stays in flops.
+  wire [COL_W-1:0] column[0:2*ANTENNAS-1];
+
+  genvar c;
+  generate
+    for (c = 0; c < 2 * ANTENNAS; c = c + 1) begin : g_col
+      localparam integer SET = c / ANTENNAS;
+      localparam integer ANT = c % ANTENNAS;
+      reg [COL_W-1:0] col_q;
+
+      always @(posedge clk) begin
+        if (sol_w_we && (sol_w_set == SET[0]) && (sol_w_ant == ANT[ANT_W-1:0])) begin
+          col_q <= sol_w_data;
+        end
+      end
+
+      assign column[c] = col_q;
+    end
+  endgenerate
 
   integer i;
-
-  always @(posedge clk) begin
-    if (sol_w_we) begin
-      coef_q[{sol_w_set, sol_w_ant}] <= sol_w_data;
-    end
-  end
 
   // One beat's columns are registered, so the multipliers see no mux in front of them.
   always @(posedge clk) begin
     if (rd_enable) begin
       for (i = 0; i < PER_BEAT; i = i + 1) begin
-        rd_coef[COL_W*i+:COL_W] <= coef_q[rd_set*ANTENNAS+rd_beat*PER_BEAT+i];
+        rd_coef[COL_W*i+:COL_W] <= column[rd_set*ANTENNAS+rd_beat*PER_BEAT+i];
       end
     end
   end
 
   // SCALARS AND TAGS
-  reg [LAYERS*CM_SC_W-1:0] scal_q[0:1];
+  reg [LAYERS*CM_SC_W-1:0] scal_q[0:1];  // two entries, kept in flops
   reg [CM_TAG_W-1:0] tag_q[0:1];
 
   always @(posedge clk or negedge rst_n) begin
