@@ -5,12 +5,6 @@ import numpy as np
 
 import cm_layout as lay
 
-# The substitution section gives uexp = 16 - e, while the combiner section and the format
-# table read the unbias factor as unb 2^(uexp - 30). The model adds 15 so that the two
-# meet; with 0 it follows the substitution section as written and x comes out 2^15 too small.
-UEXP_OFFSET = 15
-
-
 # ROUNDING AND SATURATION
 def rnd(z, n):
     """floor((z + 2^(n-1)) / 2^n) for n >= 1, exact z 2^-n for n <= 0."""
@@ -274,16 +268,15 @@ def cholesky(AI, AQ, load0, erased=False):
     if not fails:
         return factor
     lam2, lam3 = guard_loads(AI)
-    load2 = [load0[k] + lam2 if (fails >> k) & 1 else load0[k] for k in range(n)]
+    load2 = [usat(load0[k] + lam2, 32) if (fails >> k) & 1 else load0[k] for k in range(n)]
     factor, fails2 = chol_pass(AI, AQ, load0, load2)
     factor.passes = 2
     if not fails2:
         return factor
     load3 = [max(load2[k], lam3) for k in range(n)]
     factor, fails3 = chol_pass(AI, AQ, load0, load3)
-    assert not fails3, "pass 3 failed the pivot floor"
     factor.passes = 3
-    factor.drop = fails2
+    factor.drop = fails2 | fails3
     return factor
 
 
@@ -393,11 +386,11 @@ def solve(hset, factor, mods):
             else:
                 w[k, :, part] = np.clip(values << (-s), -32768, 32767)
     # scalars
-    NI = [[sat_signed(rhu(int(MI[k, j]), c[k]), 19) for j in range(n)] for k in range(n)]
-    NQ = [[sat_signed(rhu(int(MQ[k, j]), c[k]), 19) for j in range(n)] for k in range(n)]
+    NI = [[sat_signed(rhu(int(MI[k, j]), c[k] - 8), 27) for j in range(n)] for k in range(n)]
+    NQ = [[sat_signed(rhu(int(MQ[k, j]), c[k] - 8), 27) for j in range(n)] for k in range(n)]
     kap = [rhu(load[j], 6 - 2 * c[j]) for j in range(n)]
     mu, var, sinr, unb, uexp, mult, shift = [], [], [], [], [], [], []
-    alpha = [min(max(rhu(kap[k] * NI[k][k], 8), 0), 1 << 24) for k in range(n)]
+    alpha = [min(max(rhu(kap[k] * NI[k][k], 16), 0), 1 << 24) for k in range(n)]
     lam = [usat(rhu(load[k], 6 - 2 * hset.dexp[k]), 32) for k in range(n)]
     omg = [max(l - (1 << 16), 0) for l in lam]
     for k in range(n):
@@ -407,7 +400,7 @@ def solve(hset, factor, mods):
         for j in range(n):
             if j == k:
                 continue
-            tp = usat(rhu((NI[k][j] ** 2 + NQ[k][j] ** 2) * kap[j], 24), 32)
+            tp = usat(rhu((NI[k][j] ** 2 + NQ[k][j] ** 2) * kap[j], 40), 32)
             total += rhu(omg[j] * tp, 16)
         interference = usat(rhu(usat(total, 52) * kap[k], 16), 48)
         den = usat(rhu(m24 * alpha[k], 24) + interference, 48)
@@ -430,9 +423,9 @@ def solve(hset, factor, mods):
             y, e = recip(mu_k)
             u = rhu(y, 2)
             if u < 1 << 15:
-                u_k, ue_k = u, 16 - e + UEXP_OFFSET
+                u_k, ue_k = u, 16 - e
             else:
-                u_k, ue_k = 1 << 14, 17 - e + UEXP_OFFSET
+                u_k, ue_k = 1 << 14, 17 - e
         m, z = llr_scale(s_k, mods[k])
         mu.append(mu_k)
         var.append(v_k)
@@ -458,10 +451,10 @@ def combine(wset, s, sexp, tp_layers=0):
     accQ = sQ @ wI.T + sI @ wQ.T
     for k in range(n):
         if (tp_layers >> k) & 1:
-            g, f = 32768, 15
+            g, f = 32768, 0
         else:
             g, f = wset.unb[k], wset.uexp[k]
-        e = wset.wexp[k] + sexp + f - 34
+        e = wset.wexp[k] + sexp + f - 19
         for part, acc in ((0, accI), (1, accQ)):
             p = acc[:, k].astype(object) * g
             if e >= 0:

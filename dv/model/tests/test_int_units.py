@@ -199,7 +199,7 @@ def test_combiner_single_rounding():
     x = ci.combine(wset, s, sexp)
     w = (wset.w[..., 0] + 1j * wset.w[..., 1]) * 2.0 ** (np.array(wset.wexp)[:, None] - 15)
     z = (s[..., 0] + 1j * s[..., 1]) * 2.0 ** sexp @ w.T
-    unb = np.array(wset.unb) * 2.0 ** (np.array(wset.uexp) - 30)
+    unb = np.array(wset.unb) * 2.0 ** (np.array(wset.uexp) - 15)
     exact = z * unb[None, :] * 2048
     assert np.abs(x[..., 0] - exact.real).max() <= 0.5 + 1e-6
     assert np.abs(x[..., 1] - exact.imag).max() <= 0.5 + 1e-6
