@@ -47,13 +47,28 @@ module cm_fetch_plan #(
 
   localparam integer SMP_BYTES = CM_BEATS_PER_PRB_SYMBOL * ANTENNAS;
   localparam integer EST_BYTES = (4 * LAYERS + LAYERS / 2 + 2) * ANTENNAS;
-  localparam [ADDR_W-1:0] SMP_STRIDE = {{(ADDR_W - 32) {1'b0}}, SMP_BYTES};
-  localparam [ADDR_W-1:0] EXP_STRIDE = {{(ADDR_W - 32) {1'b0}}, ANTENNAS};
-  localparam [ADDR_W-1:0] EST_STRIDE = {{(ADDR_W - 32) {1'b0}}, EST_BYTES};
+  localparam integer OFF_W = 24;  // offsets up to 3,821 x 3,072 bytes
+  localparam [OFF_W-1:0] SMP_STRIDE = SMP_BYTES[OFF_W-1:0];
+  localparam [OFF_W-1:0] EXP_STRIDE = ANTENNAS[OFF_W-1:0];
+  localparam [OFF_W-1:0] EST_STRIDE = EST_BYTES[OFF_W-1:0];
   localparam integer IDX_W = 12;  // l NP + p up to 13 x 273 + 272
   localparam integer JOB_W = CTX_W + 2 * ADDR_W;
   localparam integer DEPTH = 4;
   localparam integer COUNT_W = $clog2(DEPTH + 1);
+
+  // BASE PLUS OFFSET
+  // Offsets stay below 2^OFF_W, so only the low bits are added. The high bits take the
+  // base or its increment, which is formed one stage earlier.
+  function [ADDR_W-1:0] add_offset;
+    input [ADDR_W-1:0] base;
+    input [ADDR_W-OFF_W-1:0] base_hi_inc;
+    input [OFF_W-1:0] offset;
+    reg [OFF_W:0] low;
+    begin
+      low = {1'b0, base[OFF_W-1:0]} + {1'b0, offset};
+      add_offset = {low[OFF_W] ? base_hi_inc : base[ADDR_W-1:OFF_W], low[OFF_W-1:0]};
+    end
+  endfunction
 
   // SLOT BASES PER BANK
   wire [ADDR_W-1:0] smp_base[0:1];
@@ -142,7 +157,9 @@ module cm_fetch_plan #(
   reg [CTX_W-1:0] s_ctx1_q, s_ctx2_q, s_ctx3_q;
   reg [IDX_W-1:0] s_idx1_q;
   reg             s_bank1_q;
-  reg [ADDR_W-1:0] s_off2_q, s_eoff2_q, s_base2_q, s_ebase2_q;
+  reg [OFF_W-1:0] s_off2_q, s_eoff2_q;
+  reg [ADDR_W-1:0] s_base2_q, s_ebase2_q;
+  reg [ADDR_W-OFF_W-1:0] s_bhi2_q, s_ebhi2_q;
   reg [ADDR_W-1:0] s_addr3_q, s_eaddr3_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -168,14 +185,16 @@ module cm_fetch_plan #(
     s_bank1_q <= s_bank_q;
     s_mgr2_q <= s_mgr1_q;
     s_ctx2_q <= s_ctx1_q;
-    s_off2_q <= {{(ADDR_W - IDX_W) {1'b0}}, s_idx1_q} * SMP_STRIDE;
-    s_eoff2_q <= {{(ADDR_W - IDX_W) {1'b0}}, s_idx1_q} * EXP_STRIDE;
+    s_off2_q <= {{(OFF_W - IDX_W) {1'b0}}, s_idx1_q} * SMP_STRIDE;
+    s_eoff2_q <= {{(OFF_W - IDX_W) {1'b0}}, s_idx1_q} * EXP_STRIDE;
     s_base2_q <= smp_base[s_bank1_q];
     s_ebase2_q <= exp_base[s_bank1_q];
+    s_bhi2_q <= smp_base[s_bank1_q][ADDR_W-1:OFF_W] + 1'b1;
+    s_ebhi2_q <= exp_base[s_bank1_q][ADDR_W-1:OFF_W] + 1'b1;
     s_mgr3_q <= s_mgr2_q;
     s_ctx3_q <= s_ctx2_q;
-    s_addr3_q <= s_base2_q + s_off2_q;
-    s_eaddr3_q <= s_ebase2_q + s_eoff2_q;
+    s_addr3_q <= add_offset(s_base2_q, s_bhi2_q, s_off2_q);
+    s_eaddr3_q <= add_offset(s_ebase2_q, s_ebhi2_q, s_eoff2_q);
   end
 
   // ESTIMATE WALKER
@@ -228,7 +247,9 @@ module cm_fetch_plan #(
   reg [CTX_W-1:0] e_ctx1_q, e_ctx2_q, e_ctx3_q;
   reg [IDX_W-1:0] e_idx1_q;
   reg             e_bank1_q;
-  reg [ADDR_W-1:0] e_off2_q, e_base2_q, e_addr3_q;
+  reg [OFF_W-1:0] e_off2_q;
+  reg [ADDR_W-1:0] e_base2_q, e_addr3_q;
+  reg [ADDR_W-OFF_W-1:0] e_bhi2_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -251,10 +272,11 @@ module cm_fetch_plan #(
     e_idx1_q  <= (e_upd ? PRBS[IDX_W-1:0] : {IDX_W{1'b0}}) + {{(IDX_W - CM_PRB_W) {1'b0}}, e_prb_q};
     e_bank1_q <= e_bank_q;
     e_ctx2_q  <= e_ctx1_q;
-    e_off2_q  <= {{(ADDR_W - IDX_W) {1'b0}}, e_idx1_q} * EST_STRIDE;
+    e_off2_q  <= {{(OFF_W - IDX_W) {1'b0}}, e_idx1_q} * EST_STRIDE;
     e_base2_q <= est_base[e_bank1_q];
+    e_bhi2_q  <= est_base[e_bank1_q][ADDR_W-1:OFF_W] + 1'b1;
     e_ctx3_q  <= e_ctx2_q;
-    e_addr3_q <= e_base2_q + e_off2_q;
+    e_addr3_q <= add_offset(e_base2_q, e_bhi2_q, e_off2_q);
   end
 
   // JOB QUEUES

@@ -677,9 +677,10 @@ module fetch_bench #(
                           input int quiesce_after);
     int bank = s % 2;
     longint unsigned region = longint'(s + 1) << 32;
-    longint unsigned sbase = region + 64 * $urandom_range(0, 63);
-    longint unsigned ebase = region + 40'h0_1000_0000 + NA * $urandom_range(0, 4096 / NA - 1);
-    longint unsigned cbase = region + 40'h0_2000_0000 + 64 * $urandom_range(0, 63);
+    // Bases sit just below a 16 MB boundary, so address sums carry into the high bits.
+    longint unsigned sbase = region + 40'h0_0100_0000 - 64 * $urandom_range(1, 256);
+    longint unsigned ebase = region + 40'h0_1100_0000 - NA * $urandom_range(1, 64);
+    longint unsigned cbase = region + 40'h0_2100_0000 - 64 * $urandom_range(1, 256);
     int prbs[$];
     int sent = 0;
     int gap;
@@ -697,6 +698,7 @@ module fetch_bench #(
         p += full_load ? 1 : $urandom_range(1, 2);
       end
     end
+    if (abort_after >= prbs.size()) abort_after = prbs.size() - 1;
     foreach (prbs[k]) begin
       cmd_t c;
       logic [13:0] sym;
@@ -823,6 +825,8 @@ module fetch_bench #(
       $display("quiesce to idle: %0d cycles", cycle - start);
     end
     // A descriptor read cut off by the quiesce is abandoned by the clear.
+    wait (!ctl_drd_valid);
+    @(posedge clk);
     ctl_clear <= 1'b1;
     @(posedge clk);
     ctl_clear <= 1'b0;
@@ -848,6 +852,8 @@ module fetch_bench #(
     // hard reset in mid-traffic, then a command in the first cycle after it
     run_slot(SLOTS + 3, 0, -1, 4);
     repeat ($urandom_range(100, 600)) @(posedge clk);
+    wait (!ctl_drd_valid);
+    @(posedge clk);
     rst_n <= 1'b0;
     @(posedge clk);
     forget_all();
