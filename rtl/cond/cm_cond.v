@@ -179,10 +179,11 @@ module cm_cond #(
           slot_state_q[g] <= SL_FREE;
         end else if (ctl_clear) begin
           slot_state_q[g] <= SL_FREE;
+        end else if ((fill_now && (fill_now_slot == g)) || (fill_late && (fill_late_slot == g))) begin
+          // An empty PRB's slot is allocated and filled in the same cycle
+          slot_state_q[g] <= SL_FILLED;
         end else if (rx_alloc && (rx_alloc_slot == g)) begin
           slot_state_q[g] <= SL_RX;
-        end else if ((fill_now && (fill_now_slot == g)) || (fill_late && (fill_late_slot == g))) begin
-          slot_state_q[g] <= SL_FILLED;
         end else if (p1_done && (p1_done_slot == g)) begin
           slot_state_q[g] <= SL_P1DONE;
         end else if (p2_done && (p2_done_slot == g)) begin

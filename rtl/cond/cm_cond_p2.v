@@ -338,7 +338,8 @@ module cm_cond_p2 #(
 
   // PRB ASSEMBLY
   wire [NA-1:0] slot_dead = erase ? {NA{1'b0}} : slot_dead_raw;
-  wire [NA-1:0] slot_nfloor = erase ? {NA{1'b0}} : slot_nfloor_raw;
+  // Erased and empty slots never ran the noise lanes
+  wire [NA-1:0] slot_nfloor = (erase || none) ? {NA{1'b0}} : slot_nfloor_raw;
 
   reg [NA*16-1:0] asm_factor_q[0:1];
   reg [NA*C_W-1:0] asm_shift_q[0:1];
