@@ -198,28 +198,39 @@ module cm_cond_sva #(
     end
   end
 
+  // A clear ends every transfer in flight, so properties that span it are dropped.
+  reg clear_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= ctl_clear;
+    end
+  end
+
   // HANDSHAKES
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |->
       !(fet_est_ready || fet_smp_ready || cond_smp_valid || cond_hset_valid || cond_rpt_valid));
   a_smp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
       (cond_smp_valid && !cond_smp_ready) |=>
       (cond_smp_valid && $stable(cond_smp_kind) && $stable(cond_smp_data) && $stable(cond_smp_sexp)
       && $stable(cond_smp_epow) && $stable(cond_smp_hdr)));
   a_hset_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
       (cond_hset_valid && !cond_hset_ready) |=>
       (cond_hset_valid && $stable(cond_hset_info) && $stable(cond_hset_dexp)));
   a_rpt_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
       (cond_rpt_valid && !cond_rpt_ready) |=>
       (cond_rpt_valid && $stable(cond_rpt_hdr) && $stable(cond_rpt_dead)));
   a_in_est_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
       (fet_est_valid && !fet_est_ready) |=> (fet_est_valid && $stable(fet_est_data)));
   a_in_smp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
       (fet_smp_valid && !fet_smp_ready) |=> (fet_smp_valid && $stable(fet_smp_data)));
 
   // COUNTS PER PRB
@@ -260,10 +271,10 @@ module cm_cond_sva #(
   // SET ORDER
   // One set per used update, in PRB order and then update order, numbered without gaps.
   a_set_seq :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
       (set_take && seq_known_q) |-> (set_seq == next_seq_q));
   a_set_seq_f :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
       !(set_take && seq_known_q) || (set_seq == next_seq_q));
   a_set_has_prb :
   assert property (@(posedge clk) disable iff (!rst_n) set_take |-> (pend_rd_q != pend_wr_q));

@@ -89,13 +89,24 @@ module cm_gram_sva #(
     end
   end
 
+  // A clear ends every transfer in flight, so properties that span it are dropped.
+  reg clear_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= ctl_clear;
+    end
+  end
+
   // HANDSHAKES
   a_hset_ready_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) !sol_adv |-> !cond_hset_ready);
   a_hset_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !cond_hset_ready && !gram_a_valid);
   a_a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
       (gram_a_valid && !(gram_a_ready && sol_adv)) |=>
       (gram_a_valid && $stable(gram_a_kind) && $stable(gram_a_info) && $stable(gram_a_data)
       && $stable(gram_a_dexp) && $stable(gram_a_load)));
@@ -104,11 +115,11 @@ module cm_gram_sva #(
   a_freeze_reads :
   assert property (@(posedge clk) disable iff (!rst_n) !sol_adv |-> !gram_hrd_en);
   a_freeze_outputs :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
       !sol_adv |=> ($stable(gram_a_valid) && $stable(gram_a_kind) && $stable(gram_a_data)
       && $stable(gram_a_info)));
   a_freeze_outputs_f :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
       ($past(!sol_adv) && $past(rst_n) && !$past(ctl_clear)) ? (gram_a_valid == $past(gram_a_valid))
       : 1'b1);
 
@@ -135,7 +146,7 @@ module cm_gram_sva #(
 
   // SET ORDER
   a_set_order :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
       (gram_a_valid && (item_q == 8'd0)) |-> (taken_count_q != 3'd0) &&
       (gram_a_info == taken_q[0]));
   a_erased_identity :
