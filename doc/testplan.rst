@@ -45,7 +45,10 @@ Testbench
   address, that AXI4-Lite responses are OKAY and come after their requests, and that no
   valid or ready output is high while ``rst_n`` is low.
 * ``TEST PASSED`` is printed only when the host reached ``H END``, the watchdog did not
-  fire, every ``E`` record held and no assertion failed.
+  fire, every ``E`` record held and no write burst was left in flight. A failed assertion
+  of any bound checker makes the simulator exit nonzero, which fails the test as well.
+* Each failing ``E B`` or ``E T`` record is also printed with its first 32 expected and
+  seen bytes. ``+error_limit=N`` raises the number of messages printed.
 
 Host records
 ~~~~~~~~~~~~
@@ -106,6 +109,11 @@ Measured figures
      - W beats per cycle over the same window
    * - ``bytes_written``, ``write_error_responses``
      - totals of the run
+   * - ``peak_outstanding_a``, ``_b``, ``_c``
+     - most read bursts outstanding at once on each manager
+   * - ``soft_reset_reads_in_flight``, ``soft_reset_write_beats_sent``
+     - reads outstanding and beats already sent of the open write burst when a soft reset
+       starts (``hard_reset_`` likewise)
 
 Hand-written tests
 ------------------
@@ -128,51 +136,69 @@ eight entries each unless stated.
        (including strobe zero), unmapped offsets, a read and a write in one cycle,
        ``CYCLE_LO`` and ``CYCLE_HI``, ring head writes that would overfill ignored
      - Registers, Order where requests meet (register port)
-     - written, not yet run
+     - passing
    * - ``top_hard_reset_regs``
      - every register returns to its reset value; access in the first cycle after each
        of two hard resets
      - Resets; L5
-     - written, not yet run
+     - passing
    * - ``top_soft_reset_idle``
      - configuration kept, indices, counters and ``IRQ_STATUS`` cleared, after an idle
        block and after a completed slot; the ring restarts at index 0; two soft resets in
        a row; first access after each
      - Resets; L5
-     - written, not yet run
+     - passing
    * - ``top_cq_refused``
      - allocation count 25 (status 3), SLVERR on the descriptor read (status 2), an
        empty slot (status 0); nothing written but the three entries
      - Validation, Completion queue, Read errors
-     - written, not yet run
+     - passing
    * - ``top_malformed``
      - ten malformed allocations, one per rule; a report each with reason 1 to 5 and the
        slot's health mask, no LLR write, completion flag 5
      - Validation
-     - written, not yet run
+     - passing
    * - ``top_bad_header``
      - five slots with invalid headers: update symbols equal (24 allocations) and out of
        order, update count 3 and 0, update symbol 14; every well-formed allocation
        zero-filled exactly once over stale memory, including a range across a 4 KB
        boundary; reports with reason 22, a malformed allocation keeps reason 3; status 4
      - L4
-     - written, not yet run
+     - passing
    * - ``top_rejected``
      - a layer listed twice (reason 17, twice), pi/2-BPSK with two layers (18),
        transform precoding with two layers (19); zero-fill for the full count, per-layer
        zero counts, completion flag 4
      - Validation; second review case 5
-     - written, not yet run
+     - passing
    * - ``top_cq_full``
      - a two-entry queue with three slots: ``STATUS.CQ_WAIT`` while full, the third entry
        after ``CQ_HEAD`` moves, written over entry 0
      - Order where requests meet (completion queue full)
-     - written, not yet run
+     - passing
    * - ``top_conflict_zero_input``
      - a layer taken on an overlapping PRB (reason 16) beside two admitted allocations
        whose samples, estimates and noise variances are all zero; counts exact, no hang
      - Validation; invariant 4 (bad input)
-     - written, not yet run
+     - passing
+   * - ``top_soft_reset_mid``
+     - soft reset during the first reads and again with a zero-fill burst half sent and
+       about 20 reads outstanding, then the slot runs clean; every range written exactly
+       once after the last reset, nothing outside, rejected range zero
+     - L5, Resets
+     - failing: ``cm_ctl_sva`` ``a_release_normal0`` fires at the second reset
+   * - ``top_hard_reset_mid``
+     - the same with hard resets, registers programmed again after each
+     - L5, Resets
+     - passing
+   * - ``top_abort_bank_reuse``
+     - deadline abort of the first of three queued slots with PRBs in flight, the write
+       port at 30% and an estimate read failing; the third slot uses other layers and
+       addresses; exact counts in all three, reason 32 in the first slot's reports,
+       ``SLOTS_ABORTED`` 1. Deadlines from 700 to 6,000 cycles also passed
+     - L1, B2, second review case 3, corner case "abort while the write port stalls and
+       an estimate read fails"
+     - passing
 
 Generated tests
 ---------------
@@ -236,21 +262,6 @@ included. Scenarios marked "requested" are described below for the generator.
      - production size, 16 layers on 273 PRBs, ``E CYCLES 190000``
      - Throughput target, B1, B3
      - generator ready, not yet run
-   * - ``top_soft_reset_mid``
-     - ``soft_reset_mid`` (requested)
-     - soft reset with a write burst half sent and reads outstanding, then the slot rerun
-     - L5
-     - not yet written
-   * - ``top_hard_reset_mid``
-     - ``hard_reset_mid`` (requested)
-     - hard reset in mid-traffic, registers programmed again, the slot rerun
-     - L5, Resets
-     - not yet written
-   * - ``top_abort_bank_reuse``
-     - ``abort_bank_reuse`` (requested)
-     - abort with three PRBs in flight while a third descriptor waits
-     - L1, second review case 3
-     - not yet written
    * - ``top_stuck_antenna``
      - ``stuck_antenna`` (requested)
      - masked antenna stuck at full scale
@@ -281,7 +292,9 @@ Requested scenarios
 ~~~~~~~~~~~~~~~~~~~
 
 These describe what the generator must write. Host programs follow the generator's
-usual start (bases, sizes, ``IRQ_ENABLE``, ``ENABLE``, doorbell) unless stated.
+usual start (bases, sizes, ``IRQ_ENABLE``, ``ENABLE``, doorbell) unless stated. The
+hand-written reset and abort cases check counts, zero-fill and reports; the generated
+versions add exact LLR values.
 
 * ``soft_reset_mid``. One slot of 6 PRBs with 256QAM on all four layers, so the write
   port is busy. ``C WREADY 30`` keeps bursts half sent and ``C LAT 300 400`` keeps reads
@@ -330,8 +343,8 @@ Cover points
      - every generated test (memory model)
      - written
    * - 32 bursts outstanding on one read manager
-     - ``top_full_load``, ``top_back_to_back``
-     - not yet measured
+     - every generated test (``peak_outstanding_a`` and ``_b`` reach 32)
+     - hit
    * - Write burst crossing a 4 KB boundary split by the block
      - ``top_bad_header``
      - written
@@ -348,8 +361,9 @@ Cover points
      - every test, ``top_hard_reset_regs``, ``top_soft_reset_idle``
      - written
    * - Reset with a write burst half sent and reads outstanding
-     - ``top_soft_reset_mid``, ``top_hard_reset_mid``
-     - not yet written
+     - ``top_soft_reset_mid``, ``top_hard_reset_mid`` (11 beats sent, 21 and 33 reads
+       outstanding at the second reset)
+     - hit
 
 Design review findings
 ----------------------
@@ -368,7 +382,8 @@ Design review findings
    * - O4 expected power counts layers with data on the symbol
      - ``top_fault_scenario``, ``top_burst_256qam``
    * - L1 abort never drops a header or W set
-     - ``top_abort``, ``top_abort_bank_reuse``; the abort-to-idle proof
+     - ``top_abort``, ``top_abort_bank_reuse``, ``top_abort_bank_reuse_exact``; the
+       abort-to-idle proof
    * - L2 failing layer stays in A
      - ``top_identical_columns``
    * - L3 erased PRB inside a DFT-s-OFDM allocation
@@ -381,7 +396,7 @@ Design review findings
    * - B1 Cholesky pass latency
      - ``top_full_load`` cycle count; the unit testbench of ``cm_chol``
    * - B2 zero-fill in the background
-     - ``top_abort``
+     - ``top_abort``, ``top_abort_bank_reuse``
    * - B3 one read per sample ring
      - ``top_full_load`` cycle count
    * - B4 update symbols 1 and 2
