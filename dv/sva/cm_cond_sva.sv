@@ -5,41 +5,43 @@ module cm_cond_sva #(
     parameter integer ANTENNAS = 64,
     parameter integer INFO_W   = 135
 ) (
-    input wire                        clk,
-    input wire                        rst_n,
-    input wire                        ctl_clear,
-    input wire                        fet_est_valid,
-    input wire                        fet_est_ready,
-    input wire [                 1:0] fet_est_kind,
-    input wire [               255:0] fet_est_hdr,
-    input wire [      8*ANTENNAS-1:0] fet_est_data,
-    input wire                        fet_smp_valid,
-    input wire                        fet_smp_ready,
-    input wire [                 1:0] fet_smp_kind,
-    input wire [               255:0] fet_smp_hdr,
-    input wire [      8*ANTENNAS-1:0] fet_smp_data,
-    input wire                        cond_smp_valid,
-    input wire                        cond_smp_ready,
-    input wire [                 1:0] cond_smp_kind,
-    input wire [               255:0] cond_smp_hdr,
-    input wire [                 7:0] cond_smp_sexp,
-    input wire [                31:0] cond_smp_epow,
-    input wire [      8*ANTENNAS-1:0] cond_smp_data,
-    input wire                        cond_hset_valid,
-    input wire                        cond_hset_ready,
-    input wire [          INFO_W-1:0] cond_hset_info,
-    input wire [        LAYERS*8-1:0] cond_hset_dexp,
-    input wire                        sol_hset_free,
-    input wire [                 2:0] sol_hset_free_idx,
-    input wire                        cond_rpt_valid,
-    input wire                        cond_rpt_ready,
-    input wire [               255:0] cond_rpt_hdr,
-    input wire [                63:0] cond_rpt_dead,
-    input wire [                 7:0] hset_busy,
-    input wire                        hset_alloc,
-    input wire [                 2:0] hset_alloc_idx,
-    input wire                        hwr_en,
-    input wire [                 2:0] hwr_set
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  ctl_clear,
+    input wire                  fet_est_valid,
+    input wire                  fet_est_ready,
+    input wire [           1:0] fet_est_kind,
+    input wire [         255:0] fet_est_hdr,
+    input wire [8*ANTENNAS-1:0] fet_est_data,
+    input wire                  fet_smp_valid,
+    input wire                  fet_smp_ready,
+    input wire [           1:0] fet_smp_kind,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [         255:0] fet_smp_hdr,        // symbol map only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [8*ANTENNAS-1:0] fet_smp_data,
+    input wire                  cond_smp_valid,
+    input wire                  cond_smp_ready,
+    input wire [           1:0] cond_smp_kind,
+    input wire [         255:0] cond_smp_hdr,
+    input wire [           7:0] cond_smp_sexp,
+    input wire [          31:0] cond_smp_epow,
+    input wire [8*ANTENNAS-1:0] cond_smp_data,
+    input wire                  cond_hset_valid,
+    input wire                  cond_hset_ready,
+    input wire [    INFO_W-1:0] cond_hset_info,
+    input wire [  LAYERS*8-1:0] cond_hset_dexp,
+    input wire                  sol_hset_free,
+    input wire [           2:0] sol_hset_free_idx,
+    input wire                  cond_rpt_valid,
+    input wire                  cond_rpt_ready,
+    input wire [         255:0] cond_rpt_hdr,
+    input wire [          63:0] cond_rpt_dead,
+    input wire [           7:0] hset_busy,
+    input wire                  hset_alloc,
+    input wire [           2:0] hset_alloc_idx,
+    input wire                  hwr_en,
+    input wire [           2:0] hwr_set
 );
 
   localparam integer NL = LAYERS;
@@ -83,13 +85,17 @@ module cm_cond_sva #(
   reg [3:0] pend_wr_q;
   reg set_second_q;
 
-  wire [255:0] pend_hdr = pend_hdr_q[pend_rd_q];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [255:0] pend_hdr = pend_hdr_q[pend_rd_q];  // only a few fields are compared
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] pend_umask = pend_hdr[HDR_UPD_LO+:2];
   wire pend_two = pend_umask == 2'b11;
   wire exp_upd = set_second_q ? 1'b1 : !pend_umask[0];
   wire [15:0] exp_seq = pend_hdr[HDR_WSEQ_LO+:16] + {15'd0, set_second_q};
   wire [1:0] head_umask = fet_est_hdr[HDR_UPD_LO+:2];
-  wire [8:0] head_beats = (head_umask[0] + head_umask[1]) * REC_BEATS;
+  wire [8:0] rec_beats = REC_BEATS[8:0];
+  wire [8:0] head_beats = (head_umask == 2'b11) ? {rec_beats[7:0], 1'b0} :
+      ((head_umask == 2'b00) ? 9'd0 : rec_beats);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,22 +222,43 @@ module cm_cond_sva #(
   a_smp_hold :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
       (cond_smp_valid && !cond_smp_ready) |=>
-      (cond_smp_valid && $stable(cond_smp_kind) && $stable(cond_smp_data) && $stable(cond_smp_sexp)
-      && $stable(cond_smp_epow) && $stable(cond_smp_hdr)));
+      (cond_smp_valid && $stable(
+      cond_smp_kind
+  ) && $stable(
+      cond_smp_data
+  ) && $stable(
+      cond_smp_sexp
+  ) && $stable(
+      cond_smp_epow
+  ) && $stable(
+      cond_smp_hdr
+  )));
   a_hset_hold :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
       (cond_hset_valid && !cond_hset_ready) |=>
-      (cond_hset_valid && $stable(cond_hset_info) && $stable(cond_hset_dexp)));
+      (cond_hset_valid && $stable(
+      cond_hset_info
+  ) && $stable(
+      cond_hset_dexp
+  )));
   a_rpt_hold :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
       (cond_rpt_valid && !cond_rpt_ready) |=>
-      (cond_rpt_valid && $stable(cond_rpt_hdr) && $stable(cond_rpt_dead)));
+      (cond_rpt_valid && $stable(
+      cond_rpt_hdr
+  ) && $stable(
+      cond_rpt_dead
+  )));
   a_in_est_hold :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
-      (fet_est_valid && !fet_est_ready) |=> (fet_est_valid && $stable(fet_est_data)));
+      (fet_est_valid && !fet_est_ready) |=> (fet_est_valid && $stable(
+      fet_est_data
+  )));
   a_in_smp_hold :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
-      (fet_smp_valid && !fet_smp_ready) |=> (fet_smp_valid && $stable(fet_smp_data)));
+      (fet_smp_valid && !fet_smp_ready) |=> (fet_smp_valid && $stable(
+      fet_smp_data
+  )));
 
   // COUNTS PER PRB
   a_est_kind :

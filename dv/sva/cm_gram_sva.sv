@@ -25,9 +25,11 @@ module cm_gram_sva #(
 );
 
   localparam integer NL = LAYERS;
-  localparam integer NA = ANTENNAS;
+  localparam integer LAST_ROW_I = ANTENNAS - 1;
   localparam integer ANT_W = $clog2(ANTENNAS);
   localparam integer ERASE_BIT = 3 + 27;  // tag erase bit inside the set record
+  localparam [7:0] LAST_ITEM = LAYERS[7:0];
+  localparam [ANT_W:0] LAST_ROW = LAST_ROW_I[ANT_W:0];
   localparam [1:0] KIND_HEAD = 2'd0;
   localparam [1:0] KIND_DATA = 2'd2;
 
@@ -57,18 +59,18 @@ module cm_gram_sva #(
       taken_count_q <= 3'd0;
     end else begin
       if (a_take) begin
-        item_q <= (item_q == NL) ? 8'd0 : item_q + 8'd1;
+        item_q <= (item_q == LAST_ITEM) ? 8'd0 : item_q + 8'd1;
       end
       if (gram_hrd_en) begin
-        reading_q <= (row_q != NA - 1);
-        row_q     <= (row_q == NA - 1) ? {(ANT_W + 1) {1'b0}} : row_q + 1'b1;
+        reading_q <= (row_q != LAST_ROW);
+        row_q     <= (row_q == LAST_ROW) ? {(ANT_W + 1) {1'b0}} : row_q + 1'b1;
         row_set_q <= gram_hrd_set;
       end
       case ({
-        set_take, a_take && (item_q == NL)
+        set_take, a_take && (item_q == LAST_ITEM)
       })
         2'b10: begin
-          taken_q[taken_count_q] <= cond_hset_info;
+          taken_q[taken_count_q[1:0]] <= cond_hset_info;
           taken_count_q <= taken_count_q + 3'd1;
         end
         2'b01: begin
@@ -81,7 +83,7 @@ module cm_gram_sva #(
           taken_q[0] <= taken_q[1];
           taken_q[1] <= taken_q[2];
           taken_q[2] <= taken_q[3];
-          taken_q[taken_count_q-3'd1] <= cond_hset_info;
+          taken_q[taken_count_q[1:0]-2'd1] <= cond_hset_info;
         end
         default: begin
         end
@@ -108,20 +110,42 @@ module cm_gram_sva #(
   a_a_hold :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
       (gram_a_valid && !(gram_a_ready && sol_adv)) |=>
-      (gram_a_valid && $stable(gram_a_kind) && $stable(gram_a_info) && $stable(gram_a_data)
-      && $stable(gram_a_dexp) && $stable(gram_a_load)));
+      (gram_a_valid && $stable(
+      gram_a_kind
+  ) && $stable(
+      gram_a_info
+  ) && $stable(
+      gram_a_data
+  ) && $stable(
+      gram_a_dexp
+  ) && $stable(
+      gram_a_load
+  )));
 
   // FREEZE
   a_freeze_reads :
   assert property (@(posedge clk) disable iff (!rst_n) !sol_adv |-> !gram_hrd_en);
   a_freeze_outputs :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
-      !sol_adv |=> ($stable(gram_a_valid) && $stable(gram_a_kind) && $stable(gram_a_data)
-      && $stable(gram_a_info)));
+      !sol_adv |=> ($stable(
+      gram_a_valid
+  ) && $stable(
+      gram_a_kind
+  ) && $stable(
+      gram_a_data
+  ) && $stable(
+      gram_a_info
+  )));
   a_freeze_outputs_f :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
-      ($past(!sol_adv) && $past(rst_n) && !$past(ctl_clear)) ? (gram_a_valid == $past(gram_a_valid))
-      : 1'b1);
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q) ($past(
+      !sol_adv
+  ) && $past(
+      rst_n
+  ) && !$past(
+      ctl_clear
+  )) ? (gram_a_valid == $past(
+      gram_a_valid
+  )) : 1'b1);
 
   // ITEM COUNTS
   a_kind_order :
