@@ -1,5 +1,3 @@
-// Bound checker of cm_fetch: AXI read address rules, ID uniqueness, ring ownership,
-// per-PRB item counts and stream handshakes.
 module cm_fetch_sva #(
     parameter integer LAYERS = 16,
     parameter integer ANTENNAS = 64,

@@ -1,5 +1,4 @@
-// Read front end: three AXI4 read managers, the sample and estimate rings, clip counts
-// and the two PRB-framed streams to conditioning.
+// Read front end of the detector, from PRB commands to the sample and estimate streams.
 module cm_fetch #(
     parameter integer LAYERS = 16,
     parameter integer ANTENNAS = 64,

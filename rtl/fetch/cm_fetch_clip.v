@@ -1,5 +1,4 @@
-// Clip counters: full-scale I and Q mantissas per antenna and PRB context, counted as
-// sample beats land on the two sample managers.
+// Full-scale mantissa counters per PRB context and antenna.
 module cm_fetch_clip #(
     parameter integer ANTENNAS = 64,
     parameter integer CTX_W = 3,

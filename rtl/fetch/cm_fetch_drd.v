@@ -1,4 +1,4 @@
-// Descriptor and mask reads on manager C, returned in order with zero fill after a timeout.
+// Descriptor and mask reads on manager C, returned in order.
 module cm_fetch_drd #(
     parameter integer ANTENNAS = 64,
     parameter integer ADDR_W   = 40

@@ -1,4 +1,4 @@
-// Estimate stream emitter: head with the final clip mask, then each used record in order.
+// Estimate stream emitter behind the estimate ring.
 module cm_fetch_est_out #(
     parameter integer LAYERS = 16,
     parameter integer ANTENNAS = 64,

@@ -1,5 +1,4 @@
-// Read planner: walks accepted PRBs in order and queues one job per PRB-symbol on the
-// sample managers and one per used update on the estimate manager.
+// Read planner that turns each accepted PRB into ring jobs.
 module cm_fetch_plan #(
     parameter integer LAYERS = 16,
     parameter integer ANTENNAS = 64,

@@ -1,4 +1,4 @@
-// AXI4 read manager with an ID free list, one tracker entry per ID and a timeout scan.
+// AXI4 read manager with an ID free list, trackers and a timeout scan.
 module cm_fetch_rdm #(
     parameter integer ANTENNAS = 64,
     parameter integer RING_DEPTH = 1280,

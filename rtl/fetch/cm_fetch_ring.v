@@ -1,5 +1,4 @@
-// Reorder ring: space reserved at issue, beats written where their tracker points,
-// read in order and freed behind the reader.
+// Reorder ring with reservation at issue and in-order reading.
 module cm_fetch_ring #(
     parameter integer ANTENNAS = 64,
     parameter integer DEPTH = 1280,

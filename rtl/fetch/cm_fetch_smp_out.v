@@ -1,4 +1,4 @@
-// Sample stream emitter: one in-order reader over both sample rings, framed by PRB.
+// Sample stream emitter behind the two sample rings.
 module cm_fetch_smp_out #(
     parameter integer ANTENNAS = 64,
     parameter integer CTX_W = 3,

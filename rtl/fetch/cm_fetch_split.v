@@ -1,5 +1,4 @@
-// Job splitter: reserves ring space for a job and cuts it into bursts of at most 256
-// beats that never cross a 4 KB page.
+// Job splitter that cuts ring jobs into page-bounded bursts.
 module cm_fetch_split #(
     parameter integer ANTENNAS = 64,
     parameter integer RING_DEPTH = 1280,

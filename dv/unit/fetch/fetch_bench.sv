@@ -1,6 +1,3 @@
-// Self-checking bench of cm_fetch: three AXI read responders with random latency, order
-// and faults, a PRB command driver over a fake table bank, and checkers of both streams
-// and of descriptor reads. Expected items come from the memory layouts, not the design.
 module fetch_bench #(
     parameter integer LAYERS = 4,
     parameter integer ANTENNAS = 8,

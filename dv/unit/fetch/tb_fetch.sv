@@ -1,4 +1,3 @@
-// Unit testbench tops of cm_fetch at the small and the production size.
 module tb_fetch_small;
   fetch_bench #(
       .LAYERS  (4),
