@@ -316,10 +316,12 @@ module cm_comb #(
 
   wire abort_now = ctl_abort[hdr_q[CM_HDR_BANK]];
   reg [LAYERS-1:0] sym_layers;
+  reg [15:0] layer_symbols;
 
   always @(*) begin
     for (k = 0; k < LAYERS; k = k + 1) begin
-      sym_layers[k] = layer_bitmap_q[14*k+{28'd0, next_sym_q}];
+      layer_symbols = {2'b00, layer_bitmap_q[14*k+:14]};
+      sym_layers[k] = layer_symbols[next_sym_q];
     end
   end
 

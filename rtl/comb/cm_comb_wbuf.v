@@ -77,16 +77,28 @@ module cm_comb_wbuf #(
     end
   endgenerate
 
-  integer i;
+  // BEAT READ
+  // Each antenna slot of a beat picks one of eight columns ({set, beat}), and the choice
+  // is registered, so the multipliers see no mux in front of them.
+  wire [2:0] rd_pick = {rd_set, rd_beat};
 
-  // One beat's columns are registered, so the multipliers see no mux in front of them.
-  always @(posedge clk) begin
-    if (rd_enable) begin
-      for (i = 0; i < PER_BEAT; i = i + 1) begin
-        rd_coef[COL_W*i+:COL_W] <= column[rd_set*ANTENNAS+rd_beat*PER_BEAT+i];
+  genvar i;
+  genvar j;
+  generate
+    for (i = 0; i < PER_BEAT; i = i + 1) begin : g_slot
+      wire [COL_W-1:0] choice[0:7];
+
+      for (j = 0; j < 8; j = j + 1) begin : g_choice
+        assign choice[j] = column[(j/4)*ANTENNAS+(j%4)*PER_BEAT+i];
+      end
+
+      always @(posedge clk) begin
+        if (rd_enable) begin
+          rd_coef[COL_W*i+:COL_W] <= choice[rd_pick];
+        end
       end
     end
-  end
+  endgenerate
 
   // SCALARS AND TAGS
   reg [LAYERS*CM_SC_W-1:0] scal_q[0:1];  // two entries, kept in flops

@@ -66,13 +66,15 @@ module cm_demap_llr (
   reg [3:0] qm_s2;
   reg [3:0] qm_s3;
   reg [3:0] qm_s4;
+  reg [3:0] qm_s5;
   reg [15:0] mult_s1;
   reg [15:0] mult_s2;
   reg [SHIFT_W-1:0] shift_s1;
   reg [SHIFT_W-1:0] shift_s2;
   reg [SHIFT_W-1:0] shift_s3;
-  reg [4:1] zero_s;
-  reg [4:1] live_s;
+  reg [SHIFT_W-1:0] shift_s4;
+  reg [5:1] zero_s;
+  reg [5:1] live_s;
 
   wire signed [CM_DM_U_W-1:0] u_i = in_u_i;
   wire signed [CM_DM_U_W-1:0] u_q = in_u_q;
@@ -86,18 +88,21 @@ module cm_demap_llr (
       qm_s2       <= qm_s1;
       qm_s3       <= qm_s2;
       qm_s4       <= qm_s3;
+      qm_s5       <= qm_s4;
       mult_s1     <= in_mult;
       mult_s2     <= mult_s1;
       shift_s1    <= shift_total;
       shift_s2    <= shift_s1;
       shift_s3    <= shift_s2;
-      zero_s      <= {zero_s[3:1], in_zero};
-      live_s      <= {live_s[3:1], in_live};
+      shift_s4    <= shift_s3;
+      zero_s      <= {zero_s[4:1], in_zero};
+      live_s      <= {live_s[4:1], in_live};
     end
   end
 
   wire is_bpsk = (mod_s1 == CM_MOD_PI2BPSK);
-  wire signed [16:0] mult_signed = {1'b0, mult_s2};
+  wire signed [8:0] mult_low = {1'b0, mult_s2[7:0]};
+  wire signed [8:0] mult_high = {1'b0, mult_s2[15:8]};
   wire [BITS-1:0] sat_bits;
   wire [BITS-1:0] bit_used;
   wire [7:0] llr_byte[0:BITS-1];
@@ -146,45 +151,51 @@ module cm_demap_llr (
         end
       end
 
-      // stage 3: requantization product, doubled for the rounding step
-      reg signed  [CM_DM_P_W-1:0] prod_s3;
-      wire signed [CM_DM_P_W-2:0] product = diff_s2 * mult_signed;
+      // stages 3 and 4: requantization product in two halves, doubled for the rounding
+      reg signed  [CM_DM_D_W+8:0] low_s3;
+      reg signed  [CM_DM_D_W+7:0] high_s3;  // |D| < 2^25 and the high byte < 2^8
+      reg signed  [CM_DM_P_W-1:0] prod_s4;
+      wire signed [CM_DM_D_W+8:0] low = diff_s2 * mult_low;
+      wire signed [CM_DM_D_W+7:0] high = diff_s2 * mult_high;
 
       always @(posedge clk) begin
         if (enable) begin
-          prod_s3 <= {product, 1'b0};
+          low_s3 <= low;
+          high_s3 <= high;
+          prod_s4 <= {high_s3[CM_DM_P_W-10:0], 9'd0}
+              + {{(CM_DM_P_W - CM_DM_D_W - 10) {low_s3[CM_DM_D_W+8]}}, low_s3, 1'b0};
         end
       end
 
-      // stage 4: floor shift and clip, so (q + 1) >> 1 rounds half up
-      reg signed [Q_W-1:0] half_s4;
-      reg sat_s4;
-      wire signed [CM_DM_P_W-1:0] shifted = prod_s3 >>> shift_s3;
+      // stage 5: floor shift and clip, so (q + 1) >> 1 rounds half up
+      reg signed [Q_W-1:0] half_s5;
+      reg sat_s5;
+      wire signed [CM_DM_P_W-1:0] shifted = prod_s4 >>> shift_s4;
       wire over = (shifted > HALF_HI);
       wire under = (shifted < HALF_LO);
 
       always @(posedge clk) begin
         if (enable) begin
-          half_s4 <= over ? HALF_HI[Q_W-1:0] : under ? HALF_LO[Q_W-1:0] : shifted[Q_W-1:0];
-          sat_s4  <= over || under;
+          half_s5 <= over ? HALF_HI[Q_W-1:0] : under ? HALF_LO[Q_W-1:0] : shifted[Q_W-1:0];
+          sat_s5  <= over || under;
         end
       end
 
-      // stage 5 input: round half up, the result lies in [-127, 127]
+      // stage 6 input: round half up, the result lies in [-127, 127]
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [Q_W-1:0] rounded = (half_s4 + 10'sd1) >>> 1;
+      wire signed [Q_W-1:0] rounded = (half_s5 + 10'sd1) >>> 1;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign bit_used[g] = live_s[4] && !zero_s[4] && (g < qm_s4);
-      assign sat_bits[g] = bit_used[g] && sat_s4;
+      assign bit_used[g] = live_s[5] && !zero_s[5] && (g < qm_s5);
+      assign sat_bits[g] = bit_used[g] && sat_s5;
       assign llr_byte[g] = bit_used[g] ? rounded[7:0] : 8'd0;
     end
   endgenerate
 
-  // STAGE 5: BYTES AND COUNTS
-  reg [63:0] llr_s5;
-  reg [3:0] sat_count_s5;
-  reg [3:0] zero_count_s5;
+  // STAGE 6: BYTES AND COUNTS
+  reg [63:0] llr_s6;
+  reg [3:0] sat_count_s6;
+  reg [3:0] zero_count_s6;
 
   wire [3:0] sat_sum = {3'd0, sat_bits[0]} + {3'd0, sat_bits[1]} + {3'd0, sat_bits[2]}
       + {3'd0, sat_bits[3]} + {3'd0, sat_bits[4]} + {3'd0, sat_bits[5]} + {3'd0, sat_bits[6]}
@@ -192,7 +203,7 @@ module cm_demap_llr (
 
   always @(posedge clk) begin
     if (enable) begin
-      llr_s5 <= {
+      llr_s6 <= {
         llr_byte[7],
         llr_byte[6],
         llr_byte[5],
@@ -202,13 +213,13 @@ module cm_demap_llr (
         llr_byte[1],
         llr_byte[0]
       };
-      sat_count_s5 <= sat_sum;
-      zero_count_s5 <= (live_s[4] && zero_s[4]) ? qm_s4 : 4'd0;
+      sat_count_s6 <= sat_sum;
+      zero_count_s6 <= (live_s[5] && zero_s[5]) ? qm_s5 : 4'd0;
     end
   end
 
-  assign out_llr        = llr_s5;
-  assign out_sat_count  = sat_count_s5;
-  assign out_zero_count = zero_count_s5;
+  assign out_llr        = llr_s6;
+  assign out_sat_count  = sat_count_s6;
+  assign out_zero_count = zero_count_s6;
 
 endmodule

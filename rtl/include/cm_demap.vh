@@ -23,7 +23,7 @@ localparam integer CM_DM_TSUM_W = 37;  // distance sum of a 3,276-RE chunk
 
 // PIPELINE DEPTHS
 localparam integer CM_DM_GRID_LAT = 7;
-localparam integer CM_DM_LLR_LAT = 5;
+localparam integer CM_DM_LLR_LAT = 6;
 
 // PER-LAYER GRID RECORD IN THE SYMBOL BUFFER {level_q, level_i, u_q, u_i}
 localparam integer CM_DM_REC_W = 2 * CM_DM_U_W + 2 * CM_DM_LEVEL_W;
