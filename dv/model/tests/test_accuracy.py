@@ -103,3 +103,44 @@ def test_ber_within_5_percent(snr_db):
             checked += 1
             assert abs(errors_int - errors_double) <= 0.05 * errors_double, (mod, errors_int, errors_double, bits)
     assert checked or snr_db >= 10
+
+
+def fault_slot(seed):
+    """The fault scenario at the small size: BER of the integer model and of the double model
+    that knows the faulty antennas and the burst power."""
+    params = lay.SMALL
+    slot = lay.Slot(slot_id=0x700, nupd=1, s0=2, allocs=[
+        gen_case.alloc_at(0, 0, 0, 6, [0], lay.MOD_QPSK, gen_case.DATA13),
+        gen_case.alloc_at(0, 1, 0, 6, [1], lay.MOD_QAM16, gen_case.DATA13),
+    ])
+    gen_case.place_slot(slot, 0)
+    result = lay.validate(slot, params)
+    rng = np.random.default_rng(seed)
+    cfg = chan.SlotConfig(snr_db=5.0, dead_antennas=(2, 3), junk_antennas=(0, 1), clip_antennas=(4, 5),
+                          clip_fraction=0.3, burst=(5, lambda p: p % 4 == 0, 20.0))
+    front, estimates, signal = chan.synthesize(params, slot, result, cfg, rng)
+    inputs = flt.SlotInputs(params, slot, front, estimates, health=0b11)
+    int_llr, stats, _, flags = ci.run_slot(inputs, result)
+    known = {p: np.array([a < 6 for a in range(8)]) for p in range(6)}
+    override = {key: 1 + 10 ** 2.0 for key in signal.burst_keys}
+    _, soft, _ = flt.run_slot(inputs, result, noise_override=override, known_mask=known)
+    out = {}
+    for index in int_llr:
+        bits = signal.bits[index]
+        out[index] = (flt.ber(int_llr[index], bits) * len(bits), flt.ber(soft[index], bits) * len(bits), len(bits))
+    return out, stats, flags
+
+
+def test_fault_scenario_ber_within_10_percent():
+    totals = {}
+    for seed in (1, 2, 3):
+        out, stats, flags = fault_slot(seed)
+        for index, (ei, ed, n) in out.items():
+            old = totals.get(index, (0.0, 0.0, 0))
+            totals[index] = (old[0] + ei, old[1] + ed, old[2] + n)
+        # every fault shows up: clip and dead flags on every PRB, bursts counted
+        assert all(flags[p][0] == 0b110000 and flags[p][1] == 0b1100 for p in flags)
+        assert all(st.power + st.distance > 0 for st in stats.values())
+    for index, (errors_int, errors_double, bits) in totals.items():
+        assert errors_double >= 100
+        assert abs(errors_int - errors_double) <= 0.10 * errors_double, (index, errors_int, errors_double, bits)
