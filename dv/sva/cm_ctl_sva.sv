@@ -139,6 +139,9 @@ module cm_ctl_sva #(
   assign release_ok[1] = (ack_seen_q[1] || wr_abort_ack[1]) && (issued_q[1] == retired_q[1]) &&
       !tpd_bank_busy[1];
 
+  // Multi-cycle properties run in simulation; proofs take the one-expression forms below.
+`ifndef FORMAL
+
   // AXI4-LITE HANDSHAKES
   a_axil_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |->
@@ -282,6 +285,8 @@ module cm_ctl_sva #(
   a_cqe_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_cqe_valid |-> ctl_cqe_addr[4:0] == 5'd0);
 
+`endif
+
   // ONE-EXPRESSION FORMS FOR PROOFS
   f_cmd_not_aborted :
   assert property (@(posedge clk) !rst_n || !(ctl_cmd_valid && ctl_abort[cmd_bank]));
@@ -296,6 +301,21 @@ module cm_ctl_sva #(
   assert property (@(posedge clk) !rst_n || !ctl_cmd_valid || (slot_open_q[cmd_bank] &&
       live[cmd_bank]));
 
+`ifdef FORMAL
+  // Proofs start in reset.
+  reg formal_first_q = 1'b1;
+
+  always @(posedge clk) begin
+    formal_first_q <= 1'b0;
+  end
+
+  always @(*) begin
+    if (formal_first_q) begin
+      assume (!rst_n);
+    end
+  end
+`else
+
   // COVER
   c_abort :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(ctl_abort[0]));
@@ -303,6 +323,8 @@ module cm_ctl_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) ctl_cmd_valid && !ctl_cmd_ready);
   c_both_live :
   cover property (@(posedge clk) disable iff (!rst_n) live == 2'b11);
+
+`endif
 
 endmodule
 
