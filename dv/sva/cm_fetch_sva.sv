@@ -1,3 +1,5 @@
+// The checker samples rst_n in its disable conditions as well as its own reset.
+/* verilator lint_off SYNCASYNCNET */
 module cm_fetch_sva #(
     parameter integer LAYERS = 16,
     parameter integer ANTENNAS = 64,
@@ -59,11 +61,27 @@ module cm_fetch_sva #(
     input wire [8*ANTENNAS-1:0] fet_est_data
 );
 
+  // Shared constant files, of which the checker uses a few names.
+  /* verilator lint_off UNUSEDPARAM */
   `include "cm_defs.vh"
   `include "cm_fetch.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  wire unused_prbs = PRBS[0];
 
   localparam integer REC_BEATS = 4 * LAYERS + LAYERS / 2 + 2;
   localparam integer BEAT_BYTES = ANTENNAS;
+  localparam integer SIZE_CODE = $clog2(BEAT_BYTES);
+  localparam [2:0] AR_SIZE = SIZE_CODE[2:0];
+  localparam [39:0] BEAT_MASK = {8'd0, BEAT_BYTES - 1};
+  localparam [12:0] BEAT_BYTES13 = BEAT_BYTES[12:0];
+
+  function automatic bit in_window(input int waddr, input int read_ptr, input int free,
+                                   input int depth);
+    int held = depth - free;
+    int span = (waddr >= read_ptr) ? waddr - read_ptr : waddr + depth - read_ptr;
+    return span < held;
+  endfunction
 
   default clocking cb @(posedge clk);
   endclocking
@@ -75,11 +93,11 @@ module cm_fetch_sva #(
         m_axi_``M``_arvalid && $stable({m_axi_``M``_arid, m_axi_``M``_araddr, m_axi_``M``_arlen})); \
     ar_page_``M : assert property (@(posedge clk) disable iff (!rst_n) \
         !m_axi_``M``_arvalid || ({1'b0, m_axi_``M``_araddr[11:0]} + \
-        (({5'd0, m_axi_``M``_arlen} + 13'd1) * BEAT_BYTES[12:0]) <= 13'd4096)); \
+        (({5'd0, m_axi_``M``_arlen} + 13'd1) * BEAT_BYTES13) <= 13'd4096)); \
     ar_align_``M : assert property (@(posedge clk) disable iff (!rst_n) \
-        !m_axi_``M``_arvalid || (m_axi_``M``_araddr % BEAT_BYTES == 0)); \
+        !m_axi_``M``_arvalid || ((m_axi_``M``_araddr & BEAT_MASK) == 40'd0)); \
     ar_form_``M : assert property (m_axi_``M``_arvalid |-> (m_axi_``M``_arburst == 2'b01) && \
-        (m_axi_``M``_arsize == $clog2(BEAT_BYTES))); \
+        (m_axi_``M``_arsize == AR_SIZE)); \
     ar_quiet_``M : assert property (ctl_quiesce && !m_axi_``M``_arvalid |=> !m_axi_``M``_arvalid);
 
   `CM_FETCH_AR_CHECKS(a)
@@ -121,15 +139,12 @@ module cm_fetch_sva #(
   // A write lands only in the reserved, unread window of its ring, and a reservation
   // never exceeds the free space.
   `define CM_FETCH_RING_CHECKS(R, DEPTH) \
-    wire [11:0] R``_held = DEPTH - R.free_q; \
-    wire [11:0] R``_dist = (R.waddr >= R.read_ptr_q) ? (R.waddr - R.read_ptr_q) : \
-        (R.waddr + DEPTH - R.read_ptr_q); \
     ring_window_``R : assert property (@(posedge clk) disable iff (!rst_n) \
-        !R.we || (R``_dist < R``_held)); \
+        !R.we || in_window(int'(R.waddr), int'(R.read_ptr_q), int'(R.free_q), DEPTH)); \
     ring_reserve_``R : assert property (@(posedge clk) disable iff (!rst_n) \
-        !R.resv_valid || ({3'd0, R.resv_beats} <= R.free_q)); \
+        !R.resv_valid || (int'(R.resv_beats) <= int'(R.free_q))); \
     ring_read_``R : assert property (@(posedge clk) disable iff (!rst_n) \
-        !R.re || (R.free_q < DEPTH));
+        !R.re || (int'(R.free_q) < DEPTH));
 
   `CM_FETCH_RING_CHECKS(u_ring_a, CM_FET_SRING_DEPTH)
   `CM_FETCH_RING_CHECKS(u_ring_b, CM_FET_SRING_DEPTH)
@@ -163,7 +178,11 @@ module cm_fetch_sva #(
   wire [1:0] est_upd = fet_est_hdr[CM_HDR_UPD_LO+:2];
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n || ctl_clear) begin
+    if (!rst_n) begin
+      smp_left_q <= 10'd0;
+      smp_beat_q <= 6'd0;
+      est_left_q <= 9'd0;
+    end else if (ctl_clear) begin
       smp_left_q <= 10'd0;
       smp_beat_q <= 6'd0;
       est_left_q <= 9'd0;
