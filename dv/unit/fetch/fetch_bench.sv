@@ -581,9 +581,10 @@ module fetch_bench #(
 
   // STREAM READY
   bit ready_full = 0;
+  bit est_hold = 0;
   always @(posedge clk) begin
     fet_smp_ready <= ready_full || ($urandom_range(0, 99) < 75);
-    fet_est_ready <= ready_full || ($urandom_range(0, 99) < 75);
+    fet_est_ready <= !est_hold && (ready_full || ($urandom_range(0, 99) < 75));
   end
 
   // HANDSHAKE COUNTS SEEN AT THE PORTS
@@ -736,9 +737,14 @@ module fetch_bench #(
       gap = (first_at_once && k == 0) ? 0 : $urandom_range(0, full_load ? 0 : 40);
       if (sent == abort_after || sent == quiesce_after || gap > 0) ctl_cmd_valid <= 1'b0;
       if (sent == abort_after) begin
+        // The estimate stream is held first, so some PRBs have left on the sample stream
+        // only when the abort comes; their estimate heads must not change.
+        est_hold = 1;
+        repeat ($urandom_range(300, 1500)) @(posedge clk);
         ctl_abort[bank] <= 1'b1;
         slot_of_abort = s;
         repeat ($urandom_range(0, 200)) @(posedge clk);
+        est_hold = 0;
       end
       if (sent == quiesce_after) return;
       repeat (gap) @(posedge clk);
