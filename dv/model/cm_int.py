@@ -648,6 +648,17 @@ def run_slot(inputs, result, burst_thresh=0x2000, evm_thresh=0x4000, keep=None):
             x = combine(wset, s, sexp, tp_layers)
             sym_erased = erased or wset.erased
             burst = False if sym_erased else power_burst(s, sexp, epow, burst_thresh)
+
+            # distance check of every live CP-OFDM layer, flagged once per PRB-symbol
+            fired = {}
+            for layer, owner in cmd.owner.items():
+                alloc = slot.allocs[owner]
+                if alloc.tp or not (alloc.bitmap >> symbol) & 1 or sym_erased or (wset.drop >> layer) & 1:
+                    continue
+                fired[layer] = distance_burst(x[:, layer], alloc.mod, np.arange(12), wset.llr_mult[layer],
+                                              wset.llr_shift[layer], evm_thresh)
+            symbol_distance = any(fired.values())
+
             for index in sorted(set(cmd.owner.values())):
                 alloc = slot.allocs[index]
                 if not (alloc.bitmap >> symbol) & 1:
@@ -662,23 +673,19 @@ def run_slot(inputs, result, burst_thresh=0x2000, evm_thresh=0x4000, keep=None):
                     continue
                 start = lay.chunk_address(alloc, j, cmd.prb) - alloc.llr_base
                 chunk = np.zeros((12, alloc.nu, qm), np.int64)
-                any_distance = False
                 if burst:
                     st.power += 1
+                if symbol_distance:
+                    st.distance += 1
                 for position, layer in enumerate(alloc.layers[:alloc.nu]):
                     if sym_erased or (wset.drop >> layer) & 1:
                         st.zero[position] += 12 * qm
                         continue
                     mult, shift = wset.llr_mult[layer], wset.llr_shift[layer]
-                    index_in_seq = np.arange(12)
-                    dist = distance_burst(x[:, layer], alloc.mod, index_in_seq, mult, shift, evm_thresh)
-                    any_distance |= dist
-                    d = distances(x[:, layer], alloc.mod, index_in_seq)
-                    values, saturated = requantize(d, mult, shift, burst or dist)
+                    d = distances(x[:, layer], alloc.mod, np.arange(12))
+                    values, saturated = requantize(d, mult, shift, burst or fired[layer])
                     chunk[:, position, :] = values
                     st.sat[position] += int(saturated.sum())
-                if any_distance:
-                    st.distance += 1
                 flat = chunk.reshape(-1)
                 llrs[index][start:start + flat.size] = flat
     if keep is not None:

@@ -483,7 +483,26 @@ def scenario_full_load_prod(case, rng):
     build(case, [SlotPlan(slot, 0, chan.SlotConfig(snr_db=10.0))], rng)
 
 
+def scenario_corners(case, rng):
+    # identical columns, a zero and a full-scale noise code, then only two live antennas for four layers
+    first = lay.Slot(slot_id=0x900, nupd=1, s0=2, allocs=[
+        alloc_at(0, 0, 0, 6, [0, 1], lay.MOD_QAM16, DATA13),
+        alloc_at(0, 1, 0, 6, [2, 3], lay.MOD_QPSK, DATA13),
+    ])
+    overrides = {(0, 2, a): 0 for a in range(4)}
+    overrides.update({(0, 4, a): 0xFFFF for a in range(8)})
+    cfg = chan.SlotConfig(snr_db=25.0, channel="identical", pairs=((0, 1),), noise_code_override=overrides)
+    second = lay.Slot(slot_id=0x901, nupd=1, s0=2, allocs=[
+        alloc_at(1, 0, 0, 3, [0, 1, 2, 3], lay.MOD_QPSK, DATA13),
+        alloc_at(1, 1, 3, 3, [3, 1], lay.MOD_QAM64, DATA13),
+    ])
+    case.config("MAXCYCLES 400000")
+    plans = [SlotPlan(first, 0, cfg), SlotPlan(second, 1, chan.SlotConfig(snr_db=15.0), health=0b11111100)]
+    build(case, plans, rng)
+
+
 SCENARIOS = {
+    "corners": (scenario_corners, lay.SMALL),
     "qpsk_one": (scenario_qpsk_one, lay.SMALL),
     "hdr_fault": (scenario_hdr_fault, lay.SMALL),
     "rd_errors": (scenario_rd_errors, lay.SMALL),
