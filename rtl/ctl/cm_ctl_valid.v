@@ -57,7 +57,17 @@ module cm_ctl_valid #(
 
   // RAW RECORD OF THE FILL BANK
   wire [CM_BANK_W-1:0] fill_tab = fill_bank ? tab[CM_BANK_W+:CM_BANK_W] : tab[0+:CM_BANK_W];
-  wire [CM_AR_W-1:0] raw = fill_tab[CM_SR_W+index_q*CM_AR_W+:CM_AR_W];
+  reg [CM_AR_W-1:0] raw;
+  integer record;
+
+  always @(*) begin
+    raw = {CM_AR_W{1'b0}};
+    for (record = 0; record < CM_MAX_ALLOCS; record = record + 1) begin
+      if (index_q == record[4:0]) begin
+        raw = fill_tab[CM_SR_W+record*CM_AR_W+:CM_AR_W];
+      end
+    end
+  end
 
   reg used_q;
   reg [8:0] prb0_q;
