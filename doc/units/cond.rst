@@ -108,6 +108,26 @@ and the output bank move only with it, and no read is issued without it. The fir
 a set reaches the accumulators four cycles after its read and uses the loading of the set
 at the reader, so ``NA`` must be at least 5.
 
+Results
+-------
+
+Synthesis figures are estimates at the slow corner with a 2,500 ps clock, before layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - ``cm_gram``, 16 layers by 64 antennas
+     - 397,078 cells, 45,400 registers, clock met with 66 ps to spare
+   * - ``cm_cond``, 4 layers by 8 antennas, RAMs as flops
+     - 99,419 cells, clock met with 18 ps to spare; the slowest path is the Newton
+       residual of ``cm_cond_rsqrt``
+   * - H~ set interval of ``cm_cond``, production size, no backpressure
+     - 92 cycles
+   * - ``cm_gram`` set interval, production size
+     - 64 cycles, plus the cycles with ``sol_adv`` low
+
 Build limits
 ------------
 
