@@ -159,9 +159,9 @@ Soft reset
 ----------
 
 Writing ``CTRL.SOFT_RESET`` raises ``ctl_quiesce`` and clears ``STATUS.READY``. No
-descriptor is taken, no new slot starts and no new command is built. Ring head writes
-are ignored. Once ``fet_idle`` and ``wr_idle`` have been high for two cycles in a row,
-``ctl_clear`` pulses for one cycle. It returns every state machine, both banks' states,
+descriptor is taken, no new slot starts and no new command is built. Writes of
+``RING_HEAD`` and ``CQ_HEAD`` are ignored. Once ``fet_idle`` and ``wr_idle`` have been
+high for two cycles in a row, ``ctl_clear`` pulses for one cycle. It returns every state machine, both banks' states,
 the bookkeeping entries, the slot number and the W sequence number to zero, and clears
 ``RING_HEAD``, ``RING_TAIL``, ``CQ_HEAD``, ``CQ_TAIL``, ``IRQ_STATUS``, ``SLOTS_DONE``,
 ``SLOTS_ABORTED`` and ``LAST_DURATION``. ``SOFT_RESET`` clears in the next cycle. The
@@ -179,3 +179,5 @@ Decisions beyond the interface
   lies in one beat.
 * A failed completion-entry write (``wr_cqe_err``) still advances ``CQ_TAIL``.
 * ``STATUS.ZFILL`` is set while an aborted slot has not yet completed.
+* ``CQ_HEAD`` writes are ignored during a soft reset, like ``RING_HEAD`` writes.
+* ``LAST_DURATION`` returns to zero at a soft reset with the slot counters.
