@@ -59,6 +59,7 @@ def run_one(test, sim, sim_flags, random_state, sim_seed, timeout):
             extra = extra + shlex.split(random_state.replace("{seed}", seed).replace("{module}", word[5:]))
         extra = [w for w in extra if not w.startswith(("seed=", "rand="))] + shlex.split(
             sim_seed.replace("{seed}", seed))
+        extra = [word.replace("${CM_ROOT}", ROOT) for word in extra]
         command = shlex.split(sim) + shlex.split(sim_flags) + [
             "-f", os.path.join(ROOT, filelist), "--top", top] + extra
     else:
