@@ -220,6 +220,8 @@ module cm_wr_sva #(
   assert property (@(posedge clk) !(rst_n && zf_wait > 3));
 
   // COVERAGE
+  c_chunk :
+  cover property (ev_chunk_valid);
   c_abort_ack :
   cover property (wr_abort_ack != 2'b00);
   c_zf_grant :

@@ -1175,7 +1175,7 @@ module wr_bench #(
     end
     for (int s = 0; s < n_slots; s++) begin
       if (s_abort_at[s] < 0 && s_reset_at[s] < 0 && !s_empty[s] && n_prbsym[s] > 0) begin
-        real per_sym = real'(t_prbs_done[s] - t_first[s]) / n_prbsym[s];
+        automatic real per_sym = real'(t_prbs_done[s] - t_first[s]) / n_prbsym[s];
         $display("slot %0d (%s): %0d PRB-symbols in %0d cycles, %0.1f cycles and %0.1f write beats each, %0.2f beats a cycle",
                  s, s_name[s], n_prbsym[s], t_prbs_done[s] - t_first[s], per_sym,
                  real'(w_last[s] - w_first[s]) / n_prbsym[s],
