@@ -48,6 +48,12 @@ module cm_comb_sva #(
   smp_stable :
   assert property (cond_smp_valid && !cond_smp_ready |=> cond_smp_valid && $stable(cond_smp_kind));
 
+  // NOTHING TAKEN IN RESET OR IN THE CLEAR CYCLE
+  ready_low_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n || ctl_clear |-> !cond_smp_ready);
+  valid_low_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !comb_x_valid && !comb_t_valid);
+
   // W COMMIT PROTOCOL
   reg [15:0] seq_q;
   reg seq_known_q;

@@ -37,6 +37,12 @@ module cm_demap_sva #(
   llr_stable :
   assert property (dm_llr_valid && !dm_llr_ready |=> dm_llr_valid && $stable(skid_item));
 
+  // NOTHING TAKEN IN RESET OR IN THE CLEAR CYCLE
+  ready_low_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n || ctl_clear |-> !comb_x_ready);
+  valid_low_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !dm_llr_valid);
+
   // QUEUES AND BUFFER HALVES
   job_never_full :
   assert property (job_push |-> job_room_ok);
@@ -117,6 +123,8 @@ module cm_demap_tp_sva #(
 
   llr_stable :
   assert property (dt_llr_valid && !dt_llr_ready |=> dt_llr_valid && $stable(skid_item));
+  ready_low_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n || ctl_clear |-> !tpd_x_ready);
 
   reg [12:0] expect_q;
   reg [12:0] seen_q;

@@ -243,7 +243,18 @@ module cm_comb #(
   wire head_ok = !in_symbol_q && !side_owed_q && !head_inflight;
   wire item_ok = in_head ? head_ok : in_exp ? exp_ok : in_data ? in_symbol_q : 1'b1;
 
-  assign cond_smp_ready = advance && !inject && item_ok;
+  // Ready stays low in reset and in the clear cycle, so no item is taken and then lost.
+  reg  alive_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  assign cond_smp_ready = alive_q && !ctl_clear && advance && !inject && item_ok;
 
   wire accept = cond_smp_valid && cond_smp_ready;
   wire head_accept = accept && in_head;

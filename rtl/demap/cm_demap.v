@@ -91,7 +91,19 @@ module cm_demap #(
   wire job_room = (credit_q < JOB_DEPTH[CREDIT_W-1:0]);
   wire half_free = !((re_count_q == {RE_W{1'b0}}) && half_busy_q[wr_half_q]);
 
-  assign comb_x_ready = in_data ? half_free : (in_head || in_side) ? job_room : 1'b1;
+  // Ready stays low in reset and in the clear cycle, so no item is taken and then lost.
+  reg alive_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  assign comb_x_ready = alive_q && !ctl_clear
+      && (in_data ? half_free : (in_head || in_side) ? job_room : 1'b1);
 
   // MODULATION OF EACH LAYER FROM THE TABLE BANK
   wire [CM_BANK_W-1:0] head_bank = comb_x_hdr[CM_HDR_BANK] ? ctl_tab[2*CM_BANK_W-1:CM_BANK_W] : ctl_tab[CM_BANK_W-1:0];

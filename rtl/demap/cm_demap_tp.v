@@ -70,7 +70,18 @@ module cm_demap_tp (
   wire [   LANES-1:0] lane_live;
 
   // A side item takes the slot after the chunk's last data item, so input waits one cycle.
-  assign tpd_x_ready = advance && !side_pending_q;
+  // Ready also stays low in reset and in the clear cycle.
+  reg                 alive_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  assign tpd_x_ready = alive_q && !ctl_clear && advance && !side_pending_q;
 
   genvar r;
   generate
