@@ -238,12 +238,18 @@ module fetch_bench #(
   int drd_done = 0;
   int drd_beats = 0;
   int drd_faults = 0;
+  longint unsigned drd_hung_lo[$];  // byte ranges of hung descriptor bursts, sent as zeros
+  longint unsigned drd_hung_hi[$];
+  longint unsigned drd_bad_lo[$];  // byte ranges of failed descriptor bursts, data unchecked
+  longint unsigned drd_bad_hi[$];
 
   // FIGURES
   int max_out[3] = '{0, 0, 0};
   int page_splits = 0;
   int bursts_total = 0;
   int faults_injected = 0;
+  int fault_kinds[3][4];  // per manager: SLVERR, DECERR and hung counts on PRB reads
+  int prb_bursts[3] = '{0, 0, 0};
   int prb_erased = 0;
   int prb_aborted = 0;
   int prb_clean = 0;
@@ -267,7 +273,7 @@ module fetch_bench #(
   int cur[3] = '{-1, -1, -1};
   int ar_ready_pct = 70;
   int r_gap_pct = 15;
-  int fault_pm = 12;  // faults per thousand bursts
+  int fault_pm = 20;  // faults per thousand bursts
   bit faults_on = 1;
   bit prev_arvalid[3] = '{0, 0, 0};
   bit prev_ar_fire[3] = '{0, 0, 0};
@@ -325,10 +331,18 @@ module fetch_bench #(
     i = owner(m, b.addr, b.len + 1);
     // Descriptor bursts are few, so they fail far more often, half of them on the last beat.
     roll = $urandom_range(0, 999);
-    if (faults_on && roll < ((i < 0) ? 500 : fault_pm)) begin
+    if (i >= 0) prb_bursts[m]++;
+    // Besides the random faults, bursts 7, 17 and 27 of every manager fail in each way.
+    if (faults_on && i >= 0 && (prb_bursts[m] % 10 == 7) && prb_bursts[m] < 30) begin
+      b.fault = 1 + prb_bursts[m] / 10;
+      b.err_beat = $urandom_range(0, b.len);
+      faults_injected++;
+      fault_kinds[m][b.fault]++;
+    end else if (faults_on && roll < ((i < 0) ? 500 : (m == 2) ? 4 * fault_pm : fault_pm)) begin
       b.fault = 1 + (roll % 3);
       b.err_beat = $urandom_range(0, 1) ? b.len : $urandom_range(0, b.len);
       faults_injected++;
+      if (i >= 0) fault_kinds[m][b.fault]++;
     end
     b.ready_at = cycle + ((b.fault == 3) ? TIMEOUT + $urandom_range(300, 1500) :
                                            $urandom_range(LAT_MIN, LAT_MAX));
@@ -338,6 +352,13 @@ module fetch_bench #(
       if (b.addr != drd_next) fail("descriptor bursts out of order");
       drd_next = b.addr + (b.len + 1) * NA;
       if (b.fault != 0) drd_fault = 1;
+      if (b.fault == 3) begin
+        drd_hung_lo.push_back(b.addr);
+        drd_hung_hi.push_back(b.addr + (b.len + 1) * NA);
+      end else if (b.fault != 0) begin
+        drd_bad_lo.push_back(b.addr);
+        drd_bad_hi.push_back(b.addr + (b.len + 1) * NA);
+      end
       if (b.fault != 0) drd_faults++;
     end else begin
       fail($sformatf("burst at %h on manager %0d belongs to no read", b.addr, m));
@@ -565,7 +586,13 @@ module fetch_bench #(
         fail("descriptor beat without a request");
       end else begin
         automatic bit final_beat = (drd_lo + (drd_beats + 1) * NA == drd_hi);
-        if (!drd_fault && fet_drd_data !== beat_at(drd_lo + drd_beats * NA))
+        automatic longint unsigned a = drd_lo + drd_beats * NA;
+        automatic bit hung = 0;
+        automatic bit bad = 0;
+        foreach (drd_hung_lo[k]) if (a >= drd_hung_lo[k] && a < drd_hung_hi[k]) hung = 1;
+        foreach (drd_bad_lo[k]) if (a >= drd_bad_lo[k] && a < drd_bad_hi[k]) bad = 1;
+        if (hung && fet_drd_data !== '0) fail($sformatf("descriptor beat %0d of a hung burst not zero", drd_beats));
+        if (!hung && !bad && fet_drd_data !== beat_at(a))
           fail($sformatf("descriptor beat %0d data", drd_beats));
         if (fet_drd_last !== final_beat) fail("descriptor last flag");
         if (final_beat && fet_drd_err !== drd_fault) fail("descriptor error flag");
@@ -645,6 +672,10 @@ module fetch_bench #(
     drd_next = drd_lo;
     drd_fault = 0;
     drd_beats = 0;
+    drd_hung_lo.delete();
+    drd_hung_hi.delete();
+    drd_bad_lo.delete();
+    drd_bad_hi.delete();
     drd_busy = 1;
     ctl_drd_addr <= a[39:0];
     ctl_drd_bytes <= bytes[10:0];
@@ -893,6 +924,13 @@ module fetch_bench #(
     if (max_out[0] < 32) fail("manager A never reached 32 bursts outstanding");
     if (prb_erased == 0 || prb_clean == 0 || prb_aborted == 0) fail("erase cases not all covered");
     if (page_splits == 0) fail("no burst was split at a 4 KB boundary");
+    $display("faults on PRB reads (SLVERR, DECERR, hung): A %0d %0d %0d, B %0d %0d %0d, C %0d %0d %0d",
+             fault_kinds[0][1], fault_kinds[0][2], fault_kinds[0][3], fault_kinds[1][1],
+             fault_kinds[1][2], fault_kinds[1][3], fault_kinds[2][1], fault_kinds[2][2],
+             fault_kinds[2][3]);
+    for (int m = 0; m < 3; m++)
+      if (fault_kinds[m][1] + fault_kinds[m][2] == 0) fail($sformatf("no error response on manager %0d", m));
+    if (fault_kinds[0][3] + fault_kinds[1][3] + fault_kinds[2][3] == 0) fail("no hung burst");
     if (drd_done == 0) fail("no descriptor read ran");
     if (clip_set == 0 || clip_clear == 0) fail("clip flags not both seen");
     if (rate < RATE_MIN) fail($sformatf("sample stream rate %0.3f below %0.2f", rate, RATE_MIN));
