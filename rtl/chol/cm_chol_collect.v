@@ -17,7 +17,7 @@ module cm_chol_collect #(
   `include "cm_chol.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer DELAY = 8;  // input register of the cell plus its latency
+  localparam integer DELAY = 9;  // input register of the cell plus its latency
   localparam signed [31:0] PIVOT_MIN = CH_PIVOT_MIN;
   localparam signed [31:0] MAX32 = 32'sh7fffffff;
   localparam signed [31:0] MIN32 = 32'sh80000000;
@@ -113,26 +113,89 @@ module cm_chol_collect #(
   wire signed [31:0] c8_lo0 = c8_diag0 ? c8_x0 : c8_d0[31:0];
   wire signed [31:0] c8_lo1 = c8_diag1 ? c8_x1 : c8_d1[31:0];
 
-  reg signed [49:0] c9_lo[0:1];
-  reg signed [49:0] c9_hi[0:1];
+  // PRODUCTS, TWO CYCLES
+  wire [49:0] c10_lo[0:1];
+  wire [49:0] c10_hi[0:1];
+  wire [31:0] c8_hi0 = c8_d0[63:32];
+  wire [31:0] c8_hi1 = c8_d1[63:32];
+
+  cm_chol_mul #(
+      .A_W     (32),
+      .B_W     (18),
+      .A_SIGNED(1),
+      .B_SIGNED(0),
+      .P_W     (50)
+  ) u_lo0 (
+      .clk(clk),
+      .en (en),
+      .a  (c8_lo0),
+      .b  (scale0),
+      .p  (c10_lo[0])
+  );
+
+  cm_chol_mul #(
+      .A_W     (32),
+      .B_W     (18),
+      .A_SIGNED(1),
+      .B_SIGNED(0),
+      .P_W     (50)
+  ) u_hi0 (
+      .clk(clk),
+      .en (en),
+      .a  (c8_hi0),
+      .b  (scale0),
+      .p  (c10_hi[0])
+  );
+
+  cm_chol_mul #(
+      .A_W     (32),
+      .B_W     (18),
+      .A_SIGNED(1),
+      .B_SIGNED(0),
+      .P_W     (50)
+  ) u_lo1 (
+      .clk(clk),
+      .en (en),
+      .a  (c8_lo1),
+      .b  (scale1),
+      .p  (c10_lo[1])
+  );
+
+  cm_chol_mul #(
+      .A_W     (32),
+      .B_W     (18),
+      .A_SIGNED(1),
+      .B_SIGNED(0),
+      .P_W     (50)
+  ) u_hi1 (
+      .clk(clk),
+      .en (en),
+      .a  (c8_hi1),
+      .b  (scale1),
+      .p  (c10_hi[1])
+  );
+
   reg [17:0] c9_scale[0:1];
   reg [4:0] c9_half[0:1];
   reg [1:0] c9_diag;
   reg [CH_P_DATA_LO-1:0] c9_meta;
   reg [31:0] c9_pivot[0:1];
+  reg [17:0] c10_scale[0:1];
+  reg [4:0] c10_half[0:1];
+  reg [1:0] c10_diag;
 
   always @(posedge clk) begin
     if (en) begin
-      c9_lo[0]    <= c8_lo0 * $signed({1'b0, scale0});
-      c9_hi[0]    <= $signed(c8_d0[63:32]) * $signed({1'b0, scale0});
-      c9_lo[1]    <= c8_lo1 * $signed({1'b0, scale1});
-      c9_hi[1]    <= $signed(c8_d1[63:32]) * $signed({1'b0, scale1});
-      c9_scale[0] <= scale0;
-      c9_scale[1] <= scale1;
-      c9_half[0]  <= half0;
-      c9_half[1]  <= half1;
-      c9_pivot[0] <= c8_d0[31:0];
-      c9_pivot[1] <= c8_d1[31:0];
+      c9_scale[0]  <= scale0;
+      c9_scale[1]  <= scale1;
+      c9_half[0]   <= half0;
+      c9_half[1]   <= half1;
+      c9_pivot[0]  <= c8_d0[31:0];
+      c9_pivot[1]  <= c8_d1[31:0];
+      c10_scale[0] <= c9_scale[0];
+      c10_scale[1] <= c9_scale[1];
+      c10_half[0]  <= c9_half[0];
+      c10_half[1]  <= c9_half[1];
     end
   end
 
@@ -148,25 +211,30 @@ module cm_chol_collect #(
     end
   endfunction
 
-  reg [63:0] c10_d[0:1];
   reg [CH_P_DATA_LO-1:0] c10_meta;
   reg [31:0] c10_pivot[0:1];
   reg [PAIR_W-1:0] c11_pair;
   reg [31:0] c11_pivot[0:1];
+  reg [63:0] c10_d[0:1];
   integer s;
+
+  always @(*) begin
+    for (s = 0; s < 2; s = s + 1) begin
+      if (c10_diag[s]) begin
+        c10_d[s] = {
+          inverse_diag(c10_scale[s], c10_half[s]), round_sat(c10_lo[s], c10_half[s] + 5'd6)
+        };
+      end else begin
+        c10_d[s] = {
+          round_sat(c10_hi[s], c10_half[s] + 5'd6), round_sat(c10_lo[s], c10_half[s] + 5'd6)
+        };
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (en) begin
       for (s = 0; s < 2; s = s + 1) begin
-        if (c9_diag[s]) begin
-          c10_d[s] <= {
-            inverse_diag(c9_scale[s], c9_half[s]), round_sat(c9_lo[s], c9_half[s] + 5'd6)
-          };
-        end else begin
-          c10_d[s] <= {
-            round_sat(c9_hi[s], c9_half[s] + 5'd6), round_sat(c9_lo[s], c9_half[s] + 5'd6)
-          };
-        end
         c10_pivot[s] <= c9_pivot[s];
         c11_pivot[s] <= c10_pivot[s];
       end
@@ -176,16 +244,19 @@ module cm_chol_collect #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       c9_diag  <= 2'b00;
+      c10_diag <= 2'b00;
       c9_meta  <= {CH_P_DATA_LO{1'b0}};
       c10_meta <= {CH_P_DATA_LO{1'b0}};
       c11_pair <= {PAIR_W{1'b0}};
     end else if (clear) begin
       c9_diag  <= 2'b00;
+      c10_diag <= 2'b00;
       c9_meta  <= {CH_P_DATA_LO{1'b0}};
       c10_meta <= {CH_P_DATA_LO{1'b0}};
       c11_pair <= {PAIR_W{1'b0}};
     end else if (en) begin
       c9_diag  <= {c8_diag1, c8_diag0};
+      c10_diag <= c9_diag;
       c9_meta  <= c8_pair[CH_P_DATA_LO-1:0];
       c10_meta <= c9_meta;
       c11_pair <= {c10_d[1], c10_d[0], c10_meta};

@@ -168,71 +168,79 @@ module cm_chol_stage #(
     end
   end
 
-  // PRODUCT PARTIALS
-  reg signed [48:0] c2_pp[0:1][0:7];
+  // P = a conj(b), two cycles
+  wire [64:0] c3_p[0:1][0:1];
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < 2; gs = gs + 1) begin : g_slot
+      cm_chol_dot #(
+          .W  (32),
+          .SUB(0),
+          .P_W(65)
+      ) u_p_i (
+          .clk(clk),
+          .en (en),
+          .a0 (c1_a[gs][31:0]),
+          .b0 (c1_b[gs][31:0]),
+          .a1 (c1_a[gs][63:32]),
+          .b1 (c1_b[gs][63:32]),
+          .p  (c3_p[gs][0])
+      );
+
+      cm_chol_dot #(
+          .W  (32),
+          .SUB(1),
+          .P_W(65)
+      ) u_p_q (
+          .clk(clk),
+          .en (en),
+          .a0 (c1_a[gs][63:32]),
+          .b0 (c1_b[gs][31:0]),
+          .a1 (c1_a[gs][31:0]),
+          .b1 (c1_b[gs][63:32]),
+          .p  (c3_p[gs][1])
+      );
+
+      // T = P y 2^-(17 + e), product in two cycles
+      cm_chol_mul #(
+          .A_W     (65),
+          .B_W     (18),
+          .A_SIGNED(1),
+          .B_SIGNED(0),
+          .P_W     (84)
+      ) u_t_i (
+          .clk(clk),
+          .en (en),
+          .a  (c3_p[gs][0]),
+          .b  (y_use),
+          .p  (c5_t[gs][0])
+      );
+
+      cm_chol_mul #(
+          .A_W     (65),
+          .B_W     (18),
+          .A_SIGNED(1),
+          .B_SIGNED(0),
+          .P_W     (84)
+      ) u_t_q (
+          .clk(clk),
+          .en (en),
+          .a  (c3_p[gs][1]),
+          .b  (y_use),
+          .p  (c5_t[gs][1])
+      );
+    end
+  endgenerate
+
   reg [PAIR_W-1:0] c2_pair;
   reg [1:0] c2_trail;
-  integer s;
-
-  always @(posedge clk) begin
-    if (en) begin
-      for (s = 0; s < 2; s = s + 1) begin
-        c2_pp[s][0] <= $signed(c1_a[s][31:0]) * $signed({1'b0, c1_b[s][15:0]});
-        c2_pp[s][1] <= $signed(c1_a[s][31:0]) * $signed(c1_b[s][31:16]);
-        c2_pp[s][2] <= $signed(c1_a[s][63:32]) * $signed({1'b0, c1_b[s][47:32]});
-        c2_pp[s][3] <= $signed(c1_a[s][63:32]) * $signed(c1_b[s][63:48]);
-        c2_pp[s][4] <= $signed(c1_a[s][63:32]) * $signed({1'b0, c1_b[s][15:0]});
-        c2_pp[s][5] <= $signed(c1_a[s][63:32]) * $signed(c1_b[s][31:16]);
-        c2_pp[s][6] <= $signed(c1_a[s][31:0]) * $signed({1'b0, c1_b[s][47:32]});
-        c2_pp[s][7] <= $signed(c1_a[s][31:0]) * $signed(c1_b[s][63:48]);
-      end
-    end
-  end
-
-  // P = a conj(b)
-  function automatic signed [64:0] ext65;
-    input signed [48:0] value;
-    begin
-      ext65 = {{16{value[48]}}, value};
-    end
-  endfunction
-
-  reg signed [64:0] c3_p[0:1][0:1];
   reg [PAIR_W-1:0] c3_pair;
   reg [1:0] c3_trail;
-
-  always @(posedge clk) begin
-    if (en) begin
-      for (s = 0; s < 2; s = s + 1) begin
-        c3_p[s][0] <= ((ext65(
-            c2_pp[s][1]
-        ) + ext65(
-            c2_pp[s][3]
-        )) <<< 16) + ext65(
-            c2_pp[s][0]
-        ) + ext65(
-            c2_pp[s][2]
-        );
-        c3_p[s][1] <= ((ext65(
-            c2_pp[s][5]
-        ) - ext65(
-            c2_pp[s][7]
-        )) <<< 16) + ext65(
-            c2_pp[s][4]
-        ) - ext65(
-            c2_pp[s][6]
-        );
-      end
-    end
-  end
-
-  // T = P y 2^-(17 + e)
-  reg signed [74:0] c4_lo[0:1][0:1];
-  reg signed [74:0] c4_hi[0:1][0:1];
   reg [5:0] c4_shift;
   reg [PAIR_W-1:0] c4_pair;
   reg [1:0] c4_trail;
-  reg signed [83:0] c5_t[0:1][0:1];
+  wire [83:0] c5_t[0:1][0:1];
   reg [5:0] c5_shift;
   reg [PAIR_W-1:0] c5_pair;
   reg [1:0] c5_trail;
@@ -240,6 +248,7 @@ module cm_chol_stage #(
   reg [PAIR_W-1:0] c6_pair;
   reg [1:0] c6_trail;
   reg [PAIR_W-1:0] c7_pair;
+  integer s;
   integer c;
 
   // rhu(v, n) = ((v >>> (n - 1)) + 1) >>> 1 for n >= 1
@@ -256,12 +265,7 @@ module cm_chol_stage #(
   always @(posedge clk) begin
     if (en) begin
       for (s = 0; s < 2; s = s + 1) begin
-        for (c = 0; c < 2; c = c + 1) begin
-          c4_lo[s][c] <= c3_p[s][c] * $signed({1'b0, y_use[8:0]});
-          c4_hi[s][c] <= c3_p[s][c] * $signed({1'b0, y_use[17:9]});
-          c5_t[s][c]  <= ({{9{c4_hi[s][c][74]}}, c4_hi[s][c]} <<< 9) + {{9{c4_lo[s][c][74]}}, c4_lo[s][c]};
-          c6_t[s][c] <= round_sat(c5_t[s][c], c5_shift);
-        end
+        for (c = 0; c < 2; c = c + 1) c6_t[s][c] <= round_sat(c5_t[s][c], c5_shift);
       end
       c4_shift <= e_use + 6'd17;
       c5_shift <= c4_shift;

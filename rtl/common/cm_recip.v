@@ -43,28 +43,31 @@ module cm_recip #(
     end
   endgenerate
 
-  reg  [MANT_W-1:0] s1_f;
-  reg  [       5:0] s1_e;
-  reg  [MANT_W-1:0] s2_f;
-  reg  [SEED_W-1:0] s2_y0;
-  reg  [       5:0] s2_e;
-  reg  [      41:0] s3_t;
-  reg  [SEED_W-1:0] s3_y0;
-  reg  [       5:0] s3_e;
-  reg  [      19:0] s4_u;
-  reg  [SEED_W-1:0] s4_y0;
-  reg  [       5:0] s4_e;
-  reg  [      37:0] s5_p;
-  reg  [       5:0] s5_e;
-  reg  [      17:0] s6_y;
-  reg  [       5:0] s6_e;
+  // The Newton step keeps the top 19 mantissa bits.
+  // verilator lint_off UNUSEDSIGNAL
+  reg [MANT_W-1:0] s1_f;
+  // verilator lint_on UNUSEDSIGNAL
+  reg [5:0] s1_e;
+  reg [18:0] s2_f;  // UQ1.18
+  reg [SEED_W-1:0] s2_y0;
+  reg [5:0] s2_e;
+  reg [36:0] s3_t;  // f y0, UQ2.35
+  reg [SEED_W-1:0] s3_y0;
+  reg [5:0] s3_e;
+  reg [19:0] s4_u;  // 2 - f y0, UQ1.18
+  reg [SEED_W-1:0] s4_y0;
+  reg [5:0] s4_e;
+  reg [37:0] s5_p;
+  reg [5:0] s5_e;
+  reg [17:0] s6_y;
+  reg [5:0] s6_e;
 
   // Rounding drops the low bits of these sums.
   // verilator lint_off UNUSEDSIGNAL
-  wire [      41:0] two_minus_t = {1'b1, 41'd0} - s3_t + {20'd0, 1'b1, 21'd0};
-  wire [      38:0] y1_round = {1'b0, s5_p} + 39'd131072;
+  wire [37:0] two_minus_t = {2'b01, 36'd0} - {1'b0, s3_t} + {21'd0, 1'b1, 16'd0};
+  wire [38:0] y1_round = {1'b0, s5_p} + 39'd131072;
   // verilator lint_on UNUSEDSIGNAL
-  wire [      20:0] y1 = y1_round[38:18];
+  wire [20:0] y1 = y1_round[38:18];
 
   always @(posedge clk) begin
     if (en) begin
@@ -72,16 +75,16 @@ module cm_recip #(
       s1_e  <= norm_e;
 
       // SEED
-      s2_f  <= s1_f;
+      s2_f  <= s1_f[23:5];
       s2_y0 <= cm_recip_seed(s1_f[22:15]);
       s2_e  <= s1_e;
 
-      // NEWTON STEP
+      // NEWTON STEP, PRODUCTS REGISTERED BEFORE THEIR SUMS
       s3_t  <= s2_f * s2_y0;
       s3_y0 <= s2_y0;
       s3_e  <= s2_e;
 
-      s4_u  <= two_minus_t[41:22];
+      s4_u  <= two_minus_t[36:17];
       s4_y0 <= s3_y0;
       s4_e  <= s3_e;
 

@@ -1,4 +1,4 @@
-// Pipelined reciprocal square root: table seed and one Newton step, seven cycles from in_x to out_y.
+// Pipelined reciprocal square root: table seed and one Newton step, eight cycles from in_x to out_y.
 module cm_rsqrt #(
     parameter integer IN_W = 32
 ) (
@@ -13,7 +13,7 @@ module cm_rsqrt #(
   localparam integer SEED_W = 18;
   localparam [31:0] TOP_BIT = IN_W - 1;
   localparam [17:0] ONE = 18'd131072;
-  localparam [20:0] THREE = 21'd786432;  // 3 in UQ2.18
+  localparam [19:0] THREE = 20'd786432;  // 3 in UQ2.18
 
   `include "cm_seed_tab.vh"
 
@@ -44,35 +44,41 @@ module cm_rsqrt #(
     end
   endgenerate
 
-  reg  [MANT_W-1:0] s1_f;
-  reg  [       5:0] s1_e;
-  reg  [      24:0] s2_g;  // UQ2.23
-  reg  [SEED_W-1:0] s2_y0;
-  reg  [       5:0] s2_e;
-  reg  [      24:0] s3_g;
-  reg  [      18:0] s3_h;  // UQ2.18
-  reg  [SEED_W-1:0] s3_y0;
-  reg  [       5:0] s3_e;
-  reg  [      20:0] s4_w;
-  reg  [SEED_W-1:0] s4_y0;
-  reg  [       5:0] s4_e;
-  reg  [      20:0] s5_z;
-  reg  [SEED_W-1:0] s5_y0;
-  reg  [       5:0] s5_e;
-  reg  [      38:0] s6_p;
-  reg  [       5:0] s6_e;
-  reg  [      17:0] s7_y;
-  reg  [       5:0] s7_e;
+  // The Newton step keeps the top 19 mantissa bits.
+  // verilator lint_off UNUSEDSIGNAL
+  reg [MANT_W-1:0] s1_f;
+  // verilator lint_on UNUSEDSIGNAL
+  reg [5:0] s1_e;
+  reg [19:0] s2_g;  // UQ2.18
+  reg [SEED_W-1:0] s2_y0;
+  reg [5:0] s2_e;
+  reg [19:0] s3_g;
+  reg [35:0] s3_sq;  // y0^2, UQ2.34
+  reg [SEED_W-1:0] s3_y0;
+  reg [5:0] s3_e;
+  reg [19:0] s4_g;
+  reg [18:0] s4_h;  // UQ2.18
+  reg [SEED_W-1:0] s4_y0;
+  reg [5:0] s4_e;
+  reg [38:0] s5_gh;
+  reg [SEED_W-1:0] s5_y0;
+  reg [5:0] s5_e;
+  reg [19:0] s6_z;  // 3 - g y0^2, UQ2.18
+  reg [SEED_W-1:0] s6_y0;
+  reg [5:0] s6_e;
+  reg [37:0] s7_p;
+  reg [5:0] s7_e;
+  reg [17:0] s8_y;
+  reg [5:0] s8_e;
 
   // Rounding drops the low bits of these sums.
   // verilator lint_off UNUSEDSIGNAL
-  wire [      35:0] y0_square = s2_y0 * s2_y0;
-  wire [      36:0] h_round = {1'b0, y0_square} + 37'd32768;
-  wire [      43:0] gh = s3_g * s3_h;
-  wire [      44:0] w_round = {1'b0, gh} + 45'd4194304;
-  wire [      39:0] y1_round = {1'b0, s6_p} + 40'd262144;
+  wire [36:0] h_round = {1'b0, s3_sq} + 37'd32768;
+  wire [39:0] w_round = {1'b0, s5_gh} + 40'd131072;
+  wire [38:0] y1_round = {1'b0, s7_p} + 39'd262144;
+  wire [21:0] w = w_round[39:18];  // below 2^20 for every seed
   // verilator lint_on UNUSEDSIGNAL
-  wire [      20:0] y1 = y1_round[39:19];
+  wire [19:0] y1 = y1_round[38:19];
 
   always @(posedge clk) begin
     if (en) begin
@@ -80,33 +86,38 @@ module cm_rsqrt #(
       s1_e  <= norm_e;
 
       // SEED
-      s2_g  <= s1_e[0] ? {s1_f, 1'b0} : {1'b0, s1_f};
+      s2_g  <= s1_e[0] ? s1_f[23:4] : {1'b0, s1_f[23:5]};
       s2_y0 <= cm_rsqrt_seed({s1_e[0], s1_f[22:16]});
       s2_e  <= s1_e;
 
-      // NEWTON STEP
+      // NEWTON STEP, PRODUCTS REGISTERED BEFORE THEIR SUMS
       s3_g  <= s2_g;
-      s3_h  <= h_round[34:16];
+      s3_sq <= s2_y0 * s2_y0;
       s3_y0 <= s2_y0;
       s3_e  <= s2_e;
 
-      s4_w  <= w_round[43:23];
+      s4_g  <= s3_g;
+      s4_h  <= h_round[34:16];
       s4_y0 <= s3_y0;
       s4_e  <= s3_e;
 
-      s5_z  <= THREE - s4_w;
+      s5_gh <= s4_g * s4_h;
       s5_y0 <= s4_y0;
       s5_e  <= s4_e;
 
-      s6_p  <= s5_y0 * s5_z;
+      s6_z  <= THREE - w[19:0];
+      s6_y0 <= s5_y0;
       s6_e  <= s5_e;
 
-      s7_y  <= (y1 > {3'd0, ONE}) ? ONE : y1[17:0];
+      s7_p  <= s6_y0 * s6_z;
       s7_e  <= s6_e;
+
+      s8_y  <= (y1 > {2'd0, ONE}) ? ONE : y1[17:0];
+      s8_e  <= s7_e;
     end
   end
 
-  assign out_y = s7_y;
-  assign out_e = s7_e;
+  assign out_y = s8_y;
+  assign out_e = s8_e;
 
 endmodule
