@@ -191,6 +191,16 @@ eight entries each unless stated.
      - the same with hard resets, registers programmed again after each
      - L5, Resets
      - passing
+   * - ``top_write_error``
+     - SLVERR on one zero-fill burst; the completion entry counts exactly one error and
+       sets flag 2
+     - Write errors
+     - passing
+   * - ``top_late_estimate``
+     - arbitrary samples and estimates, half of the estimate records written late with
+       ``F LATE``; counts exact, no hang
+     - invariant 4 (bad input), estimator model
+     - passing
    * - ``top_abort_bank_reuse``
      - deadline abort of the first of three queued slots with PRBs in flight, the write
        port at 30% and an estimate read failing; the third slot uses other layers and
@@ -218,50 +228,50 @@ included. Scenarios marked "requested" are described below for the generator.
      - ``qpsk_one``
      - first QPSK allocation from doorbell to LLRs, report and completion
      - build order step 1
-     - generator ready, not yet run
+     - passing
    * - ``top_hdr_fault``
      - ``hdr_fault``
      - invalid headers and every validation class beside admitted allocations
      - L4, Validation
-     - generator ready, not yet run
+     - failing: LLRs of the transform-precoded allocation 12 are all zero
    * - ``top_rd_errors``
      - ``rd_errors``
      - SLVERR on samples, exponents and estimates, a hung sample burst with
        ``RD_TIMEOUT`` lowered; erased PRBs zero, exact LLR counts
      - Read errors, invariant 1
-     - generator ready, not yet run
+     - passing
    * - ``top_mu_mix``
      - ``mu_mix``
      - MU-MIMO mix of all modulations, half-slot bitmaps, two updates at symbols 1 and 2
        and at 2 and 11
      - O2, B4
-     - generator ready, not yet run
+     - failing: LLRs of the transform-precoded allocation 5 are all zero
    * - ``top_exp_spread``
      - ``exp_spread``
      - PRB gains spread over many exponent steps, 16QAM and above and DFT-s-OFDM
      - O1
-     - generator ready, not yet run
+     - failing: all 1,248 LLRs of the transform-precoded allocation 3 are zero
    * - ``top_abort``
      - ``abort``
      - deadline abort with the write port at 50% and an estimate read failing, then a
        normal slot; every byte written exactly once
      - L1, B2, corner case "abort while the write port stalls"
-     - generator ready, not yet run
+     - passing
    * - ``top_back_to_back``
      - ``back_to_back``
      - ten slots rung at once, random allocations, one and two updates
      - Targets (ten slots)
-     - generator ready, not yet run
+     - passing
    * - ``top_fault_scenario``
      - ``fault_scenario``
      - dead, junk and clipping antennas, a 20 dB burst on every fourth PRB
      - Robustness target, O4
-     - generator ready, not yet run
+     - passing
    * - ``top_full_load``
      - ``full_load_prod``
      - production size, 16 layers on 273 PRBs, ``E CYCLES 190000``
      - Throughput target, B1, B3
-     - generator ready, not yet run
+     - failing: counts exact and 178,240 cycles, but the first report has zero SINR and gain means, allocation 3 reports a dropped layer and many LLRs differ
    * - ``top_stuck_antenna``
      - ``stuck_antenna`` (requested)
      - masked antenna stuck at full scale
@@ -349,8 +359,8 @@ Cover points
      - ``top_bad_header``
      - written
    * - Write response other than OKAY
-     - requested with ``F WSLVERR`` in ``abort_bank_reuse``
-     - not yet written
+     - ``top_write_error``
+     - hit
    * - Completion queue full and wrap
      - ``top_cq_full``
      - written
