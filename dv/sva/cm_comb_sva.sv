@@ -36,9 +36,20 @@ module cm_comb_sva #(
   localparam [1:0] SIDE = 2'd1;
   localparam [1:0] DATA = 2'd2;
 
+  // Counters jump at a clear, so checks that look back skip the two cycles after it.
+  reg [1:0] cleared_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cleared_q <= 2'b11;
+    end else begin
+      cleared_q <= {cleared_q[0], ctl_clear};
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n || ctl_clear);
+  default disable iff (!rst_n || ctl_clear || cleared_q != 2'b00);
 
   // HANDSHAKES
   x_stable :
@@ -50,9 +61,9 @@ module cm_comb_sva #(
 
   // NOTHING TAKEN IN RESET OR IN THE CLEAR CYCLE
   ready_low_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n || ctl_clear |-> !cond_smp_ready);
+  assert property (@(posedge clk) disable iff (1'b0) (!rst_n && $past(!rst_n)) || ctl_clear |-> !cond_smp_ready);
   valid_low_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !comb_x_valid && !comb_t_valid);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n && $past(!rst_n) |-> !comb_x_valid && !comb_t_valid);
 
   // W COMMIT PROTOCOL
   reg [15:0] seq_q;

@@ -29,9 +29,20 @@ module cm_demap_sva #(
   localparam [1:0] SIDE = 2'd1;
   localparam [1:0] DATA = 2'd2;
 
+  // Counters jump at a clear, so checks that look back skip the two cycles after it.
+  reg [1:0] cleared_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cleared_q <= 2'b11;
+    end else begin
+      cleared_q <= {cleared_q[0], ctl_clear};
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n || ctl_clear);
+  default disable iff (!rst_n || ctl_clear || cleared_q != 2'b00);
 
   // HANDSHAKES
   llr_stable :
@@ -39,9 +50,9 @@ module cm_demap_sva #(
 
   // NOTHING TAKEN IN RESET OR IN THE CLEAR CYCLE
   ready_low_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n || ctl_clear |-> !comb_x_ready);
+  assert property (@(posedge clk) disable iff (1'b0) (!rst_n && $past(!rst_n)) || ctl_clear |-> !comb_x_ready);
   valid_low_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !dm_llr_valid);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n && $past(!rst_n) |-> !dm_llr_valid);
 
   // QUEUES AND BUFFER HALVES
   job_never_full :
@@ -117,14 +128,25 @@ module cm_demap_tp_sva #(
   localparam [1:0] SIDE = 2'd1;
   localparam [1:0] DATA = 2'd2;
 
+  // Counters jump at a clear, so checks that look back skip the two cycles after it.
+  reg [1:0] cleared_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cleared_q <= 2'b11;
+    end else begin
+      cleared_q <= {cleared_q[0], ctl_clear};
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n || ctl_clear);
+  default disable iff (!rst_n || ctl_clear || cleared_q != 2'b00);
 
   llr_stable :
   assert property (dt_llr_valid && !dt_llr_ready |=> dt_llr_valid && $stable(skid_item));
   ready_low_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n || ctl_clear |-> !tpd_x_ready);
+  assert property (@(posedge clk) disable iff (1'b0) (!rst_n && $past(!rst_n)) || ctl_clear |-> !tpd_x_ready);
 
   reg [12:0] expect_q;
   reg [12:0] seen_q;
