@@ -23,8 +23,12 @@ module fetch_bench #(
   // CLOCK AND RESET
   logic clk = 1'b0;
   always #1 clk = ~clk;
+  // Reset falls before the first clock edge, so it acts asynchronously from any start state.
   logic rst_n;
-  initial rst_n = 1'b0;
+  initial begin
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
+  end
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
