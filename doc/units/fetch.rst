@@ -146,12 +146,15 @@ streams, the heads and their flags, the clip masks, the manager of every PRB-sym
 splits, ID reuse, reads under abort or erase, descriptor reads, quiesce to idle and a
 clear in mid-traffic. The checker ``dv/sva/cm_fetch_sva.sv`` is bound in both benches.
 
-.. list-table:: Results on seeds 1 to 4
+.. list-table:: Results
    :header-rows: 1
 
    * - Figure
      - Small
      - Production
+   * - Seeds run, all passing (ten of the small ones from a random start state)
+     - 1 to 20
+     - 1 to 6
    * - Most bursts outstanding on manager A
      - 32
      - 32
@@ -160,4 +163,13 @@ clear in mid-traffic. The checker ``dv/sva/cm_fetch_sva.sv`` is bound in both be
      - 1.000
    * - Quiesce to ``fet_idle``
      - 376 to 505 cycles
-     - about 700 cycles
+     - about 500 to 700 cycles
+
+Synthesis of the unit alone at the production size, with the three rings left as boxes,
+gives about 72,000 cells (21,000 registers) and meets 2,500 ps at the slow corner with
+14 ps to spare by the layout estimate. The worst paths are the timeout scan and the
+tracker read of ``cm_fetch_rdm``.
+
+Faults that the bench cannot reach on purpose, and so leave unchecked, are a last beat and
+a timeout expiry of the same tracker entry in the same cycle (the last beat wins) and an
+abort that is dropped before the PRB's reads have finished.
