@@ -165,7 +165,12 @@ Measured
    * - Chunk demapper, all outputs always ready
      - 98 cycles for 73 input items of 12 chunks
    * - Bit-exact against the integer steps of the numerics notes
-     - combiner, demapper and chunk demapper, random stalls, 8 and 5 seeds
+     - combiner, demapper and chunk demapper, random stalls, 8 and 6 seeds, sequence
+       numbers across the 2^16 wrap
+   * - Clear in mid-traffic at three points, then a second case from sequence zero
+     - bit-exact, bound checks quiet, 5 seeds
+   * - Random two-state initial values
+     - bit-exact, 1 seed
    * - Synthesis, slow corner, 2,500 ps, layout estimate: ``cm_comb`` at 16 x 64
      - 975,004 cells (159,606 registers), met with 36 ps to spare, latest path a
        16 x 16 product
