@@ -35,12 +35,6 @@ module cm_solve_stage #(
     end
   endfunction
 
-  function automatic signed [63:0] ext64;
-    input signed [48:0] value;
-    begin
-      ext64 = {{15{value[48]}}, value};
-    end
-  endfunction
 
   // Entries updated by this step: below K going forward, above K going back
   function automatic updated;
@@ -50,104 +44,113 @@ module cm_solve_stage #(
     end
   endfunction
 
-  // SCALE THE PIVOT ENTRY
+  // SCALE THE PIVOT ENTRY, y = sat32(rhu(v_K r_K, 20))
   wire [SV_SLOT_W-1:0] in_slot = in_tag[SV_T_SLOT_LO+:SV_SLOT_W];
   wire [31:0] r_use = in_r[32*in_slot+:32];
   wire [63:0] v_k = in_vec[64*K+:64];
+  wire [63:0] c2_scaled_i;
+  wire [63:0] c2_scaled_q;
 
-  reg signed [48:0] c1_pp[0:3];
+  cm_chol_mul #(
+      .A_W     (32),
+      .B_W     (32),
+      .A_SIGNED(1),
+      .B_SIGNED(0),
+      .P_W     (64),
+      .RND     (19)
+  ) u_scale_i (
+      .clk(clk),
+      .en (en),
+      .a  (v_k[31:0]),
+      .b  (r_use),
+      .p  (c2_scaled_i)
+  );
+
+  cm_chol_mul #(
+      .A_W     (32),
+      .B_W     (32),
+      .A_SIGNED(1),
+      .B_SIGNED(0),
+      .P_W     (64),
+      .RND     (19)
+  ) u_scale_q (
+      .clk(clk),
+      .en (en),
+      .a  (v_k[63:32]),
+      .b  (r_use),
+      .p  (c2_scaled_q)
+  );
+
+  wire [63:0] c2_y = {sat32($signed(c2_scaled_q) >>> 20), sat32($signed(c2_scaled_i) >>> 20)};
+
   reg [TAG_W-1:0] c1_tag;
   reg [LAYERS*64-1:0] c1_vec;
-
-  always @(posedge clk) begin
-    if (en) begin
-      c1_pp[0] <= $signed(v_k[31:0]) * $signed({1'b0, r_use[15:0]});
-      c1_pp[1] <= $signed(v_k[31:0]) * $signed({1'b0, r_use[31:16]});
-      c1_pp[2] <= $signed(v_k[63:32]) * $signed({1'b0, r_use[15:0]});
-      c1_pp[3] <= $signed(v_k[63:32]) * $signed({1'b0, r_use[31:16]});
-      c1_vec   <= in_vec;
-    end
-  end
-
-  wire signed [63:0] scaled_i = (ext64(c1_pp[1]) <<< 16) + ext64(c1_pp[0]) + 64'sd524288;
-  wire signed [63:0] scaled_q = (ext64(c1_pp[3]) <<< 16) + ext64(c1_pp[2]) + 64'sd524288;
-
-  reg [63:0] c2_y;
   reg [TAG_W-1:0] c2_tag;
   reg [LAYERS*64-1:0] c2_vec;
-
-  always @(posedge clk) begin
-    if (en) begin
-      c2_y   <= {sat32(scaled_q >>> 20), sat32(scaled_i >>> 20)};
-      c2_vec <= c1_vec;
-    end
-  end
-
-  // UPDATE THE OTHER ENTRIES
-  // The last step of each direction updates nothing, so its L operands and entry K stay unused.
-  // verilator lint_off UNUSEDSIGNAL
-  wire [SV_SLOT_W-1:0] c2_slot = c2_tag[SV_T_SLOT_LO+:SV_SLOT_W];
-  wire [SLOTS*LAYERS*64-1:0] l_all = in_l;
-
   reg [63:0] c3_y;
   reg [TAG_W-1:0] c3_tag;
   reg [LAYERS*64-1:0] c3_vec;
   reg [63:0] c4_y;
   reg [TAG_W-1:0] c4_tag;
+  // The last step of each direction updates nothing, so its L operands and entry K stay unused.
+  // verilator lint_off UNUSEDSIGNAL
   reg [LAYERS*64-1:0] c4_vec;
+  wire [SV_SLOT_W-1:0] c2_slot = c2_tag[SV_T_SLOT_LO+:SV_SLOT_W];
+  wire [SLOTS*LAYERS*64-1:0] l_all = in_l;
   // verilator lint_on UNUSEDSIGNAL
   reg [LAYERS*64-1:0] c5_vec;
-
   wire [LAYERS*64-1:0] c4_new;
 
+  // UPDATE THE OTHER ENTRIES
   genvar gi;
   generate
     for (gi = 0; gi < LAYERS; gi = gi + 1) begin : g_entry
       if (updated(gi)) begin : g_update
         wire [63:0] l_use = l_all[(c2_slot*LAYERS+gi)*64+:64];
-        reg signed [48:0] c3_pp[0:7];
-        reg signed [43:0] c4_sub_i;
-        reg signed [43:0] c4_sub_q;
+        wire [64:0] c4_p_i;
+        wire [64:0] c4_p_q;
 
-        // Partials of l y (forward) or conj(l) x (back), y split in 16-bit halves
-        always @(posedge clk) begin
-          if (en) begin
-            c3_pp[0] <= $signed(l_use[31:0]) * $signed({1'b0, c2_y[15:0]});
-            c3_pp[1] <= $signed(l_use[31:0]) * $signed(c2_y[31:16]);
-            c3_pp[2] <= $signed(l_use[63:32]) * $signed({1'b0, c2_y[47:32]});
-            c3_pp[3] <= $signed(l_use[63:32]) * $signed(c2_y[63:48]);
-            c3_pp[4] <= $signed(l_use[31:0]) * $signed({1'b0, c2_y[47:32]});
-            c3_pp[5] <= $signed(l_use[31:0]) * $signed(c2_y[63:48]);
-            c3_pp[6] <= $signed(l_use[63:32]) * $signed({1'b0, c2_y[15:0]});
-            c3_pp[7] <= $signed(l_use[63:32]) * $signed(c2_y[31:16]);
-          end
-        end
+        // l y going forward, conj(l) x going back, each with 2^21 for the rounding
+        cm_chol_dot #(
+            .W  (32),
+            .SUB((BACK != 0) ? 0 : 1),
+            .P_W(65),
+            .RND(21)
+        ) u_p_i (
+            .clk(clk),
+            .en (en),
+            .a0 (l_use[31:0]),
+            .b0 (c2_y[31:0]),
+            .a1 (l_use[63:32]),
+            .b1 (c2_y[63:32]),
+            .p  (c4_p_i)
+        );
 
-        // lI yI, lQ yQ, lI yQ, lQ yI
-        wire signed [63:0] p_ii = (ext64(c3_pp[1]) <<< 16) + ext64(c3_pp[0]);
-        wire signed [63:0] p_qq = (ext64(c3_pp[3]) <<< 16) + ext64(c3_pp[2]);
-        wire signed [63:0] p_iq = (ext64(c3_pp[5]) <<< 16) + ext64(c3_pp[4]);
-        wire signed [63:0] p_qi = (ext64(c3_pp[7]) <<< 16) + ext64(c3_pp[6]);
-        wire signed [63:0] sum_i = ((BACK != 0) ? (p_ii + p_qq) : (p_ii - p_qq)) + 64'sd2097152;
-        wire signed [63:0] sum_q = ((BACK != 0) ? (p_iq - p_qi) : (p_iq + p_qi)) + 64'sd2097152;
+        cm_chol_dot #(
+            .W  (32),
+            .SUB((BACK != 0) ? 1 : 0),
+            .P_W(65),
+            .RND(21)
+        ) u_p_q (
+            .clk(clk),
+            .en (en),
+            .a0 (l_use[31:0]),
+            .b0 (c2_y[63:32]),
+            .a1 (l_use[63:32]),
+            .b1 (c2_y[31:0]),
+            .p  (c4_p_q)
+        );
+
         // verilator lint_off UNUSEDSIGNAL
-        wire signed [63:0] round_i = sum_i >>> 22;
-        wire signed [63:0] round_q = sum_q >>> 22;
+        wire signed [64:0] round_i = $signed(c4_p_i) >>> 22;
+        wire signed [64:0] round_q = $signed(c4_p_q) >>> 22;
         // verilator lint_on UNUSEDSIGNAL
-
-        always @(posedge clk) begin
-          if (en) begin
-            c4_sub_i <= round_i[43:0];
-            c4_sub_q <= round_q[43:0];
-          end
-        end
-
         wire signed [63:0] diff_i = $signed(
             {{32{c4_vec[64*gi+31]}}, c4_vec[64*gi+:32]}
-        ) - {{20{c4_sub_i[43]}}, c4_sub_i};
+        ) - round_i[63:0];
         wire signed [63:0] diff_q = $signed(
             {{32{c4_vec[64*gi+63]}}, c4_vec[64*gi+32+:32]}
-        ) - {{20{c4_sub_q[43]}}, c4_sub_q};
+        ) - round_q[63:0];
         assign c4_new[64*gi+:64] = {sat32(diff_q), sat32(diff_i)};
       end else if (gi == K) begin : g_pivot
         assign c4_new[64*gi+:64] = c4_y;
@@ -159,6 +162,8 @@ module cm_solve_stage #(
 
   always @(posedge clk) begin
     if (en) begin
+      c1_vec <= in_vec;
+      c2_vec <= c1_vec;
       c3_y   <= c2_y;
       c3_vec <= c2_vec;
       c4_y   <= c3_y;
