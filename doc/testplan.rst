@@ -201,6 +201,13 @@ eight entries each unless stated.
        ``F LATE``; counts exact, no hang
      - invariant 4 (bad input), estimator model
      - passing
+   * - ``top_stuck_antenna``
+     - antenna 3 in the health mask with every sample at 0x7FFF + j0x7FFF and exponent
+       15, the others zero, over a well-conditioned estimate; no PRB-symbol flagged by
+       the power check. With the antenna left out of the mask and ``CLIP_THRESH`` at
+       0xFFFF, all 78 PRB-symbols are flagged, so the case discriminates
+     - second review case 2
+     - passing
    * - ``top_abort_bank_reuse``
      - deadline abort of the first of three queued slots with PRBs in flight, the write
        port at 30% and an estimate read failing; the third slot uses other layers and
@@ -272,9 +279,9 @@ included. Scenarios marked "requested" are described below for the generator.
      - production size, 16 layers on 273 PRBs, ``E CYCLES 190000``
      - Throughput target, B1, B3
      - failing: counts exact and 178,240 cycles, but the first report has zero SINR and gain means, allocation 3 reports a dropped layer and many LLRs differ
-   * - ``top_stuck_antenna``
+   * - ``top_stuck_antenna_exact``
      - ``stuck_antenna`` (requested)
-     - masked antenna stuck at full scale
+     - masked antenna stuck at full scale, exact LLRs
      - second review case 2
      - not yet written
    * - ``top_dfts_colocated``
