@@ -471,7 +471,7 @@ module cm_cond #(
   wire [PF_CNT_W-1:0] par_count;
   wire [PE_W-1:0] par_data;
 
-  cm_fifo #(
+  cm_cond_pfifo #(
       .WIDTH(PE_W),
       .DEPTH(PF_DEPTH)
   ) u_par_fifo (
