@@ -166,6 +166,18 @@ module cm_demap #(
     end
   end
 
+  // The distance product takes the multipliers from here rather than through the half
+  // select; the next side item arrives at least 13 cycles later, after the product.
+  reg [16*LAYERS-1:0] side_mult_q;
+
+  always @(posedge clk) begin
+    if (accept && in_side) begin
+      for (k = 0; k < LAYERS; k = k + 1) begin
+        side_mult_q[16*k+:16] <= comb_x_scal[CM_SC_W*k+CM_SC_LLRM+:16];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (accept && in_data && (re_count_q == {RE_W{1'b0}})) begin
       half_sym_q[wr_half_q]    <= comb_x_sym;
@@ -321,7 +333,7 @@ module cm_demap #(
     for (k = 0; k < LAYERS; k = k + 1) begin
       if (grid_side) begin
         dist_prod_q[k] <= {{(PROD_W - CM_DM_SUM_W) {1'b0}}, dist_sum_q[k]}
-            * {{(PROD_W - 16) {1'b0}}, half_mult_q[grid_half][16*k+:16]};
+            * {{(PROD_W - 16) {1'b0}}, side_mult_q[16*k+:16]};
       end
     end
     if (check_side) begin
