@@ -208,6 +208,12 @@ eight entries each unless stated.
        0xFFFF, all 78 PRB-symbols are flagged, so the case discriminates
      - second review case 2
      - passing
+   * - ``top_noise_extremes``
+     - noise variance code 0 on three PRBs (every antenna floored and flagged in the
+       report) and 0xFFFF on the other three (every LLR within +-2 of zero); arbitrary
+       samples and estimates, exact counts
+     - corner case "noise variance of zero or full scale", invariant 4
+     - passing
    * - ``top_abort_bank_reuse``
      - deadline abort of the first of three queued slots with PRBs in flight, the write
        port at 30% and an estimate read failing; the third slot uses other layers and
