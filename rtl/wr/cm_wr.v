@@ -614,7 +614,7 @@ module cm_wr #(
 
   assign wr_idle = axi_idle;
 
-  // The layer-valid mask and PRB count are implied by the table; the checker compares them.
+  // The layer-valid mask and the PRB count follow from the table bank.
   wire unused = ^{dm_llr_lvalid, grant_last, cqe_req_last, cqe_beat_valid, cqe_beat_end,
       ctx_busy, chunk_busy, tp_busy, PRBS[0]};
 

@@ -434,6 +434,9 @@ module wr_bench #(
       add_alloc(s, AK_ACTIVE, 3, 9, 3, 0, 12, 7, 0, 3, 0, half, 0);
       add_alloc(s, AK_ZFILL, 0, 20, 2, 0, 1, 0, 0, 4, 0, all, CM_RS_LAYER_CONFLICT);
       add_alloc(s, AK_ACTIVE, 12, 6, 1, 3, 0, 0, 0, 2, 1, all, 0);
+      s = new_slot("second abort while zero-fill runs", 2, 0, 0, 0);
+      add_alloc(s, AK_ACTIVE, 0, 12, 4, 8, 9, 10, 11, 4, 0, all, 0);
+      add_alloc(s, AK_ACTIVE, 0, 12, 4, 0, 1, 2, 3, 3, 0, all, 0);
       s = new_slot("mixes and write errors", -1, 15, 10, 0);
       add_alloc(s, AK_ACTIVE, 0, 5, 2, 0, 15, 0, 0, 2, 0, all, 0);
       add_alloc(s, AK_ACTIVE, 2, 7, 3, 4, 5, 6, 0, 4, 0, late, 0);
@@ -465,6 +468,23 @@ module wr_bench #(
   int w_bursts = 0;
   longint w_beats = 0;
   int err_pct = 0;
+  longint stall_until = 0;
+
+  // Cycles with two aborted slots still zero-filling
+  longint two_zf_cycles = 0;
+  always @(posedge clk) begin
+    if (rst_n && $countones(u_dut.u_ctx.live & u_dut.u_ctx.aborted) >= 2) two_zf_cycles++;
+  end
+
+  // Share of write beats taken by zero-fill while it has work
+  longint zf_beats = 0;
+  longint zf_busy_beats = 0;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.zf_pending && wvalid && wready) begin
+      zf_busy_beats++;
+      if (wstrb == '0 || wdata == '0) zf_beats++;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -568,7 +588,7 @@ module wr_bench #(
 
   always @(posedge clk) begin
     awready <= rst_n && ($urandom_range(0, 99) < 90);
-    wready  <= rst_n && ($urandom_range(0, 99) < 90);
+    wready  <= rst_n && (cycle >= stall_until) && ($urandom_range(0, 99) < 90);
   end
 
   // RETIRE AND ABORT MONITORS
@@ -869,6 +889,8 @@ module wr_bench #(
       end
       if (n == s_abort_at[s]) begin
         int ack_before = acks[b];
+        // the write port stalls across the deadline
+        stall_until = cycle + 400;
         ctl_abort[b] <= 1'b1;
         // one PRB already issued flows on as erased
         send_prb(s, sched[n], n == 0, 1'b0, 1'b1, 1'b1);
@@ -1191,6 +1213,13 @@ module wr_bench #(
       if (e_slot_err[s] != 0) $display("slot %0d (%s): %0d write errors injected", s, s_name[s], e_slot_err[s]);
     end
     $display("write beats %0d in %0d bursts, %0d cycles", w_beats, w_bursts, cycle);
+    $display("two aborted slots zero-filling at once for %0d cycles", two_zf_cycles);
+    if (LAYERS == 16 && two_zf_cycles == 0) begin
+      $error("the second abort did not overlap the first zero-fill");
+      errors++;
+    end
+    $display("zero-fill took %0d of %0d write beats while it had work (%0.2f)", zf_beats,
+             zf_busy_beats, zf_busy_beats ? real'(zf_beats) / zf_busy_beats : 0.0);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
