@@ -1,6 +1,4 @@
-// Bench of the W path: cm_gram, cm_chol and cm_solve wired as in cm_top, fed from a
-// behavioral H~ buffer and drained by a W consumer that releases sets after a random delay.
-// Expected W sets, scalars and reports come from the integer model through +case=.
+// W path bench: cm_gram, cm_chol and cm_solve against integer-model vectors.
 module wpath_bench #(
     parameter integer LAYERS = 4,
     parameter integer ANTENNAS = 8
