@@ -28,7 +28,7 @@ Parameters
    * - ``ANTENNAS``
      - 64
      - 8
-     - receive antennas, a multiple of 4
+     - receive antennas, a multiple of 4, at least 8
    * - ``PRBS``
      - 273
      - 6
@@ -136,9 +136,9 @@ written.
      - ``STATUS``
      - RO
      - 0x1
-     - [0] ``READY``: not in soft reset. [1] ``BUSY``: a slot is in flight. [2]
-       ``ZFILL``: a zero-fill is running. [3] ``CQ_WAIT``: a completion waits for queue
-       space
+     - [0] ``READY``: not in soft reset. [1] ``BUSY``: a slot is between its descriptor
+       read and its completion entry. [2] ``ZFILL``: an aborted slot has not completed
+       yet. [3] ``CQ_WAIT``: a completion waits for queue space
    * - 0x018
      - ``IRQ_STATUS``
      - W1C
@@ -173,7 +173,8 @@ written.
      - ``RING_TAIL``
      - RO
      - 0
-     - [15:0] consumer index: descriptors taken by the block
+     - [15:0] consumer index: descriptors taken by the block; advances on the last beat
+       of the descriptor read
    * - 0x040
      - ``CQ_BASE_LO``
      - RW
@@ -259,6 +260,9 @@ written.
      - 0
      - cycles from the descriptor read of the last completed slot to the B response
        of its completion entry
+
+At most four slots can be between their descriptor read and their completion entry.
+Further descriptors wait in the ring.
 
 Ring indices are free-running 16-bit counters. Entry ``i`` of a ring of ``N`` entries
 is at ``base + (i mod N) x stride``. The ring is empty when head equals tail and full
@@ -560,7 +564,11 @@ Each slot taken from the ring produces one 32-byte entry at
      - reserved, zero
 
 Status is 0 done, 1 aborted at the deadline, 2 descriptor read failed, 3 allocation
-count above ``ALLOCS``, 4 invalid header (allocations zero-filled). The entry is written
+count above ``ALLOCS``, 4 invalid header (allocations zero-filled). An aborted slot
+with an invalid header reports 1. The allocation-count field holds the low five bits of
+the descriptor's count. The second cycle stamp is taken when the writer reports the
+slot's last write response. A completion entry whose own write fails still advances
+``CQ_TAIL``. The entry is written
 only after every LLR and report write of its slot has its B response. ``CQ_TAIL``
 advances and ``IRQ_STATUS.CQ`` is set only after the entry's own B response.
 
@@ -584,7 +592,8 @@ Order where requests meet
 * Register port. A read and a write that arrive in the same cycle are both accepted; the
   read returns the value before the write.
 * Deadline. When the cycle counter reaches a running slot's deadline, the slot is
-  aborted. No more of its PRBs are issued, PRBs in flight are erased, every unwritten LLR
+  aborted, unless the writer has already reported its last write response. A deadline
+  that passed before the slot started aborts it as soon as it starts. No more of its PRBs are issued, PRBs in flight are erased, every unwritten LLR
   byte of every allocation is written as zero, reports say aborted, and the completion
   status is 1. Bytes written before the abort keep their values.
 * Read errors. A read burst that ends with SLVERR or DECERR, or times out, erases the PRB
@@ -601,7 +610,9 @@ Resets
 ``rst_n`` is the reset of the whole block and of its four AXI interfaces. While it is
 low, no ``valid`` or ``ready`` output is high. Every register returns to its reset value
 and all processing state is cleared. An access in the first cycle after ``rst_n`` rises
-is accepted normally. The interconnect and memory must be reset with it.
+is accepted normally: the reset is synchronized inside the block, so the ready
+outputs rise two cycles after ``rst_n`` and the access completes then. The interconnect
+and memory must be reset with it.
 
 A soft reset (``CTRL.SOFT_RESET``) resets the block alone while the system runs.
 ``STATUS.READY`` drops, the block stops taking descriptors and issuing read or write
@@ -610,6 +621,8 @@ addresses, sends the data beats of every write burst whose address was issued (w
 clears all processing state. Slots in flight are abandoned without completion entries.
 Configuration registers (``CTRL.ENABLE``, bases, sizes, thresholds, ``IRQ_ENABLE``)
 keep their values. ``RING_HEAD``, ``RING_TAIL``, ``CQ_HEAD``, ``CQ_TAIL``,
-``IRQ_STATUS`` and the slot counters return to zero. ``STATUS.READY`` and the clearing
+``IRQ_STATUS``, the slot counters and ``LAST_DURATION`` return to zero, and writes to
+``RING_HEAD`` and ``CQ_HEAD`` are ignored until the reset is done. The cycle counter
+keeps running. ``STATUS.READY`` and the clearing
 of ``CTRL.SOFT_RESET`` show that the block accepts doorbells again. The register port
 stays live throughout.
