@@ -23,7 +23,7 @@ def inside(ranges, addr, length):
     return any(start <= addr and addr + length <= start + size for start, size in ranges)
 
 
-@pytest.mark.parametrize("name", ["qpsk_one", "hdr_fault", "rd_errors", "mu_mix", "exp_spread", "abort",
+@pytest.mark.parametrize("name", ["qpsk_one", "hdr_fault", "rd_errors", "mu_mix", "exp_spread", "abort", "corners",
                                   "fault_scenario"])
 def test_case_expectations_are_consistent(name):
     case = gen_case.generate(name, 1)
