@@ -16,7 +16,7 @@ module cm_cond_rsqrt #(
     output wire             out_floor    // floor or zero-noise substitution
 );
 
-  localparam integer STAGES = 7;
+  localparam integer STAGES = 8;
 
   // VALID AND TAG PIPELINE
   reg [STAGES-1:0] valid_q;
@@ -115,7 +115,7 @@ module cm_cond_rsqrt #(
       .value(seed)
   );
 
-  reg [15:0] y0_q[3:5];
+  reg [15:0] y0_q[3:6];
   reg [10:0] mn3_q;
   reg [6:0] shift_q[3:STAGES];
 
@@ -123,7 +123,7 @@ module cm_cond_rsqrt #(
     y0_q[3]    <= seed;
     mn3_q      <= mn_q;
     shift_q[3] <= $signed({4'b0000, t_q}) - $signed({2'b00, e_q}) - 7'sd20;
-    for (s = 4; s <= 5; s = s + 1) begin
+    for (s = 4; s <= 6; s = s + 1) begin
       y0_q[s] <= y0_q[s-1];
     end
     for (s = 4; s <= STAGES; s = s + 1) begin
@@ -140,12 +140,18 @@ module cm_cond_rsqrt #(
     mn4_q <= mn3_q;
   end
 
-  // STAGE 5: RESIDUAL
+  // STAGE 5: PRODUCT
+  reg [42:0] mn_sq_q;
+
+  always @(posedge clk) begin
+    mn_sq_q <= mn4_q * sq_q;
+  end
+
+  // STAGE 6: RESIDUAL
   // R = 3 2^40 - Mn y0^2 stays positive and below 2^42 for every table entry, so only
   // bits 41 to 16 are kept.
-  wire [42:0] mn_sq = mn4_q * sq_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [42:0] resid = 43'h300_0000_0000 - mn_sq;
+  wire [42:0] resid = 43'h300_0000_0000 - mn_sq_q;
   /* verilator lint_on UNUSEDSIGNAL */
   reg  [25:0] resid_q;
 
@@ -153,14 +159,14 @@ module cm_cond_rsqrt #(
     resid_q <= resid[41:16];
   end
 
-  // STAGE 6: NEWTON PRODUCT
+  // STAGE 7: NEWTON PRODUCT
   reg [41:0] newton_q;
 
   always @(posedge clk) begin
-    newton_q <= y0_q[5] * resid_q;
+    newton_q <= y0_q[6] * resid_q;
   end
 
-  // STAGE 7: ROUND
+  // STAGE 8: ROUND
   // The rounded product is below 2^41; bits 40 to 25 are the factor.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [41:0] newton_rnd = newton_q + 42'h100_0000;
