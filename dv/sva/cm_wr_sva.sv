@@ -78,7 +78,9 @@ module cm_wr_sva #(
   assert property (m_axi_w_wvalid && !m_axi_w_wready |=> m_axi_w_wvalid
       && $stable(m_axi_w_wdata) && $stable(m_axi_w_wstrb) && $stable(m_axi_w_wlast));
 
-  // Beats per burst and data behind its address
+  // Beats per burst and data behind its address. Checks on these counters are immediate
+  // assertions at the handshake, so every simulator and the formal build read the values
+  // from before the update.
   int unsigned aw_done;
   int unsigned w_done;
   int unsigned b_done;
@@ -96,7 +98,15 @@ module cm_wr_sva #(
         aw_done <= aw_done + 1;
         len_q.push_back(m_axi_w_awlen + 1);
       end
+      if (m_axi_w_wvalid) begin
+        a_w_after_aw :
+        assert (aw_done != w_done)
+        else $error("wvalid for a burst whose address has not been accepted");
+      end
       if (m_axi_w_wvalid && m_axi_w_wready) begin
+        a_wlast :
+        assert (len_q.size() > 0 && m_axi_w_wlast == (beat + 1 == len_q[0]))
+        else $error("wlast on beat %0d of a %0d-beat burst", beat + 1, len_q.size() ? len_q[0] : 0);
         if (m_axi_w_wlast) begin
           beat <= 0;
           w_done <= w_done + 1;
@@ -105,27 +115,26 @@ module cm_wr_sva #(
           beat <= beat + 1;
         end
       end
-      if (m_axi_w_bvalid && m_axi_w_bready) b_done <= b_done + 1;
+      if (m_axi_w_bvalid && m_axi_w_bready) begin
+        a_b_after_w :
+        assert (b_done < w_done)
+        else $error("write response without a finished burst");
+        b_done <= b_done + 1;
+      end
+      if (wr_idle) begin
+        a_idle :
+        assert (aw_done == w_done && w_done == b_done && !m_axi_w_awvalid)
+        else $error("wr_idle with bursts outstanding");
+      end
     end
   end
 
-  // one-expression forms, also used by the formal build
-  a_w_after_aw :
-  assert property (@(posedge clk) !(rst_n && !ctl_clear && m_axi_w_wvalid && aw_done == w_done));
-  a_b_after_w :
-  assert property (@(posedge clk) !(rst_n && !ctl_clear && m_axi_w_bvalid && m_axi_w_bready
-      && b_done >= w_done));
-
-  a_wlast :
-  assert property (m_axi_w_wvalid && len_q.size() > 0 |-> m_axi_w_wlast == (beat + 1 == len_q[0]));
   a_strobe_any :
   assert property (m_axi_w_wvalid |-> m_axi_w_wstrb != '0 || ctl_quiesce);
 
   // QUIESCE AND IDLE
   a_quiesce_no_aw :
   assert property (ctl_quiesce && !m_axi_w_awvalid |=> !m_axi_w_awvalid);
-  a_idle :
-  assert property (wr_idle |-> aw_done == w_done && w_done == b_done && !m_axi_w_awvalid);
 
   // LLR STREAM FRAMING
   logic [13:0] syms_left;
@@ -140,6 +149,11 @@ module cm_wr_sva #(
       retired <= '{0, 0};
     end else begin
       if (dm_llr_valid && dm_llr_ready) begin
+        a_dm_framing :
+        assert (dm_llr_kind == 2'd0 ? syms_left == '0
+            : dm_llr_kind == 2'd2 ? items < 12 && syms_left[dm_llr_sym]
+            : dm_llr_kind == 2'd1 ? items == 12 && syms_left[dm_llr_sym] : 1'b0)
+        else $error("dm_llr item of kind %0d out of frame (item %0d)", dm_llr_kind, items);
         if (dm_llr_kind == 2'd0) begin
           syms_left <= dm_llr_hdr[17+:14];
           items <= 0;
@@ -151,25 +165,21 @@ module cm_wr_sva #(
           syms_left[dm_llr_sym] <= 1'b0;
         end
       end
-      if (wr_prb_retire) retired[wr_prb_retire_bank] <= retired[wr_prb_retire_bank] + 1;
+      if (wr_prb_retire) begin
+        a_retire_once :
+        assert (retired[wr_prb_retire_bank] < heads[wr_prb_retire_bank])
+        else $error("retire on bank %0d without a PRB head", wr_prb_retire_bank);
+        retired[wr_prb_retire_bank] <= retired[wr_prb_retire_bank] + 1;
+      end
     end
   end
 
-  a_dm_data_count :
-  assert property (dm_llr_valid && dm_llr_kind == 2'd2 |-> items < 12 && syms_left[dm_llr_sym]);
-  a_dm_side_count :
-  assert property (dm_llr_valid && dm_llr_kind == 2'd1 |-> items == 12 && syms_left[dm_llr_sym]);
-  a_dm_head_after_prb :
-  assert property (dm_llr_valid && dm_llr_kind == 2'd0 |-> syms_left == '0);
   a_dm_kind :
   assert property (dm_llr_valid |-> dm_llr_kind != 2'd3);
   a_dt_kind :
   assert property (dt_llr_valid |-> dt_llr_kind != 2'd3);
 
   // RETIRE, ABORT AND COMPLETION PULSES
-  a_retire_once :
-  assert property (@(posedge clk) !(rst_n && !ctl_clear && wr_prb_retire
-      && retired[wr_prb_retire_bank] >= heads[wr_prb_retire_bank]));
   a_ack_needs_abort :
   assert property (wr_abort_ack[0] |-> ctl_abort[0]);
   a_ack_needs_abort_1 :
@@ -216,8 +226,13 @@ module cm_wr_sva #(
     else if (zf_grant || !zf_waiting) zf_wait <= 0;
     else if (other_grant) zf_wait <= zf_wait + 1;
   end
-  a_zf_share :
-  assert property (@(posedge clk) !(rst_n && zf_wait > 3));
+  always_ff @(posedge clk) begin
+    if (rst_n && !ctl_clear && other_grant) begin
+      a_zf_share :
+      assert (zf_wait < 3 || !zf_waiting)
+      else $error("zero-fill passed over for a fourth burst");
+    end
+  end
 
   // COVERAGE
   c_chunk :
