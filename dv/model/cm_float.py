@@ -161,7 +161,8 @@ def run_slot(inputs, result, noise_override=None, deweight=None, known_mask=None
                 if cmd.prb in inputs.erased:
                     continue
                 qm = lay.QM[alloc.mod]
-                x = z[:, columns] / filt["mu"][columns][None, :]
+                mu = filt["mu"][columns]
+                x = z[:, columns] / np.where(mu > 0, mu, np.inf)[None, :]
                 sinr = filt["sinr"][columns]
                 # codeword symbol index for the pi/2-BPSK phase
                 base = (j * alloc.nprb + cmd.prb - alloc.p0) * 12
