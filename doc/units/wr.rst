@@ -141,10 +141,28 @@ Rules where the shared documents are silent
 Verification
 ------------
 
-The unit testbench (``dv/unit/wr``) drives the streams, the table banks and the slot
-control, and checks every written byte against the memory layouts of the interface
-specification. The bound checker ``cm_wr_sva`` holds the AXI rules, stream framing,
-retire and acknowledge pulses, chunk uniqueness and the zero-fill share.
+The unit testbench (``dv/unit/wr``) acts as ``cm_ctl``, the demappers, ``cm_solve``,
+``cm_cond`` and the memory. It builds table banks from allocation records, sends LLR
+bytes that are a fixed function of (slot, allocation, data symbol, PRB, subcarrier,
+layer position, bit), and answers writes with random ``awready``, 90% ``wready``,
+random B latency and injected SLVERR. Expected addresses and values come from the
+memory layouts of the interface specification. The scoreboard checks that every LLR
+byte is written exactly once with the right value, that no other byte is written, every
+report field and every completion entry. For an aborted slot each data symbol of each
+allocation must read as delivered chunks followed by zero-filled ones.
+
+The slots run back to back and cover every layer count and modulation, mixed
+allocations on one PRB, two data-symbol bitmaps, rejected and malformed allocations, an
+invalid slot header, an abort in mid-slot with the write port stalled and the next slot
+running beside the zero-fill, a second abort while the first zero-fill runs (production
+size), DFT-s-OFDM chunks (odd and even PRB counts), erased PRBs, write errors, and a soft
+and a hard reset in mid-slot, each followed by a slot that starts in the first cycle
+after the reset. A watchdog bounds the run.
+
+The bound checker ``cm_wr_sva`` holds the AXI handshake rules, burst shape, 4 KB
+boundaries, beat counts against ``awlen``, write data behind its address, the
+``dm_llr`` framing, one retire per PRB head, the abort acknowledge, issue-once of every
+chunk and the zero-fill share.
 
 .. list-table:: Measured at the production size (seed 1, both AXI ready signals 90%)
    :header-rows: 1
@@ -158,6 +176,10 @@ retire and acknowledge pulses, chunk uniqueness and the zero-fill share.
    * - 16 single-layer allocations, mixed modulations
      - 31.8
      - 25.1
+
+Synthesis and timing of the unit have not been run. The chunk gather in the fourth
+scheduler stage is the deepest path (a 16-way layer select, record and chunk muxes and
+a byte shifter) and is the first candidate for a second register stage.
 
 Area is dominated by flops: two staging buffers (24,576 bits), four chunk images
 (14,336 bits) and three contexts of table copies and accumulators (about 68,000 bits at
