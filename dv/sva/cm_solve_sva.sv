@@ -132,8 +132,8 @@ bind cm_solve cm_solve_sva #(
     .sol_rpt_valid     (sol_rpt_valid),
     .sol_rpt_ready     (sol_rpt_ready),
     .sol_rpt_info      (sol_rpt_info),
-    .recip_valid       (u_scalar.valid_q[14]),
-    .recip_den         (u_scalar.q14_den_x),
-    .recip_lambda      (u_scalar.q14_lambda_x),
-    .recip_mu          (u_scalar.q14_mu_x)
+    .recip_valid       (u_scalar.valid_q[17]),
+    .recip_den         (u_scalar.q17_den_x),
+    .recip_lambda      (u_scalar.q17_lambda_x),
+    .recip_mu          (u_scalar.q17_mu_x)
 );

@@ -30,12 +30,16 @@ module cm_solve_scalar #(
   `include "cm_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer DEPTH = 26;
+  localparam integer DEPTH = 30;
   localparam [24:0] ONE24 = 25'd16777216;
+  localparam integer GROUPS = (LAYERS + 3) / 4;
 
-  // PIPELINE CONTROL
+  // PIPELINE CONTROL AND CARRIED VALUES
   reg [DEPTH:1] valid_q;
   reg [IDX_W-1:0] layer_q[1:DEPTH];
+  reg [26:0] kappa_q[1:12];
+  reg [31:0] lambda_q[1:17];
+  reg [2:0] mod_q[1:27];
   integer p;
 
   always @(posedge clk or negedge rst_n) begin
@@ -50,25 +54,25 @@ module cm_solve_scalar #(
 
   always @(posedge clk) begin
     if (en) begin
-      layer_q[1] <= in_layer;
+      layer_q[1]  <= in_layer;
+      kappa_q[1]  <= in_kappa[27*in_layer+:27];
+      lambda_q[1] <= in_lambda[32*in_layer+:32];
+      mod_q[1]    <= in_mod[3*in_layer+:3];
       for (p = 2; p <= DEPTH; p = p + 1) layer_q[p] <= layer_q[p-1];
+      for (p = 2; p <= 12; p = p + 1) kappa_q[p] <= kappa_q[p-1];
+      for (p = 2; p <= 17; p = p + 1) lambda_q[p] <= lambda_q[p-1];
+      for (p = 2; p <= 27; p = p + 1) mod_q[p] <= mod_q[p-1];
     end
   end
 
   // Q1 ROW SELECT
   reg [LAYERS*64-1:0] q1_row;
   reg [3:0] q1_shift;
-  reg [26:0] q1_kappa;
-  reg [31:0] q1_lambda;
-  reg [2:0] q1_mod;
 
   always @(posedge clk) begin
     if (en) begin
-      q1_row    <= in_inverse[in_layer*LAYERS*64+:LAYERS*64];
-      q1_shift  <= in_shift[4*in_layer+:4];
-      q1_kappa  <= in_kappa[27*in_layer+:27];
-      q1_lambda <= in_lambda[32*in_layer+:32];
-      q1_mod    <= in_mod[3*in_layer+:3];
+      q1_row   <= in_inverse[in_layer*LAYERS*64+:LAYERS*64];
+      q1_shift <= in_shift[4*in_layer+:4];
     end
   end
 
@@ -91,9 +95,6 @@ module cm_solve_scalar #(
   endfunction
 
   reg [LAYERS*54-1:0] q2_n;  // {Q, I} 27 bits each
-  reg [26:0] q2_kappa;
-  reg [31:0] q2_lambda;
-  reg [2:0] q2_mod;
   integer j;
 
   always @(posedge clk) begin
@@ -103,179 +104,223 @@ module cm_solve_scalar #(
           scale_entry(q1_row[64*j+32+:32], q1_shift), scale_entry(q1_row[64*j+:32], q1_shift)
         };
       end
-      q2_kappa  <= q1_kappa;
-      q2_lambda <= q1_lambda;
-      q2_mod    <= q1_mod;
     end
   end
 
-  // Q3 PRODUCTS OF THE ROW
+  // Q3, Q4 kap_k Re N_kk AND |N_kj|^2
   wire [26:0] q2_diag = q2_n[54*layer_q[2]+:27];
-  reg signed [54:0] q3_aprod;
-  reg [53:0] q3_sq_i[0:LAYERS-1];
-  reg [53:0] q3_sq_q[0:LAYERS-1];
-  reg [26:0] q3_kappa;
-  reg [31:0] q3_lambda;
-  reg [2:0] q3_mod;
+  wire [54:0] q4_aprod;
+  wire [54:0] q4_n2[0:LAYERS-1];
 
-  always @(posedge clk) begin
-    if (en) begin
-      q3_aprod <= $signed({1'b0, q2_kappa}) * $signed(q2_diag);
-      for (j = 0; j < LAYERS; j = j + 1) begin
-        q3_sq_i[j] <= $signed(q2_n[54*j+:27]) * $signed(q2_n[54*j+:27]);
-        q3_sq_q[j] <= $signed(q2_n[54*j+27+:27]) * $signed(q2_n[54*j+27+:27]);
-      end
-      q3_kappa  <= q2_kappa;
-      q3_lambda <= q2_lambda;
-      q3_mod    <= q2_mod;
+  cm_chol_mul #(
+      .A_W     (27),
+      .B_W     (27),
+      .A_SIGNED(0),
+      .B_SIGNED(1),
+      .P_W     (55)
+  ) u_alpha (
+      .clk(clk),
+      .en (en),
+      .a  (kappa_q[2]),
+      .b  (q2_diag),
+      .p  (q4_aprod)
+  );
+
+  genvar gj;
+  generate
+    for (gj = 0; gj < LAYERS; gj = gj + 1) begin : g_norm
+      cm_chol_dot #(
+          .W  (27),
+          .SUB(0),
+          .P_W(55)
+      ) u_n2 (
+          .clk(clk),
+          .en (en),
+          .a0 (q2_n[54*gj+:27]),
+          .b0 (q2_n[54*gj+:27]),
+          .a1 (q2_n[54*gj+27+:27]),
+          .b1 (q2_n[54*gj+27+:27]),
+          .p  (q4_n2[gj])
+      );
     end
-  end
+  endgenerate
 
-  // Q4 ALPHA = 1 - MU IN F24
-  wire signed [54:0] alpha_round = (q3_aprod + 55'sd32768) >>> 16;
-  reg [24:0] q4_alpha;
-  reg [54:0] q4_n2[0:LAYERS-1];
-  reg [26:0] q4_kappa;
-  reg [31:0] q4_lambda;
-  reg [2:0] q4_mod;
-
-  always @(posedge clk) begin
-    if (en) begin
-      if (alpha_round < 0) q4_alpha <= 25'd0;
-      else if (alpha_round > $signed({30'd0, ONE24})) q4_alpha <= ONE24;
-      else q4_alpha <= alpha_round[24:0];
-      for (j = 0; j < LAYERS; j = j + 1) q4_n2[j] <= {1'b0, q3_sq_i[j]} + {1'b0, q3_sq_q[j]};
-      q4_kappa  <= q3_kappa;
-      q4_lambda <= q3_lambda;
-      q4_mod    <= q3_mod;
-    end
-  end
-
-  // Q5 t' = |N|^2 kap_j
+  // Q5 ALPHA = 1 - MU IN F24, AND t' = |N|^2 kap_j STARTS
+  wire signed [54:0] alpha_round = ($signed(q4_aprod) + 55'sd32768) >>> 16;
   reg [24:0] q5_alpha;
-  reg [24:0] q5_m24;
-  reg [81:0] q5_tprod  [0:LAYERS-1];
-  reg [26:0] q5_kappa;
-  reg [31:0] q5_lambda;
-  reg [ 2:0] q5_mod;
+  wire [81:0] q6_tprod[0:LAYERS-1];
 
   always @(posedge clk) begin
     if (en) begin
-      q5_alpha <= q4_alpha;
-      q5_m24   <= ONE24 - q4_alpha;
-      for (j = 0; j < LAYERS; j = j + 1) q5_tprod[j] <= q4_n2[j] * in_kappa[27*j+:27];
-      q5_kappa  <= q4_kappa;
-      q5_lambda <= q4_lambda;
-      q5_mod    <= q4_mod;
+      if (alpha_round < 0) q5_alpha <= 25'd0;
+      else if (alpha_round > $signed({30'd0, ONE24})) q5_alpha <= ONE24;
+      else q5_alpha <= alpha_round[24:0];
     end
   end
 
-  // Q6
-  function automatic [31:0] round_t;
-    input [81:0] value;
-    reg [82:0] wide;
-    begin
-      wide = ({1'b0, value} + 83'd549755813888) >> 40;
-      round_t = (wide > 83'hffffffff) ? 32'hffffffff : wide[31:0];
+  generate
+    for (gj = 0; gj < LAYERS; gj = gj + 1) begin : g_tprod
+      cm_chol_mul #(
+          .A_W     (55),
+          .B_W     (27),
+          .A_SIGNED(0),
+          .B_SIGNED(0),
+          .P_W     (82),
+          .RND     (39)
+      ) u_t (
+          .clk(clk),
+          .en (en),
+          .a  (q4_n2[gj]),
+          .b  (in_kappa[27*gj+:27]),
+          .p  (q6_tprod[gj])
+      );
     end
-  endfunction
+  endgenerate
 
-  reg [31:0] q6_t[0:LAYERS-1];
-  reg [49:0] q6_mprod;
-  reg [49:0] q6_msq;
-  reg [15:0] q6_mu;
-  reg [26:0] q6_kappa;
-  reg [31:0] q6_lambda;
-  reg [2:0] q6_mod;
+  // Q6 m24
+  reg [24:0] q6_alpha;
+  reg [24:0] q6_m24;
+
+  always @(posedge clk) begin
+    if (en) begin
+      q6_alpha <= q5_alpha;
+      q6_m24   <= ONE24 - q5_alpha;
+    end
+  end
+
+  // Q7 t', mu, and the products of m24 start
+  reg [31:0] q7_t[0:LAYERS-1];
+  reg [15:0] q7_mu;
+  // The product's low bits are dropped by the rounding shift.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [49:0] q8_mprod;
+  // verilator lint_on UNUSEDSIGNAL
+  // The product's low bits are dropped by the rounding shift.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [49:0] q8_msq;
+  // verilator lint_on UNUSEDSIGNAL
   // Rounding drops the low bits of these sums.
   // verilator lint_off UNUSEDSIGNAL
-  wire [24:0] mu_round = q5_m24 + 25'd128;
+  wire [24:0] mu_round = q6_m24 + 25'd128;
   // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk) begin
     if (en) begin
-      for (j = 0; j < LAYERS; j = j + 1) q6_t[j] <= round_t(q5_tprod[j]);
-      q6_mprod  <= q5_m24 * q5_alpha;
-      q6_msq    <= q5_m24 * q5_m24;
-      q6_mu     <= (mu_round[24:8] > 17'd65535) ? 16'hffff : mu_round[23:8];
-      q6_kappa  <= q5_kappa;
-      q6_lambda <= q5_lambda;
-      q6_mod    <= q5_mod;
-    end
-  end
-
-  // Q7
-  reg [26:0] q7_ma;
-  reg [25:0] q7_mu2;
-  reg [63:0] q7_sprod[0:LAYERS-1];
-  reg [15:0] q7_mu;
-  reg [26:0] q7_kappa;
-  reg [31:0] q7_lambda;
-  reg [2:0] q7_mod;
-  // verilator lint_off UNUSEDSIGNAL
-  wire [50:0] ma_round = {1'b0, q6_mprod} + 51'd8388608;
-  wire [50:0] msq_round = {1'b0, q6_msq} + 51'd8388608;
-  // verilator lint_on UNUSEDSIGNAL
-
-  always @(posedge clk) begin
-    if (en) begin
-      q7_ma  <= ma_round[50:24];
-      q7_mu2 <= msq_round[49:24];
       for (j = 0; j < LAYERS; j = j + 1) begin
-        q7_sprod[j] <= (j[IDX_W-1:0] == layer_q[6]) ? 64'd0 : in_omega[32*j+:32] * q6_t[j];
+        q7_t[j] <= (q6_tprod[j][81:72] != 10'd0) ? 32'hffffffff : q6_tprod[j][71:40];
       end
-      q7_mu     <= q6_mu;
-      q7_kappa  <= q6_kappa;
-      q7_lambda <= q6_lambda;
-      q7_mod    <= q6_mod;
+      q7_mu <= (mu_round[24:8] > 17'd65535) ? 16'hffff : mu_round[23:8];
     end
   end
 
-  // Q8
-  reg [47:0] q8_s[0:LAYERS-1];
-  reg [57:0] q8_numprod;
-  reg [26:0] q8_ma;
-  reg [15:0] q8_mu;
-  reg [26:0] q8_kappa;
-  reg [31:0] q8_lambda;
-  reg [2:0] q8_mod;
+  cm_chol_mul #(
+      .A_W     (25),
+      .B_W     (25),
+      .A_SIGNED(0),
+      .B_SIGNED(0),
+      .P_W     (50),
+      .RND     (23)
+  ) u_mprod (
+      .clk(clk),
+      .en (en),
+      .a  (q6_m24),
+      .b  (q6_alpha),
+      .p  (q8_mprod)
+  );
 
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic [47:0] round_s;
-    input [63:0] value;
-    reg [64:0] wide;
-    begin
-      wide = ({1'b0, value} + 65'd32768) >> 16;
-      round_s = wide[47:0];
+  cm_chol_mul #(
+      .A_W     (25),
+      .B_W     (25),
+      .A_SIGNED(0),
+      .B_SIGNED(0),
+      .P_W     (50),
+      .RND     (23)
+  ) u_msq (
+      .clk(clk),
+      .en (en),
+      .a  (q6_m24),
+      .b  (q6_m24),
+      .p  (q8_msq)
+  );
+
+  // Q8, Q9 omg_j t'_kj
+  wire [63:0] q9_sprod[0:LAYERS-1];
+
+  generate
+    for (gj = 0; gj < LAYERS; gj = gj + 1) begin : g_sprod
+      cm_chol_mul #(
+          .A_W     (32),
+          .B_W     (32),
+          .A_SIGNED(0),
+          .B_SIGNED(0),
+          .P_W     (64),
+          .RND     (15)
+      ) u_s (
+          .clk(clk),
+          .en (en),
+          .a  (in_omega[32*gj+:32]),
+          .b  (q7_t[gj]),
+          .p  (q9_sprod[gj])
+      );
     end
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
+  endgenerate
+
+  reg [15:0] mu_q[8:30];
 
   always @(posedge clk) begin
     if (en) begin
-      for (j = 0; j < LAYERS; j = j + 1) q8_s[j] <= round_s(q7_sprod[j]);
-      q8_numprod <= q7_mu2 * q7_lambda;
-      q8_ma      <= q7_ma;
-      q8_mu      <= q7_mu;
-      q8_kappa   <= q7_kappa;
-      q8_lambda  <= q7_lambda;
-      q8_mod     <= q7_mod;
+      mu_q[8] <= q7_mu;
+      for (p = 9; p <= 30; p = p + 1) mu_q[p] <= mu_q[p-1];
     end
   end
 
-  // Q9 PARTIAL SUMS OF FOUR
-  localparam integer GROUPS = (LAYERS + 3) / 4;
-  reg [49:0] q9_group[0:GROUPS-1];
-  reg [41:0] q9_num;
-  reg [26:0] q9_ma;
-  reg [15:0] q9_mu;
-  reg [26:0] q9_kappa;
-  reg [31:0] q9_lambda;
-  reg [2:0] q9_mod;
-  reg [49:0] group_sum[0:GROUPS-1];
+  // Q9 ma, mu^2
+  reg [26:0] ma_q[9:16];
+  reg [25:0] q9_mu2;
+
+  always @(posedge clk) begin
+    if (en) begin
+      ma_q[9] <= {1'b0, q8_mprod[49:24]};
+      for (p = 10; p <= 16; p = p + 1) ma_q[p] <= ma_q[p-1];
+      q9_mu2 <= q8_msq[49:24];
+    end
+  end
+
+  // Q10 s_kj = rhu(omg_j t'_kj, 16), zero for j = k
+  reg [47:0] q10_s[0:LAYERS-1];
+
+  always @(posedge clk) begin
+    if (en) begin
+      for (j = 0; j < LAYERS; j = j + 1) begin
+        q10_s[j] <= (j[IDX_W-1:0] == layer_q[9]) ? 48'd0 : q9_sprod[j][63:16];
+      end
+    end
+  end
+
+  // Q10, Q11 num = rhu(mu^2 lam, 16)
+  // The product's low bits are dropped by the rounding shift.
   // verilator lint_off UNUSEDSIGNAL
-  wire [58:0] num_round = {1'b0, q8_numprod} + 59'd32768;
+  wire [57:0] q11_numprod;
   // verilator lint_on UNUSEDSIGNAL
+
+  cm_chol_mul #(
+      .A_W     (26),
+      .B_W     (32),
+      .A_SIGNED(0),
+      .B_SIGNED(0),
+      .P_W     (58),
+      .RND     (15)
+  ) u_num (
+      .clk(clk),
+      .en (en),
+      .a  (q9_mu2),
+      .b  (lambda_q[9]),
+      .p  (q11_numprod)
+  );
+
+  // Q11 PARTIAL SUMS OF FOUR
+  reg [49:0] q11_group[0:GROUPS-1];
+  reg [49:0] group_sum[0:GROUPS-1];
   integer g;
   integer m;
 
@@ -283,119 +328,91 @@ module cm_solve_scalar #(
     for (g = 0; g < GROUPS; g = g + 1) begin
       group_sum[g] = 50'd0;
       for (m = 4 * g; m < 4 * g + 4; m = m + 1) begin
-        if (m < LAYERS) group_sum[g] = group_sum[g] + {2'b00, q8_s[m]};
+        if (m < LAYERS) group_sum[g] = group_sum[g] + {2'b00, q10_s[m]};
       end
     end
   end
 
   always @(posedge clk) begin
     if (en) begin
-      for (g = 0; g < GROUPS; g = g + 1) q9_group[g] <= group_sum[g];
-      q9_num    <= num_round[57:16];
-      q9_ma     <= q8_ma;
-      q9_mu     <= q8_mu;
-      q9_kappa  <= q8_kappa;
-      q9_lambda <= q8_lambda;
-      q9_mod    <= q8_mod;
+      for (g = 0; g < GROUPS; g = g + 1) q11_group[g] <= group_sum[g];
     end
   end
 
-  // Q10 TOTAL, usat52
-  reg [51:0] q10_total;
-  reg [41:0] q10_num;
-  reg [26:0] q10_ma;
-  reg [15:0] q10_mu;
-  reg [26:0] q10_kappa;
-  reg [31:0] q10_lambda;
-  reg [2:0] q10_mod;
+  // Q12 TOTAL, usat52, and num
+  reg [51:0] q12_total;
   reg [53:0] total_sum;
+  reg [41:0] num_q[12:24];
   integer t;
 
   always @(*) begin
     total_sum = 54'd0;
-    for (t = 0; t < GROUPS; t = t + 1) total_sum = total_sum + {4'd0, q9_group[t]};
+    for (t = 0; t < GROUPS; t = t + 1) total_sum = total_sum + {4'd0, q11_group[t]};
   end
 
   always @(posedge clk) begin
     if (en) begin
-      q10_total  <= (total_sum[53:52] != 2'b00) ? {52{1'b1}} : total_sum[51:0];
-      q10_num    <= q9_num;
-      q10_ma     <= q9_ma;
-      q10_mu     <= q9_mu;
-      q10_kappa  <= q9_kappa;
-      q10_lambda <= q9_lambda;
-      q10_mod    <= q9_mod;
+      q12_total <= (total_sum[53:52] != 2'b00) ? {52{1'b1}} : total_sum[51:0];
+      num_q[12] <= q11_numprod[57:16];
+      for (p = 13; p <= 24; p = p + 1) num_q[p] <= num_q[p-1];
     end
   end
 
-  // Q11, Q12 INTERFERENCE TERM
-  reg  [78:0] q11_iprod;
-  reg  [41:0] q11_num;
-  reg  [26:0] q11_ma;
-  reg  [15:0] q11_mu;
-  reg  [31:0] q11_lambda;
-  reg  [ 2:0] q11_mod;
-  reg  [47:0] q12_i;
-  reg  [41:0] q12_num;
-  reg  [26:0] q12_ma;
-  reg  [15:0] q12_mu;
-  reg  [31:0] q12_lambda;
-  reg  [ 2:0] q12_mod;
+  // Q13, Q14 INTERFERENCE TERM
+  // The product's low bits are dropped by the rounding shift.
   // verilator lint_off UNUSEDSIGNAL
-  wire [79:0] i_round = {1'b0, q11_iprod} + 80'd32768;
+  wire [78:0] q14_iprod;
   // verilator lint_on UNUSEDSIGNAL
 
-  always @(posedge clk) begin
-    if (en) begin
-      q11_iprod  <= q10_total * q10_kappa;
-      q11_num    <= q10_num;
-      q11_ma     <= q10_ma;
-      q11_mu     <= q10_mu;
-      q11_lambda <= q10_lambda;
-      q11_mod    <= q10_mod;
-      q12_i      <= (i_round[79:64] != 16'd0) ? {48{1'b1}} : i_round[63:16];
-      q12_num    <= q11_num;
-      q12_ma     <= q11_ma;
-      q12_mu     <= q11_mu;
-      q12_lambda <= q11_lambda;
-      q12_mod    <= q11_mod;
-    end
-  end
+  cm_chol_mul #(
+      .A_W     (52),
+      .B_W     (27),
+      .A_SIGNED(0),
+      .B_SIGNED(0),
+      .P_W     (79),
+      .RND     (15)
+  ) u_interference (
+      .clk(clk),
+      .en (en),
+      .a  (q12_total),
+      .b  (kappa_q[12]),
+      .p  (q14_iprod)
+  );
 
-  // Q13 DENOMINATOR
-  reg  [47:0] q13_den;
-  reg  [41:0] q13_num;
-  reg  [15:0] q13_mu;
-  reg  [31:0] q13_lambda;
-  reg  [ 2:0] q13_mod;
-  wire [48:0] den_sum = {22'd0, q12_ma} + {1'b0, q12_i};
+  // Q15, Q16 DENOMINATOR
+  reg  [47:0] q15_i;
+  reg  [47:0] q16_den;
+  wire [48:0] den_sum = {22'd0, ma_q[15]} + {1'b0, q15_i};
 
   always @(posedge clk) begin
     if (en) begin
-      q13_den    <= den_sum[48] ? {48{1'b1}} : den_sum[47:0];
-      q13_num    <= q12_num;
-      q13_mu     <= q12_mu;
-      q13_lambda <= q12_lambda;
-      q13_mod    <= q12_mod;
+      q15_i   <= (q14_iprod[78:64] != 15'd0) ? {48{1'b1}} : q14_iprod[63:16];
+      q16_den <= den_sum[48] ? {48{1'b1}} : den_sum[47:0];
     end
   end
 
-  // Q14 TO Q20 RECIPROCALS
-  reg  [47:0] q14_den_x;
-  reg  [31:0] q14_lambda_x;
-  reg  [15:0] q14_mu_x;
+  // Q17 TO Q23 RECIPROCALS
+  reg  [47:0] q17_den_x;
+  reg  [31:0] q17_lambda_x;
+  reg  [15:0] q17_mu_x;
   wire [17:0] den_y;
   wire [ 5:0] den_e;
   wire [17:0] lambda_y;
   wire [ 5:0] lambda_e;
   wire [17:0] mu_y;
   wire [ 5:0] mu_e;
+  reg  [47:0] den_q        [17:24];
+  reg         lambda_zero_q[17:26];
 
   always @(posedge clk) begin
     if (en) begin
-      q14_den_x    <= (q13_den == 48'd0) ? 48'd1 : q13_den;
-      q14_lambda_x <= (q13_lambda == 32'd0) ? 32'd1 : q13_lambda;
-      q14_mu_x     <= (q13_mu == 16'd0) ? 16'd1 : q13_mu;
+      q17_den_x <= (q16_den == 48'd0) ? 48'd1 : q16_den;
+      q17_lambda_x <= (lambda_q[16] == 32'd0) ? 32'd1 : lambda_q[16];
+      q17_mu_x <= (mu_q[16] == 16'd0) ? 16'd1 : mu_q[16];
+      den_q[17] <= q16_den;
+      lambda_zero_q[17] <= (lambda_q[16] == 32'd0);
+      for (p = 18; p <= 24; p = p + 1) den_q[p] <= den_q[p-1];
+      for (p = 18; p <= 26; p = p + 1) lambda_zero_q[p] <= lambda_zero_q[p-1];
     end
   end
 
@@ -404,7 +421,7 @@ module cm_solve_scalar #(
   ) u_recip_den (
       .clk  (clk),
       .en   (en),
-      .in_x (q14_den_x),
+      .in_x (q17_den_x),
       .out_y(den_y),
       .out_e(den_e)
   );
@@ -414,7 +431,7 @@ module cm_solve_scalar #(
   ) u_recip_lambda (
       .clk  (clk),
       .en   (en),
-      .in_x (q14_lambda_x),
+      .in_x (q17_lambda_x),
       .out_y(lambda_y),
       .out_e(lambda_e)
   );
@@ -424,99 +441,101 @@ module cm_solve_scalar #(
   ) u_recip_mu (
       .clk  (clk),
       .en   (en),
-      .in_x (q14_mu_x),
+      .in_x (q17_mu_x),
       .out_y(mu_y),
       .out_e(mu_e)
   );
 
-  // Values waiting for the cells, q13 to q20
-  reg [47:0] wait_den[14:20];
-  reg [41:0] wait_num[14:20];
-  reg [15:0] wait_mu[14:20];
-  reg wait_lambda_zero[14:20];
-  reg [2:0] wait_mod[14:20];
+  // Q24, Q25 SINR AND VARIANCE PRODUCTS; UNBIAS FROM THE GAIN RECIPROCAL
+  wire [59:0] q25_sprod;
+  wire [65:0] q25_vprod;
+  reg  [ 5:0] den_e_q                         [24:25];
+  reg  [ 5:0] lambda_e_q                      [24:25];
+  reg         num_zero_q                      [24:25];
+  reg         den_zero_q                      [24:25];
+  reg  [15:0] unb_q                           [24:30];
+  reg  [ 5:0] uexp_q                          [24:30];
+  // verilator lint_off UNUSEDSIGNAL
+  wire [17:0] unb_round = (mu_y + 18'd2) >> 2;
+  // verilator lint_on UNUSEDSIGNAL
+
+  cm_chol_mul #(
+      .A_W     (42),
+      .B_W     (18),
+      .A_SIGNED(0),
+      .B_SIGNED(0),
+      .P_W     (60)
+  ) u_sinr (
+      .clk(clk),
+      .en (en),
+      .a  (num_q[23]),
+      .b  (den_y),
+      .p  (q25_sprod)
+  );
+
+  cm_chol_mul #(
+      .A_W     (48),
+      .B_W     (18),
+      .A_SIGNED(0),
+      .B_SIGNED(0),
+      .P_W     (66)
+  ) u_var (
+      .clk(clk),
+      .en (en),
+      .a  (den_q[23]),
+      .b  (lambda_y),
+      .p  (q25_vprod)
+  );
 
   always @(posedge clk) begin
     if (en) begin
-      wait_den[14] <= q13_den;
-      wait_num[14] <= q13_num;
-      wait_mu[14] <= q13_mu;
-      wait_lambda_zero[14] <= (q13_lambda == 32'd0);
-      wait_mod[14] <= q13_mod;
-      for (p = 15; p <= 20; p = p + 1) begin
-        wait_den[p] <= wait_den[p-1];
-        wait_num[p] <= wait_num[p-1];
-        wait_mu[p] <= wait_mu[p-1];
-        wait_lambda_zero[p] <= wait_lambda_zero[p-1];
-        wait_mod[p] <= wait_mod[p-1];
-      end
-    end
-  end
-
-  // Q21 PRODUCTS
-  reg [59:0] q21_sprod;
-  reg [65:0] q21_vprod;
-  reg [ 5:0] q21_den_e;
-  reg [ 5:0] q21_lambda_e;
-  reg        q21_num_zero;
-  reg        q21_den_zero;
-  reg        q21_lambda_zero;
-  reg [15:0] q21_mu;
-  reg [17:0] q21_mu_y;
-  reg [ 5:0] q21_mu_e;
-  reg [ 2:0] q21_mod;
-
-  always @(posedge clk) begin
-    if (en) begin
-      q21_sprod       <= wait_num[20] * den_y;
-      q21_vprod       <= wait_den[20] * lambda_y;
-      q21_den_e       <= den_e;
-      q21_lambda_e    <= lambda_e;
-      q21_num_zero    <= (wait_num[20] == 42'd0);
-      q21_den_zero    <= (wait_den[20] == 48'd0);
-      q21_lambda_zero <= wait_lambda_zero[20];
-      q21_mu          <= wait_mu[20];
-      q21_mu_y        <= mu_y;
-      q21_mu_e        <= mu_e;
-      q21_mod         <= wait_mod[20];
-    end
-  end
-
-  // Q22 SINR, VARIANCE, UNBIAS
-  reg  [31:0] q22_sinr;
-  reg  [15:0] q22_var;
-  reg  [15:0] q22_unb;
-  reg  [ 5:0] q22_uexp;
-  reg  [15:0] q22_mu;
-  reg  [ 2:0] q22_mod;
-  wire [60:0] sinr_wide = (({1'b0, q21_sprod} >> q21_den_e) + 61'd1) >> 1;
-  wire [66:0] var_wide = (({1'b0, q21_vprod} >> (q21_lambda_e + 6'd8)) + 67'd1) >> 1;
-  wire [17:0] unb_round = (q21_mu_y + 18'd2) >> 2;
-
-  always @(posedge clk) begin
-    if (en) begin
-      if (q21_num_zero) q22_sinr <= 32'd0;
-      else if (q21_den_zero) q22_sinr <= 32'hffffffff;
-      else if (sinr_wide > 61'hffffffff) q22_sinr <= 32'hffffffff;
-      else q22_sinr <= sinr_wide[31:0];
-      if (q21_lambda_zero || (var_wide > 67'hffff)) q22_var <= 16'hffff;
-      else q22_var <= var_wide[15:0];
-      if (q21_mu == 16'd0) begin
-        q22_unb  <= 16'd0;
-        q22_uexp <= 6'd0;
+      den_e_q[24] <= den_e;
+      den_e_q[25] <= den_e_q[24];
+      lambda_e_q[24] <= lambda_e;
+      lambda_e_q[25] <= lambda_e_q[24];
+      num_zero_q[24] <= (num_q[23] == 42'd0);
+      num_zero_q[25] <= num_zero_q[24];
+      den_zero_q[24] <= (den_q[23] == 48'd0);
+      den_zero_q[25] <= den_zero_q[24];
+      if (mu_q[23] == 16'd0) begin
+        unb_q[24]  <= 16'd0;
+        uexp_q[24] <= 6'd0;
       end else if (unb_round == 18'd32768) begin
-        q22_unb  <= 16'd16384;
-        q22_uexp <= 6'd17 - q21_mu_e;
+        unb_q[24]  <= 16'd16384;
+        uexp_q[24] <= 6'd17 - mu_e;
       end else begin
-        q22_unb  <= unb_round[15:0];
-        q22_uexp <= 6'd16 - q21_mu_e;
+        unb_q[24]  <= unb_round[15:0];
+        uexp_q[24] <= 6'd16 - mu_e;
       end
-      q22_mu  <= q21_mu;
-      q22_mod <= q21_mod;
+      for (p = 25; p <= 30; p = p + 1) begin
+        unb_q[p]  <= unb_q[p-1];
+        uexp_q[p] <= uexp_q[p-1];
+      end
     end
   end
 
-  // Q23 TO Q26 LLR MULTIPLIER AND SHIFT
+  // Q26 SINR AND VARIANCE
+  wire [60:0] sinr_wide = (({1'b0, q25_sprod} >> den_e_q[25]) + 61'd1) >> 1;
+  wire [66:0] var_wide = (({1'b0, q25_vprod} >> (lambda_e_q[25] + 6'd8)) + 67'd1) >> 1;
+  reg [31:0] sinr_q[26:30];
+  reg [15:0] var_q[26:30];
+
+  always @(posedge clk) begin
+    if (en) begin
+      if (num_zero_q[25]) sinr_q[26] <= 32'd0;
+      else if (den_zero_q[25]) sinr_q[26] <= 32'hffffffff;
+      else if (sinr_wide > 61'hffffffff) sinr_q[26] <= 32'hffffffff;
+      else sinr_q[26] <= sinr_wide[31:0];
+      if (lambda_zero_q[25] || (var_wide > 67'hffff)) var_q[26] <= 16'hffff;
+      else var_q[26] <= var_wide[15:0];
+      for (p = 27; p <= 30; p = p + 1) begin
+        sinr_q[p] <= sinr_q[p-1];
+        var_q[p]  <= var_q[p-1];
+      end
+    end
+  end
+
+  // Q27 TO Q30 LLR MULTIPLIER AND SHIFT
   function automatic [5:0] msb32;
     input [31:0] value;
     integer b;
@@ -526,151 +545,111 @@ module cm_solve_scalar #(
     end
   endfunction
 
-  reg  [15:0] q23_sh;
-  reg  [ 5:0] q23_e;
-  reg         q23_zero;
-  reg  [15:0] q23_cn;
-  reg  [ 2:0] q23_sn;
-  reg  [31:0] q23_sinr;
-  reg  [15:0] q23_var;
-  reg  [15:0] q23_unb;
-  reg  [ 5:0] q23_uexp;
-  reg  [15:0] q23_mu;
-  wire [ 5:0] sinr_e = msb32(q22_sinr);
+  wire [ 5:0] sinr_e = msb32(sinr_q[26]);
   // verilator lint_off UNUSEDSIGNAL
-  wire [31:0] sinr_up = q22_sinr << (6'd15 - sinr_e);
-  wire [31:0] sinr_down = q22_sinr >> (sinr_e - 6'd15);
+  wire [31:0] sinr_up = sinr_q[26] << (6'd15 - sinr_e);
+  wire [31:0] sinr_down = sinr_q[26] >> (sinr_e - 6'd15);
   // verilator lint_on UNUSEDSIGNAL
+  reg  [15:0] q27_sh;
+  reg  [ 5:0] q27_e;
+  reg         q27_zero;
+  reg  [15:0] q27_cn;
+  reg  [ 2:0] q27_sn;
 
   always @(posedge clk) begin
     if (en) begin
-      q23_sh   <= (sinr_e >= 6'd15) ? sinr_down[15:0] : sinr_up[15:0];
-      q23_e    <= sinr_e;
-      q23_zero <= (q22_sinr == 32'd0);
-      case (q22_mod)
+      q27_sh   <= (sinr_e >= 6'd15) ? sinr_down[15:0] : sinr_up[15:0];
+      q27_e    <= sinr_e;
+      q27_zero <= (sinr_q[26] == 32'd0);
+      case (mod_q[26])
         CM_MOD_QAM16: begin
-          q23_cn <= 16'd52429;
-          q23_sn <= 3'd3;
+          q27_cn <= 16'd52429;
+          q27_sn <= 3'd3;
         end
         CM_MOD_QAM64: begin
-          q23_cn <= 16'd49932;
-          q23_sn <= 3'd5;
+          q27_cn <= 16'd49932;
+          q27_sn <= 3'd5;
         end
         CM_MOD_QAM256: begin
-          q23_cn <= 16'd49345;
-          q23_sn <= 3'd7;
+          q27_cn <= 16'd49345;
+          q27_sn <= 3'd7;
         end
         default: begin
-          q23_cn <= 16'd32768;
-          q23_sn <= 3'd0;
+          q27_cn <= 16'd32768;
+          q27_sn <= 3'd0;
         end
       endcase
-      q23_sinr <= q22_sinr;
-      q23_var  <= q22_var;
-      q23_unb  <= q22_unb;
-      q23_uexp <= q22_uexp;
-      q23_mu   <= q22_mu;
     end
   end
 
-  reg [31:0] q24_prod;
-  reg [ 5:0] q24_e;
-  reg        q24_zero;
-  reg [ 2:0] q24_sn;
-  reg [31:0] q24_sinr;
-  reg [15:0] q24_var;
-  reg [15:0] q24_unb;
-  reg [ 5:0] q24_uexp;
-  reg [15:0] q24_mu;
+  reg [31:0] q28_prod;
+  reg [ 5:0] q28_e;
+  reg        q28_zero;
+  reg [ 2:0] q28_sn;
 
   always @(posedge clk) begin
     if (en) begin
-      q24_prod <= q23_sh * q23_cn;
-      q24_e    <= q23_e;
-      q24_zero <= q23_zero;
-      q24_sn   <= q23_sn;
-      q24_sinr <= q23_sinr;
-      q24_var  <= q23_var;
-      q24_unb  <= q23_unb;
-      q24_uexp <= q23_uexp;
-      q24_mu   <= q23_mu;
+      q28_prod <= q27_sh * q27_cn;
+      q28_e    <= q27_e;
+      q28_zero <= q27_zero;
+      q28_sn   <= q27_sn;
     end
   end
 
-  reg  [16:0] q25_m;
-  reg  [ 6:0] q25_z;
-  reg         q25_zero;
-  reg  [31:0] q25_sinr;
-  reg  [15:0] q25_var;
-  reg  [15:0] q25_unb;
-  reg  [ 5:0] q25_uexp;
-  reg  [15:0] q25_mu;
+  reg  [16:0] q29_m;
+  reg  [ 6:0] q29_z;
+  reg         q29_zero;
   // verilator lint_off UNUSEDSIGNAL
-  wire [32:0] m_hi = ({1'b0, q24_prod} + 33'd32768) >> 16;
-  wire [32:0] m_lo = ({1'b0, q24_prod} + 33'd16384) >> 15;
+  wire [32:0] m_hi = ({1'b0, q28_prod} + 33'd32768) >> 16;
+  wire [32:0] m_lo = ({1'b0, q28_prod} + 33'd16384) >> 15;
   // verilator lint_on UNUSEDSIGNAL
-  wire [16:0] m_pick = q24_prod[31] ? m_hi[16:0] : m_lo[16:0];
-  wire [ 6:0] z_pick = (q24_prod[31] ? 7'd40 : 7'd41) + {4'd0, q24_sn} - {1'b0, q24_e};
+  wire [16:0] m_pick = q28_prod[31] ? m_hi[16:0] : m_lo[16:0];
+  wire [ 6:0] z_pick = (q28_prod[31] ? 7'd40 : 7'd41) + {4'd0, q28_sn} - {1'b0, q28_e};
 
   always @(posedge clk) begin
     if (en) begin
       if (m_pick == 17'd65536) begin
-        q25_m <= 17'd32768;
-        q25_z <= z_pick - 7'd1;
+        q29_m <= 17'd32768;
+        q29_z <= z_pick - 7'd1;
       end else begin
-        q25_m <= m_pick;
-        q25_z <= z_pick;
+        q29_m <= m_pick;
+        q29_z <= z_pick;
       end
-      q25_zero <= q24_zero;
-      q25_sinr <= q24_sinr;
-      q25_var  <= q24_var;
-      q25_unb  <= q24_unb;
-      q25_uexp <= q24_uexp;
-      q25_mu   <= q24_mu;
+      q29_zero <= q28_zero;
     end
   end
 
-  reg  [15:0] q26_llrm;
-  reg  [ 4:0] q26_llrs;
-  reg  [31:0] q26_sinr;
-  reg  [15:0] q26_var;
-  reg  [15:0] q26_unb;
-  reg  [ 5:0] q26_uexp;
-  reg  [15:0] q26_mu;
-  wire [ 6:0] excess = q25_z - 7'd31;
-  wire [17:0] m_half = {1'b0, q25_m} >> (excess - 7'd1);
+  reg  [15:0] q30_llrm;
+  reg  [ 4:0] q30_llrs;
+  wire [ 6:0] excess = q29_z - 7'd31;
+  wire [17:0] m_half = {1'b0, q29_m} >> (excess - 7'd1);
   // verilator lint_off UNUSEDSIGNAL
   wire [17:0] m_shifted = (m_half + 18'd1) >> 1;
   // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk) begin
     if (en) begin
-      if (q25_zero) begin
-        q26_llrm <= 16'd0;
-        q26_llrs <= 5'd31;
-      end else if (q25_z > 7'd31) begin
-        q26_llrm <= m_shifted[15:0];
-        q26_llrs <= 5'd31;
+      if (q29_zero) begin
+        q30_llrm <= 16'd0;
+        q30_llrs <= 5'd31;
+      end else if (q29_z > 7'd31) begin
+        q30_llrm <= m_shifted[15:0];
+        q30_llrs <= 5'd31;
       end else begin
-        q26_llrm <= q25_m[15:0];
-        q26_llrs <= q25_z[4:0];
+        q30_llrm <= q29_m[15:0];
+        q30_llrs <= q29_z[4:0];
       end
-      q26_sinr <= q25_sinr;
-      q26_var  <= q25_var;
-      q26_unb  <= q25_unb;
-      q26_uexp <= q25_uexp;
-      q26_mu   <= q25_mu;
     end
   end
 
   assign out_valid = valid_q[DEPTH];
   assign out_layer = layer_q[DEPTH];
-  assign out_mu    = q26_mu;
-  assign out_var   = q26_var;
-  assign out_sinr  = q26_sinr;
-  assign out_unb   = q26_unb;
-  assign out_uexp  = q26_uexp;
-  assign out_llrm  = q26_llrm;
-  assign out_llrs  = q26_llrs;
+  assign out_mu    = mu_q[30];
+  assign out_var   = var_q[30];
+  assign out_sinr  = sinr_q[30];
+  assign out_unb   = unb_q[30];
+  assign out_uexp  = uexp_q[30];
+  assign out_llrm  = q30_llrm;
+  assign out_llrs  = q30_llrs;
 
 endmodule
