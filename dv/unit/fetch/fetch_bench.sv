@@ -64,6 +64,7 @@ module fetch_bench #(
   logic [TAB_W-1:0] ctl_tab = '0;
   logic [1:0] ctl_abort = 2'b00;
   logic [15:0] clip_thresh;
+  logic [15:0] rd_timeout = TIMEOUT[15:0];
   wire fet_smp_valid;
   logic fet_smp_ready = 1'b0;
   wire [1:0] fet_smp_kind;
@@ -141,7 +142,7 @@ module fetch_bench #(
       .ctl_tab            (ctl_tab),
       .ctl_abort          (ctl_abort),
       .ctl_cfg_clip_thresh(clip_thresh),
-      .ctl_cfg_rd_timeout (TIMEOUT[15:0]),
+      .ctl_cfg_rd_timeout (rd_timeout),
       .fet_smp_valid      (fet_smp_valid),
       .fet_smp_ready      (fet_smp_ready),
       .fet_smp_kind       (fet_smp_kind),
@@ -271,6 +272,7 @@ module fetch_bench #(
     longint t_issue;
     int fault;  // 0 none, 1 SLVERR, 2 DECERR, 3 hung
     int err_beat;
+    bit poison;  // data inverted, for a burst that fails or whose data must be dropped
   } burst_t;
 
   burst_t outq[3][$];
@@ -319,6 +321,8 @@ module fetch_bench #(
     burst_t b;
     int i;
     int roll;
+    bit short_timeout;
+    bit timed_out;
     b.id = arid[m];
     b.addr = araddr[m];
     b.len = arlen[m];
@@ -350,16 +354,21 @@ module fetch_bench #(
     end
     b.ready_at = cycle + ((b.fault == 3) ? TIMEOUT + $urandom_range(300, 1500) :
                                            $urandom_range(LAT_MIN, LAT_MAX));
+    // With the timeout off a hung burst is only late. Below the least latency every
+    // burst times out before its first beat.
+    short_timeout = (rd_timeout != 0) && (rd_timeout < LAT_MIN - 40);
+    timed_out = short_timeout || (b.fault == 3 && rd_timeout != 0);
+    b.poison = timed_out || b.fault == 1 || b.fault == 2;
     if (i >= 0) begin
-      if (b.fault != 0) cmds[i].err = 1;
+      if (b.fault == 1 || b.fault == 2 || timed_out) cmds[i].err = 1;
     end else if (m == 2 && drd_busy && b.addr >= drd_lo && b.addr + (b.len + 1) * NA <= drd_hi) begin
       if (b.addr != drd_next) fail("descriptor bursts out of order");
       drd_next = b.addr + (b.len + 1) * NA;
-      if (b.fault != 0) drd_fault = 1;
-      if (b.fault == 3) begin
+      if (b.fault == 1 || b.fault == 2 || timed_out) drd_fault = 1;
+      if (timed_out) begin
         drd_hung_lo.push_back(b.addr);
         drd_hung_hi.push_back(b.addr + (b.len + 1) * NA);
-      end else if (b.fault != 0) begin
+      end else if (b.fault == 1 || b.fault == 2) begin
         drd_bad_lo.push_back(b.addr);
         drd_bad_hi.push_back(b.addr + (b.len + 1) * NA);
       end
@@ -389,7 +398,7 @@ module fetch_bench #(
         if (rvalid[m] && rready[m]) begin
           automatic burst_t b = outq[m][cur[m]];
           if (b.beat == b.len) begin
-            if (b.fault != 3 && cycle - b.t_issue > TIMEOUT - 64)
+            if (b.fault != 3 && rd_timeout == TIMEOUT[15:0] && cycle - b.t_issue > TIMEOUT - 64)
               fail("responder latency came within 64 cycles of the timeout");
             outq[m].delete(cur[m]);
           end else begin
@@ -421,7 +430,7 @@ module fetch_bench #(
             rvalid[m] <= 1'b1;
             rid[m] <= b.id[4:0];
             rlast[m] <= (b.beat == b.len);
-            rdata[m] <= (b.fault == 0) ? beat_at(b.addr + b.beat * NA) :
+            rdata[m] <= !b.poison ? beat_at(b.addr + b.beat * NA) :
                 beat_at(b.addr + b.beat * NA) ^ {DW{1'b1}};
             rresp[m] <= ((b.fault == 1 || b.fault == 2) && b.beat == b.err_beat) ?
                 ((b.fault == 1) ? CM_RESP_SLVERR : CM_RESP_DECERR) : CM_RESP_OKAY;
@@ -690,6 +699,16 @@ module fetch_bench #(
 
   bit first_at_once = 0;
 
+  // Waits until the responders hold no burst, late ones included.
+  task automatic wait_quiet();
+    longint start = cycle;
+    while ((outq[0].size() + outq[1].size() + outq[2].size()) > 0 && cycle - start < 3 * TIMEOUT)
+      @(posedge clk);
+    repeat (50) @(posedge clk);
+    if (!fet_idle) fail("fet_idle low after all bursts returned");
+    last_progress = cycle;
+  endtask
+
   // Drops every expectation after a clear or a hard reset.
   task automatic forget_all();
     for (int i = 0; i < cmds.size(); i++) begin
@@ -914,6 +933,26 @@ module fetch_bench #(
     end
     repeat (50) @(posedge clk);
     if (!fet_idle) fail("fet_idle low at the end");
+
+    // timeout off: hung bursts only come late, and their PRBs stay clean
+    rd_timeout = 16'd0;
+    fault_pm = 100;
+    run_slot(SLOTS + 5, 0, -1, -1);
+    wait_slot_done(SLOTS + 5);
+    wait (!drd_busy);
+    wait_quiet();
+
+    // timeout below the least latency: every burst times out and every PRB is erased
+    rd_timeout = 16'd100;
+    run_slot(SLOTS + 6, 0, -1, -1);
+    wait_slot_done(SLOTS + 6);
+    wait (!drd_busy);
+    wait_quiet();
+    rd_timeout = TIMEOUT[15:0];
+    fault_pm = 20;
+    foreach (cmds[i])
+      if (cmds[i].slot == SLOTS + 6 && !cmds[i].err && !cmds[i].hdr[CM_HDR_ERASE])
+        fail("PRB under the short timeout not erased");
 
     // FIGURES AND COVERAGE OF THE CHECKS
     $display("commands %0d, PRBs clean %0d, erased %0d (aborted %0d)", cmds.size(), prb_clean,
