@@ -120,9 +120,9 @@ Synthesis figures are estimates at the slow corner with a 2,500 ps clock, before
      - Result
    * - ``cm_gram``, 16 layers by 64 antennas
      - 397,078 cells, 45,400 registers, clock met with 66 ps to spare
-   * - ``cm_cond``, 4 layers by 8 antennas, RAMs as flops
-     - 99,419 cells, clock met with 18 ps to spare; the slowest path is the Newton
-       residual of ``cm_cond_rsqrt``
+   * - ``cm_cond``, 16 layers by 64 antennas, RAMs left as black boxes
+     - 293,245 cells, 60,657 registers, clock met with 19 ps to spare; the slowest path
+       is the 11 x 32 product of ``cm_cond_rsqrt``
    * - H~ set interval of ``cm_cond``, production size, no backpressure
      - 92 cycles
    * - ``cm_gram`` set interval, production size
