@@ -66,7 +66,7 @@ module cm_demap #(
   localparam integer JOB_DEPTH = 4;
   localparam integer CREDIT_W = 3;
   localparam integer HEAD_W = CM_HDR_W + 3 * LAYERS;
-  localparam integer IN_LAST = CM_DM_GRID_LAT + 1;  // token index of the job push
+  localparam integer IN_LAST = CM_DM_GRID_LAT + 2;  // token index of the job push
   localparam integer OUT_LAST = CM_DM_LLR_LAT;  // token index of the output push
   localparam integer OUT_W = 2 + CM_HDR_W + CM_SYM_W + LAYERS + 64 * LAYERS + 16 * LAYERS + 8;
   localparam integer PROD_W = CM_DM_SUM_W + 16;
@@ -261,8 +261,9 @@ module cm_demap #(
   wire grid_data = in_valid_q[GRID_OUT] && (in_kind_q[GRID_OUT] == CM_KIND_DATA);
   wire grid_side = in_valid_q[GRID_OUT] && (in_kind_q[GRID_OUT] == CM_KIND_EXP);
   wire grid_half = in_half_q[GRID_OUT];
-  wire check_side = in_valid_q[GRID_OUT+1] && (in_kind_q[GRID_OUT+1] == CM_KIND_EXP);
-  wire check_half = in_half_q[GRID_OUT+1];
+  wire sum_side = in_valid_q[GRID_OUT+1] && (in_kind_q[GRID_OUT+1] == CM_KIND_EXP);
+  wire check_side = in_valid_q[GRID_OUT+2] && (in_kind_q[GRID_OUT+2] == CM_KIND_EXP);
+  wire check_half = in_half_q[GRID_OUT+2];
 
   // SYMBOL BUFFER, TWO HALVES OF 12 RES
   reg [BUF_W-1:0] buf_wdata;
@@ -329,11 +330,18 @@ module cm_demap #(
     end
   end
 
+  // The product is formed from two byte halves of the multiplier, summed a stage later.
+  reg [CM_DM_SUM_W+7:0] dist_low_q [0:LAYERS-1];
+  reg [CM_DM_SUM_W+7:0] dist_high_q[0:LAYERS-1];
+
   always @(posedge clk) begin
     for (k = 0; k < LAYERS; k = k + 1) begin
       if (grid_side) begin
-        dist_prod_q[k] <= {{(PROD_W - CM_DM_SUM_W) {1'b0}}, dist_sum_q[k]}
-            * {{(PROD_W - 16) {1'b0}}, side_mult_q[16*k+:16]};
+        dist_low_q[k]  <= {8'd0, dist_sum_q[k]} * {{CM_DM_SUM_W{1'b0}}, side_mult_q[16*k+:8]};
+        dist_high_q[k] <= {8'd0, dist_sum_q[k]} * {{CM_DM_SUM_W{1'b0}}, side_mult_q[16*k+8+:8]};
+      end
+      if (sum_side) begin
+        dist_prod_q[k] <= {dist_high_q[k], 8'd0} + {8'd0, dist_low_q[k]};
       end
     end
     if (check_side) begin
