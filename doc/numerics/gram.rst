@@ -65,8 +65,9 @@ Arithmetic
 
 ``load_k`` is the loading ``2^(-2 dexp_k)`` of noise variance one on the equilibrated
 diagonal. The upper clamp at ``dexp_k = 7`` is the regularization floor: the loading never
-drops below 2^-14, so the diagonal dominance of ``A`` is at least 2^-14 / 128 and the
-pivots stay far above the resolution of the ``A`` format. For ``dexp_k > 7`` (whitened
+drops below 2^-14 (256 units of the ``A`` format). ``G`` is positive semidefinite, so every
+eigenvalue of ``A`` is at least 2^-14, and with the largest below ``NL x 128 + 256`` the
+condition number of ``A`` stays below 2^26 at 16 layers. For ``dexp_k > 7`` (whitened
 entries above 128, more than about 42 dB per antenna) the applied loading exceeds the
 noise variance by ``2^(2 dexp_k - 14)``. ``cm_solve`` takes the loading actually applied
 from ``load``. The lower clamp at -4 never acts on sets from ``cm_cond``, which already
