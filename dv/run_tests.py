@@ -30,9 +30,9 @@ def parse_list(path, only, exact=False):
     return tests
 
 
-def run_one(test, sim, sim_flags, random_state, sim_seed, timeout):
+def run_one(test, sim, sim_flags, random_state, sim_seed, timeout, work_root):
     name, status, kind, spec = test
-    work = os.path.join(ROOT, "build", "tests", name)
+    work = os.path.join(work_root, name)
     os.makedirs(work, exist_ok=True)
     log_path = os.path.join(work, "run.log")
     env = dict(os.environ, CM_ROOT=ROOT, CM_WORK=work)
@@ -92,6 +92,7 @@ def main():
     parser.add_argument("--sim-seed", default="", help="seed flag with {seed}")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--work", default=os.path.join(ROOT, "build", "tests"), help="run folders")
     parser.add_argument("--exact", action="store_true", help="match test names exactly")
     parser.add_argument("only", nargs="*", help="run tests whose name contains a word")
     args = parser.parse_args()
@@ -103,7 +104,7 @@ def main():
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, test, args.sim, args.sim_flags, args.random_state,
-                               args.sim_seed, args.timeout) for test in tests]
+                               args.sim_seed, args.timeout, os.path.abspath(args.work)) for test in tests]
         for future in concurrent.futures.as_completed(futures):
             name, status, passed, seconds, log_path = future.result()
             word = "PASS" if passed else ("XFAIL" if status == "xfail" else "FAIL")
