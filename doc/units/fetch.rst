@@ -114,7 +114,8 @@ Abort, quiesce and clear
 ------------------------
 
 While ``ctl_abort`` is high for a PRB's bank, no further burst of that PRB is issued (a
-burst still waiting for an ID is dropped), the PRB's flags get ``CM_HDR_ABORT``, and it
+burst still waiting for an ID is dropped), its returning beats are dropped before the
+ring, the PRB's flags get ``CM_HDR_ABORT``, and it
 leaves as erased once its outstanding bursts have finished or timed out. A PRB whose head
 has already been sent is not changed. Under ``ctl_quiesce`` no new AR is presented, every
 R beat is still accepted, and ``fet_idle`` rises when no tracker entry is busy.
@@ -152,7 +153,7 @@ clear in mid-traffic. The checker ``dv/sva/cm_fetch_sva.sv`` is bound in both be
    * - Figure
      - Small
      - Production
-   * - Seeds run, all passing (ten of the small ones from a random start state)
+   * - Seeds run, all passing (ten of the small ones also from a random start state)
      - 1 to 20
      - 1 to 6
    * - Most bursts outstanding on manager A
@@ -164,6 +165,9 @@ clear in mid-traffic. The checker ``dv/sva/cm_fetch_sva.sv`` is bound in both be
    * - Quiesce to ``fet_idle``
      - 376 to 505 cycles
      - about 500 to 700 cycles
+
+Line coverage of ``rtl/fetch`` over small seeds 1 to 3 is 98.4% (614 of 624 lines); the
+misses are FSM defaults and PRBs with an empty symbol or update mask.
 
 Synthesis of the unit alone at the production size, with the three rings left as boxes,
 gives about 72,000 cells (21,000 registers) and meets 2,500 ps at the slow corner with

@@ -337,6 +337,8 @@ module cm_fetch #(
   );
 
   // RINGS
+  // Returning beats of an aborted or erased PRB are dropped here. Their slots are read
+  // as usual and sent as zeros.
   wire [SFREE_W-1:0] ring_a_free, ring_b_free;
   wire [EFREE_W-1:0] ring_c_free;
   wire [RING_W-1:0] ring_a_base, ring_b_base, ring_c_base;
@@ -357,7 +359,7 @@ module cm_fetch #(
       .resv_beats(ring_a_beats),
       .resv_base (ring_a_base),
       .free      (ring_a_free),
-      .we        (beat_a_valid),
+      .we        (beat_a_valid && !ctx_skip[beat_a_ctx]),
       .waddr     (beat_a_ptr),
       .wdata     (beat_a_data),
       .re        (ring_a_re),
@@ -376,7 +378,7 @@ module cm_fetch #(
       .resv_beats(ring_b_beats),
       .resv_base (ring_b_base),
       .free      (ring_b_free),
-      .we        (beat_b_valid),
+      .we        (beat_b_valid && !ctx_skip[beat_b_ctx]),
       .waddr     (beat_b_ptr),
       .wdata     (beat_b_data),
       .re        (ring_b_re),
@@ -395,7 +397,7 @@ module cm_fetch #(
       .resv_beats(ring_c_beats),
       .resv_base (ring_c_base),
       .free      (ring_c_free),
-      .we        (beat_c_est),
+      .we        (beat_c_est && !ctx_skip[beat_c_ctx]),
       .waddr     (beat_c_ptr),
       .wdata     (beat_c_data),
       .re        (ring_c_re),
