@@ -54,7 +54,7 @@ the exponent beat followed by the 48 sample beats and reserves 49 consecutive ri
 that many slots of the estimate ring. A job waits until its ring has the space, so the
 rings fill as far ahead as the consumer allows.
 
-The splitter cuts each segment into bursts of ``min(beats left, beats to the 4 KB page,
+The splitter cuts each contiguous part of a job into bursts of ``min(beats left, beats to the 4 KB page,
 256)``. It takes two cycles per burst, which is far above the rate needed (about three
 bursts per 49 beats). Descriptor bursts are arbitrated ahead of estimate bursts at every
 burst boundary.
@@ -73,9 +73,9 @@ beat.
 Timeout rule
 ------------
 
-A scan checks one tracker entry per cycle. An entry whose burst is older than
-``ctl_cfg_rd_timeout`` cycles (counted from the cycle it entered the AR register) is marked timed
-out, so a hung burst is detected at most 32 cycles after its deadline. A timeout of zero
+A scan checks one tracker entry per cycle. An entry whose burst has been outstanding for
+at least ``ctl_cfg_rd_timeout`` cycles, counted from the cycle it entered the AR register,
+is marked timed out, so a hung burst is detected at most 32 cycles after its deadline. A timeout of zero
 disables the scan. A timed-out entry counts as finished for its PRB at once, and the PRB
 is erased with ``CM_HDR_RDERR``. The entry and its ID stay busy until the last beat
 arrives, and every late beat is dropped before the ring. SLVERR or DECERR on any beat
