@@ -241,12 +241,13 @@ included. Scenarios marked "requested" are described below for the generator.
      - ``qpsk_one``
      - first QPSK allocation from doorbell to LLRs, report and completion
      - build order step 1
-     - passing
+     - failing: mean SINR of layer 0 is 0x0005D270, model 0x0005D26F
    * - ``top_hdr_fault``
      - ``hdr_fault``
      - invalid headers and every validation class beside admitted allocations
      - L4, Validation
-     - failing: LLRs of the transform-precoded allocation 12 are all zero
+     - failing: LLRs of the transform-precoded allocation 12 are all zero, and
+       one LLR differs by 1
    * - ``top_rd_errors``
      - ``rd_errors``
      - SLVERR on samples, exponents and estimates, a hung sample burst with
@@ -269,22 +270,29 @@ included. Scenarios marked "requested" are described below for the generator.
      - deadline abort with the write port at 50% and an estimate read failing, then a
        normal slot; every byte written exactly once
      - L1, B2, corner case "abort while the write port stalls"
-     - passing
+     - failing: one LLR differs by 1, a mean SINR by 2 LSB
    * - ``top_back_to_back``
      - ``back_to_back``
      - ten slots rung at once, random allocations, one and two updates
      - Targets (ten slots)
-     - passing
+     - failing: 79 mismatches, LLRs off by 1 and mean SINR and gain off by a few
+       LSB
    * - ``top_fault_scenario``
      - ``fault_scenario``
      - dead, junk and clipping antennas, a 20 dB burst on every fourth PRB
      - Robustness target, O4
-     - passing
+     - failing: three LLRs differ by 1, a mean SINR by 3 LSB
+   * - ``top_corners``
+     - ``corners``
+     - the corner cases of the requirements at the small size
+     - Corner cases, O3, L2
+     - failing: LLRs off by 1, mean gain 0x6AAC where the model gives 0x6AEC
    * - ``top_full_load``
      - ``full_load_prod``
      - production size, 16 layers on 273 PRBs, ``E CYCLES 190000``
      - Throughput target, B1, B3
-     - failing: counts exact and 178,240 cycles, but the first report has zero SINR and gain means, allocation 3 reports a dropped layer and many LLRs differ
+     - failing: counts exact and 178,243 cycles, but 6,141 mismatches (LLRs off
+       by 1, mean SINR and gain off by a few LSB)
    * - ``top_stuck_antenna_exact``
      - ``stuck_antenna`` (requested)
      - masked antenna stuck at full scale, exact LLRs
