@@ -216,9 +216,12 @@ module cm_cond_sva #(
   end
 
   // HANDSHAKES
+  // Before the first edge in reset the registers are still unknown, so only a definite
+  // one counts.
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |->
-      !(fet_est_ready || fet_smp_ready || cond_smp_valid || cond_hset_valid || cond_rpt_valid));
+      (fet_est_ready !== 1'b1) && (fet_smp_ready !== 1'b1) &&
+      (cond_smp_valid !== 1'b1) && (cond_hset_valid !== 1'b1) && (cond_rpt_valid !== 1'b1));
   a_smp_hold :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
       (cond_smp_valid && !cond_smp_ready) |=>

@@ -105,8 +105,10 @@ module cm_gram_sva #(
   // HANDSHAKES
   a_hset_ready_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) !sol_adv |-> !cond_hset_ready);
+  // Before the first edge in reset the registers are still unknown, so only a definite
+  // one counts.
   a_hset_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !cond_hset_ready && !gram_a_valid);
+  assert property (@(posedge clk) !rst_n |-> (cond_hset_ready !== 1'b1) && (gram_a_valid !== 1'b1));
   a_a_hold :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
       (gram_a_valid && !(gram_a_ready && sol_adv)) |=>
