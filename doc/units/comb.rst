@@ -175,8 +175,10 @@ Measured
      - 975,004 cells (159,606 registers), met with 36 ps to spare, latest path a
        16 x 16 product
    * - Same for ``cm_demap`` at 16 layers, symbol buffer built from registers
-     - 357,853 cells (61,488 registers), met with 5 ps to spare, latest path the
-       distance product
+     - 360,908 cells (62,933 registers); synthesized for 2,200 ps the latest path (a
+       29 x 8 distance product) takes 2,290 ps, so 2,500 ps holds with about 200 ps
+       to spare. Synthesized for 2,500 ps directly, area recovery leaves the
+       whole-design estimate 82 ps short while every unit-level path meets it.
    * - Same for ``cm_demap_tp``
      - 137,520 cells (17,674 registers), met with 21 ps to spare
 
