@@ -171,6 +171,10 @@ Measured
      - bit-exact, bound checks quiet, 5 seeds
    * - Random two-state initial values
      - bit-exact, 1 seed
+   * - Integer LLR steps against py3gpp's soft demodulation, 2,000 noisy QPSK (5 dB)
+       and 16QAM (12 dB) symbols
+     - hard-decision BER equal within 0.0005, signs agree on 99.65 % (the rest
+       round to zero), LLR about 4 times the natural-log value
    * - Synthesis, slow corner, 2,500 ps, layout estimate: ``cm_comb`` at 16 x 64
      - 975,004 cells (159,606 registers), met with 36 ps to spare, latest path a
        16 x 16 product
