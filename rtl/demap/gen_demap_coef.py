@@ -6,7 +6,8 @@ bit c_j and nearest level index n (level 2n + 1), the table gives A and B with
 D = A u + B 2^11, where A = 2 (g0 - g1) and B = g1^2 - g0^2 for the levels g0 and g1
 nearest to the cell of level 2n + 1 that carry c_j = 0 and c_j = 1.
 
-Run from this folder: python3 gen_demap_coef.py > cm_demap_coef.v
+Run from this folder: python3 gen_demap_coef.py > cm_demap_coef.v, then format the
+result with Verible like the rest of the RTL.
 """
 
 
