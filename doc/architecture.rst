@@ -194,6 +194,18 @@ values and set flags.
      - framed by chunk instead of PRB: one head item per (allocation, data symbol) and
        ``12 N / 8`` data items of eight REs in time order
 
+A few rules hold on every stream and W path handshake:
+
+* A unit may keep the header on its output for every item of the PRB, but a consumer
+  reads it only on the head item.
+* An abort seen by ``cm_cond`` at a PRB's estimate head sets the erase and abort bits of
+  that PRB's header on ``cond_smp`` and ``cond_rpt`` and the erase bit of its set tags.
+* A PRB with no used update (no data symbol in ``sym_map``) yields a head and a report
+  and no H~ set.
+* Items on ``gram_a`` and ``chol_l`` move only in cycles where valid, ready and
+  ``sol_adv`` are all high. ``cm_solve`` frees H~ buffer entries in the order it receives
+  them.
+
 Allocation tables
 -----------------
 
