@@ -105,6 +105,29 @@ module cm_comb_sva #(
   assert property (@(posedge clk) !rst_n || ctl_clear || !exp_accept
       || (commit_ahead != 16'd0 && !commit_ahead[15]));
 
+  // Every head's first sequence number follows the previous PRB's used updates.
+  reg [15:0] next_base_q;
+  reg base_known_q;
+
+  wire head_in = cond_smp_valid && cond_smp_ready && cond_smp_kind == HEAD;
+  wire [15:0] head_wseq = cond_smp_hdr[72+:16];
+  wire [1:0] head_upd = cond_smp_hdr[6+:2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_base_q  <= 16'd0;
+      base_known_q <= 1'b0;
+    end else if (ctl_clear) begin
+      base_known_q <= 1'b0;
+    end else if (head_in) begin
+      next_base_q  <= head_wseq + {15'd0, head_upd[0]} + {15'd0, head_upd[1]};
+      base_known_q <= 1'b1;
+    end
+  end
+
+  base_in_sequence :
+  assert property (head_in && base_known_q |-> head_wseq == next_base_q);
+
   // COUNTS PER PRB-SYMBOL AND PRB
   reg [4:0] x_data_q;
   reg [3:0] x_syms_q;
