@@ -197,7 +197,10 @@ values and set flags.
 A few rules hold on every stream and W path handshake:
 
 * A unit may keep the header on its output for every item of the PRB, but a consumer
-  reads it only on the head item.
+  reads it only on the head item. Side items of ``comb_x`` and ``comb_t`` carry the
+  symbol and layer-valid fields of their symbol; lanes outside ``lvalid`` are zero.
+* Ready outputs are low in reset and in the cycle of ``ctl_clear``, and a transfer in
+  that cycle is dropped by both sides.
 * An abort seen by ``cm_cond`` at a PRB's estimate head sets the erase and abort bits of
   that PRB's header on ``cond_smp`` and ``cond_rpt`` and the erase bit of its set tags.
 * A PRB with no used update (no data symbol in ``sym_map``) yields a head and a report
@@ -409,6 +412,9 @@ RAMs
    * - TPD store
      - 13 x 3,276 complex
      - combiner write, lane read and write
+   * - Demapper symbol buffer
+     - 2 x 12 x ``NL`` x 48 bits
+     - combiner write, LLR core read
    * - LLR staging
      - 2 x 12 x ``NL`` x 8 bytes
      - demap write, chunk read

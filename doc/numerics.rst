@@ -61,8 +61,8 @@ Formats at unit boundaries
      - UQ16.16 linear, saturated
    * - Unbias factor
      - ``cm_solve``
-     - UQ1.15 mantissa in [0.5, 1) and left shift ``uexp``, value ``mant 2^(uexp - 15)``
-       approximating ``1/mu``
+     - integer ``unb`` below 2^15 and shift ``uexp``, with ``unb 2^(uexp - 15)``
+       approximating ``1/mu`` (steps in :doc:`numerics/solve`)
    * - LLR multiplier and shift
      - ``cm_solve``
      - uint16 multiplier and 5-bit right shift per layer, defined in the demapper
