@@ -92,14 +92,25 @@ An erased set takes an entry and one pass like any other, so it keeps its place 
 sequence, but the issuer sends zeros, the guard does not judge it, and its rows leave as
 zero with the loading as received.
 
+Multipliers
+~~~~~~~~~~~
+
+Every product wider than 20 bits goes through ``cm_chol_mul`` or ``cm_chol_dot``
+(``rtl/chol``, also used by ``cm_solve``). They split each operand into 16-bit chunks,
+register the 17 x 17 partial products, and add them in a second cycle, where a rounding
+constant can join the sum for free. A product and the addition that consumes it therefore
+never share a cycle. The cells keep their 18 x 20 products in single stages and register
+each product before the sum that follows it.
+
 Solve arrays
 ------------
 
 ``cm_solve`` keeps each factor in one of four slots from its reception until its W set is
 committed. A column source walks the slots in order and feeds one column per cycle into
 the forward array: the ``NL`` scaled unit columns, an idle gap, then the ``NA`` antenna
-columns read from the H~ buffer. The gap is four cycles in production and longer in small
-builds, where the per-layer scalars would otherwise not be ready by the last W column.
+columns read from the H~ buffer. The gap is four cycles in production and 30 in the
+4-layer, 8-antenna build, where the per-layer scalars would otherwise not be ready by the
+last W column.
 
 * The forward array has ``NL`` stages and the back array ``NL`` more. A stage holds the
   whole column vector and does one step of the substitution in 5 cycles: scale the pivot
@@ -109,7 +120,7 @@ builds, where the per-layer scalars would otherwise not be ready by the last W c
 * A one-cycle stage between the arrays rounds the vector from F20 to F16.
 * The unit columns come out of the back array first. Each one is stored as a column of
   ``M`` (the equilibrated inverse) and fixes the row exponent of its layer. After the last
-  unit column the scalar pipeline starts and produces one layer per cycle, 26 cycles deep.
+  unit column the scalar pipeline starts and produces one layer per cycle, 30 cycles deep.
 * Each antenna column is turned into W mantissas with the row exponents and written to
   the combiner. The last column of a set also writes the scalars and the tag, and
   commits.
@@ -124,7 +135,7 @@ builds, where the per-layer scalars would otherwise not be ready by the last W c
    * - Factor head accepted to commit
      - 265 cycles
    * - Sets committed back to back
-     - one every 94 cycles (bound 128)
+     - one every 85 cycles (bound 128)
    * - Gram head accepted by ``cm_chol`` to commit, both units together
      - 479 cycles, one set every 85 cycles back to back
 

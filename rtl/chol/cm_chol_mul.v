@@ -5,7 +5,9 @@ module cm_chol_mul #(
     parameter integer A_SIGNED = 1,
     parameter integer B_SIGNED = 1,
     parameter integer P_W = 64,
-    parameter integer RND = -1  // adds 2^RND when non-negative
+    parameter integer RND = -1,  // adds 2^RND when non-negative
+    parameter integer SHIFT = 0,  // arithmetic right shift of the sum
+    parameter integer SAT = 0  // saturate the shifted sum to P_W signed bits
 ) (
     input  wire           clk,
     input  wire           en,
@@ -63,8 +65,15 @@ module cm_chol_mul #(
     end
   end
 
+  wire signed [SUM_W-1:0] shifted = sum >>> SHIFT;
+  wire signed [SUM_W-1:0] max_value = {{(SUM_W - P_W + 1) {1'b0}}, {(P_W - 1) {1'b1}}};
+  wire signed [SUM_W-1:0] min_value = {{(SUM_W - P_W + 1) {1'b1}}, {(P_W - 1) {1'b0}}};
+  wire [P_W-1:0] result = (SAT == 0) ? shifted[P_W-1:0] :
+      (shifted > max_value) ? max_value[P_W-1:0] :
+      (shifted < min_value) ? min_value[P_W-1:0] : shifted[P_W-1:0];
+
   always @(posedge clk) begin
-    if (en) p_q <= sum[P_W-1:0];
+    if (en) p_q <= result;
   end
 
   assign p = p_q;

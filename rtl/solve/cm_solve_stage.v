@@ -48,16 +48,18 @@ module cm_solve_stage #(
   wire [SV_SLOT_W-1:0] in_slot = in_tag[SV_T_SLOT_LO+:SV_SLOT_W];
   wire [31:0] r_use = in_r[32*in_slot+:32];
   wire [63:0] v_k = in_vec[64*K+:64];
-  wire [63:0] c2_scaled_i;
-  wire [63:0] c2_scaled_q;
+  wire [31:0] c2_scaled_i;
+  wire [31:0] c2_scaled_q;
 
   cm_chol_mul #(
       .A_W     (32),
       .B_W     (32),
       .A_SIGNED(1),
       .B_SIGNED(0),
-      .P_W     (64),
-      .RND     (19)
+      .P_W     (32),
+      .RND     (19),
+      .SHIFT   (20),
+      .SAT     (1)
   ) u_scale_i (
       .clk(clk),
       .en (en),
@@ -71,8 +73,10 @@ module cm_solve_stage #(
       .B_W     (32),
       .A_SIGNED(1),
       .B_SIGNED(0),
-      .P_W     (64),
-      .RND     (19)
+      .P_W     (32),
+      .RND     (19),
+      .SHIFT   (20),
+      .SAT     (1)
   ) u_scale_q (
       .clk(clk),
       .en (en),
@@ -81,7 +85,7 @@ module cm_solve_stage #(
       .p  (c2_scaled_q)
   );
 
-  wire [63:0] c2_y = {sat32($signed(c2_scaled_q) >>> 20), sat32($signed(c2_scaled_i) >>> 20)};
+  wire [63:0] c2_y = {c2_scaled_q, c2_scaled_i};
 
   reg [TAG_W-1:0] c1_tag;
   reg [LAYERS*64-1:0] c1_vec;
