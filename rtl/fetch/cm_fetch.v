@@ -151,31 +151,67 @@ module cm_fetch #(
   end
 
   // EVENTS FROM THE MANAGERS
-  wire iss_a_valid, iss_b_valid, iss_c_valid;
-  wire [CTX_W-1:0] iss_a_ctx, iss_b_ctx, iss_c_ctx;
-  wire done_a_valid, done_b_valid, done_c_valid;
-  wire [CTX_W-1:0] done_a_ctx, done_b_ctx, done_c_ctx;
+  wire iss_a_valid;
+  wire iss_b_valid;
+  wire iss_c_valid;
+  wire [CTX_W-1:0] iss_a_ctx;
+  wire [CTX_W-1:0] iss_b_ctx;
+  wire [CTX_W-1:0] iss_c_ctx;
+  wire done_a_valid;
+  wire done_b_valid;
+  wire done_c_valid;
+  wire [CTX_W-1:0] done_a_ctx;
+  wire [CTX_W-1:0] done_b_ctx;
+  wire [CTX_W-1:0] done_c_ctx;
 
-  wire beat_a_valid, beat_b_valid, beat_c_valid;
-  wire [1:0] beat_a_kind, beat_b_kind, beat_c_kind;
-  wire [CTX_W-1:0] beat_a_ctx, beat_b_ctx, beat_c_ctx;
-  wire [RING_W-1:0] beat_a_ptr, beat_b_ptr, beat_c_ptr;
-  wire [1:0] beat_a_group, beat_b_group, beat_c_group;
-  wire beat_a_last, beat_b_last, beat_c_last;
-  wire beat_a_final, beat_b_final, beat_c_final;
-  wire beat_a_err, beat_b_err, beat_c_err;
-  wire [DW-1:0] beat_a_data, beat_b_data, beat_c_data;
-  wire tmo_a_valid, tmo_b_valid, tmo_c_valid;
-  wire [1:0] tmo_a_kind, tmo_b_kind, tmo_c_kind;
-  wire [CTX_W-1:0] tmo_a_ctx, tmo_b_ctx, tmo_c_ctx;
+  wire beat_a_valid;
+  wire beat_b_valid;
+  wire beat_c_valid;
+  wire [1:0] beat_a_kind;
+  wire [1:0] beat_b_kind;
+  wire [1:0] beat_c_kind;
+  wire [CTX_W-1:0] beat_a_ctx;
+  wire [CTX_W-1:0] beat_b_ctx;
+  wire [CTX_W-1:0] beat_c_ctx;
+  wire [RING_W-1:0] beat_a_ptr;
+  wire [RING_W-1:0] beat_b_ptr;
+  wire [RING_W-1:0] beat_c_ptr;
+  wire [1:0] beat_a_group;
+  wire [1:0] beat_b_group;
+  wire [1:0] beat_c_group;
+  wire beat_a_last;
+  wire beat_b_last;
+  wire beat_c_last;
+  wire beat_a_final;
+  wire beat_b_final;
+  wire beat_c_final;
+  wire beat_a_err;
+  wire beat_b_err;
+  wire beat_c_err;
+  wire [DW-1:0] beat_a_data;
+  wire [DW-1:0] beat_b_data;
+  wire [DW-1:0] beat_c_data;
+  wire tmo_a_valid;
+  wire tmo_b_valid;
+  wire tmo_c_valid;
+  wire [1:0] tmo_a_kind;
+  wire [1:0] tmo_b_kind;
+  wire [1:0] tmo_c_kind;
+  wire [CTX_W-1:0] tmo_a_ctx;
+  wire [CTX_W-1:0] tmo_b_ctx;
+  wire [CTX_W-1:0] tmo_c_ctx;
 
   wire beat_c_est = beat_c_valid && (beat_c_kind == CM_FET_K_EST);
   wire beat_c_drd = beat_c_valid && (beat_c_kind == CM_FET_K_DRD);
   wire tmo_c_est = tmo_c_valid && (tmo_c_kind == CM_FET_K_EST);
   wire tmo_c_drd = tmo_c_valid && (tmo_c_kind == CM_FET_K_DRD);
 
-  wire [CTX_W-1:0] smp_ptr, est_ptr;
-  wire smp_freeze, est_freeze, smp_done, est_done;
+  wire [CTX_W-1:0] smp_ptr;
+  wire [CTX_W-1:0] est_ptr;
+  wire smp_freeze;
+  wire est_freeze;
+  wire smp_done;
+  wire est_done;
 
   // CONTEXT STATE
   wire [CTX-1:0] ctx_bank;
@@ -300,10 +336,20 @@ module cm_fetch #(
   end
 
   // PLANNER
-  wire job_a_valid, job_b_valid, job_c_valid;
-  wire job_a_ready, job_b_ready, job_c_ready;
-  wire [CTX_W-1:0] job_a_ctx, job_b_ctx, job_c_ctx;
-  wire [39:0] job_a_exp_addr, job_a_addr, job_b_exp_addr, job_b_addr, job_c_addr;
+  wire job_a_valid;
+  wire job_b_valid;
+  wire job_c_valid;
+  wire job_a_ready;
+  wire job_b_ready;
+  wire job_c_ready;
+  wire [CTX_W-1:0] job_a_ctx;
+  wire [CTX_W-1:0] job_b_ctx;
+  wire [CTX_W-1:0] job_c_ctx;
+  wire [39:0] job_a_exp_addr;
+  wire [39:0] job_a_addr;
+  wire [39:0] job_b_exp_addr;
+  wire [39:0] job_b_addr;
+  wire [39:0] job_c_addr;
 
   cm_fetch_plan #(
       .LAYERS  (LAYERS),
@@ -339,13 +385,24 @@ module cm_fetch #(
   // RINGS
   // Returning beats of an aborted or erased PRB are dropped here. Their slots are read
   // as usual and sent as zeros.
-  wire [SFREE_W-1:0] ring_a_free, ring_b_free;
+  wire [SFREE_W-1:0] ring_a_free;
+  wire [SFREE_W-1:0] ring_b_free;
   wire [EFREE_W-1:0] ring_c_free;
-  wire [RING_W-1:0] ring_a_base, ring_b_base, ring_c_base;
-  wire ring_a_resv, ring_b_resv, ring_c_resv;
-  wire [8:0] ring_a_beats, ring_b_beats, ring_c_beats;
-  wire ring_a_re, ring_b_re, ring_c_re;
-  wire [DW-1:0] ring_a_rdata, ring_b_rdata, ring_c_rdata;
+  wire [RING_W-1:0] ring_a_base;
+  wire [RING_W-1:0] ring_b_base;
+  wire [RING_W-1:0] ring_c_base;
+  wire ring_a_resv;
+  wire ring_b_resv;
+  wire ring_c_resv;
+  wire [8:0] ring_a_beats;
+  wire [8:0] ring_b_beats;
+  wire [8:0] ring_c_beats;
+  wire ring_a_re;
+  wire ring_b_re;
+  wire ring_c_re;
+  wire [DW-1:0] ring_a_rdata;
+  wire [DW-1:0] ring_b_rdata;
+  wire [DW-1:0] ring_c_rdata;
 
   cm_fetch_ring #(
       .ANTENNAS(ANTENNAS),
@@ -405,14 +462,30 @@ module cm_fetch #(
   );
 
   // SPLITTERS
-  wire sreq_a_valid, sreq_b_valid, sreq_c_valid;
-  wire sreq_a_ready, sreq_b_ready, sreq_c_ready;
-  wire [39:0] sreq_a_addr, sreq_b_addr, sreq_c_addr;
-  wire [7:0] sreq_a_len, sreq_b_len, sreq_c_len;
-  wire [1:0] sreq_a_kind, sreq_b_kind, sreq_c_kind;
-  wire [CTX_W-1:0] sreq_a_ctx, sreq_b_ctx, sreq_c_ctx;
-  wire [RING_W-1:0] sreq_a_ptr, sreq_b_ptr, sreq_c_ptr;
-  wire [1:0] sreq_a_group, sreq_b_group, sreq_c_group;
+  wire sreq_a_valid;
+  wire sreq_b_valid;
+  wire sreq_c_valid;
+  wire sreq_a_ready;
+  wire sreq_b_ready;
+  wire sreq_c_ready;
+  wire [39:0] sreq_a_addr;
+  wire [39:0] sreq_b_addr;
+  wire [39:0] sreq_c_addr;
+  wire [7:0] sreq_a_len;
+  wire [7:0] sreq_b_len;
+  wire [7:0] sreq_c_len;
+  wire [1:0] sreq_a_kind;
+  wire [1:0] sreq_b_kind;
+  wire [1:0] sreq_c_kind;
+  wire [CTX_W-1:0] sreq_a_ctx;
+  wire [CTX_W-1:0] sreq_b_ctx;
+  wire [CTX_W-1:0] sreq_c_ctx;
+  wire [RING_W-1:0] sreq_a_ptr;
+  wire [RING_W-1:0] sreq_b_ptr;
+  wire [RING_W-1:0] sreq_c_ptr;
+  wire [1:0] sreq_a_group;
+  wire [1:0] sreq_b_group;
+  wire [1:0] sreq_c_group;
 
   cm_fetch_split #(
       .ANTENNAS  (ANTENNAS),
@@ -569,7 +642,9 @@ module cm_fetch #(
   assign iss_c_ctx   = sreq_c_ctx;
 
   // READ MANAGERS
-  wire idle_a, idle_b, idle_c;
+  wire idle_a;
+  wire idle_b;
+  wire idle_c;
 
   cm_fetch_rdm #(
       .ANTENNAS  (ANTENNAS),

@@ -41,7 +41,8 @@ module cm_fetch_clip #(
   // FULL-SCALE DETECT
   function automatic [1:0] clips;
     input [31:0] sample;
-    reg hit_i, hit_q;
+    reg hit_i;
+    reg hit_q;
     begin
       hit_i = (sample[15:0] == CM_FET_CLIP_HI) || (sample[15:0] == CM_FET_CLIP_LO);
       hit_q = (sample[31:16] == CM_FET_CLIP_HI) || (sample[31:16] == CM_FET_CLIP_LO);

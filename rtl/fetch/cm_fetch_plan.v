@@ -112,7 +112,9 @@ module cm_fetch_plan #(
     end
   end
 
-  reg s_v1_q, s_v2_q, s_v3_q;
+  reg s_v1_q;
+  reg s_v2_q;
+  reg s_v3_q;
   wire [1:0] s_inflight = {1'b0, s_v1_q} + {1'b0, s_v2_q} + {1'b0, s_v3_q};
   wire [COUNT_W-1:0] s_count = tog_q ? count_b : count_a;
   wire s_launch = s_act_q && (s_count + {{(COUNT_W - 2) {1'b0}}, s_inflight} < DEPTH[COUNT_W-1:0]);
@@ -152,14 +154,22 @@ module cm_fetch_plan #(
   end
 
   // SAMPLE ADDRESS PIPELINE
-  reg s_mgr1_q, s_mgr2_q, s_mgr3_q;
-  reg [CTX_W-1:0] s_ctx1_q, s_ctx2_q, s_ctx3_q;
-  reg [IDX_W-1:0] s_idx1_q;
-  reg             s_bank1_q;
-  reg [OFF_W-1:0] s_off2_q, s_eoff2_q;
-  reg [ADDR_W-1:0] s_base2_q, s_ebase2_q;
-  reg [ADDR_W-OFF_W-1:0] s_bhi2_q, s_ebhi2_q;
-  reg [ADDR_W-1:0] s_addr3_q, s_eaddr3_q;
+  reg                    s_mgr1_q;
+  reg                    s_mgr2_q;
+  reg                    s_mgr3_q;
+  reg [       CTX_W-1:0] s_ctx1_q;
+  reg [       CTX_W-1:0] s_ctx2_q;
+  reg [       CTX_W-1:0] s_ctx3_q;
+  reg [       IDX_W-1:0] s_idx1_q;
+  reg                    s_bank1_q;
+  reg [       OFF_W-1:0] s_off2_q;
+  reg [       OFF_W-1:0] s_eoff2_q;
+  reg [      ADDR_W-1:0] s_base2_q;
+  reg [      ADDR_W-1:0] s_ebase2_q;
+  reg [ADDR_W-OFF_W-1:0] s_bhi2_q;
+  reg [ADDR_W-OFF_W-1:0] s_ebhi2_q;
+  reg [      ADDR_W-1:0] s_addr3_q;
+  reg [      ADDR_W-1:0] s_eaddr3_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -197,16 +207,18 @@ module cm_fetch_plan #(
   end
 
   // ESTIMATE WALKER
-  reg  [  CTX_W:0] e_ptr_q;
-  reg              e_act_q;
-  reg  [      1:0] e_mask_q;
-  reg  [      8:0] e_prb_q;
-  reg              e_bank_q;
+  reg [CTX_W:0] e_ptr_q;
+  reg e_act_q;
+  reg [1:0] e_mask_q;
+  reg [8:0] e_prb_q;
+  reg e_bank_q;
 
   wire [HDR_W-1:0] e_hdr = ctx_hdr[e_ptr_q[CTX_W-1:0]*HDR_W+:HDR_W];
-  wire [      1:0] e_hdr_upd = e_hdr[CM_HDR_UPD_LO+:2];
+  wire [1:0] e_hdr_upd = e_hdr[CM_HDR_UPD_LO+:2];
 
-  reg e_v1_q, e_v2_q, e_v3_q;
+  reg e_v1_q;
+  reg e_v2_q;
+  reg e_v3_q;
   wire [1:0] e_inflight = {1'b0, e_v1_q} + {1'b0, e_v2_q} + {1'b0, e_v3_q};
   wire e_launch = e_act_q && (count_c + {{(COUNT_W - 2) {1'b0}}, e_inflight} < DEPTH[COUNT_W-1:0]);
   wire e_upd = !e_mask_q[0];
@@ -243,11 +255,14 @@ module cm_fetch_plan #(
   end
 
   // ESTIMATE ADDRESS PIPELINE
-  reg [CTX_W-1:0] e_ctx1_q, e_ctx2_q, e_ctx3_q;
-  reg [IDX_W-1:0] e_idx1_q;
-  reg             e_bank1_q;
-  reg [OFF_W-1:0] e_off2_q;
-  reg [ADDR_W-1:0] e_base2_q, e_addr3_q;
+  reg [       CTX_W-1:0] e_ctx1_q;
+  reg [       CTX_W-1:0] e_ctx2_q;
+  reg [       CTX_W-1:0] e_ctx3_q;
+  reg [       IDX_W-1:0] e_idx1_q;
+  reg                    e_bank1_q;
+  reg [       OFF_W-1:0] e_off2_q;
+  reg [      ADDR_W-1:0] e_base2_q;
+  reg [      ADDR_W-1:0] e_addr3_q;
   reg [ADDR_W-OFF_W-1:0] e_bhi2_q;
 
   always @(posedge clk or negedge rst_n) begin
