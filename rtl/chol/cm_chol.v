@@ -93,7 +93,15 @@ module cm_chol (
   wire entry_free = used < ENTRY_COUNT;
   wire [CH_ENT_W-1:0] rx_ent = wr_ptr[CH_ENT_W-1:0];
 
-  assign gram_a_ready = adv && (rx_busy || entry_free);
+  // No transfer is taken while the unit is in reset or in its first cycle after it.
+  reg live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
+  assign gram_a_ready = live_q && adv && (rx_busy || entry_free);
 
   wire rx_fire = gram_a_valid && gram_a_ready;
   wire rx_head = rx_fire && !rx_busy && (gram_a_kind == CM_KIND_HEAD);

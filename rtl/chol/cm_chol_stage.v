@@ -169,6 +169,7 @@ module cm_chol_stage #(
   end
 
   // P = a conj(b), two cycles
+  wire [83:0] c5_t[0:1][0:1];
   wire [64:0] c3_p[0:1][0:1];
 
   genvar gs;
@@ -240,7 +241,6 @@ module cm_chol_stage #(
   reg [5:0] c4_shift;
   reg [PAIR_W-1:0] c4_pair;
   reg [1:0] c4_trail;
-  wire [83:0] c5_t[0:1][0:1];
   reg [5:0] c5_shift;
   reg [PAIR_W-1:0] c5_pair;
   reg [1:0] c5_trail;

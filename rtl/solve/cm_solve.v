@@ -129,7 +129,15 @@ module cm_solve (
   wire slot_free = used < SLOT_COUNT;
   wire [SV_SLOT_W-1:0] rx_slot = fill_ptr[SV_SLOT_W-1:0];
 
-  assign chol_l_ready = adv && (rx_busy || slot_free);
+  // No transfer is taken while the unit is in reset or in its first cycle after it.
+  reg live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
+  assign chol_l_ready = live_q && adv && (rx_busy || slot_free);
 
   wire rx_fire = chol_l_valid && chol_l_ready;
   wire rx_head = rx_fire && !rx_busy && (chol_l_kind == CM_KIND_HEAD);
