@@ -43,7 +43,8 @@ Testbench
   ready, that bursts are INCR at full width, aligned on reads and inside one 4 KB page,
   that W beats match ``awlen + 1`` with ``wlast`` on the last, that no W beat precedes its
   address, that AXI4-Lite responses are OKAY and come after their requests, and that no
-  valid or ready output is high while ``rst_n`` is low.
+  valid or ready output is high while ``rst_n`` is low. The checkers of every unit in
+  ``dv/sva`` are bound in the same build.
 * ``TEST PASSED`` is printed only when the host reached ``H END``, the watchdog did not
   fire, every ``E`` record held and no write burst was left in flight. A failed assertion
   of any bound checker makes the simulator exit nonzero, which fails the test as well.

@@ -3,6 +3,13 @@
 ${CM_ROOT}/dv/sva/cm_axi_sva.sv
 ${CM_ROOT}/dv/sva/cm_ctl_sva.sv
 ${CM_ROOT}/dv/sva/cm_fetch_sva.sv
+${CM_ROOT}/dv/sva/cm_cond_sva.sv
+${CM_ROOT}/dv/sva/cm_gram_sva.sv
+${CM_ROOT}/dv/sva/cm_chol_sva.sv
+${CM_ROOT}/dv/sva/cm_solve_sva.sv
+${CM_ROOT}/dv/sva/cm_comb_sva.sv
+${CM_ROOT}/dv/sva/cm_demap_sva.sv
+${CM_ROOT}/dv/sva/cm_wr_sva.sv
 ${CM_ROOT}/dv/tb/tb_pkg.sv
 ${CM_ROOT}/dv/tb/tb_axi_rd_sub.sv
 ${CM_ROOT}/dv/tb/tb_axi_wr_sub.sv
