@@ -56,7 +56,8 @@ The columns enter in this order, one per cycle.
    ``m_ak`` the Q1.15 H~ mantissa of antenna ``a`` and layer ``k``
    (``I = m_I 2^5``, ``Q = -m_Q 2^5``). A masked antenna has a zero row.
 
-Four idle cycles separate the two groups. They carry no column and change no value.
+Idle cycles separate the two groups (four at 64 antennas). They carry no column and change
+no value.
 
 Forward substitution
 --------------------
@@ -144,7 +145,9 @@ The integer steps, for each layer ``k`` (``j`` runs over all layers unless state
 #. LLR multiplier and shift from ``SINR_k`` and the layer's modulation (next section).
 #. ``drop_k`` is the flag from ``cm_chol``.
 
-An erased set writes every scalar as zero and no W column.
+An erased set writes every scalar as zero and no W column. The report of a set on
+``sol_rpt`` carries the ``SINR``, ``mu`` and ``drop`` fields exactly as written with the
+scalars, so an erased set reports zeros.
 
 LLR multiplier
 --------------
