@@ -153,18 +153,18 @@ clear in mid-traffic. The checker ``dv/sva/cm_fetch_sva.sv`` is bound in both be
    * - Figure
      - Small
      - Production
-   * - Seeds run, all passing (ten of the small ones also from a random start state)
-     - 1 to 20
-     - 1 to 6
+   * - Seeds run, all passing, each also from a random start state
+     - 1 to 40
+     - 1 to 10
    * - Most bursts outstanding on manager A
      - 32
      - 32
    * - Full-load sample stream, items per cycle with the consumer always ready
      - 1.000
      - 1.000
-   * - Quiesce to ``fet_idle``
-     - 376 to 505 cycles
-     - about 500 to 700 cycles
+   * - Quiesce to ``fet_idle`` (the long cases wait for a hung burst to come back)
+     - 376 to 5,496 cycles
+     - 400 to 5,496 cycles
 
 Line coverage of ``rtl/fetch`` over small seeds 1 to 3 is 98.4% (614 of 624 lines); the
 misses are FSM defaults and PRBs with an empty symbol or update mask.
