@@ -258,14 +258,25 @@ module cm_ctl_sva #(
       $past(
       release_ok[1]
   ));
+  // A soft reset frees the banks one cycle after its clear pulse.
+  reg clear_late_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_late_q <= 1'b0;
+    end else begin
+      clear_late_q <= ctl_clear;
+    end
+  end
+
   a_release_normal0 :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_late_q)
       ((state0 == CM_BANK_LIVE || state0 == CM_BANK_DRAIN) ##1 state0 == CM_BANK_FREE) |->
       $past(
       wr_done_valid && wr_done_ready
   ));
   a_release_normal1 :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_late_q)
       ((state1 == CM_BANK_LIVE || state1 == CM_BANK_DRAIN) ##1 state1 == CM_BANK_FREE) |->
       $past(
       wr_done_valid && wr_done_ready
