@@ -221,8 +221,8 @@ integer model and the RTL agree bit for bit on ``W``, the scalars and the tags.
      - Trials
      - Largest SINR difference to double MMSE
    * - 4 layers, 8 antennas
-     - 60, SNR -5 to 30 dB, Gram condition 0 to 30 dB
-     - 0.006 dB reported, 0.001 dB for the SINR that the integer W achieves
+     - 100, SNR -5 to 30 dB, Gram condition 0 to 30 dB
+     - 0.007 dB reported, below 0.001 dB for the SINR that the integer W achieves
    * - 16 layers, 64 antennas
-     - 10, same ranges
-     - 0.007 dB reported, 0.001 dB achieved
+     - 20, same ranges
+     - 0.025 dB reported, 0.006 dB achieved
