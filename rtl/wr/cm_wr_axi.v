@@ -113,7 +113,7 @@ module cm_wr_axi #(
   wire bt_in_ready;
   wire bt_out_valid;
   wire [WR_TAG_W-1:0] bt_out_data;
-  wire [3:0] wf_count;
+  wire [$clog2(WR_WFIFO_DEPTH+1)-1:0] wf_count;
 
   // PUSH INTO THE W FIFO
   wire push_now = pushing_q && wf_in_ready;

@@ -344,14 +344,14 @@ module cm_wr_chunk #(
   end
 
   // IMAGE SLOTS
-  reg  [    IMG_W-1:0] img_q                                      [0:NIMG-1];
-  reg  [     NIMG-1:0] img_full_q;
-  reg  [ WR_CTX_W-1:0] img_ctx_q                                  [0:NIMG-1];
-  reg  [          4:0] img_alloc_q                                [0:NIMG-1];
-  reg  [IMG_PTR_W-1:0] img_wr_q;
-  reg  [IMG_PTR_W-1:0] img_rd_q;  // slot whose beats are pushed
-  reg  [IMG_PTR_W-1:0] img_gr_q;  // slot whose bursts are offered
-  wire [    IMG_W-1:0] image;
+  reg  [NIMG*IMG_W-1:0] img_q;  // chunk images in flops
+  reg  [      NIMG-1:0] img_full_q;
+  reg  [  WR_CTX_W-1:0] img_ctx_q                                  [0:NIMG-1];
+  reg  [           4:0] img_alloc_q                                [0:NIMG-1];
+  reg  [ IMG_PTR_W-1:0] img_wr_q;
+  reg  [ IMG_PTR_W-1:0] img_rd_q;  // slot whose beats are pushed
+  reg  [ IMG_PTR_W-1:0] img_gr_q;  // slot whose bursts are offered
+  wire [     IMG_W-1:0] image;
 
   cm_wr_pack #(
       .LAYERS(LAYERS),
@@ -443,7 +443,7 @@ module cm_wr_chunk #(
 
   always @(posedge clk) begin
     if (img_load) begin
-      img_q[img_wr_q] <= image;
+      img_q[img_wr_q*IMG_W+:IMG_W] <= image;
       img_ctx_q[img_wr_q] <= s4_ctx_q;
       img_alloc_q[img_wr_q] <= s4_alloc_q;
     end
@@ -451,7 +451,7 @@ module cm_wr_chunk #(
 
   // SOURCE OUTPUTS
   wire [IDX_W-1:0] out_idx = pl_beat_idx[rd_sel*IDX_W+:IDX_W];
-  wire [IMG_W-1:0] out_img = img_q[rd_sel];
+  wire [IMG_W-1:0] out_img = img_q[rd_sel*IMG_W+:IMG_W];
 
   assign req_valid = img_full_q[gr_sel] && pl_req_valid[gr_sel];
   assign req_addr = pl_req_addr[gr_sel*40+:40];

@@ -406,7 +406,7 @@ module cm_wr_ctx #(
           end
           outst_q <= outst_q + {6'd0, outst_up} - {6'd0, outst_down};
           outst_llr_q <= outst_llr_q + {6'd0, llr_up} - {6'd0, llr_down};
-          pend_q  <= pend_q + {5'd0, pend_up} - {5'd0, pend_down};
+          pend_q <= pend_q + {5'd0, pend_up} - {5'd0, pend_down};
         end
       end
 

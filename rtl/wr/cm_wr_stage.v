@@ -32,25 +32,26 @@ module cm_wr_stage #(
   localparam integer ITEM_W = LAYERS * 64;
   localparam integer JOB_W = 58 + 16 * LAYERS;
 
-  reg  [ITEM_W-1:0] stg_q                                   [0:23];
-  reg  [ JOB_W-1:0] job_q                                   [ 0:1];
-  reg  [       1:0] full_q;
-  reg               wr_buf_q;
-  reg  [       3:0] item_q;
-  reg               first_q;
-  reg               hdr_bank_q;
-  reg  [       8:0] hdr_prb_q;
-  reg  [      23:0] hdr_amap_q;
-  reg  [      13:0] hdr_syms_q;
-  reg               hdr_erase_q;
-  reg               hdr_last_q;
-  reg  [       7:0] hdr_slot_q;
-  reg               run_q;
+  // Staging is kept in flops as one vector: all 12 subcarriers of a buffer are read at once.
+  reg  [24*ITEM_W-1:0] stg_q;
+  reg  [    JOB_W-1:0] job_q                                   [0:1];
+  reg  [          1:0] full_q;
+  reg                  wr_buf_q;
+  reg  [          3:0] item_q;
+  reg                  first_q;
+  reg                  hdr_bank_q;
+  reg  [          8:0] hdr_prb_q;
+  reg  [         23:0] hdr_amap_q;
+  reg  [         13:0] hdr_syms_q;
+  reg                  hdr_erase_q;
+  reg                  hdr_last_q;
+  reg  [          7:0] hdr_slot_q;
+  reg                  run_q;
 
-  wire              is_head = (dm_llr_kind == CM_KIND_HEAD);
-  wire              is_data = (dm_llr_kind == CM_KIND_DATA);
-  wire              is_side = (dm_llr_kind == CM_KIND_EXP);
-  wire              buf_free = !full_q[wr_buf_q];
+  wire                 is_head = (dm_llr_kind == CM_KIND_HEAD);
+  wire                 is_data = (dm_llr_kind == CM_KIND_DATA);
+  wire                 is_side = (dm_llr_kind == CM_KIND_EXP);
+  wire                 buf_free = !full_q[wr_buf_q];
 
   assign dm_llr_ready = run_q && (is_head || buf_free);
 
@@ -139,7 +140,7 @@ module cm_wr_stage #(
 
   always @(posedge clk) begin
     if (take_data) begin
-      stg_q[wr_index] <= dm_llr_data;
+      stg_q[wr_index*ITEM_W+:ITEM_W] <= dm_llr_data;
     end
     if (take_side) begin
       job_q[wr_buf_q] <= job_next;
@@ -149,7 +150,7 @@ module cm_wr_stage #(
   genvar sc;
   generate
     for (sc = 0; sc < 12; sc = sc + 1) begin : g_rd
-      assign rd_data[sc*ITEM_W+:ITEM_W] = rd_buf ? stg_q[12+sc] : stg_q[sc];
+      assign rd_data[sc*ITEM_W+:ITEM_W] = rd_buf ? stg_q[(12+sc)*ITEM_W+:ITEM_W] : stg_q[sc*ITEM_W+:ITEM_W];
     end
   endgenerate
 

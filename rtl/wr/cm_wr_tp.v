@@ -91,6 +91,7 @@ module cm_wr_tp #(
   localparam integer BEAT_W = $clog2(BEAT);
   localparam integer DW = 8 * ANTENNAS;
   localparam integer WIN = 64 + 2 * BEAT;
+  localparam integer BF_CNT_W = $clog2(WR_TP_FIFO_DEPTH + 1);
   localparam integer FILL_W = $clog2(WIN + 1);
   localparam [FILL_W-1:0] BEAT_F = BEAT[FILL_W-1:0];
 
@@ -142,7 +143,7 @@ module cm_wr_tp #(
   wire bf_in_ready;
   wire bf_out_valid;
   wire [DW+BEAT-1:0] bf_out_data;
-  wire [5:0] bf_count;
+  wire [BF_CNT_W-1:0] bf_count;
 
   // PACKER
   wire [2:0] nre = (re_left_q < 13'd8) ? re_left_q[2:0] : 3'd0;  // zero means eight
@@ -297,7 +298,7 @@ module cm_wr_tp #(
   );
 
   // A burst is offered only when all its beats are packed, so the W channel never waits on it.
-  assign req_valid = pl_req_valid && ({3'd0, bf_count} >= pl_req_len);
+  assign req_valid = pl_req_valid && ({{(9 - BF_CNT_W) {1'b0}}, bf_count} >= pl_req_len);
   assign req_addr = pl_req_addr;
   assign req_len = pl_req_len;
   assign req_tag = {pl_req_last, WR_SRC_TP[2:0], ctx_q, alloc_q};
