@@ -182,6 +182,31 @@ module wr_bench #(
       .cond_rpt_nfloor   (cond_nfloor)
   );
 
+  // HANDSHAKE SAMPLING
+  // Tasks decide on handshakes from values sampled at the falling edge, so the result does
+  // not depend on where a simulator resumes a task relative to the rising edge.
+  logic dm_ready_n, dt_ready_n, sol_ready_n, cond_ready_n, slot_ready_n, cqe_ready_n;
+  logic done_valid_n, cqe_done_n, cqe_err_n, idle_n;
+  logic [7:0] done_slot_n;
+  logic [15:0] done_wrerr_n, done_erased_n;
+  logic [7:0] done_flags_n;
+  always @(negedge clk) begin
+    dm_ready_n <= dm_ready;
+    dt_ready_n <= dt_ready;
+    sol_ready_n <= sol_ready;
+    cond_ready_n <= cond_ready;
+    slot_ready_n <= ctl_slot_ready;
+    cqe_ready_n <= ctl_cqe_ready;
+    done_valid_n <= wr_done_valid;
+    done_slot_n <= wr_done_slot;
+    done_wrerr_n <= wr_done_wrerr;
+    done_erased_n <= wr_done_erased;
+    done_flags_n <= wr_done_flags;
+    cqe_done_n <= wr_cqe_done;
+    cqe_err_n <= wr_cqe_err;
+    idle_n <= wr_idle;
+  end
+
   // SLOT CONFIGURATION
   typedef enum int {
     AK_ACTIVE,
@@ -613,7 +638,7 @@ module wr_bench #(
     dm_kind <= kind;
     dm_valid <= 1'b1;
     @(posedge clk);
-    while (!dm_ready) @(posedge clk);
+    while (!dm_ready_n) @(posedge clk);
     dm_valid <= 1'b0;
   endtask
 
@@ -621,21 +646,21 @@ module wr_bench #(
     dt_kind <= kind;
     dt_valid <= 1'b1;
     @(posedge clk);
-    while (!dt_ready) @(posedge clk);
+    while (!dt_ready_n) @(posedge clk);
     dt_valid <= 1'b0;
   endtask
 
   task automatic sol_send();
     sol_valid <= 1'b1;
     @(posedge clk);
-    while (!sol_ready) @(posedge clk);
+    while (!sol_ready_n) @(posedge clk);
     sol_valid <= 1'b0;
   endtask
 
   task automatic cond_send();
     cond_valid <= 1'b1;
     @(posedge clk);
-    while (!cond_ready) @(posedge clk);
+    while (!cond_ready_n) @(posedge clk);
     cond_valid <= 1'b0;
   endtask
 
@@ -868,7 +893,7 @@ module wr_bench #(
     ctl_slot_empty <= s_empty[s];
     ctl_slot_valid <= 1'b1;
     @(posedge clk);
-    while (!ctl_slot_ready) @(posedge clk);
+    while (!slot_ready_n) @(posedge clk);
     ctl_slot_valid <= 1'b0;
     if (s_empty[s]) return;
 
@@ -921,7 +946,7 @@ module wr_bench #(
       longint t0 = cycle;
       ctl_quiesce <= 1'b1;
       @(posedge clk);
-      while (!wr_idle) begin
+      while (!idle_n) begin
         @(posedge clk);
         if (cycle - t0 > 20000) begin
           $error("write unit not idle %0d cycles after quiesce", cycle - t0);
@@ -955,19 +980,24 @@ module wr_bench #(
     wait (rst_n);
     forever begin
       int s;
+      int wrerr, erased, flags;
       @(posedge clk);
-      if (wr_done_valid) begin
+      if (done_valid_n) begin
         repeat ($urandom_range(0, 4)) @(posedge clk);
         wr_done_ready <= 1'b1;
+        @(negedge clk);
+        s = wr_done_slot;
+        wrerr = wr_done_wrerr;
+        erased = wr_done_erased;
+        flags = wr_done_flags;
         @(posedge clk);
         wr_done_ready <= 1'b0;
-        s = wr_done_slot;
         if (s >= n_slots || s_done[s] != 0) begin
           $error("completion for unknown or finished slot %0d", s);
           errors++;
         end else begin
           t_done[s] = cycle;
-          check_done(s, wr_done_wrerr, wr_done_erased, wr_done_flags);
+          check_done(s, wrerr, erased, flags);
           if (s_abort_at[s] < 0) bank_busy[s_bank[s]] = 1'b0;
           s_cq_addr[s] = next_cq + 32 * cq_index;
           cq_index++;
@@ -977,11 +1007,12 @@ module wr_bench #(
           ctl_cqe_data <= s_cqe[s];
           ctl_cqe_valid <= 1'b1;
           @(posedge clk);
-          while (!ctl_cqe_ready) @(posedge clk);
+          while (!cqe_ready_n) @(posedge clk);
           ctl_cqe_valid <= 1'b0;
-          while (!wr_cqe_done) @(posedge clk);
-          if (wr_cqe_err != s_cqe_err[s]) begin
-            $error("slot %0d completion entry error flag %0b, expected %0d", s, wr_cqe_err, s_cqe_err[s]);
+          @(posedge clk);
+          while (!cqe_done_n) @(posedge clk);
+          if (cqe_err_n != s_cqe_err[s]) begin
+            $error("slot %0d completion entry error flag %0b, expected %0d", s, cqe_err_n, s_cqe_err[s]);
             errors++;
           end
           check_slot(s);
