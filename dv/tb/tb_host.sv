@@ -45,8 +45,14 @@ module tb_host (
   longint unsigned last_read_cycle;
   tb_random random;
 
+  // Reset falls just after time zero so the asynchronous resets see an edge after the
+  // design's random start state has been drawn.
   initial begin
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+  end
+
+  initial begin
     done = 1'b0;
     reached_end = 1'b0;
     awaddr = '0;
