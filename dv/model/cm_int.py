@@ -61,18 +61,18 @@ def recip(x):
     """1/x ~ y 2^-(17 + e)."""
     fn, e = _normalize(x)
     y0 = TR[(fn >> 15) & 0xFF]
-    u18 = rhu((1 << 41) - fn * y0, 22)
-    return min(rhu(y0 * u18, 18), 1 << 17), e
+    u = rhu((1 << 36) - (fn >> 5) * y0, 17)
+    return min(rhu(y0 * u, 18), 1 << 17), e
 
 
 def rsqrt(x):
     """1/sqrt(x) ~ y 2^-(17 + floor(e/2))."""
     fn, e = _normalize(x)
     p = e % 2
-    g = fn << p
+    g = (fn << p) >> 5
     y0 = TS[p * 128 + ((fn >> 16) & 0x7F)]
     h = rhu(y0 * y0, 16)
-    w = rhu(g * h, 23)
+    w = rhu(g * h, 18)
     z = 3 * (1 << 18) - w
     return min(rhu(y0 * z, 19), 1 << 17), e
 
