@@ -393,10 +393,13 @@ module cm_solve (
 
   // FORWARD SUBSTITUTION
   wire [SV_T_W-1:0] fwd_tag[0:NL];
-  wire [ NL*64-1:0] fwd_vec[0:NL];
+  wire [NL*64-1:0] fwd_vec[0:NL];
+  wire [SV_SLOT_W-1:0] fwd_next[0:NL];
 
-  assign fwd_tag[0] = d2_tag;
-  assign fwd_vec[0] = d2_vec;
+  assign fwd_next[0] = d1_tag[SV_T_SLOT_LO+:SV_SLOT_W];
+
+  assign fwd_tag[0]  = d2_tag;
+  assign fwd_vec[0]  = d2_vec;
 
   generate
     for (gk = 0; gk < NL; gk = gk + 1) begin : g_fwd
@@ -406,18 +409,21 @@ module cm_solve (
           .K       (gk),
           .BACK    (0),
           .SLOTS   (S),
+          .SLOT_W  (SV_SLOT_W),
           .TAG_W   (SV_T_W)
       ) u_stage (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .clear  (clear),
-          .en     (adv),
-          .in_tag (fwd_tag[gk]),
-          .in_vec (fwd_vec[gk]),
-          .in_r   (stage_r[gk]),
-          .in_l   (fwd_l[gk]),
-          .out_tag(fwd_tag[gk+1]),
-          .out_vec(fwd_vec[gk+1])
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .clear        (clear),
+          .en           (adv),
+          .in_tag       (fwd_tag[gk]),
+          .in_next_slot (fwd_next[gk]),
+          .in_vec       (fwd_vec[gk]),
+          .in_r         (stage_r[gk]),
+          .in_l         (fwd_l[gk]),
+          .out_tag      (fwd_tag[gk+1]),
+          .out_next_slot(fwd_next[gk+1]),
+          .out_vec      (fwd_vec[gk+1])
       );
     end
   endgenerate
@@ -455,10 +461,13 @@ module cm_solve (
 
   // BACK SUBSTITUTION
   wire [SV_T_W-1:0] bwd_tag[0:NL];
-  wire [ NL*64-1:0] bwd_vec[0:NL];
+  wire [NL*64-1:0] bwd_vec[0:NL];
+  wire [SV_SLOT_W-1:0] bwd_next[0:NL];
 
-  assign bwd_tag[0] = mid_tag;
-  assign bwd_vec[0] = mid_vec;
+  assign bwd_next[0] = fwd_tag[NL][SV_T_SLOT_LO+:SV_SLOT_W];
+
+  assign bwd_tag[0]  = mid_tag;
+  assign bwd_vec[0]  = mid_vec;
 
   generate
     for (gk = 0; gk < NL; gk = gk + 1) begin : g_bwd
@@ -468,18 +477,21 @@ module cm_solve (
           .K       (NL - 1 - gk),
           .BACK    (1),
           .SLOTS   (S),
+          .SLOT_W  (SV_SLOT_W),
           .TAG_W   (SV_T_W)
       ) u_stage (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .clear  (clear),
-          .en     (adv),
-          .in_tag (bwd_tag[gk]),
-          .in_vec (bwd_vec[gk]),
-          .in_r   (stage_r[NL-1-gk]),
-          .in_l   (bwd_l[NL-1-gk]),
-          .out_tag(bwd_tag[gk+1]),
-          .out_vec(bwd_vec[gk+1])
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .clear        (clear),
+          .en           (adv),
+          .in_tag       (bwd_tag[gk]),
+          .in_next_slot (bwd_next[gk]),
+          .in_vec       (bwd_vec[gk]),
+          .in_r         (stage_r[NL-1-gk]),
+          .in_l         (bwd_l[NL-1-gk]),
+          .out_tag      (bwd_tag[gk+1]),
+          .out_next_slot(bwd_next[gk+1]),
+          .out_vec      (bwd_vec[gk+1])
       );
     end
   endgenerate

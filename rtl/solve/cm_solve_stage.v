@@ -5,18 +5,21 @@ module cm_solve_stage #(
     parameter integer K = 0,
     parameter integer BACK = 0,
     parameter integer SLOTS = 4,
+    parameter integer SLOT_W = 2,
     parameter integer TAG_W = 14
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       clear,
-    input  wire                       en,
-    input  wire [          TAG_W-1:0] in_tag,
-    input  wire [      LAYERS*64-1:0] in_vec,
-    input  wire [       SLOTS*32-1:0] in_r,     // 1/l_KK of every slot
-    input  wire [SLOTS*LAYERS*64-1:0] in_l,     // column K (forward) or row K (back) of every slot
-    output wire [          TAG_W-1:0] out_tag,
-    output wire [      LAYERS*64-1:0] out_vec
+    input wire clk,
+    input wire rst_n,
+    input wire clear,
+    input wire en,
+    input wire [TAG_W-1:0] in_tag,
+    input wire [SLOT_W-1:0] in_next_slot,  // slot of the column arriving next cycle
+    input wire [LAYERS*64-1:0] in_vec,
+    input wire [SLOTS*32-1:0] in_r,  // 1/l_KK of every slot
+    input wire [SLOTS*LAYERS*64-1:0] in_l,  // column K (forward) or row K (back) of every slot
+    output wire [TAG_W-1:0] out_tag,
+    output wire [SLOT_W-1:0] out_next_slot,
+    output wire [LAYERS*64-1:0] out_vec
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -45,8 +48,13 @@ module cm_solve_stage #(
   endfunction
 
   // SCALE THE PIVOT ENTRY, y = sat32(rhu(v_K r_K, 20))
-  wire [SV_SLOT_W-1:0] in_slot = in_tag[SV_T_SLOT_LO+:SV_SLOT_W];
-  wire [31:0] r_use = in_r[32*in_slot+:32];
+  // Operands are picked one cycle ahead, so the slot select never feeds a multiplier directly.
+  reg [31:0] r_use;
+
+  always @(posedge clk) begin
+    if (en) r_use <= in_r[32*in_next_slot+:32];
+  end
+
   wire [63:0] v_k = in_vec[64*K+:64];
   wire [31:0] c2_scaled_i;
   wire [31:0] c2_scaled_q;
@@ -99,7 +107,7 @@ module cm_solve_stage #(
   // The last step of each direction updates nothing, so its L operands and entry K stay unused.
   // verilator lint_off UNUSEDSIGNAL
   reg [LAYERS*64-1:0] c4_vec;
-  wire [SV_SLOT_W-1:0] c2_slot = c2_tag[SV_T_SLOT_LO+:SV_SLOT_W];
+  wire [SV_SLOT_W-1:0] c1_slot = c1_tag[SV_T_SLOT_LO+:SV_SLOT_W];
   wire [SLOTS*LAYERS*64-1:0] l_all = in_l;
   // verilator lint_on UNUSEDSIGNAL
   reg [LAYERS*64-1:0] c5_vec;
@@ -110,7 +118,12 @@ module cm_solve_stage #(
   generate
     for (gi = 0; gi < LAYERS; gi = gi + 1) begin : g_entry
       if (updated(gi)) begin : g_update
-        wire [63:0] l_use = l_all[(c2_slot*LAYERS+gi)*64+:64];
+        reg [63:0] l_use;
+
+        always @(posedge clk) begin
+          if (en) l_use <= l_all[(c1_slot*LAYERS+gi)*64+:64];
+        end
+
         wire [64:0] c4_p_i;
         wire [64:0] c4_p_q;
 
@@ -202,6 +215,7 @@ module cm_solve_stage #(
   end
 
   assign out_tag = c5_tag;
+  assign out_next_slot = c4_tag[SV_T_SLOT_LO+:SV_SLOT_W];
   assign out_vec = c5_vec;
 
 endmodule
