@@ -168,6 +168,51 @@ same clock edge, so the combiner sees the new count one cycle after the last wri
 erased set writes no W column, only zero scalars and its tag, and is committed in its
 place in the sequence. Reports go through a two-entry FIFO to ``cm_wr``.
 
+Synthesis
+---------
+
+Each module was synthesized alone for ASAP7 at the slow corner (RVT, 2,500 ps clock,
+zero input delay) with speed as the goal. The layout estimate of the synthesis run is
+below; the plain timing report of the same netlists without placement is pessimistic
+for the two largest modules, so the figures need a placed run before sign-off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module (16 layers, 64 antennas)
+     - Cells
+     - Registers
+     - Layout estimate
+     - Timing report without placement
+   * - ``cm_chol_stage`` (pivot 0)
+     - 67,585
+     - 5,203
+     - 1,034 ps
+     - met
+   * - ``cm_chol_collect``
+     - 21,051
+     - 2,814
+     - 1,027 ps
+     - met
+   * - ``cm_solve_stage`` (forward, pivot 0)
+     - 159,693
+     - 15,312
+     - met with 4 ps
+     - -363 ps (a 17 x 17 partial product behind a 48-load register)
+   * - ``cm_solve_scalar``
+     - 242,864
+     - 18,363
+     - 1,018 ps
+     - met
+   * - ``cm_recip`` (48 bits), ``cm_rsqrt``
+     - 3,101, 3,973
+     - 216, 316
+     - 1,041 ps, 905 ps
+     - met
+
+At medium effort the final adders of the partial products are built as ripple chains and
+the pivot stage misses by 264 ps, so the synthesis script must ask for speed.
+
 Design decisions
 ----------------
 
