@@ -23,7 +23,7 @@ reaches its interval with a pass latency of about two intervals.
 * The reciprocal is ready 7 cycles after the pivot enters a stage, and a trailing
   element needs it 3 cycles after it enters. When fewer than 4 pairs separate the pivot
   from the first trailing element (the last columns), the stage delays the whole stream
-  by the difference. Every stage is then a fixed delay of 7 to 11 cycles, which keeps the
+  by the difference. Every stage is then a fixed delay of 7 to 10 cycles, which keeps the
   control to a valid bit per pair.
 * After the last stage a collector takes the reciprocal square root of each diagonal
   element with ``cm_rsqrt``, scales its column, and writes the factor into a buffer of
@@ -42,7 +42,7 @@ issuer for 69 cycles.
    * - Stage delays, pivots 0 to 14
      - 7 cycles for pivots 0 to 8, then 8, 8, 8, 9, 10, 10 (116 in all)
    * - Last matrix row accepted to last factor row sent
-     - 214 cycles (bound 224)
+     - 215 cycles (bound 224)
    * - Factors sent back to back
      - one every 78 cycles (bound 128), 9 of them the row hold below
    * - Entries
