@@ -494,12 +494,18 @@ module cm_wr_ctx #(
         reg [WR_CNT_W-1:0] lz_inc;
         reg [23:0] fz_inc;
         reg [3:0] lk;
+        reg [CM_SINR_W-1:0] sel_sinr;
+        reg [CM_MU_W-1:0] sel_mu;
+        reg sel_drop;
         integer i, m;
         always @* begin
           acc_next = acc_q;
           fz_inc   = 24'd0;
           for (i = 0; i < 4; i = i + 1) begin
             lk = layers[i*4+:4];
+            sel_sinr = {CM_SINR_W{1'b0}};
+            sel_mu = {CM_MU_W{1'b0}};
+            sel_drop = 1'b0;
             sat_inc = {WR_CNT_W{1'b0}};
             lz_inc = {WR_CNT_W{1'b0}};
             if (i < nu) begin
@@ -515,17 +521,23 @@ module cm_wr_ctx #(
                 lz_inc = lz_inc + ev_zfa_layer;
               end
               if (hit_sol) begin
+                sel_sinr = {CM_SINR_W{1'b0}};
+                sel_mu   = {CM_MU_W{1'b0}};
+                sel_drop = 1'b0;
                 for (m = 0; m < LAYERS; m = m + 1) begin
                   if (lk == m[3:0]) begin
-                    acc_next[WR_ACC_SINR_LO+i*WR_SINR_SUM_W+:WR_SINR_SUM_W] =
-                        acc_q[WR_ACC_SINR_LO+i*WR_SINR_SUM_W+:WR_SINR_SUM_W]
-                        + {{(WR_SINR_SUM_W - CM_SINR_W) {1'b0}}, sol_rpt_sinr[m*CM_SINR_W+:CM_SINR_W]};
-                    acc_next[WR_ACC_MU_LO+i*WR_MU_SUM_W+:WR_MU_SUM_W] =
-                        acc_q[WR_ACC_MU_LO+i*WR_MU_SUM_W+:WR_MU_SUM_W]
-                        + {{(WR_MU_SUM_W - CM_MU_W) {1'b0}}, sol_rpt_mu[m*CM_MU_W+:CM_MU_W]};
-                    acc_next[WR_ACC_DROP_LO+i] = acc_q[WR_ACC_DROP_LO+i] | sol_rpt_drop[m];
+                    sel_sinr = sol_rpt_sinr[m*CM_SINR_W+:CM_SINR_W];
+                    sel_mu   = sol_rpt_mu[m*CM_MU_W+:CM_MU_W];
+                    sel_drop = sol_rpt_drop[m];
                   end
                 end
+                acc_next[WR_ACC_SINR_LO+i*WR_SINR_SUM_W+:WR_SINR_SUM_W] =
+                    acc_q[WR_ACC_SINR_LO+i*WR_SINR_SUM_W+:WR_SINR_SUM_W]
+                    + {{(WR_SINR_SUM_W - CM_SINR_W) {1'b0}}, sel_sinr};
+                acc_next[WR_ACC_MU_LO+i*WR_MU_SUM_W+:WR_MU_SUM_W] =
+                    acc_q[WR_ACC_MU_LO+i*WR_MU_SUM_W+:WR_MU_SUM_W]
+                    + {{(WR_MU_SUM_W - CM_MU_W) {1'b0}}, sel_mu};
+                acc_next[WR_ACC_DROP_LO+i] = acc_q[WR_ACC_DROP_LO+i] | sel_drop;
               end
             end
             acc_next[WR_ACC_SAT_LO+i*WR_CNT_W+:WR_CNT_W] =
