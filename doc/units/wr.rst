@@ -177,11 +177,15 @@ chunk and the zero-fill share.
      - 31.8
      - 25.1
 
-Synthesis and timing of the unit have not been run. The chunk gather in the fourth
-scheduler stage is the deepest path (a 16-way layer select, record and chunk muxes and
-a byte shifter) and is the first candidate for a second register stage.
+One synthesis run at the small size (slow corner, 2,500 ps clock, 500 ps port delays)
+gave about 602,000 cells, 91,855 of them registers, and met the clock by the
+synthesis estimate with 5 ps to spare. The latest path ran from ``sol_rpt_sinr``
+into the SINR sums. That run preceded the change that selects the W set scalars before
+the sums, which removed most of the accumulator adders. The production size has not
+been synthesized.
 
-Area is dominated by flops: two staging buffers (24,576 bits), four chunk images
-(14,336 bits) and three contexts of table copies and accumulators (about 68,000 bits at
-24 allocations). Moving the accumulators into a two-port RAM with a read-modify-write
-pipeline is the obvious saving and has not been done.
+The slot contexts are about three quarters of the gates: table copies and
+accumulators are about 68,000 flops at 24 allocations. Moving the accumulators into a
+two-port RAM with a read-modify-write pipeline is the obvious saving and has not been
+done. The staging buffers (24,576 bits at production) and the four chunk images
+(14,336 bits) are the other large blocks.
