@@ -264,6 +264,9 @@ written.
 At most four slots can be between their descriptor read and their completion entry.
 Further descriptors wait in the ring.
 
+Reserved register bits read as zero. ``RING_SIZE`` and ``CQ_SIZE`` must be written with
+a power of two; other values are stored, but the entry positions are then undefined.
+
 Ring indices are free-running 16-bit counters. Entry ``i`` of a ring of ``N`` entries
 is at ``base + (i mod N) x stride``. The ring is empty when head equals tail and full
 when head minus tail equals ``N``. A ``RING_HEAD`` write that would make head minus tail
@@ -510,7 +513,12 @@ address, written after its last LLR write has been issued.
      - OR over the allocation's PRBs of the noise-floor flags, 64 bits
 
 Means are taken over the W sets that the allocation used (one per PRB and used update),
-erased sets excluded, and truncated. Unused layer fields are zero.
+erased sets excluded, and truncated; with no such set they are zero. Unused layer fields
+are zero. A zero-filled allocation counts ``L / nu`` forced-zero LLRs on each of its
+layers. The write-response count and flag 9 cover the responses that arrived before the
+report was written; the completion entry counts them all. An allocation whose report
+address is not 64-byte aligned gets no report, and the completion entry's malformed flag
+covers it. The health mask is read for every slot that is not refused.
 
 .. list-table:: Reason codes
    :header-rows: 1
@@ -563,7 +571,8 @@ Each slot taken from the ring produces one 32-byte entry at
    * - 0x1C
      - reserved, zero
 
-Status is 0 done, 1 aborted at the deadline, 2 descriptor read failed, 3 allocation
+For status 2 the slot id and allocation count fields hold no meaning. Status is 0
+done, 1 aborted at the deadline, 2 descriptor read failed, 3 allocation
 count above ``ALLOCS``, 4 invalid header (allocations zero-filled). An aborted slot
 with an invalid header reports 1. The allocation-count field holds the low five bits of
 the descriptor's count. The second cycle stamp is taken when the writer reports the
@@ -618,7 +627,8 @@ A soft reset (``CTRL.SOFT_RESET``) resets the block alone while the system runs.
 ``STATUS.READY`` drops, the block stops taking descriptors and issuing read or write
 addresses, sends the data beats of every write burst whose address was issued (with
 ``wstrb`` zero where it has no data), accepts every outstanding R and B beat, and then
-clears all processing state. Slots in flight are abandoned without completion entries.
+clears all processing state. A read that never returns keeps the block in soft reset,
+and only ``rst_n`` recovers it. Slots in flight are abandoned without completion entries.
 Configuration registers (``CTRL.ENABLE``, bases, sizes, thresholds, ``IRQ_ENABLE``)
 keep their values. ``RING_HEAD``, ``RING_TAIL``, ``CQ_HEAD``, ``CQ_TAIL``,
 ``IRQ_STATUS``, the slot counters and ``LAST_DURATION`` return to zero, and writes to
