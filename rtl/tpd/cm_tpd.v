@@ -1,4 +1,4 @@
-// DFT-s-OFDM deprecoder front: tracks transform-precoded allocations and emits their chunks.
+// DFT-s-OFDM deprecoder: symbol store, thirteen lockstep radix lanes and chunk readout.
 module cm_tpd #(
     parameter integer LAYERS = 16
 ) (
@@ -29,6 +29,7 @@ module cm_tpd #(
   /* verilator lint_off UNUSEDPARAM */
   `include "cm_defs.vh"
   `include "cm_tab.vh"
+  `include "cm_tpd.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
@@ -54,197 +55,179 @@ module cm_tpd #(
   output wire [CM_TP_LANES*32-1:0] tpd_x_data;
 
   localparam integer NALLOC = CM_MAX_ALLOCS;
-  localparam integer ITEM_W = 12;  // items in one chunk, up to 410
+  localparam integer NJ = CM_TPD_LANES;
+  localparam integer AW = CM_TPD_ADDR_W;
+  localparam integer ZW = CM_TPD_Z_W;
+  localparam integer TW = CM_TPD_TW_W;
 
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_SYMBOL = 2'd1;
-  localparam [1:0] ST_HEAD = 2'd2;
-  localparam [1:0] ST_DATA = 2'd3;
+  // INPUT AND STORE WRITES
+  wire engine_held;
+  wire in_req;
+  wire [CM_TPD_J_W-1:0] in_lane;
+  wire [AW-1:0] in_addr;
+  wire [2*ZW-1:0] in_data;
+  wire in_ack;
+  wire done_valid;
+  wire [CM_ALLOC_IDX_W-1:0] done_alloc;
+  wire owner_bank;
+  wire open_any;
+  wire [1:0] in_busy;
+  wire [NALLOC*2*CM_TPD_SM_W-1:0] sum_mu;
+  wire [NALLOC*2*CM_TPD_SQ_W-1:0] sum_sq;
+  wire [NALLOC*NJ-1:0] sym_burst;
+  wire [NALLOC*NJ-1:0] sym_erased;
 
-  // The IDFT store and lanes are not built yet: every chunk of a transform-precoded
-  // allocation is emitted with zero REs and the erased flag, so LLR counts stay exact.
-  // The combiner's biased estimates are consumed and dropped.
-
-  // INPUT
-  wire in_head = comb_t_valid && (comb_t_kind == CM_KIND_HEAD);
-  wire in_bank = comb_t_hdr[CM_HDR_BANK];
-  wire [CM_PRB_W-1:0] in_prb = comb_t_hdr[CM_HDR_PRB_LO+:CM_PRB_W];
-  wire [CM_BANK_W-1:0] in_tab = in_bank ? ctl_tab[CM_BANK_W+:CM_BANK_W] : ctl_tab[0+:CM_BANK_W];
-
-  assign comb_t_ready = 1'b1;
-
-  // LAST PRB OF EACH TRANSFORM-PRECODED ALLOCATION
-  reg [NALLOC-1:0] done_hit;
-  integer alloc_index;
-
-  always @* begin
-    for (alloc_index = 0; alloc_index < NALLOC; alloc_index = alloc_index + 1) begin
-      done_hit[alloc_index] =
-          in_tab[CM_SR_W+alloc_index*CM_AR_W+CM_AR_ACTIVE] &&
-          in_tab[CM_SR_W+alloc_index*CM_AR_W+CM_AR_TP] &&
-          ({1'b0, in_prb} == {1'b0, in_tab[CM_SR_W+alloc_index*CM_AR_W+CM_AR_PRB0_LO+:CM_PRB_W]} +
-           {1'b0, in_tab[CM_SR_W+alloc_index*CM_AR_W+CM_AR_NPRB_LO+:CM_PRB_W]} - 10'd1);
-    end
-  end
-
-  // PENDING ALLOCATIONS PER BANK
-  reg     [NALLOC-1:0] pending_q                                                 [0:1];
-  reg     [       1:0] state_q;
-  reg                  emit_bank_q;
-  reg     [       4:0] emit_alloc_q;
-  reg     [       3:0] emit_sym_q;
-  reg     [       3:0] emit_j_q;
-  reg     [ITEM_W-1:0] items_left_q;
-
-  wire    [NALLOC-1:0] bank_pending = emit_bank_q ? pending_q[1] : pending_q[0];
-  wire    [NALLOC-1:0] other_pending = emit_bank_q ? pending_q[0] : pending_q[1];
-  wire                 any_pending = |bank_pending;
-
-  // lowest pending allocation of the bank being served
-  reg     [       4:0] pick_alloc;
-  integer              pick_index;
-
-  always @* begin
-    pick_alloc = 5'd0;
-    for (pick_index = NALLOC - 1; pick_index >= 0; pick_index = pick_index - 1) begin
-      if (bank_pending[pick_index]) begin
-        pick_alloc = pick_index[4:0];
-      end
-    end
-  end
-
-  // EMITTED ALLOCATION FIELDS
-  wire [CM_BANK_W-1:0] emit_tab = emit_bank_q ? ctl_tab[CM_BANK_W+:CM_BANK_W] : ctl_tab[0+:CM_BANK_W];
-  // Only some fields of the record are used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CM_AR_W-1:0] emit_rec = emit_tab[CM_SR_W+emit_alloc_q*CM_AR_W+:CM_AR_W];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [CM_PRB_W-1:0] emit_nprb = emit_rec[CM_AR_NPRB_LO+:CM_PRB_W];
-  wire [CM_SYMBOLS-1:0] emit_bitmap = emit_rec[CM_AR_BITMAP_LO+:CM_SYMBOLS];
-  wire [CM_MOD_W-1:0] emit_mod = emit_rec[CM_AR_MOD_LO+:CM_MOD_W];
-  wire [7:0] emit_slot = emit_tab[CM_SR_SLOTNUM_LO+:8];
-
-  // items of 8 REs in a chunk of 12 N REs, rounded up
-  wire [ITEM_W-1:0] chunk_items = ({3'd0, emit_nprb} * 12'd3 + 12'd1) >> 1;
-
-  wire emit_abort = ctl_abort[emit_bank_q];
-  wire sym_in_map = emit_bitmap[emit_sym_q];
-  wire last_sym = (emit_sym_q == CM_SYMBOLS[3:0] - 4'd1);
-  wire out_fire = tpd_x_valid && tpd_x_ready;
+  cm_tpd_in #(
+      .LAYERS(LAYERS)
+  ) u_in (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctl_clear    (ctl_clear),
+      .ctl_tab      (ctl_tab),
+      .ctl_abort    (ctl_abort),
+      .comb_t_valid (comb_t_valid),
+      .comb_t_ready (comb_t_ready),
+      .comb_t_kind  (comb_t_kind),
+      .comb_t_hdr   (comb_t_hdr),
+      .comb_t_sym   (comb_t_sym),
+      .comb_t_lvalid(comb_t_lvalid),
+      .comb_t_data  (comb_t_data),
+      .comb_t_mu    (comb_t_mu),
+      .comb_t_var   (comb_t_var),
+      .comb_t_flags (comb_t_flags),
+      .engine_held  (engine_held),
+      .in_req       (in_req),
+      .in_lane      (in_lane),
+      .in_addr      (in_addr),
+      .in_data      (in_data),
+      .in_ack       (in_ack),
+      .done_valid   (done_valid),
+      .done_alloc   (done_alloc),
+      .owner_bank   (owner_bank),
+      .open_any     (open_any),
+      .in_busy      (in_busy),
+      .sum_mu       (sum_mu),
+      .sum_sq       (sum_sq),
+      .sym_burst    (sym_burst),
+      .sym_erased   (sym_erased)
+  );
 
   // SEQUENCER
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_q[0] <= {NALLOC{1'b0}};
-      pending_q[1] <= {NALLOC{1'b0}};
-      state_q <= ST_IDLE;
-      emit_bank_q <= 1'b0;
-      emit_alloc_q <= 5'd0;
-      emit_sym_q <= 4'd0;
-      emit_j_q <= 4'd0;
-      items_left_q <= {ITEM_W{1'b0}};
-    end else if (ctl_clear) begin
-      pending_q[0] <= {NALLOC{1'b0}};
-      pending_q[1] <= {NALLOC{1'b0}};
-      state_q <= ST_IDLE;
-      emit_bank_q <= 1'b0;
-      emit_alloc_q <= 5'd0;
-      emit_sym_q <= 4'd0;
-      emit_j_q <= 4'd0;
-      items_left_q <= {ITEM_W{1'b0}};
-    end else begin
-      // pending set on the last PRB's head, cleared by abort
-      if (in_head && !ctl_abort[in_bank]) begin
-        pending_q[in_bank] <= pending_q[in_bank] | done_hit;
-      end
-      if (ctl_abort[0]) begin
-        pending_q[0] <= {NALLOC{1'b0}};
-      end
-      if (ctl_abort[1]) begin
-        pending_q[1] <= {NALLOC{1'b0}};
-      end
+  wire [1:0] engine_busy;
+  wire [1:0] radix;
+  wire [1:0] shift;
+  wire rd_en;
+  wire [AW-1:0] rd_addr;
+  wire col_en;
+  wire [2:0] col_leg;
+  wire fire;
+  wire out_load;
+  wire [TW-1:0] tw_i;
+  wire [TW-1:0] tw_q;
+  wire wr_en;
+  wire [AW-1:0] wr_addr;
+  wire ro_valid;
+  wire ro_head;
+  wire ro_last;
+  wire [CM_TPD_J_W-1:0] ro_lane;
+  wire [16:0] ro_f;
+  wire [3:0] ro_e;
+  wire [CM_CHK_W-1:0] ro_chk;
+  wire out_room;
+  wire out_idle;
 
-      case (state_q)
-        ST_IDLE: begin
-          if (any_pending && !emit_abort) begin
-            state_q <= ST_SYMBOL;
-            emit_alloc_q <= pick_alloc;
-            emit_sym_q <= 4'd0;
-            emit_j_q <= 4'd0;
-            pending_q[emit_bank_q][pick_alloc] <= 1'b0;
-          end else if (|other_pending) begin
-            emit_bank_q <= !emit_bank_q;
-          end
-        end
+  cm_tpd_seq u_seq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctl_clear  (ctl_clear),
+      .ctl_tab    (ctl_tab),
+      .ctl_abort  (ctl_abort),
+      .done_valid (done_valid),
+      .done_alloc (done_alloc),
+      .owner_bank (owner_bank),
+      .sum_mu     (sum_mu),
+      .sum_sq     (sum_sq),
+      .sym_burst  (sym_burst),
+      .sym_erased (sym_erased),
+      .engine_held(engine_held),
+      .engine_busy(engine_busy),
+      .in_req     (in_req),
+      .in_ack     (in_ack),
+      .radix      (radix),
+      .shift      (shift),
+      .rd_en      (rd_en),
+      .rd_addr    (rd_addr),
+      .col_en     (col_en),
+      .col_leg    (col_leg),
+      .fire       (fire),
+      .out_load   (out_load),
+      .tw_i       (tw_i),
+      .tw_q       (tw_q),
+      .wr_en      (wr_en),
+      .wr_addr    (wr_addr),
+      .ro_valid   (ro_valid),
+      .ro_head    (ro_head),
+      .ro_last    (ro_last),
+      .ro_lane    (ro_lane),
+      .ro_f       (ro_f),
+      .ro_e       (ro_e),
+      .ro_chk     (ro_chk),
+      .out_room   (out_room),
+      .out_idle   (out_idle)
+  );
 
-        // walk the bitmap one symbol a cycle
-        ST_SYMBOL: begin
-          if (emit_abort) begin
-            state_q <= ST_IDLE;
-          end else if (sym_in_map) begin
-            state_q <= ST_HEAD;
-            items_left_q <= chunk_items;
-          end else if (last_sym) begin
-            state_q <= ST_IDLE;
-          end else begin
-            emit_sym_q <= emit_sym_q + 4'd1;
-          end
-        end
+  // LANES
+  wire [NJ*2*ZW-1:0] lane_data;
 
-        ST_HEAD: begin
-          if (out_fire) begin
-            state_q <= ST_DATA;
-          end
-        end
-
-        // a chunk once started is finished so the stream stays framed
-        ST_DATA: begin
-          if (out_fire) begin
-            items_left_q <= items_left_q - {{(ITEM_W - 1) {1'b0}}, 1'b1};
-            if (items_left_q == {{(ITEM_W - 1) {1'b0}}, 1'b1}) begin
-              emit_j_q <= emit_j_q + 4'd1;
-              if (last_sym || emit_abort) begin
-                state_q <= ST_IDLE;
-              end else begin
-                state_q <= ST_SYMBOL;
-                emit_sym_q <= emit_sym_q + 4'd1;
-              end
-            end
-          end
-        end
-
-        default: state_q <= ST_IDLE;
-      endcase
+  genvar j;
+  generate
+    for (j = 0; j < NJ; j = j + 1) begin : g_lane
+      cm_tpd_lane u_lane (
+          .clk     (clk),
+          .radix   (radix),
+          .shift   (shift),
+          .rd_en   (rd_en),
+          .rd_addr (rd_addr),
+          .rd_data (lane_data[j*2*ZW+:2*ZW]),
+          .col_en  (col_en),
+          .col_leg (col_leg),
+          .fire    (fire),
+          .out_load(out_load),
+          .tw_i    (tw_i),
+          .tw_q    (tw_q),
+          .wr_en   (wr_en),
+          .wr_addr (wr_addr),
+          .in_we   (in_ack && (in_lane == j)),
+          .in_addr (in_addr),
+          .in_data (in_data)
+      );
     end
-  end
+  endgenerate
 
-  // CHUNK HEAD
-  reg [CM_CHK_W-1:0] chunk_head;
-
-  always @* begin
-    chunk_head = {CM_CHK_W{1'b0}};
-    chunk_head[CM_CHK_BANK] = emit_bank_q;
-    chunk_head[CM_CHK_ALLOC_LO+:5] = emit_alloc_q;
-    chunk_head[CM_CHK_J_LO+:4] = emit_j_q;
-    chunk_head[CM_CHK_SYM_LO+:4] = emit_sym_q;
-    chunk_head[CM_CHK_MOD_LO+:3] = emit_mod;
-    chunk_head[CM_CHK_FLAGS_LO+CM_FL_ERASED] = 1'b1;
-    chunk_head[CM_CHK_NPRB_LO+:9] = emit_nprb;
-    chunk_head[CM_CHK_SLOT_LO+:8] = emit_slot;
-  end
-
-  assign tpd_x_valid = (state_q == ST_HEAD) || (state_q == ST_DATA);
-  assign tpd_x_kind  = (state_q == ST_HEAD) ? CM_KIND_HEAD : CM_KIND_DATA;
-  assign tpd_x_chk   = chunk_head;
-  assign tpd_x_data  = {(CM_TP_LANES * 32) {1'b0}};
+  // OUTPUT
+  cm_tpd_out u_out (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctl_clear  (ctl_clear),
+      .ro_valid   (ro_valid),
+      .ro_head    (ro_head),
+      .ro_last    (ro_last),
+      .ro_lane    (ro_lane),
+      .ro_f       (ro_f),
+      .ro_e       (ro_e),
+      .ro_chk     (ro_chk),
+      .lane_data  (lane_data),
+      .out_room   (out_room),
+      .out_idle   (out_idle),
+      .tpd_x_valid(tpd_x_valid),
+      .tpd_x_ready(tpd_x_ready),
+      .tpd_x_kind (tpd_x_kind),
+      .tpd_x_chk  (tpd_x_chk),
+      .tpd_x_data (tpd_x_data)
+  );
 
   // BANK OWNERSHIP
-  wire emitting = (state_q != ST_IDLE);
-
-  assign tpd_bank_busy[0] = (|pending_q[0]) || (emitting && !emit_bank_q);
-  assign tpd_bank_busy[1] = (|pending_q[1]) || (emitting && emit_bank_q);
-
-  // Unused inputs of the zero-output form
-  wire unused_inputs = ^{comb_t_sym, comb_t_lvalid, comb_t_data, comb_t_mu, comb_t_var, comb_t_flags};
+  assign tpd_bank_busy[0] = in_busy[0] || engine_busy[0] || (open_any && !owner_bank);
+  assign tpd_bank_busy[1] = in_busy[1] || engine_busy[1] || (open_any && owner_bank);
 
 endmodule
