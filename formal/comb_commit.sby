@@ -1,0 +1,26 @@
+[tasks]
+prove
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I . cm_skid.v cm_comb_wbuf.v cm_comb_mac.v cm_comb_scale.v cm_comb.v cm_formal_comb.sv --top cm_formal_comb
+prep -top cm_formal_comb
+cutpoint cm_comb_mac cm_comb_scale
+flatten
+opt_clean
+
+[files]
+../rtl/include/cm_defs.vh
+../rtl/include/cm_tab.vh
+../rtl/include/cm_comb.vh
+../rtl/common/cm_skid.v
+../rtl/comb/cm_comb_wbuf.v
+../rtl/comb/cm_comb_mac.v
+../rtl/comb/cm_comb_scale.v
+../rtl/comb/cm_comb.v
+cm_formal_comb.sv

@@ -1,0 +1,30 @@
+[tasks]
+prove
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I . cm_fifo.v cm_recip.v cm_chol_mul.v cm_chol_dot.v cm_solve_stage.v cm_solve_scalar.v cm_solve.v cm_formal_solve.sv --top cm_formal_solve
+prep -top cm_formal_solve
+cutpoint cm_solve_scalar cm_chol_mul cm_chol_dot cm_recip
+flatten
+opt_clean
+
+[files]
+../rtl/include/cm_defs.vh
+../rtl/include/cm_tab.vh
+../rtl/include/cm_solve.vh
+../rtl/common/cm_fifo.v
+../rtl/common/cm_recip.v
+../rtl/include/cm_seed_tab.vh
+../rtl/chol/cm_chol_mul.v
+../rtl/chol/cm_chol_dot.v
+../rtl/include/cm_chol.vh
+../rtl/solve/cm_solve_stage.v
+../rtl/solve/cm_solve_scalar.v
+../rtl/solve/cm_solve.v
+cm_formal_solve.sv
