@@ -227,7 +227,10 @@ module cm_tpd #(
   );
 
   // BANK OWNERSHIP
-  assign tpd_bank_busy[0] = in_busy[0] || engine_busy[0] || (open_any && !owner_bank);
-  assign tpd_bank_busy[1] = in_busy[1] || engine_busy[1] || (open_any && owner_bank);
+  // A finished allocation passes from the input to the queue with a one-cycle pulse.
+  wire held = open_any || done_valid;
+
+  assign tpd_bank_busy[0] = in_busy[0] || engine_busy[0] || (held && !owner_bank);
+  assign tpd_bank_busy[1] = in_busy[1] || engine_busy[1] || (held && owner_bank);
 
 endmodule

@@ -135,7 +135,7 @@ module cm_tpd_in #(
   reg [3:0] it_sc_q;
   reg side_busy;
 
-  wire store_held = engine_held || open_any;
+  wire store_held = engine_held || open_any || done_valid;
   wire conflict = store_held && (owner_bank != cur_bank_q) && !cur_abort;
 
   wire is_head = (comb_t_kind == CM_KIND_HEAD);

@@ -1,0 +1,139 @@
+// Bound checks of cm_tpd: handshakes, chunk framing, store port sharing and bank ownership.
+module cm_tpd_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire ctl_clear,
+
+    input wire         comb_t_valid,
+    input wire         comb_t_ready,
+    input wire         tpd_x_valid,
+    input wire         tpd_x_ready,
+    input wire [  1:0] tpd_x_kind,
+    input wire [ 63:0] tpd_x_chk,
+    input wire [255:0] tpd_x_data,
+    input wire [  1:0] tpd_bank_busy,
+
+    input wire        in_req,
+    input wire        in_ack,
+    input wire [11:0] in_addr,
+    input wire [ 3:0] in_lane,
+    input wire        wr_en,
+    input wire        rd_en,
+    input wire        out_push,
+    input wire        out_push_ready,
+    input wire        issue_valid,
+    input wire        readout_valid,
+    input wire        done_valid
+);
+
+  localparam [1:0] HEAD = 2'd0;
+  localparam [1:0] DATA = 2'd2;
+
+  // Counters jump at a clear, so checks that look back skip the two cycles after it.
+  reg [1:0] cleared_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cleared_q <= 2'b11;
+    end else begin
+      cleared_q <= {cleared_q[0], ctl_clear};
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear || cleared_q != 2'b00);
+
+  // HANDSHAKES
+  out_stable :
+  assert property (tpd_x_valid && !tpd_x_ready |=> tpd_x_valid && $stable(
+      tpd_x_kind
+  ) && $stable(
+      tpd_x_chk
+  ) && $stable(
+      tpd_x_data
+  ));
+  write_request_held :
+  assert property (in_req && !in_ack |=> in_req && $stable(in_addr) && $stable(in_lane));
+
+  // NOTHING TAKEN IN RESET OR IN THE CLEAR CYCLE
+  ready_low_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n || ctl_clear |-> !comb_t_ready);
+  valid_low_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n && $past(!rst_n) |-> !tpd_x_valid);
+
+  // STORE PORTS AND OUTPUT QUEUE
+  one_store_writer :
+  assert property (in_ack |-> !wr_en);
+  ack_only_on_request :
+  assert property (in_ack |-> in_req);
+  transform_or_readout :
+  assert property (!(issue_valid && readout_valid));
+  queue_never_full :
+  assert property (out_push |-> out_push_ready);
+
+  // CHUNK FRAMING
+  // A head announces ceil(12 N / 8) data items, and no head comes before they have passed.
+  reg [9:0] items_left_q;
+  wire out_fire = tpd_x_valid && tpd_x_ready;
+  wire [8:0] head_prbs = tpd_x_chk[54:46];
+  wire [12:0] head_res = {head_prbs, 3'b000} + {1'b0, head_prbs, 2'b00};
+  wire [9:0] head_items = head_res[12:3] + {9'd0, |head_res[2:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      items_left_q <= 10'd0;
+    end else if (ctl_clear) begin
+      items_left_q <= 10'd0;
+    end else if (out_fire) begin
+      items_left_q <= (tpd_x_kind == HEAD) ? head_items : items_left_q - 10'd1;
+    end
+  end
+
+  head_after_chunk :
+  assert property (out_fire && tpd_x_kind == HEAD |-> items_left_q == 10'd0 && head_prbs != 9'd0);
+  data_inside_chunk :
+  assert property (out_fire && tpd_x_kind != HEAD |-> tpd_x_kind == DATA && items_left_q != 10'd0);
+
+  // BANK OWNERSHIP
+  busy_while_sending :
+  assert property (tpd_x_valid |-> tpd_bank_busy[tpd_x_chk[0]]);
+  busy_while_done :
+  assert property (done_valid |-> |tpd_bank_busy);
+
+  // COVER
+  stall_cover :
+  cover property (in_req && !in_ack);
+  backpressure_cover :
+  cover property (tpd_x_valid && !tpd_x_ready);
+  read_cover :
+  cover property (rd_en && readout_valid);
+  input_cover :
+  cover property (comb_t_valid && comb_t_ready);
+
+endmodule
+
+bind cm_tpd cm_tpd_sva u_cm_tpd_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ctl_clear     (ctl_clear),
+    .comb_t_valid  (comb_t_valid),
+    .comb_t_ready  (comb_t_ready),
+    .tpd_x_valid   (tpd_x_valid),
+    .tpd_x_ready   (tpd_x_ready),
+    .tpd_x_kind    (tpd_x_kind),
+    .tpd_x_chk     (tpd_x_chk),
+    .tpd_x_data    (tpd_x_data),
+    .tpd_bank_busy (tpd_bank_busy),
+    .in_req        (in_req),
+    .in_ack        (in_ack),
+    .in_addr       (in_addr),
+    .in_lane       (in_lane),
+    .wr_en         (wr_en),
+    .rd_en         (rd_en),
+    .out_push      (u_out.push),
+    .out_push_ready(u_out.fifo_in_ready),
+    .issue_valid   (u_seq.iss_valid),
+    .readout_valid (u_seq.ro_valid),
+    .done_valid    (done_valid)
+);
