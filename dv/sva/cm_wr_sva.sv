@@ -1,4 +1,3 @@
-// Bound checker of cm_wr: AXI write rules, stream framing, retire and abort pulses, chunk uniqueness.
 module cm_wr_sva #(
     parameter integer LAYERS = 16,
     parameter integer ANTENNAS = 64,

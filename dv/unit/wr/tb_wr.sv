@@ -1,4 +1,3 @@
-// Unit testbench tops of cm_wr at the small and the production size.
 module tb_wr_small;
   wr_bench #(
       .LAYERS  (4),

@@ -1,5 +1,3 @@
-// Self-checking bench of cm_wr: table banks, LLR and report streams, slot control and an
-// AXI write responder, with a byte-level scoreboard computed from the memory layouts.
 module wr_bench #(
     parameter integer LAYERS = 4,
     parameter integer ANTENNAS = 8,
@@ -182,29 +180,17 @@ module wr_bench #(
       .cond_rpt_nfloor   (cond_nfloor)
   );
 
-  // HANDSHAKE SAMPLING
-  // Tasks decide on handshakes from values sampled at the falling edge, so the result does
-  // not depend on where a simulator resumes a task relative to the rising edge.
-  logic dm_ready_n, dt_ready_n, sol_ready_n, cond_ready_n, slot_ready_n, cqe_ready_n;
-  logic done_valid_n, cqe_done_n, cqe_err_n, idle_n;
-  logic [7:0] done_slot_n;
-  logic [15:0] done_wrerr_n, done_erased_n;
-  logic [7:0] done_flags_n;
-  always @(negedge clk) begin
-    dm_ready_n <= dm_ready;
-    dt_ready_n <= dt_ready;
-    sol_ready_n <= sol_ready;
-    cond_ready_n <= cond_ready;
-    slot_ready_n <= ctl_slot_ready;
-    cqe_ready_n <= ctl_cqe_ready;
-    done_valid_n <= wr_done_valid;
-    done_slot_n <= wr_done_slot;
-    done_wrerr_n <= wr_done_wrerr;
-    done_erased_n <= wr_done_erased;
-    done_flags_n <= wr_done_flags;
-    cqe_done_n <= wr_cqe_done;
-    cqe_err_n <= wr_cqe_err;
-    idle_n <= wr_idle;
+  // HANDSHAKE COUNTERS
+  // The driver threads change inputs only at falling edges and learn of a handshake from
+  // these counters, so the result does not depend on the simulator's scheduling.
+  int dm_taken = 0, dt_taken = 0, sol_taken = 0, cond_taken = 0, slot_taken = 0, cqe_taken = 0;
+  always @(posedge clk) begin
+    if (dm_valid && dm_ready) dm_taken++;
+    if (dt_valid && dt_ready) dt_taken++;
+    if (sol_valid && sol_ready) sol_taken++;
+    if (cond_valid && cond_ready) cond_taken++;
+    if (ctl_slot_valid && ctl_slot_ready) slot_taken++;
+    if (ctl_cqe_valid && ctl_cqe_ready) cqe_taken++;
   end
 
   // SLOT CONFIGURATION
@@ -635,32 +621,32 @@ module wr_bench #(
 
   // STREAM DRIVERS
   task automatic dm_send(logic [1:0] kind);
-    dm_kind <= kind;
+    int n0 = dm_taken;
+    dm_kind  <= kind;
     dm_valid <= 1'b1;
-    @(posedge clk);
-    while (!dm_ready_n) @(posedge clk);
+    do @(negedge clk); while (dm_taken == n0);
     dm_valid <= 1'b0;
   endtask
 
   task automatic dt_send(logic [1:0] kind);
-    dt_kind <= kind;
+    int n0 = dt_taken;
+    dt_kind  <= kind;
     dt_valid <= 1'b1;
-    @(posedge clk);
-    while (!dt_ready_n) @(posedge clk);
+    do @(negedge clk); while (dt_taken == n0);
     dt_valid <= 1'b0;
   endtask
 
   task automatic sol_send();
+    int n0 = sol_taken;
     sol_valid <= 1'b1;
-    @(posedge clk);
-    while (!sol_ready_n) @(posedge clk);
+    do @(negedge clk); while (sol_taken == n0);
     sol_valid <= 1'b0;
   endtask
 
   task automatic cond_send();
+    int n0 = cond_taken;
     cond_valid <= 1'b1;
-    @(posedge clk);
-    while (!cond_ready_n) @(posedge clk);
+    do @(negedge clk); while (cond_taken == n0);
     cond_valid <= 1'b0;
   endtask
 
@@ -882,19 +868,21 @@ module wr_bench #(
     int sched[$];
     int b = s_bank[s];
     if (s_reset_at[s] >= 0) begin
-      for (int x = 0; x < s; x++) while (!s_done[x]) @(posedge clk);
+      for (int x = 0; x < s; x++) while (!s_done[x]) @(negedge clk);
     end
-    while (bank_busy[b]) @(posedge clk);
+    while (bank_busy[b]) @(negedge clk);
     bank_busy[b] = 1'b1;
     load_bank(s);
     claim(s);
     err_pct = s_err_pct[s];
     ctl_slot_bank <= b;
     ctl_slot_empty <= s_empty[s];
-    ctl_slot_valid <= 1'b1;
-    @(posedge clk);
-    while (!slot_ready_n) @(posedge clk);
-    ctl_slot_valid <= 1'b0;
+    begin
+      int n0 = slot_taken;
+      ctl_slot_valid <= 1'b1;
+      do @(negedge clk); while (slot_taken == n0);
+      ctl_slot_valid <= 1'b0;
+    end
     if (s_empty[s]) return;
 
     for (int p = 0; p < PRBS; p++) begin
@@ -919,9 +907,9 @@ module wr_bench #(
         ctl_abort[b] <= 1'b1;
         // one PRB already issued flows on as erased
         send_prb(s, sched[n], n == 0, 1'b0, 1'b1, 1'b1);
-        while (acks[b] == ack_before) @(posedge clk);
-        while (retires[b] != e_heads[b]) @(posedge clk);
-        repeat ($urandom_range(0, 20)) @(posedge clk);
+        while (acks[b] == ack_before) @(negedge clk);
+        while (retires[b] != e_heads[b]) @(negedge clk);
+        repeat ($urandom_range(0, 20)) @(negedge clk);
         ctl_abort[b] <= 1'b0;
         bank_busy[b] = 1'b0;
         t_prbs_done[s] = cycle;
@@ -945,9 +933,9 @@ module wr_bench #(
     if (s_reset_kind[s] == 0) begin
       longint t0 = cycle;
       ctl_quiesce <= 1'b1;
-      @(posedge clk);
-      while (!idle_n) begin
-        @(posedge clk);
+      @(negedge clk);
+      while (!wr_idle) begin
+        @(negedge clk);
         if (cycle - t0 > 20000) begin
           $error("write unit not idle %0d cycles after quiesce", cycle - t0);
           errors++;
@@ -956,12 +944,12 @@ module wr_bench #(
       end
       $display("soft reset: idle %0d cycles after quiesce", cycle - t0);
       ctl_clear <= 1'b1;
-      @(posedge clk);
+      @(negedge clk);
       ctl_clear <= 1'b0;
       ctl_quiesce <= 1'b0;
     end else begin
       rst_n <= 1'b0;
-      repeat (3) @(posedge clk);
+      repeat (3) @(negedge clk);
       rst_n <= 1'b1;
     end
     e_heads = '{0, 0};
@@ -981,16 +969,15 @@ module wr_bench #(
     forever begin
       int s;
       int wrerr, erased, flags;
-      @(posedge clk);
-      if (done_valid_n) begin
-        repeat ($urandom_range(0, 4)) @(posedge clk);
-        wr_done_ready <= 1'b1;
-        @(negedge clk);
+      @(negedge clk);
+      if (wr_done_valid) begin
+        repeat ($urandom_range(0, 4)) @(negedge clk);
         s = wr_done_slot;
         wrerr = wr_done_wrerr;
         erased = wr_done_erased;
         flags = wr_done_flags;
-        @(posedge clk);
+        wr_done_ready <= 1'b1;
+        @(negedge clk);
         wr_done_ready <= 1'b0;
         if (s >= n_slots || s_done[s] != 0) begin
           $error("completion for unknown or finished slot %0d", s);
@@ -1005,14 +992,15 @@ module wr_bench #(
           for (int x = 0; x < 32; x++) owner[s_cq_addr[s]+x] = s * 10000 + 2;
           ctl_cqe_addr <= s_cq_addr[s];
           ctl_cqe_data <= s_cqe[s];
-          ctl_cqe_valid <= 1'b1;
-          @(posedge clk);
-          while (!cqe_ready_n) @(posedge clk);
-          ctl_cqe_valid <= 1'b0;
-          @(posedge clk);
-          while (!cqe_done_n) @(posedge clk);
-          if (cqe_err_n != s_cqe_err[s]) begin
-            $error("slot %0d completion entry error flag %0b, expected %0d", s, cqe_err_n, s_cqe_err[s]);
+          begin
+            int n0 = cqe_taken;
+            ctl_cqe_valid <= 1'b1;
+            do @(negedge clk); while (cqe_taken == n0);
+            ctl_cqe_valid <= 1'b0;
+          end
+          while (!wr_cqe_done) @(negedge clk);
+          if (wr_cqe_err != s_cqe_err[s]) begin
+            $error("slot %0d completion entry error flag %0b, expected %0d", s, wr_cqe_err, s_cqe_err[s]);
             errors++;
           end
           check_slot(s);
@@ -1206,22 +1194,22 @@ module wr_bench #(
   // MAIN
   initial begin : main
     setup_cases();
-    repeat (5) @(posedge clk);
+    repeat (5) @(negedge clk);
     rst_n <= 1'b1;
-    repeat (5) @(posedge clk);
+    repeat (5) @(negedge clk);
     fork
       begin
         for (int s = 0; s < n_slots; s++) run_slot(s);
         wait (s_done.sum() == n_slots);
       end
       begin
-        while (cycle < WATCHDOG) @(posedge clk);
+        while (cycle < WATCHDOG) @(negedge clk);
         $error("watchdog: %0d of %0d slots completed", s_done.sum(), n_slots);
         errors++;
       end
     join_any
     disable fork;
-    repeat (20) @(posedge clk);
+    repeat (20) @(negedge clk);
     if (!wr_idle) begin
       $error("write unit not idle at the end");
       errors++;
