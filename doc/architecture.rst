@@ -352,7 +352,8 @@ unit that drives them.
 Samples, look-ahead and conditioning
 ------------------------------------
 
-Even PRB-symbols are read on manager A and odd ones on manager B. Each has a 1,280-beat
+PRB-symbols are read alternately on manager A and manager B, counted in issue order
+from reset or a soft reset, and one burst never holds two PRBs. Each has a 1,280-beat
 ring that is both the reorder buffer and the combiner's look-ahead. ``cm_fetch``
 reserves ring space at issue, in PRB-symbol order, and writes each returning beat to the
 slot that its tracker entry names. A PRB's head is emitted on both streams only when

@@ -205,7 +205,8 @@ written.
      - RW
      - 0x0010
      - [15:0] clipped mantissas of one antenna on one PRB at which the antenna is masked
-       on that PRB
+       on that PRB. A clipped mantissa is an I or Q value of -32768 or 32767 on any sample
+       the block reads for the PRB
    * - 0x064
      - ``DEAD_THRESH``
      - RW
@@ -494,7 +495,8 @@ address, written after its last LLR write has been issued.
    * - 0x18
      - write responses other than OKAY on this allocation's writes
    * - 0x1C
-     - PRB-symbols flagged by the distance check
+     - PRB-symbols with data of this allocation on which the distance check fired on any
+       layer
    * - 0x20 + 4i
      - layer ``i`` (list order) mean SINR, UQ16.16 linear
    * - 0x30 + 4i
@@ -540,7 +542,8 @@ covers it. The health mask is read for every slot that is not refused.
    * - 22
      - zero-filled because the slot header was invalid
    * - 32
-     - admitted, then aborted at the deadline
+     - admitted, then aborted at the deadline before its report was written (a report
+       written before the deadline keeps its own code)
 
 Completion queue
 ~~~~~~~~~~~~~~~~

@@ -1,0 +1,24 @@
+Cantaloupe-MIMO
+===============
+
+.. toctree::
+   :maxdepth: 2
+
+   interface
+   architecture
+   numerics
+   numerics/cond
+   numerics/gram
+   numerics/chol
+   numerics/solve
+   numerics/comb
+   numerics/demap
+   units/ctl
+   units/fetch
+   units/cond
+   units/wpath
+   units/comb
+   units/wr
+   design_review
+   testplan
+   known_issues
