@@ -77,7 +77,7 @@ module tb_tpd;
   endtask
 
   // CASE DATA
-  int n, nsym, bitmap, modc, nupd, usym0, usym1;
+  int n, nsym, bitmap, modc, nupd, usym0, usym1, mode;
   int mu[2][270], vr[2][270], er[2][270];
   int burst[13][270];
   int din_i[13][MAXM], din_q[13][MAXM];
@@ -91,8 +91,8 @@ module tb_tpd;
 
   task automatic read_case;
     int p, j, t, code;
-    code = $fscanf(fd, "%d %d %d %d %d %d %d", n, nsym, bitmap, modc, nupd, usym0, usym1);
-    if (code != 7) begin
+    code = $fscanf(fd, "%d %d %d %d %d %d %d %d", n, nsym, bitmap, modc, nupd, usym0, usym1, mode);
+    if (code != 8) begin
       fail("vector file ends early");
       $finish;
     end
@@ -131,7 +131,8 @@ module tb_tpd;
   endtask
 
   // TABLE BANK
-  task automatic write_bank(input int bank, input int alloc, input int layer, input int slot);
+  task automatic write_bank(input int bank, input int alloc, input int layer, input int slot,
+                            input int pair);
     logic [CM_BANK_W-1:0] b;
     logic [  CM_AR_W-1:0] rec;
     b = '0;
@@ -153,6 +154,12 @@ module tb_tpd;
     rec[CM_AR_NSYM_LO+:4] = nsym;
     rec[CM_AR_STOREOFF_LO+:12] = 3276 - 12 * n;
     b[CM_SR_W+alloc*CM_AR_W+:CM_AR_W] = rec;
+    if (pair) begin
+      rec[CM_AR_LAYERS_LO+:4] = layer + 1;
+      rec[CM_AR_STOREOFF_LO+:12] = 3276 - 24 * n;
+      b[CM_SR_W+(alloc+1)*CM_AR_W+:CM_AR_W] = rec;
+      b[CM_SR_NALLOC_LO+:5] = alloc + 2;
+    end
     ctl_tab[bank*CM_BANK_W+:CM_BANK_W] = b;
   endtask
 
@@ -176,7 +183,8 @@ module tb_tpd;
     comb_t_sym   = '0;
   endtask
 
-  task automatic drive_case(input int bank, input int alloc, input int layer, input int slot);
+  task automatic drive_case(input int bank, input int alloc, input int layer, input int slot,
+                            input int pair);
     int p, j, s, u;
     for (p = 0; p < n; p++) begin
       comb_t_hdr = '0;
@@ -189,6 +197,11 @@ module tb_tpd;
       comb_t_hdr[CM_HDR_AMAP_LO+alloc] = 1'b1;
       comb_t_hdr[CM_HDR_SLOT_LO+:8] = slot;
       comb_t_hdr[CM_HDR_OWNER_LO+5*layer+:5] = alloc;
+      if (pair) begin
+        comb_t_hdr[CM_HDR_LMASK_LO+layer+1] = 1'b1;
+        comb_t_hdr[CM_HDR_AMAP_LO+alloc+1] = 1'b1;
+        comb_t_hdr[CM_HDR_OWNER_LO+5*(layer+1)+:5] = alloc + 1;
+      end
       put(CM_KIND_HEAD);
       for (j = 0; j < nsym; j++) begin
         u = upd_of[j];
@@ -199,6 +212,11 @@ module tb_tpd;
           comb_t_data = '0;
           comb_t_data[32*layer+:16] = din_i[j][12*p+s];
           comb_t_data[32*layer+16+:16] = din_q[j][12*p+s];
+          if (pair) begin
+            comb_t_lvalid[layer+1] = 1'b1;
+            comb_t_data[32*(layer+1)+:16] = -din_i[j][12*p+s];
+            comb_t_data[32*(layer+1)+16+:16] = -din_q[j][12*p+s];
+          end
           put(CM_KIND_DATA);
         end
         comb_t_sym = syms[j];
@@ -208,6 +226,11 @@ module tb_tpd;
         comb_t_var = '0;
         comb_t_mu[16*layer+:16] = mu[u][p];
         comb_t_var[16*layer+:16] = vr[u][p];
+        if (pair) begin
+          comb_t_lvalid[layer+1] = 1'b1;
+          comb_t_mu[16*(layer+1)+:16] = mu[u][p];
+          comb_t_var[16*(layer+1)+:16] = vr[u][p];
+        end
         comb_t_flags = '0;
         comb_t_flags[CM_FL_POWER_BURST] = burst[j][p];
         comb_t_flags[CM_FL_ERASED] = er[u][p];
@@ -239,7 +262,8 @@ module tb_tpd;
     if (!tpd_bank_busy[tpd_x_chk[CM_CHK_BANK]]) fail("bank busy low while its chunk is sent");
   endtask
 
-  task automatic check_case(input int bank, input int alloc, input int slot, input string name);
+  task automatic check_case(input int bank, input int alloc, input int slot, input string name,
+                            input real sign);
     int j, it, r, t, items, m;
     logic [1:0] kind;
     logic [CM_CHK_W-1:0] chk;
@@ -287,8 +311,8 @@ module tb_tpd;
           end else begin
             gi  = $itor($signed(data[32*r+:16]));
             gq  = $itor($signed(data[32*r+16+:16]));
-            di  = gi - ref_i[j][t];
-            dq  = gq - ref_q[j][t];
+            di  = gi - sign * ref_i[j][t];
+            dq  = gq - sign * ref_q[j][t];
             lim = e_abs[j] + e_rel[j] * ((ref_i[j][t] < 0) ? -ref_i[j][t] : ref_i[j][t]);
             if ((di < 0 ? -di : di) > lim)
               fail($sformatf(
@@ -330,6 +354,61 @@ module tb_tpd;
              ));
       if (rms / e_rms[j] > worst_rms_ratio) worst_rms_ratio = rms / e_rms[j];
     end
+  endtask
+
+  // ABORT AND CLEAR
+  // Mode 1 aborts while the transform runs and expects no chunk, mode 2 aborts after the
+  // first head and expects exactly that chunk, mode 3 clears while the transform runs.
+  int out_items = 0;
+  int out_heads = 0;
+  always @(posedge clk) begin
+    if (tpd_x_valid && tpd_x_ready) begin
+      out_items <= out_items + 1;
+      if (tpd_x_kind == CM_KIND_HEAD) out_heads <= out_heads + 1;
+    end
+  end
+
+  task automatic interrupt_case(input int bank, input int how, input string name);
+    int heads0, expect_items;
+    longint start;
+    heads0 = out_heads;
+    expect_items = 0;
+    if (how == 2) begin
+      start = cycle;
+      while (out_heads == heads0 && cycle - start < 400000) @(posedge clk);
+      if (out_heads == heads0) fail($sformatf("%s: no chunk before the abort", name));
+      expect_items = 1 + (12 * n + 7) / 8;
+    end else begin
+      repeat (200) @(posedge clk);
+    end
+    #0.1;
+    if (how == 3) begin
+      ctl_clear = 1'b1;
+      @(posedge clk);
+      #0.1 ctl_clear = 1'b0;
+    end else begin
+      ctl_abort[bank] = 1'b1;
+      start = cycle;
+      while (tpd_bank_busy[bank] && cycle - start < 20000) @(posedge clk);
+      if (tpd_bank_busy[bank]) fail($sformatf("%s: bank busy stays high after the abort", name));
+      #0.1 ctl_abort[bank] = 1'b0;
+    end
+    repeat (2000) @(posedge clk);
+    if (how == 2) begin
+      if (out_heads != heads0 + 1 || out_items != expect_items)
+        fail($sformatf(
+             "%s: %0d heads and %0d items after the abort, expected 1 and %0d",
+             name,
+             out_heads - heads0,
+             out_items,
+             expect_items
+             ));
+    end else if (out_items != 0) begin
+      fail($sformatf("%s: %0d items after an interrupted transform", name, out_items));
+    end
+    if (tpd_bank_busy != 2'b00)
+      fail($sformatf("%s: busy %b after the interruption", name, tpd_bank_busy));
+    checks++;
   endtask
 
   // MAIN
@@ -374,15 +453,33 @@ module tb_tpd;
     for (c = 0; c < ncases; c++) begin
       read_case();
       bank  = c % 2;
-      alloc = (c * 7) % 24;
-      layer = c % LAYERS;
+      alloc = (c * 7) % 23;
+      layer = c % (LAYERS - 1);
       while (tpd_bank_busy[bank]) @(posedge clk);
-      write_bank(bank, alloc, layer, c % 256);
+      write_bank(bank, alloc, layer, c % 256, mode == 4);
       random_ready = (n != 270 || nsym != 13);
-      fork
-        drive_case(bank, alloc, layer, c % 256);
-        check_case(bank, alloc, c % 256, $sformatf("case %0d", c));
-      join
+      out_items = 0;
+      case (mode)
+        1, 2, 3: begin
+          drive_case(bank, alloc, layer, c % 256, 0);
+          interrupt_case(bank, mode, $sformatf("case %0d", c));
+        end
+        4: begin
+          fork
+            drive_case(bank, alloc, layer, c % 256, 1);
+            begin
+              check_case(bank, alloc, c % 256, $sformatf("case %0d first", c), 1.0);
+              check_case(bank, alloc + 1, c % 256, $sformatf("case %0d second", c), -1.0);
+            end
+          join
+        end
+        default: begin
+          fork
+            drive_case(bank, alloc, layer, c % 256, 0);
+            check_case(bank, alloc, c % 256, $sformatf("case %0d", c), 1.0);
+          join
+        end
+      endcase
       if (n == 270 && nsym == 13) begin
         $display(
             "MEASURE tpd_tail_cycles %0d (3240-point, 13 symbols, last store write to last output item)",

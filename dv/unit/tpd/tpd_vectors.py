@@ -206,7 +206,7 @@ def bounds(m, x_max, mu_avg):
 QPSK = np.array([1 + 1j, 1 - 1j, -1 + 1j, -1 - 1j]) / math.sqrt(2)
 
 
-def make_case(rng, n, nsym, kind, mod):
+def make_case(rng, n, nsym, kind, mod, mode=0):
     m = 12 * n
     syms = sorted(rng.choice(14, nsym, replace=False).tolist()) if nsym < 14 else list(range(14))
     bitmap = sum(1 << s for s in syms)
@@ -247,7 +247,7 @@ def make_case(rng, n, nsym, kind, mod):
         xi[er] = 0
         xq[er] = 0
         data.append((xi, xq))
-    return {"n": n, "m": m, "syms": syms, "bitmap": bitmap, "nupd": nupd, "usym": usym, "upd_of": upd_of,
+    return {"mode": mode, "n": n, "m": m, "syms": syms, "bitmap": bitmap, "nupd": nupd, "usym": usym, "upd_of": upd_of,
             "mu": mu, "var": var, "erased": erased, "burst": burst, "data": data, "mod": mod, "kind": kind}
 
 
@@ -304,12 +304,18 @@ def main():
     cases.append(make_case(rng, 45, 1, "fullscale", 4))
     cases.append(make_case(rng, 270, 1, "fullscale", 1))
     cases.append(make_case(rng, 4, 3, "erased", 1))
+    # modes: 1 abort in the transform, 2 abort in the readout, 3 clear, 4 two allocations
+    # sharing the PRBs on two layers, the second with negated data
+    for n, nsym, mode in ((270, 3, 1), (8, 2, 0), (48, 3, 2), (12, 1, 0), (100, 2, 3), (5, 2, 0),
+                          (10, 4, 4), (1, 13, 4), (135, 1, 4), (3, 2, 0)):
+        cases.append(make_case(rng, n, nsym, "random", int(rng.integers(0, 5)), mode))
     worst = 0.0
     with open(args.out, "w", encoding="ascii") as f:
         f.write(f"{len(cases)}\n")
         for c in cases:
             exp = expect(c)
-            f.write(f"{c['n']} {len(c['syms'])} {c['bitmap']} {c['mod']} {c['nupd']} {c['usym'][0]} {c['usym'][1]}\n")
+            f.write(f"{c['n']} {len(c['syms'])} {c['bitmap']} {c['mod']} {c['nupd']} {c['usym'][0]} "
+                    f"{c['usym'][1]} {c['mode']}\n")
             for p in range(c["n"]):
                 f.write(f"{c['mu'][0][p]} {c['var'][0][p]} {c['mu'][1][p]} {c['var'][1][p]} "
                         f"{int(c['erased'][0][p])} {int(c['erased'][1][p])}\n")
