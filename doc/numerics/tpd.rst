@@ -303,4 +303,4 @@ RMS error per component is about
    sigma_x^2 = (sum over p of (1/12 + 1/192) (M / R_p) 4^-(C - C_p)) 4^C / (M mu_avg^2) + 1/12
 
 The unit testbench checks every output against ``E_x`` and the RMS error of each length
-against ``2 sigma_x + 0.5``. Measured errors are printed by the testbench.
+against ``2 sigma_x + 1``. Measured errors are printed by the testbench.

@@ -358,7 +358,8 @@ module tb_tpd;
 
   // ABORT AND CLEAR
   // Mode 1 aborts while the transform runs and expects no chunk, mode 2 aborts after the
-  // first head and expects exactly that chunk, mode 3 clears while the transform runs.
+  // first head and expects exactly that chunk, modes 3 and 5 clear and reset while the
+  // transform runs.
   int out_items = 0;
   int out_heads = 0;
   always @(posedge clk) begin
@@ -369,9 +370,10 @@ module tb_tpd;
   end
 
   task automatic interrupt_case(input int bank, input int how, input string name);
-    int heads0, expect_items;
+    int heads0, items0, expect_items;
     longint start;
     heads0 = out_heads;
+    items0 = out_items;
     expect_items = 0;
     if (how == 2) begin
       start = cycle;
@@ -386,6 +388,11 @@ module tb_tpd;
       ctl_clear = 1'b1;
       @(posedge clk);
       #0.1 ctl_clear = 1'b0;
+    end else if (how == 5) begin
+      // the next case offers its first item in the first cycle after reset
+      rst_n = 1'b0;
+      repeat (3) @(posedge clk);
+      #0.1 rst_n = 1'b1;
     end else begin
       ctl_abort[bank] = 1'b1;
       start = cycle;
@@ -393,18 +400,18 @@ module tb_tpd;
       if (tpd_bank_busy[bank]) fail($sformatf("%s: bank busy stays high after the abort", name));
       #0.1 ctl_abort[bank] = 1'b0;
     end
-    repeat (2000) @(posedge clk);
+    if (how != 5) repeat (2000) @(posedge clk);
     if (how == 2) begin
-      if (out_heads != heads0 + 1 || out_items != expect_items)
+      if (out_heads != heads0 + 1 || out_items - items0 != expect_items)
         fail($sformatf(
              "%s: %0d heads and %0d items after the abort, expected 1 and %0d",
              name,
              out_heads - heads0,
-             out_items,
+             out_items - items0,
              expect_items
              ));
-    end else if (out_items != 0) begin
-      fail($sformatf("%s: %0d items after an interrupted transform", name, out_items));
+    end else if (out_items != items0) begin
+      fail($sformatf("%s: %0d items after an interrupted transform", name, out_items - items0));
     end
     if (tpd_bank_busy != 2'b00)
       fail($sformatf("%s: busy %b after the interruption", name, tpd_bank_busy));
@@ -458,9 +465,8 @@ module tb_tpd;
       while (tpd_bank_busy[bank]) @(posedge clk);
       write_bank(bank, alloc, layer, c % 256, mode == 4);
       random_ready = (n != 270 || nsym != 13);
-      out_items = 0;
       case (mode)
-        1, 2, 3: begin
+        1, 2, 3, 5: begin
           drive_case(bank, alloc, layer, c % 256, 0);
           interrupt_case(bank, mode, $sformatf("case %0d", c));
         end
