@@ -5,3 +5,4 @@ cm_ram_1p.v
 cm_ram_2p.v
 cm_recip.v
 cm_rsqrt.v
+-F ${CM_ROOT}/rtl/common/macros/files.f

@@ -1,0 +1,114 @@
+RAMs
+====
+
+Every array that the units hold as memory goes through one of two wrappers in
+``rtl/common``. ``cm_ram_2p`` has one write port and one read port, and a read of the
+word being written in the same cycle returns the old data. ``cm_ram_1p`` has one port,
+and a write returns no data. Both give read data one cycle after the read and hold it
+until the next read.
+
+Inside, the wrapper picks its build from ``WIDTH`` and ``DEPTH``:
+
+* An array of 4,096 bits or less stays in flops.
+* A larger two-port array is tiled from the ASAP7 register file macros
+  (``fakeregfile_32x46``, ``fakeregfile_64x64``, ``fakeregfile_128x64``).
+* A larger single-port array is tiled from the ASAP7 single-port macros
+  (``fakeram7_256x32``, ``fakeram7_128x64``, ``fakeram7_64x256``, ``fakeram7_256x256``,
+  ``fakeram7_2048x39``).
+
+The tile is the macro that gives the least total Liberty area for the array, counting
+whole macros in both directions. Rows are selected by the upper address bits, and the
+read data of the row that was read last is picked by a one-hot register. Unused words
+and bits of the last row and column are left unconnected.
+
+Two-port arrays use register files, not banked single-port macros, because the users
+read and write arbitrary words in the same cycle and the wrapper has no way to stall on
+a bank conflict. The register file is one read and one write port on the same clock. We
+take it to read ahead of the write on a shared edge, which gives the old data that the
+wrapper promises. The write mask is tied to all ones.
+
+Simulation models
+-----------------
+
+``rtl/common/macros`` holds one model per macro, written from the pin names and timing
+arcs of the platform's Liberty files, and listed in ``rtl/common/macros/files.f``.
+Simulation and lint read them through ``rtl/common/files.f``. Synthesis skips that list
+and takes the macros from their Liberty files as black boxes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Ports
+     - Behavior in the model
+   * - ``fakeregfile_*``
+     - ``rclk``, ``ren_in``, ``raddr_in``, ``rdata_out``, ``wclk``, ``wen_in``,
+       ``waddr_in``, ``wdata_in``, ``wmask_in``
+     - read registered on ``rclk`` when ``ren_in`` is high, else held; write on
+       ``wclk`` of the bits whose mask bit is set; old data on a collision
+   * - ``fakeram7_*``
+     - ``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``, ``rd_out``
+     - read registered when ``ce_in`` is high and ``we_in`` low, else held; a write
+       makes ``rd_out`` unknown
+
+Arrays at full size
+-------------------
+
+The table lists the arrays over 4,096 bits at 16 layers and 64 antennas. All are
+two-port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Instances
+     - Words x bits
+     - Macro
+     - Tiles per instance (rows x columns)
+     - Macro area per instance (um2)
+   * - Sample reorder rings (``u_fetch.u_ring_a``, ``u_ring_b``)
+     - 2
+     - 1280 x 512
+     - ``fakeregfile_128x64``
+     - 10 x 8
+     - 22,015
+   * - Estimate reorder ring (``u_fetch.u_ring_c``)
+     - 1
+     - 512 x 512
+     - ``fakeregfile_128x64``
+     - 4 x 8
+     - 8,806
+   * - Raw H store (``u_cond.u_raw_p1``, ``u_raw_p2``)
+     - 2
+     - 192 x 512
+     - ``fakeregfile_128x64``
+     - 2 x 8
+     - 4,403
+   * - Exponent store (``u_cond.u_exp_p1``, ``u_exp_p2``)
+     - 2
+     - 24 x 512
+     - ``fakeregfile_32x46``
+     - 1 x 12
+     - 989
+   * - Conditioned H banks (``u_cond.u_hbuf``, two copies of 16 banks)
+     - 32
+     - 32 x 512
+     - ``fakeregfile_32x46``
+     - 1 x 12
+     - 989
+   * - Demapper buffer (``u_demap.u_buffer``)
+     - 1
+     - 32 x 768
+     - ``fakeregfile_32x46``
+     - 1 x 17
+     - 1,401
+   * - Deprecoder symbol stores (``u_tpd``, one per lane)
+     - 13
+     - 3276 x 48
+     - ``fakeregfile_128x64``
+     - 26 x 1
+     - 7,155
+
+This comes to 987 macros and about 189,700 um2 of macro area. At 4 layers and 8 antennas
+the conditioning arrays fit in flops, while the rings, the demapper buffer and the
+symbol stores still use macros.

@@ -1,0 +1,26 @@
+// Simulation model of the 128-word by 64-bit single-port RAM macro.
+module fakeram7_128x64 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 6:0] addr_in,
+    input  wire [63:0] wd_in,
+    output reg  [63:0] rd_out
+);
+
+  reg [63:0] mem[0:127];
+
+  // A write leaves the output unknown, so that a user that expects data from it fails
+  // in simulation. The output holds while ce_in is low.
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        rd_out <= {64{1'bx}};
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule

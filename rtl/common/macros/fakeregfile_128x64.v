@@ -1,0 +1,31 @@
+// Simulation model of the 128-word by 64-bit register file macro.
+module fakeregfile_128x64 (
+    input  wire        rclk,
+    input  wire        wclk,
+    input  wire        ren_in,
+    input  wire [ 6:0] raddr_in,
+    output reg  [63:0] rdata_out,
+    input  wire        wen_in,
+    input  wire [ 6:0] waddr_in,
+    input  wire [63:0] wdata_in,
+    input  wire [63:0] wmask_in
+);
+
+  reg [63:0] mem[0:127];
+
+  // The read samples the array ahead of a write on the same edge, so a read of the
+  // word being written returns the old data. The output holds while ren_in is low.
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end
+  end
+
+  // A set bit of wmask_in writes that bit
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
+    end
+  end
+
+endmodule
