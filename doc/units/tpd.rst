@@ -104,18 +104,27 @@ Verification
 case per transform length (53 lengths, 1 to 13 data symbols, random QPSK-like data with
 gain and noise, an occasional erased PRB or power burst), impulse, constant and
 full-scale inputs, an all-erased symbol, aborts in the transform and in the readout, a
-clear, and two allocations sharing their PRBs on two layers. Expected REs come from
+clear and a reset in the transform, two allocations sharing their PRBs on two layers, and
+an allocation of the other bank that arrives while the first is still read out (its first
+store write must follow the first allocation's last item). Expected REs come from
 NumPy's IFFT with the bound of the numerics, and the LLR scale and flags from an integer
 model of the scalar steps.
 
-.. list-table:: Results, seed 1, 4 layers
+.. list-table:: Results
    :header-rows: 1
 
-   * - Check
+   * - Run
      - Result
-   * - every RE of 69 cases within its bound
-     - largest error 0.40 of the bound, 30.5 LSB on a full-scale input
-   * - RMS error per chunk below ``2 sigma + 1``
-     - largest 0.49 of the limit
-   * - chunk heads, LLR scale, flags, framing, bank busy, abort, clear
-     - all pass
+   * - seed 1, 4 layers, 74 cases
+     - pass, largest error 0.40 of the bound (30.5 LSB on a full-scale input), RMS error
+       at most 0.49 of its limit
+   * - seed 2, 16 layers
+     - pass, largest error 0.40 of the bound
+   * - chunk heads, LLR scale, flags, framing, bank busy, abort, clear, reset, bank handoff
+     - pass, checker quiet
+   * - synthesis of ``cm_tpd`` at 16 layers, slow corner, 2,500 ps, layout estimate
+     - 296,537 cells (48,855 registers), met with 23 ps to spare, latest path the radix
+       select into the constant products
+
+The synthesis figure comes from a single-unit run outside the project flow, without
+placement, with the symbol memories mapped by the RAM wrapper.

@@ -165,6 +165,9 @@ module tb_tpd;
 
   // INPUT DRIVER
   longint last_in_cycle;
+  longint first_data_cycle;
+  longint first_done;
+  bit arm_first = 1'b0;
 
   task automatic put(input logic [1:0] kind);
     comb_t_kind  = kind;
@@ -172,6 +175,10 @@ module tb_tpd;
     @(posedge clk);
     while (!comb_t_ready) @(posedge clk);
     last_in_cycle = cycle;
+    if (arm_first && kind == CM_KIND_DATA) begin
+      first_data_cycle = cycle;
+      arm_first = 1'b0;
+    end
     #0.1;
     comb_t_valid = 1'b0;
     comb_t_hdr   = '0;
@@ -184,7 +191,7 @@ module tb_tpd;
   endtask
 
   task automatic drive_case(input int bank, input int alloc, input int layer, input int slot,
-                            input int pair);
+                            input int pair, input int sign = 1);
     int p, j, s, u;
     for (p = 0; p < n; p++) begin
       comb_t_hdr = '0;
@@ -210,8 +217,8 @@ module tb_tpd;
           comb_t_lvalid = '0;
           comb_t_lvalid[layer] = 1'b1;
           comb_t_data = '0;
-          comb_t_data[32*layer+:16] = din_i[j][12*p+s];
-          comb_t_data[32*layer+16+:16] = din_q[j][12*p+s];
+          comb_t_data[32*layer+:16] = sign * din_i[j][12*p+s];
+          comb_t_data[32*layer+16+:16] = sign * din_q[j][12*p+s];
           if (pair) begin
             comb_t_lvalid[layer+1] = 1'b1;
             comb_t_data[32*(layer+1)+:16] = -din_i[j][12*p+s];
@@ -462,7 +469,7 @@ module tb_tpd;
       bank  = c % 2;
       alloc = (c * 7) % 23;
       layer = c % (LAYERS - 1);
-      while (tpd_bank_busy[bank]) @(posedge clk);
+      while (tpd_bank_busy != 2'b00) @(posedge clk);
       write_bank(bank, alloc, layer, c % 256, mode == 4);
       random_ready = (n != 270 || nsym != 13);
       case (mode)
@@ -478,6 +485,33 @@ module tb_tpd;
               check_case(bank, alloc + 1, c % 256, $sformatf("case %0d second", c), -1.0);
             end
           join
+        end
+        6: begin
+          // the other bank's allocation arrives while this one is still read out
+          write_bank(1 - bank, alloc + 1, layer + 1, (c + 1) % 256, 0);
+          fork
+            begin
+              drive_case(bank, alloc, layer, c % 256, 0);
+              arm_first = 1'b1;
+              drive_case(1 - bank, alloc + 1, layer + 1, (c + 1) % 256, 0, -1);
+            end
+            begin
+              check_case(bank, alloc, c % 256, $sformatf("case %0d first bank", c), 1.0);
+              first_done = last_out_cycle;
+              check_case(1 - bank, alloc + 1, (c + 1) % 256, $sformatf("case %0d second bank", c),
+                         -1.0);
+            end
+          join
+          start = cycle;
+          while (tpd_bank_busy[1-bank] && cycle - start < 100) @(posedge clk);
+          if (first_data_cycle <= first_done)
+            fail($sformatf(
+                 "case %0d: the other bank stored data at %0d before the readout ended at %0d",
+                 c,
+                 first_data_cycle,
+                 first_done
+                 ));
+          checks++;
         end
         default: begin
           fork
