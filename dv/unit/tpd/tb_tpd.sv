@@ -10,7 +10,7 @@ module tb_tpd;
 
   // CLOCK AND RESET
   reg clk = 1'b0;
-  reg rst_n;
+  reg rst_n = 1'b1;  // falls at time zero, so a random start state is reset
   always #1 clk = ~clk;
 
   reg ctl_clear = 1'b0;
