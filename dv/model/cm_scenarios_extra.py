@@ -297,9 +297,10 @@ def scenario_abort_exact(case, rng):
     regs = slot_regs()
     case.config("WREADY 50")
     case.config("MAXCYCLES 400000")
-    wseq = gen.write_slot(case, gen.SlotPlan(first, 0, chan.SlotConfig(snr_db=12.0)), rng, 0, 0, 0, regs)
+    wseq = gen.write_slot(case, gen.SlotPlan(first, 0, chan.SlotConfig(snr_db=12.0), check_cqe=False), rng, 0, 0, 0,
+                          regs)
     write_aborted_slot(case, aborted, 1, 1)
-    # the aborted slot's completion may come before or after the third slot's
+    # completion entries are posted in completion order, which the early abort makes free
     gen.write_slot(case, gen.SlotPlan(third, 2, chan.SlotConfig(snr_db=18.0), check_cqe=False), rng, 2, 2,
                    wseq, regs)
     case.reg_read("ID", lay.ID_VALUE)
