@@ -48,6 +48,8 @@ the ``M`` REs of lane ``j`` in time order.
 
    * - Figure
      - Cycles
+   * - last store write to the first head (seven passes)
+     - 22,815
    * - last store write to last output item
      - 64,947
    * - budget (last store write to last LLR write)

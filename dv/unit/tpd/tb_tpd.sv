@@ -251,6 +251,7 @@ module tb_tpd;
   real worst_rms_ratio = 0.0;
   real worst_abs = 0.0;
   longint last_out_cycle;
+  longint first_head_cycle;
   bit random_ready = 1'b1;
 
   always @(negedge clk) begin
@@ -280,6 +281,7 @@ module tb_tpd;
     items = (m + 7) / 8;
     for (j = 0; j < nsym; j++) begin
       get_item(kind, chk, data);
+      if (j == 0) first_head_cycle = cycle;
       if (kind != CM_KIND_HEAD)
         fail($sformatf("%s: chunk %0d does not start with a head", name, j));
       if (chk[CM_CHK_BANK] !== bank[0] || chk[CM_CHK_ALLOC_LO+:5] != alloc || chk[CM_CHK_J_LO+:4] != j ||
@@ -524,6 +526,9 @@ module tb_tpd;
         $display(
             "MEASURE tpd_tail_cycles %0d (3240-point, 13 symbols, last store write to last output item)",
             last_out_cycle - last_in_cycle);
+        $display(
+            "MEASURE tpd_transform_cycles %0d (3240-point, 13 symbols, last store write to first head)",
+            first_head_cycle - last_in_cycle);
         $display("MEASURE tpd_tail_budget 16000");
       end
       start = cycle;
