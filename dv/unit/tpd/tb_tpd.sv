@@ -78,6 +78,7 @@ module tb_tpd;
 
   // CASE DATA
   int n, nsym, bitmap, modc, nupd, usym0, usym1, mode;
+  int prb0;  // first PRB of the allocation, varied per case
   int mu[2][270], vr[2][270], er[2][270];
   int burst[13][270];
   int din_i[13][MAXM], din_q[13][MAXM];
@@ -144,7 +145,7 @@ module tb_tpd;
     b[CM_SR_SLOTNUM_LO+:8] = slot;
     rec = '0;
     rec[CM_AR_ACTIVE] = 1'b1;
-    rec[CM_AR_PRB0_LO+:9] = 0;
+    rec[CM_AR_PRB0_LO+:9] = prb0;
     rec[CM_AR_NPRB_LO+:9] = n;
     rec[CM_AR_LAYERS_LO+:4] = layer;
     rec[CM_AR_NLAY_LO+:3] = 1;
@@ -198,7 +199,7 @@ module tb_tpd;
       comb_t_hdr[CM_HDR_BANK] = bank;
       comb_t_hdr[CM_HDR_FIRST] = (p == 0);
       comb_t_hdr[CM_HDR_LAST] = (p == n - 1);
-      comb_t_hdr[CM_HDR_PRB_LO+:9] = p;
+      comb_t_hdr[CM_HDR_PRB_LO+:9] = prb0 + p;
       comb_t_hdr[CM_HDR_SYM_LO+:14] = bitmap;
       comb_t_hdr[CM_HDR_LMASK_LO+layer] = 1'b1;
       comb_t_hdr[CM_HDR_AMAP_LO+alloc] = 1'b1;
@@ -468,6 +469,7 @@ module tb_tpd;
 
     for (c = 0; c < ncases; c++) begin
       read_case();
+      prb0  = (c * 37) % (274 - n);
       bank  = c % 2;
       alloc = (c * 7) % 23;
       layer = c % (LAYERS - 1);
