@@ -1204,7 +1204,9 @@ module wr_bench #(
       end
       begin
         while (cycle < WATCHDOG) @(negedge clk);
-        $error("watchdog: %0d of %0d slots completed", s_done.sum(), n_slots);
+        $error("watchdog: %0d of %0d slots completed; handshakes: slot %0d, dm %0d, dt %0d, sol %0d, cond %0d, cqe %0d; AW %0d, write beats %0d",
+               s_done.sum(), n_slots, slot_taken, dm_taken, dt_taken, sol_taken, cond_taken,
+               cqe_taken, aw_accepted, w_beats);
         errors++;
       end
     join_any
