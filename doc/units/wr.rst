@@ -20,7 +20,7 @@ arbiter, so every source offers whole bursts and the arbiter never waits for dat
    * - ``cm_wr_pack``
      - combinational gather of one chunk: layer selection, RE records, alignment
    * - ``cm_wr_tp``
-     - DFT-s-OFDM chunk packer with a 32-beat FIFO
+     - DFT-s-OFDM chunk packer with a four-beat FIFO
    * - ``cm_wr_zf``
      - background zero-fill from the slot contexts
    * - ``cm_wr_rpt``
@@ -55,13 +55,15 @@ the job's last chunk has its image, and the PRB is retired after its last symbol
 DFT-s-OFDM chunks arrive whole on ``dt_llr``. The head is looked up in the table, the
 address ``base + j 12 N Qm`` is formed in two cycles, and the items are compacted to
 ``8 Qm`` bytes and appended to a window that emits one beat per cycle into the FIFO. A
-burst (at most 16 beats) is offered only when all its beats are in the FIFO.
+burst (at most four beats) is offered only when all its beats are in the FIFO. The next
+chunk's head is taken when the previous chunk has left the FIFO. The FIFO and the W FIFO
+are kept under 4,096 bits so that synthesis builds them from flops.
 
 Write port
 ----------
 
 The arbiter grants whole bursts. On a grant the AW register is loaded and the source
-pushes the burst's beats into an 8-beat W FIFO, one per cycle. A beat leaves the FIFO
+pushes the burst's beats into a six-beat W FIFO, one per cycle. A beat leaves the FIFO
 only when the AW of its burst has been accepted. Every burst uses ID 0, so the B
 responses return in order and a 32-entry FIFO of burst tags (source, context,
 allocation) attributes each response.
