@@ -23,7 +23,9 @@ module cm_tpd_sva (
     input wire        out_push_ready,
     input wire        issue_valid,
     input wire        readout_valid,
-    input wire        done_valid
+    input wire        done_valid,
+    input wire        item_accept,
+    input wire [ 7:0] items_left
 );
 
   localparam [1:0] HEAD = 2'd0;
@@ -101,6 +103,10 @@ module cm_tpd_sva (
   busy_while_done :
   assert property (done_valid |-> |tpd_bank_busy);
 
+  // Every item after a head is one of the PRB's announced items.
+  item_announced :
+  assert property (item_accept |-> items_left != 8'd0);
+
   // COVER
   stall_cover :
   cover property (in_req && !in_ack);
@@ -135,5 +141,7 @@ bind cm_tpd cm_tpd_sva u_cm_tpd_sva (
     .out_push_ready(u_out.fifo_in_ready),
     .issue_valid   (u_seq.iss_valid),
     .readout_valid (u_seq.ro_valid),
-    .done_valid    (done_valid)
+    .done_valid    (done_valid),
+    .item_accept   (u_in.accept && !u_in.is_head),
+    .items_left    (u_in.left_q)
 );
