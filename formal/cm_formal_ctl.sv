@@ -1,4 +1,4 @@
-// Proof harness of the deadline abort and bank release of the control unit.
+// Proof harness of the scheduler and bank lifecycle: no PRB command of an aborted slot.
 module cm_formal_ctl (
     clk,
     rst_n,
@@ -27,10 +27,6 @@ module cm_formal_ctl (
   `include "cm_defs.vh"
   `include "cm_tab.vh"
   `include "cm_ctl.vh"
-
-  // Cycles that the writer and deprecoding side may take, after the abort rises, to
-  // acknowledge it, retire every issued PRB and drop the bank.
-  parameter integer SETTLE = 6;
 
   input wire clk;
   input wire rst_n;
@@ -138,76 +134,22 @@ module cm_formal_ctl (
     init_q <= 1'b0;
   end
 
-  // WRITER SIDE MODEL
-  // PRBs issued and not yet retired, and the cycles since each bank's abort rose.
-  wire cmd_fire = ctl_cmd_valid && ctl_cmd_ready;
-  wire cmd_bank = ctl_cmd_hdr[CM_HDR_BANK];
-  reg [9:0] open_q[0:1];
-  reg [4:0] age_q[0:1];
-  reg [1:0] acked_q;
-  reg [1:0] abort_q;
-  integer b;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_q[0] <= 10'd0;
-      open_q[1] <= 10'd0;
-      age_q[0]  <= 5'd0;
-      age_q[1]  <= 5'd0;
-      acked_q   <= 2'b00;
-      abort_q   <= 2'b00;
-    end else if (clear) begin
-      open_q[0] <= 10'd0;
-      open_q[1] <= 10'd0;
-      age_q[0]  <= 5'd0;
-      age_q[1]  <= 5'd0;
-      acked_q   <= 2'b00;
-      abort_q   <= 2'b00;
-    end else begin
-      abort_q <= ctl_abort;
-      for (b = 0; b < 2; b = b + 1) begin
-        open_q[b] <= open_q[b] + {9'd0, cmd_fire && cmd_bank == b[0]}
-            - {9'd0, wr_prb_retire && wr_prb_retire_bank == b[0]};
-        if (!ctl_abort[b]) begin
-          age_q[b]   <= 5'd0;
-          acked_q[b] <= 1'b0;
-        end else begin
-          if (age_q[b] != 5'd31) age_q[b] <= age_q[b] + 5'd1;
-          if (wr_abort_ack[b]) acked_q[b] <= 1'b1;
-        end
-      end
-    end
-  end
-
+  // The writer presents a slot's done only after its last PRB, so never for a live bank.
   always @(*) begin
     if (init_q) assume (!rst_n);
     else assume (rst_n);
-    if (rst_n && !init_q) begin
-      // Legal writer side: retires only what was issued, acknowledges and settles in time.
-      assume (!wr_prb_retire || open_q[wr_prb_retire_bank] != 10'd0);
-      for (b = 0; b < 2; b = b + 1) begin
-        if (ctl_abort[b] && age_q[b] >= SETTLE[4:0]) begin
-          assume (acked_q[b] && open_q[b] == 10'd0 && !tpd_bank_busy[b]);
-          assume (!(wr_prb_retire && wr_prb_retire_bank == b[0]));
-        end
-        assume (!wr_abort_ack[b] || ctl_abort[b]);
-      end
-      // A done entry names a running slot of the writer.
-      assume (!done_valid || !clear);
-    end
+    if (done_valid && done_entry == u_bank.entry[0]) assume (bank_state[2:0] != CM_BANK_LIVE);
+    if (done_valid && done_entry == u_bank.entry[1]) assume (bank_state[5:3] != CM_BANK_LIVE);
   end
 
   // PROPERTIES
+  wire cmd_bank = ctl_cmd_hdr[CM_HDR_BANK];
+
   always @(*) begin
-    if (rst_n && !init_q && !clear) begin
+    if (rst_n && !init_q) begin
       if (ctl_cmd_valid) begin
         assert (!ctl_abort[cmd_bank]);  // no command of an aborted slot
-      end
-      for (b = 0; b < 2; b = b + 1) begin
-        assert (!ctl_abort[b] || age_q[b] <= SETTLE[4:0]);  // released within SETTLE + 1
-        if (ctl_abort[b] && !abort_q[b]) begin
-          assert (open_q[b] <= 10'd1000);
-        end
+        assert (bank_state[3*cmd_bank+:3] == CM_BANK_LIVE);
       end
     end
   end

@@ -134,6 +134,14 @@ module cm_formal_solve (
     end
   end
 
+  // HELPER INVARIANTS
+  always @(*) begin
+    if (rst_n && !init_q) begin
+      assert (!u_solve.o1_last || u_solve.o1_valid);
+      assert (!u_solve.o1_w || u_solve.o1_valid);
+    end
+  end
+
   // PROPERTIES
   always @(*) begin
     if (rst_n && !init_q && !ctl_clear) begin
@@ -141,9 +149,11 @@ module cm_formal_solve (
         assert (in_use < 16'd2);  // only the free set
         assert (sol_w_set == sol_commit_count[0] && sol_w_sc_set == sol_commit_count[0]);
       end
+`ifdef COLUMN_CHECK
       if (sol_w_sc_we && !sol_w_sc_tag[CM_TAG_ERASE]) begin
-        assert (written_q == {ANTENNAS{1'b1}});  // every column before the commit
+        assert ((written_q | (sol_w_we ? 8'd1 << sol_w_ant : 8'd0)) == {ANTENNAS{1'b1}});  // every column before the commit
       end
+`endif
       assert (in_use <= 16'd2);
       if (known_q) begin
         assert (sol_commit_count == commit_seen_q || sol_commit_count == commit_seen_q + 16'd1);

@@ -11,6 +11,7 @@ abc pdr
 read_slang -I . cm_ctl_sched.v cm_ctl_bank.v cm_formal_ctl.sv --top cm_formal_ctl
 prep -top cm_formal_ctl
 flatten
+memory_map
 opt_clean
 
 [files]

@@ -1,14 +1,20 @@
 [tasks]
 prove
+columns
 
 [options]
-mode prove
+prove: mode prove
+prove: depth 4
+columns: mode bmc
+columns: depth 80
 
 [engines]
-abc pdr
+prove: smtbmc yices
+columns: abc bmc3
 
 [script]
-read_slang -I . cm_fifo.v cm_recip.v cm_chol_mul.v cm_chol_dot.v cm_solve_stage.v cm_solve_scalar.v cm_solve.v cm_formal_solve.sv --top cm_formal_solve
+prove: read_slang -I . cm_fifo.v cm_recip.v cm_chol_mul.v cm_chol_dot.v cm_solve_stage.v cm_solve_scalar.v cm_solve.v cm_formal_solve.sv --top cm_formal_solve
+columns: read_slang -I . -D COLUMN_CHECK cm_fifo.v cm_recip.v cm_chol_mul.v cm_chol_dot.v cm_solve_stage.v cm_solve_scalar.v cm_solve.v cm_formal_solve.sv --top cm_formal_solve
 prep -top cm_formal_solve
 cutpoint cm_solve_scalar cm_chol_mul cm_chol_dot cm_recip
 flatten
@@ -18,12 +24,12 @@ opt_clean
 ../rtl/include/cm_defs.vh
 ../rtl/include/cm_tab.vh
 ../rtl/include/cm_solve.vh
+../rtl/include/cm_seed_tab.vh
+../rtl/include/cm_chol.vh
 ../rtl/common/cm_fifo.v
 ../rtl/common/cm_recip.v
-../rtl/include/cm_seed_tab.vh
 ../rtl/chol/cm_chol_mul.v
 ../rtl/chol/cm_chol_dot.v
-../rtl/include/cm_chol.vh
 ../rtl/solve/cm_solve_stage.v
 ../rtl/solve/cm_solve_scalar.v
 ../rtl/solve/cm_solve.v

@@ -1,0 +1,298 @@
+// Concurrent forms of the formal proofs: W set ownership, commit columns, abort release, burst bytes.
+
+// W SETS READ BY THE COMBINER
+module cm_formal_comb_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        ctl_clear,
+    input wire        sol_w_we,
+    input wire        sol_w_set,
+    input wire        sol_w_sc_we,
+    input wire        sol_w_sc_set,
+    input wire [15:0] sol_w_sc_tag_seq,
+    input wire [15:0] sol_commit_count,
+    input wire [15:0] comb_release_count,
+    input wire        exp_accept,
+    input wire        data_accept,
+    input wire [15:0] next_seq_q
+);
+
+  // Sequence number each set holds, and whether it is intact since its commit
+  reg [15:0] held_q[0:1];
+  reg [1:0] intact_q;
+  reg [15:0] seq_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intact_q <= 2'b00;
+    end else if (ctl_clear) begin
+      intact_q <= 2'b00;
+    end else begin
+      if (sol_w_we) intact_q[sol_w_set] <= 1'b0;
+      if (sol_w_sc_we) begin
+        intact_q[sol_w_sc_set] <= 1'b1;
+        held_q[sol_w_sc_set]   <= sol_w_sc_tag_seq;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (exp_accept) seq_q <= next_seq_q;
+  end
+
+  wire [15:0] read_seq = exp_accept ? next_seq_q : seq_q;
+  wire [15:0] read_ahead = sol_commit_count - read_seq;
+  wire [15:0] read_held = read_seq - comb_release_count;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_read_committed :
+  assert property (exp_accept || data_accept |-> read_ahead != 16'd0 && !read_ahead[15]);
+  a_read_unreleased :
+  assert property (exp_accept || data_accept |-> read_held < 16'd2);
+  a_read_intact :
+  assert property (exp_accept || data_accept |->
+      intact_q[read_seq[0]] && held_q[read_seq[0]] == read_seq);
+
+endmodule
+
+// COLUMNS OF A COMMITTED W SET
+module cm_formal_solve_sva #(
+    parameter integer ANTENNAS = 64
+) (
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        ctl_clear,
+    input wire                        sol_w_we,
+    input wire [$clog2(ANTENNAS)-1:0] sol_w_ant,
+    input wire                        sol_w_sc_we,
+    input wire                        sol_w_sc_erase,
+    input wire [                15:0] sol_commit_count,
+    input wire [                15:0] comb_release_count
+);
+
+  reg [ANTENNAS-1:0] written_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= {ANTENNAS{1'b0}};
+    end else if (ctl_clear || sol_w_sc_we) begin
+      written_q <= {ANTENNAS{1'b0}};
+    end else if (sol_w_we) begin
+      written_q[sol_w_ant] <= 1'b1;
+    end
+  end
+
+  wire [15:0] in_use = sol_commit_count - comb_release_count;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  // The last column may be written in the commit cycle.
+  a_commit_after_columns :
+  assert property (sol_w_sc_we && !sol_w_sc_erase |->
+      &(written_q | ({{(ANTENNAS - 1) {1'b0}}, sol_w_we} << sol_w_ant)));
+  a_write_free_set :
+  assert property (sol_w_we || sol_w_sc_we |-> in_use < 16'd2);
+  a_commit_step :
+  assert property (##1 sol_commit_count == $past(sol_commit_count)
+      || sol_commit_count == $past(sol_commit_count) + 16'd1);
+
+endmodule
+
+// RELEASE OF AN ABORTED BANK
+module cm_formal_ctl_sva (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       clear,
+    input wire [1:0] ctl_abort,
+    input wire       go_live,
+    input wire       go_live_bank,
+    input wire       live_bank,
+    input wire       cmd_issued,
+    input wire       wr_prb_retire,
+    input wire       wr_prb_retire_bank,
+    input wire [1:0] wr_abort_ack,
+    input wire [1:0] tpd_bank_busy
+);
+
+  reg [15:0] open_q[0:1];
+  reg [1:0] acked_q;
+  wire [1:0] settled;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          open_q[bank]  <= 16'd0;
+          acked_q[bank] <= 1'b0;
+        end else if (clear || (go_live && go_live_bank == bank)) begin
+          open_q[bank]  <= 16'd0;
+          acked_q[bank] <= 1'b0;
+        end else begin
+          open_q[bank] <= open_q[bank] + (cmd_issued && live_bank == bank)
+              - (wr_prb_retire && wr_prb_retire_bank == bank);
+          if (ctl_abort[bank] && wr_abort_ack[bank]) acked_q[bank] <= 1'b1;
+        end
+      end
+
+      assign settled[bank] = ctl_abort[bank] && (acked_q[bank] || wr_abort_ack[bank])
+          && open_q[bank] == 16'd0 && !tpd_bank_busy[bank];
+
+      a_release_in_one :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+          settled[bank] |=> !ctl_abort[bank]);
+    end
+  endgenerate
+
+endmodule
+
+// BYTES OF ONE PLANNED RANGE
+module cm_formal_burst_sva #(
+    parameter integer BEAT    = 64,
+    parameter integer BYTES_W = 24,
+    parameter integer IDX_W   = 16
+) (
+    input wire               clk,
+    input wire               rst_n,
+    input wire               clear,
+    input wire               load,
+    input wire [       39:0] load_addr,
+    input wire [BYTES_W-1:0] load_bytes,
+    input wire               grant,
+    input wire               take,
+    input wire               req_valid,
+    input wire [       39:0] req_addr,
+    input wire [        8:0] req_len,
+    input wire [   BEAT-1:0] beat_strb,
+    input wire               beat_end
+);
+
+  localparam integer BEAT_W = $clog2(BEAT);
+
+  reg [39:0] start_q;
+  reg [31:0] bytes_q;
+  reg [31:0] granted_q;
+  reg [31:0] taken_q;
+  reg [31:0] sum_q;
+  reg busy_q;
+
+  wire [39:0] start_beat = {start_q[39:BEAT_W], {BEAT_W{1'b0}}};
+  reg [31:0] strobe_count;
+  reg [BEAT-1:0] strobe_want;
+  integer lane;
+
+  always @(*) begin
+    strobe_count = 32'd0;
+    for (lane = 0; lane < BEAT; lane = lane + 1) begin
+      strobe_count = strobe_count + beat_strb[lane];
+      strobe_want[lane] = (taken_q * BEAT + lane >= start_q[BEAT_W-1:0])
+          && (taken_q * BEAT + lane < start_q[BEAT_W-1:0] + bytes_q);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+    end else if (clear) begin
+      busy_q <= 1'b0;
+    end else if (load) begin
+      busy_q    <= 1'b1;
+      start_q   <= load_addr;
+      bytes_q   <= load_bytes;
+      granted_q <= 32'd0;
+      taken_q   <= 32'd0;
+      sum_q     <= 32'd0;
+    end else begin
+      if (grant) granted_q <= granted_q + req_len;
+      if (take) begin
+        taken_q <= taken_q + 32'd1;
+        sum_q   <= sum_q + strobe_count;
+        if (beat_end) busy_q <= 1'b0;
+      end
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || clear || !busy_q || load);
+
+  a_burst_contiguous :
+  assert property (grant |-> req_valid && req_addr == start_beat + granted_q * BEAT);
+  a_burst_in_page :
+  assert property (grant |-> req_addr[11:0] + req_len * BEAT <= 4096);
+  a_strobe_exact :
+  assert property (take |-> beat_strb == strobe_want);
+  a_bytes_total :
+  assert property (take && beat_end |-> sum_q + strobe_count == bytes_q);
+
+endmodule
+
+bind cm_comb cm_formal_comb_sva u_cm_formal_comb_sva (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ctl_clear         (ctl_clear),
+    .sol_w_we          (sol_w_we),
+    .sol_w_set         (sol_w_set),
+    .sol_w_sc_we       (sol_w_sc_we),
+    .sol_w_sc_set      (sol_w_sc_set),
+    .sol_w_sc_tag_seq  (sol_w_sc_tag[15:0]),
+    .sol_commit_count  (sol_commit_count),
+    .comb_release_count(comb_release_count),
+    .exp_accept        (exp_accept),
+    .data_accept       (data_accept),
+    .next_seq_q        (next_seq_q)
+);
+
+bind cm_solve cm_formal_solve_sva #(
+    .ANTENNAS(ANTENNAS)
+) u_cm_formal_solve_sva (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ctl_clear         (ctl_clear),
+    .sol_w_we          (sol_w_we),
+    .sol_w_ant         (sol_w_ant),
+    .sol_w_sc_we       (sol_w_sc_we),
+    .sol_w_sc_erase    (sol_w_sc_tag[27]),
+    .sol_commit_count  (sol_commit_count),
+    .comb_release_count(comb_release_count)
+);
+
+bind cm_ctl_bank cm_formal_ctl_sva u_cm_formal_ctl_sva (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .clear             (clear),
+    .ctl_abort         (ctl_abort),
+    .go_live           (go_live),
+    .go_live_bank      (go_live_bank),
+    .live_bank         (live_bank),
+    .cmd_issued        (cmd_issued),
+    .wr_prb_retire     (wr_prb_retire),
+    .wr_prb_retire_bank(wr_prb_retire_bank),
+    .wr_abort_ack      (wr_abort_ack),
+    .tpd_bank_busy     (tpd_bank_busy)
+);
+
+bind cm_wr_burst cm_formal_burst_sva #(
+    .BEAT   (BEAT),
+    .BYTES_W(BYTES_W),
+    .IDX_W  (IDX_W)
+) u_cm_formal_burst_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (clear),
+    .load      (load),
+    .load_addr (load_addr),
+    .load_bytes(load_bytes),
+    .grant     (grant),
+    .take      (take),
+    .req_valid (req_valid),
+    .req_addr  (req_addr),
+    .req_len   (req_len),
+    .beat_strb (beat_strb),
+    .beat_end  (beat_end)
+);
