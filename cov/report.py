@@ -1,0 +1,169 @@
+#!/usr/bin/env python3
+"""Per-unit line and branch coverage of the RTL from a merged Verilator coverage file."""
+
+import argparse
+import collections
+import os
+import re
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+
+class Exclusion:
+    def __init__(self, path, first, last, reason, where):
+        self.path, self.first, self.last, self.reason, self.where = path, first, last, reason, where
+        self.used = 0
+
+    def covers(self, path, line):
+        return path == self.path and self.first <= line <= self.last
+
+
+def read_exclusions(path):
+    exclusions = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = re.fullmatch(r"(rtl/\S+)\s+(\d+)(?:-(\d+))?\s+(\S.*)", text)
+            if not match:
+                raise SystemExit(f"{path}:{number}: cannot parse '{text}'")
+            first = int(match.group(2))
+            last = int(match.group(3) or first)
+            reason = match.group(4).strip()
+            if last < first or len(reason.split()) < 4:
+                raise SystemExit(f"{path}:{number}: bad range or reason too short")
+            if not os.path.isfile(os.path.join(ROOT, match.group(1))):
+                raise SystemExit(f"{path}:{number}: no file {match.group(1)}")
+            exclusions.append(Exclusion(match.group(1), first, last, reason, f"{path}:{number}"))
+    return exclusions
+
+
+def read_info(path):
+    """Line and branch counts of every RTL file, keyed by repository path."""
+    lines = collections.defaultdict(dict)
+    branches = collections.defaultdict(dict)
+    source = None
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if text.startswith("SF:"):
+                source = os.path.relpath(os.path.realpath(text[3:]), ROOT)
+            elif text.startswith("DA:"):
+                line, count = text[3:].split(",")[:2]
+                if source.startswith("rtl/"):
+                    table = lines[source]
+                    table[int(line)] = table.get(int(line), 0) + int(count)
+            elif text.startswith("BRDA:"):
+                line, block, branch, count = text[5:].split(",", 3)
+                if source.startswith("rtl/"):
+                    key = (int(line), block, branch)
+                    seen = 0 if count == "-" else int(count)
+                    branches[source][key] = branches[source].get(key, 0) + seen
+            elif text in ("end_of_record", "TN:verilator_coverage") or text.startswith(
+                    ("TN:", "FN:", "FNDA:", "FNF:", "FNH:", "LF:", "LH:", "BRF:", "BRH:")):
+                continue
+            elif text:
+                raise SystemExit(f"{path}:{number}: cannot parse '{text}'")
+    return lines, branches
+
+
+def unit_of(path):
+    parts = path.split("/")
+    return parts[1] if len(parts) > 2 else "top"
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def ranges(numbers):
+    numbers = sorted(numbers)
+    spans = []
+    for number in numbers:
+        if spans and number == spans[-1][1] + 1:
+            spans[-1][1] = number
+        else:
+            spans.append([number, number])
+    return ", ".join(str(a) if a == b else f"{a}-{b}" for a, b in spans)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("info", help="merged coverage in lcov form (verilator_coverage --write-info)")
+    parser.add_argument("--exclusions", default=os.path.join(ROOT, "cov", "exclusions"))
+    parser.add_argument("--threshold", type=float, default=90.0)
+    parser.add_argument("--uncovered", type=int, default=12,
+                        help="files listed with their uncovered lines")
+    args = parser.parse_args()
+
+    if not os.path.isfile(args.info):
+        raise SystemExit(f"no coverage file {args.info}")
+    lines, branches = read_info(args.info)
+    if not lines:
+        raise SystemExit(f"{args.info} holds no RTL coverage")
+    exclusions = read_exclusions(args.exclusions)
+
+    totals = collections.defaultdict(lambda: [0, 0, 0, 0, 0, 0])
+    missed = {}
+    for path in sorted(set(lines) | set(branches)):
+        row = totals[unit_of(path)]
+        gaps = []
+        for line, count in lines[path].items():
+            rule = next((e for e in exclusions if e.covers(path, line)), None)
+            if rule:
+                rule.used += 1
+                row[4] += 1
+                continue
+            row[0] += 1
+            row[1] += count > 0
+            if count == 0:
+                gaps.append(line)
+        for (line, _block, _branch), count in branches[path].items():
+            rule = next((e for e in exclusions if e.covers(path, line)), None)
+            if rule:
+                rule.used += 1
+                row[5] += 1
+                continue
+            row[2] += 1
+            row[3] += count > 0
+        if gaps:
+            missed[path] = gaps
+
+    stale = [e for e in exclusions if not e.used]
+    for rule in stale:
+        print(f"{rule.where}: exclusion {rule.path} {rule.first}-{rule.last} covers no coverage point")
+
+    print(f"{'unit':8s} {'lines':>13s} {'%':>6s} {'branches':>13s} {'%':>6s} {'excluded':>9s}")
+    below = []
+    all_rows = [0, 0, 0, 0, 0, 0]
+    for unit in sorted(totals):
+        row = totals[unit]
+        all_rows = [a + b for a, b in zip(all_rows, row)]
+        line_share, branch_share = percent(row[1], row[0]), percent(row[3], row[2])
+        mark = ""
+        if line_share < args.threshold or branch_share < args.threshold:
+            below.append(unit)
+            mark = "  below"
+        print(f"{unit:8s} {row[1]:6d}/{row[0]:<6d} {line_share:6.1f} {row[3]:6d}/{row[2]:<6d} "
+              f"{branch_share:6.1f} {row[4] + row[5]:9d}{mark}")
+    print(f"{'all':8s} {all_rows[1]:6d}/{all_rows[0]:<6d} {percent(all_rows[1], all_rows[0]):6.1f} "
+          f"{all_rows[3]:6d}/{all_rows[2]:<6d} {percent(all_rows[3], all_rows[2]):6.1f} "
+          f"{all_rows[4] + all_rows[5]:9d}")
+
+    if args.uncovered and missed:
+        print("\nuncovered lines, files with the most first")
+        for path in sorted(missed, key=lambda p: -len(missed[p]))[:args.uncovered]:
+            print(f"  {path}: {ranges(missed[path])}")
+
+    if stale:
+        return 1
+    if below:
+        print(f"\nbelow {args.threshold:g}% of lines or branches: {' '.join(below)}")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
