@@ -310,10 +310,44 @@ included. Scenarios marked "requested" are described below for the generator.
      - second review case 4, O4
      - not yet written
    * - ``top_identical_columns``
-     - ``identical_columns`` (requested)
-     - identical channel columns at 30 dB and fewer live antennas than layers
+     - ``identical_columns``
+     - two layers with identical columns at 30 dB beside two clean layers, exact LLRs and
+       reports; generation fails if a SINR misses the double model by 0.3 dB or more, or
+       if an LLR is confident where the double model erases
      - O3, L2
-     - not yet written
+     - passing (largest SINR gap 0.146 dB; the guard did not fire)
+   * - ``top_few_antennas``
+     - ``few_antennas``
+     - three health-masked and two dead antennas leave three live antennas for four layers
+       on every PRB and none on PRB 4; exact LLRs, dead-antenna and health fields
+     - corner case "fewer live antennas than layers", L2
+     - passing
+   * - ``top_burst_high_snr``
+     - ``burst_high_snr``
+     - production size, 8 PRBs, 16 layers of 256QAM at 30 dB, a 20 dB burst on symbol 5
+       of PRBs 0 and 4; exact LLRs and reports
+     - second review case 4 (R4), O4
+     - passing (both bursts found by the distance check alone)
+   * - ``top_back_to_back_prod_short``
+     - ``back_to_back_prod_short``
+     - three production slots of 64 PRBs and 16 layers rung at once, deadlines one scaled
+       slot period apart, exact LLRs, no abort
+     - Targets (back-to-back slots)
+     - passing (126,364 cycles for the three slots, limit 133,627)
+   * - ``top_exact_resets``
+     - ``exact_resets``
+     - a soft and then a hard reset while the writes of a 256QAM slot are under way, then
+       one clean run checked byte for byte
+     - L5, Resets
+     - failing: every byte matches, but ``cm_chol_sva`` ``a_frozen_outputs`` and
+       ``cm_solve_sva`` ``a_commit_step`` and ``a_frozen_count`` fire at the soft reset and
+       ``cm_chol_sva`` ``a_seq_order`` fires on the first set after it
+   * - ``top_abort_exact``
+     - ``abort_exact``
+     - three slots rung at once, the second with a deadline already passed; exact LLRs of
+       the first and third, the second all zero with reason 32 in its reports
+     - L1, B2, second review case 3
+     - passing
    * - ``top_tp_read_error``
      - ``tp_read_error`` (requested)
      - SLVERR on one PRB of a 2-PRB DFT-s-OFDM allocation
@@ -355,12 +389,41 @@ versions add exact LLR values.
   a burst 20 dB over the noise on one symbol of one PRB. The report must show the
   distance check (flag 11 and the count at 0x1C) and the symbol must be de-weighted as the
   model says.
-* ``identical_columns``. Two UEs with identical channel columns at 30 dB, and a PRB where
-  the health mask leaves fewer live antennas than layers. No LLR may be confident where
-  the double model erases, the dropped-layer flags must be set, and SINR must stay within
-  0.3 dB of the double model.
 * ``tp_read_error``. SLVERR on one PRB of a 2-PRB DFT-s-OFDM 16QAM allocation. The report
   counts the erased PRB, and SINR follows the double model with that PRB zeroed.
+
+Corner-case scenarios
+~~~~~~~~~~~~~~~~~~~~~
+
+These scenarios are written and use the generator's usual host program unless stated.
+Where a scenario compares the integer model with the double model, the generator runs
+the comparison and refuses to write the case if the bound is missed, so the test fails
+instead of passing on weaker expectations.
+
+* ``identical_columns``. The double model is given the integer set's whitened channel
+  and the loading that the pivot guard applied. Every layer that is not dropped must be
+  within 0.3 dB of it on every W set. An LLR byte whose double-model value is at most 4
+  (one natural-log unit) must not exceed 32 in magnitude. Every pivot of a loaded Gram
+  matrix is at least its loading, so identical columns at 30 dB do not trip the guard.
+  The drop flags are checked as the model gives them.
+* ``few_antennas``. The generator checks that the live antenna count of every PRB is
+  below the layer count and that PRB 4 has none.
+* ``burst_high_snr``. The generator takes the power and distance decisions of every
+  PRB-symbol with the integer model's steps. Each burst must be flagged, every live layer
+  of it de-weighted, and no clean PRB-symbol flagged.
+* ``back_to_back_prod``. Slot ``k`` has the deadline ``1000 + (k + 1) P`` with
+  ``P = 200,000 N / 273`` for ``N`` PRBs a slot, and ``E CYCLES`` is
+  ``190,000 N / 273`` per slot. The short form has three slots of 64 PRBs and runs in
+  about a minute and a half. The full form, ten slots of 273 PRBs, takes about eleven
+  minutes (six of them to generate the case), so it is run by hand and not listed. It
+  passed in 1,750,717 cycles with every byte exact.
+* ``exact_resets``. The host rings, waits 4,000 cycles, soft-resets, rings again, waits
+  4,000 cycles, hard-resets, programs every register and rings a third time. The
+  expectations are those of one clean run.
+* ``abort_exact``. The second slot has the deadline 1, so it is aborted as soon as it
+  starts and no PRB of it is issued. Its reports are checked except the flags word. The
+  completion entries are checked for count only, because the early abort makes their
+  order free.
 
 Cover points
 ------------
