@@ -20,8 +20,8 @@ the same control words.
      - pending allocations, pass plan, butterfly addresses, twiddles, the token line that
        times the lanes, the readout order and the chunk heads
    * - ``cm_tpd_lane``
-     - one symbol memory (3,276 x 48 bits behind ``cm_ram_2p``) and its butterfly
-       pipeline, 13 instances in lockstep
+     - one symbol memory (four banks of 819 x 48 bits behind ``cm_ram_2p``) and its
+       butterfly pipeline, 13 instances in lockstep
    * - ``cm_tpd_scal``
      - ``mu_avg``, the output factor, the SINR and the LLR multiplier and shift of each
        update
@@ -40,7 +40,13 @@ same address. A lane collects the ``r`` legs, computes the butterfly in five sta
 shifts the outputs out one per cycle through the twiddle multiply and writes each back to
 the address it was read from, ``r + 9`` cycles after the read. The next pass starts when
 the token line is empty. The readout then sends, for every data symbol ``j``, the head and
-the ``M`` REs of lane ``j`` in time order.
+the ``M`` REs of lane ``j`` in time order, four per cycle.
+
+Each symbol memory is split into four banks by the quarter of the allocation: RE ``a`` of an
+allocation of ``M = 12 N`` REs is at row ``store_off / 4 + a mod 3N`` of bank ``a / 3N``.
+The first pass is always radix 4 with legs ``3N`` apart, so the first digit of the readout
+order selects the bank and samples ``4g .. 4g + 3`` share one row. Offsets are multiples
+of 12, so every allocation starts on a row.
 
 .. list-table:: Latency of a 3,240-point, 13-symbol allocation, measured in the unit
    testbench with ``tpd_x_ready`` high
@@ -51,15 +57,16 @@ the ``M`` REs of lane ``j`` in time order.
    * - last store write to the first head (seven passes)
      - 22,815
    * - last store write to last output item
-     - 64,947
+     - 33,357
    * - budget (last store write to last LLR write)
      - 16,000
 
-The lanes reach one leg per cycle rather than one butterfly per cycle, and the readout
-one RE per cycle rather than eight, so the tail is about four times the budget. Both
-limits come from the single read port of each symbol memory. The planned fix banks every
-symbol memory by address so that a butterfly's ``r`` legs and eight consecutive output
-samples fall in different banks.
+The lanes reach one leg per cycle rather than one butterfly per cycle, and the readout four
+REs per cycle rather than eight, so the tail is about twice the budget. The passes are
+limited by the one read port that a butterfly's legs share after the first pass. Reading
+the four banks in parallel in the first two passes (four blocks, one per bank, through four
+butterfly units per lane) would remove about 4,900 cycles. Meeting the budget needs every
+pass at one butterfly per cycle.
 
 Store ownership
 ---------------
@@ -126,7 +133,7 @@ model of the scalar steps.
      - pass, checker quiet
    * - synthesis of ``cm_tpd`` at 16 layers, slow corner, 2,500 ps, layout estimate
      - 296,537 cells (48,855 registers), met with 23 ps to spare, latest path the radix
-       select into the constant products
+       select into the constant products (run before the store was split into banks)
 
 The synthesis figure comes from a single-unit run outside the project flow, without
 placement, with the symbol memories mapped by the RAM wrapper.

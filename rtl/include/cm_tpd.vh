@@ -4,6 +4,9 @@
 localparam integer CM_TPD_LANES = 13;  // one symbol memory and radix lane per data symbol
 localparam integer CM_TPD_DEPTH = 3276;  // REs per symbol memory
 localparam integer CM_TPD_ADDR_W = 12;
+localparam integer CM_TPD_BANKS = 4;  // quarters of every allocation, one per first-pass leg
+localparam integer CM_TPD_ROWS = 819;
+localparam integer CM_TPD_ROW_W = 10;
 localparam integer CM_TPD_Z_W = 24;  // stored component, signed
 localparam integer CM_TPD_U_W = 30;  // butterfly output with two guard bits
 localparam integer CM_TPD_TW_W = 18;  // twiddle component, 2^16 is one

@@ -56,7 +56,6 @@ module cm_tpd #(
 
   localparam integer NALLOC = CM_MAX_ALLOCS;
   localparam integer NJ = CM_TPD_LANES;
-  localparam integer AW = CM_TPD_ADDR_W;
   localparam integer ZW = CM_TPD_Z_W;
   localparam integer TW = CM_TPD_TW_W;
 
@@ -64,7 +63,8 @@ module cm_tpd #(
   wire engine_held;
   wire in_req;
   wire [CM_TPD_J_W-1:0] in_lane;
-  wire [AW-1:0] in_addr;
+  wire [1:0] in_bank;
+  wire [CM_TPD_ROW_W-1:0] in_row;
   wire [2*ZW-1:0] in_data;
   wire in_ack;
   wire done_valid;
@@ -98,7 +98,8 @@ module cm_tpd #(
       .engine_held  (engine_held),
       .in_req       (in_req),
       .in_lane      (in_lane),
-      .in_addr      (in_addr),
+      .in_bank      (in_bank),
+      .in_row       (in_row),
       .in_data      (in_data),
       .in_ack       (in_ack),
       .done_valid   (done_valid),
@@ -117,7 +118,9 @@ module cm_tpd #(
   wire [1:0] radix;
   wire [1:0] shift;
   wire rd_en;
-  wire [AW-1:0] rd_addr;
+  wire rd_all;
+  wire [1:0] rd_bank;
+  wire [CM_TPD_ROW_W-1:0] rd_row;
   wire col_en;
   wire [2:0] col_leg;
   wire fire;
@@ -125,7 +128,8 @@ module cm_tpd #(
   wire [TW-1:0] tw_i;
   wire [TW-1:0] tw_q;
   wire wr_en;
-  wire [AW-1:0] wr_addr;
+  wire [1:0] wr_bank;
+  wire [CM_TPD_ROW_W-1:0] wr_row;
   wire ro_valid;
   wire ro_head;
   wire ro_last;
@@ -156,7 +160,9 @@ module cm_tpd #(
       .radix      (radix),
       .shift      (shift),
       .rd_en      (rd_en),
-      .rd_addr    (rd_addr),
+      .rd_all     (rd_all),
+      .rd_bank    (rd_bank),
+      .rd_row     (rd_row),
       .col_en     (col_en),
       .col_leg    (col_leg),
       .fire       (fire),
@@ -164,7 +170,8 @@ module cm_tpd #(
       .tw_i       (tw_i),
       .tw_q       (tw_q),
       .wr_en      (wr_en),
-      .wr_addr    (wr_addr),
+      .wr_bank    (wr_bank),
+      .wr_row     (wr_row),
       .ro_valid   (ro_valid),
       .ro_head    (ro_head),
       .ro_last    (ro_last),
@@ -177,7 +184,7 @@ module cm_tpd #(
   );
 
   // LANES
-  wire [NJ*2*ZW-1:0] lane_data;
+  wire [NJ*CM_TPD_BANKS*2*ZW-1:0] lane_data;
 
   genvar j;
   generate
@@ -187,8 +194,10 @@ module cm_tpd #(
           .radix   (radix),
           .shift   (shift),
           .rd_en   (rd_en),
-          .rd_addr (rd_addr),
-          .rd_data (lane_data[j*2*ZW+:2*ZW]),
+          .rd_all  (rd_all),
+          .rd_bank (rd_bank),
+          .rd_row  (rd_row),
+          .rd_quad (lane_data[j*CM_TPD_BANKS*2*ZW+:CM_TPD_BANKS*2*ZW]),
           .col_en  (col_en),
           .col_leg (col_leg),
           .fire    (fire),
@@ -196,9 +205,11 @@ module cm_tpd #(
           .tw_i    (tw_i),
           .tw_q    (tw_q),
           .wr_en   (wr_en),
-          .wr_addr (wr_addr),
+          .wr_bank (wr_bank),
+          .wr_row  (wr_row),
           .in_we   (in_ack && (in_lane == j)),
-          .in_addr (in_addr),
+          .in_bank (in_bank),
+          .in_row  (in_row),
           .in_data (in_data)
       );
     end

@@ -20,7 +20,8 @@ module cm_tpd_in #(
     engine_held,
     in_req,
     in_lane,
-    in_addr,
+    in_bank,
+    in_row,
     in_data,
     in_ack,
     done_valid,
@@ -66,7 +67,8 @@ module cm_tpd_in #(
   input wire engine_held;
   output reg in_req;
   output reg [CM_TPD_J_W-1:0] in_lane;
-  output reg [AW-1:0] in_addr;
+  output wire [1:0] in_bank;
+  output wire [CM_TPD_ROW_W-1:0] in_row;
   output reg [2*ZW-1:0] in_data;
   input wire in_ack;
   output reg done_valid;
@@ -101,8 +103,8 @@ module cm_tpd_in #(
   wire cur_abort = ctl_abort[cur_bank_q];
 
   // items of a new PRB: 13 for every union symbol on which a transform-precoded allocation has data
-  wire in_bank = comb_t_hdr[CM_HDR_BANK];
-  wire [CM_BANK_W-1:0] head_tab = in_bank ? ctl_tab[CM_BANK_W+:CM_BANK_W] : ctl_tab[0+:CM_BANK_W];
+  wire head_bank = comb_t_hdr[CM_HDR_BANK];
+  wire [CM_BANK_W-1:0] head_tab = head_bank ? ctl_tab[CM_BANK_W+:CM_BANK_W] : ctl_tab[0+:CM_BANK_W];
   wire [NALLOC-1:0] head_amap = comb_t_hdr[CM_HDR_AMAP_LO+:NALLOC];
   reg [CM_SYMBOLS-1:0] head_syms;
   reg [3:0] head_nsym;
@@ -164,7 +166,7 @@ module cm_tpd_in #(
   wire [CM_PRB_W-1:0] rec_nprb = rec[CM_AR_NPRB_LO+:CM_PRB_W];
   wire [CM_SYMBOLS-1:0] rec_bitmap = rec[CM_AR_BITMAP_LO+:CM_SYMBOLS];
   wire [3:0] rec_nsym = rec[CM_AR_NSYM_LO+:4];
-  wire [AW-1:0] rec_off = rec[CM_AR_STOREOFF_LO+:AW];
+  wire [AW-3:0] rec_off_row = rec[CM_AR_STOREOFF_LO+2+:AW-2];  // offsets are multiples of 12
   wire [CM_PRB_W-1:0] rel_prb = cur_prb_q - rec_prb0;
 
   // data-symbol index of the item's symbol within the allocation
@@ -194,6 +196,26 @@ module cm_tpd_in #(
   wire first_of_upd = ~|(same_upd & ((14'd1 << it_sym_q) - 14'd1));
 
   wire [AW-1:0] rel_re = {rel_prb, 3'b000} + {1'b0, rel_prb, 2'b00} + {8'd0, it_sc_q};
+
+  // STORE BANK AND ROW
+  // RE a of an allocation of M = 12 N REs is in bank a / 3N, row store_off / 4 + a mod 3N.
+  reg [AW-1:0] in_addr;
+  reg [CM_TPD_ROW_W-1:0] in_quarter;  // 3 N
+  reg [CM_TPD_ROW_W-1:0] in_base;
+  wire [AW:0] quarter1 = {3'b000, in_quarter};
+  wire [AW:0] quarter2 = {2'b00, in_quarter, 1'b0};
+  wire [AW:0] quarter3 = quarter2 + quarter1;
+  wire [AW:0] addr_wide = {1'b0, in_addr};
+  wire [AW:0] quarter_sub = (addr_wide >= quarter3) ? quarter3 :
+      (addr_wide >= quarter2) ? quarter2 :
+      (addr_wide >= quarter1) ? quarter1 : {(AW + 1) {1'b0}};
+
+  assign in_bank = (addr_wide >= quarter3) ? 2'd3 : (addr_wide >= quarter2) ? 2'd2 :
+      (in_addr >= {2'b00, in_quarter}) ? 2'd1 : 2'd0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [AW:0] row_wide = addr_wide - quarter_sub + {3'd0, in_base};
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign in_row = row_wide[CM_TPD_ROW_W-1:0];
   wire step_data = it_valid_q && !it_side_q && !cur_abort && (|it_mask_q) && (!in_req || in_ack);
   wire step_side = it_valid_q && it_side_q && !cur_abort && (|it_mask_q) && !in_req;
   wire last_step = ~|(it_mask_q & ~({{(LAYERS - 1) {1'b0}}, 1'b1} << pick));
@@ -217,6 +239,8 @@ module cm_tpd_in #(
       in_req      <= 1'b0;
       in_lane     <= {CM_TPD_J_W{1'b0}};
       in_addr     <= {AW{1'b0}};
+      in_quarter  <= {CM_TPD_ROW_W{1'b0}};
+      in_base     <= {CM_TPD_ROW_W{1'b0}};
     end else if (ctl_clear) begin
       cur_bank_q <= 1'b0;
       left_q     <= {COUNT_W{1'b0}};
@@ -230,7 +254,7 @@ module cm_tpd_in #(
       end
 
       if (accept && is_head) begin
-        cur_bank_q  <= in_bank;
+        cur_bank_q  <= head_bank;
         cur_prb_q   <= comb_t_hdr[CM_HDR_PRB_LO+:CM_PRB_W];
         cur_owner_q <= comb_t_hdr[CM_HDR_OWNER_LO+:5*CM_MAX_LAYERS];
         left_q      <= {1'b0, head_nsym, 3'b000} + {2'b00, head_nsym, 2'b00} + {4'd0, head_nsym};
@@ -260,7 +284,9 @@ module cm_tpd_in #(
       if (step_data) begin
         in_req  <= 1'b1;
         in_lane <= sym_j;
-        in_addr <= rec_off + rel_re;
+        in_addr    <= rel_re;
+        in_quarter <= {rec_nprb[CM_TPD_ROW_W-2:0], 1'b0} + {1'b0, rec_nprb[CM_TPD_ROW_W-2:0]};
+        in_base    <= rec_off_row;
       end
     end
   end
@@ -419,7 +445,7 @@ module cm_tpd_in #(
   wire prb_busy = it_valid_q || in_req || s1_valid || s2_valid || (left_q != {COUNT_W{1'b0}});
   wire head_wait = comb_t_valid && is_head;
 
-  assign in_busy[0] = (prb_busy && !cur_bank_q) || (head_wait && !in_bank);
-  assign in_busy[1] = (prb_busy && cur_bank_q) || (head_wait && in_bank);
+  assign in_busy[0] = (prb_busy && !cur_bank_q) || (head_wait && !head_bank);
+  assign in_busy[1] = (prb_busy && cur_bank_q) || (head_wait && head_bank);
 
 endmodule

@@ -4,8 +4,10 @@ module cm_tpd_lane (
     radix,
     shift,
     rd_en,
-    rd_addr,
-    rd_data,
+    rd_all,
+    rd_bank,
+    rd_row,
+    rd_quad,
     col_en,
     col_leg,
     fire,
@@ -13,9 +15,11 @@ module cm_tpd_lane (
     tw_i,
     tw_q,
     wr_en,
-    wr_addr,
+    wr_bank,
+    wr_row,
     in_we,
-    in_addr,
+    in_bank,
+    in_row,
     in_data
 );
 
@@ -26,7 +30,7 @@ module cm_tpd_lane (
 
   localparam integer ZW = CM_TPD_Z_W;
   localparam integer UW = CM_TPD_U_W;
-  localparam integer AW = CM_TPD_ADDR_W;
+  localparam integer RW = CM_TPD_ROW_W;
   localparam integer TW = CM_TPD_TW_W;
   localparam integer PW = 27;  // butterfly sums
   localparam integer MW = PW + 18;  // constant products
@@ -36,8 +40,10 @@ module cm_tpd_lane (
   input wire [1:0] radix;
   input wire [1:0] shift;
   input wire rd_en;
-  input wire [AW-1:0] rd_addr;
-  output wire [2*ZW-1:0] rd_data;
+  input wire rd_all;
+  input wire [1:0] rd_bank;
+  input wire [RW-1:0] rd_row;
+  output wire [4*2*ZW-1:0] rd_quad;
   input wire col_en;
   input wire [2:0] col_leg;
   input wire fire;
@@ -45,31 +51,46 @@ module cm_tpd_lane (
   input wire [TW-1:0] tw_i;
   input wire [TW-1:0] tw_q;
   input wire wr_en;
-  input wire [AW-1:0] wr_addr;
+  input wire [1:0] wr_bank;
+  input wire [RW-1:0] wr_row;
   input wire in_we;
-  input wire [AW-1:0] in_addr;
+  input wire [1:0] in_bank;
+  input wire [RW-1:0] in_row;
   input wire [2*ZW-1:0] in_data;
 
   // SYMBOL MEMORY
-  reg  [2*ZW-1:0] wr_data;
+  reg [2*ZW-1:0] wr_data;
 
-  wire            ram_we = wr_en || in_we;
-  wire [  AW-1:0] ram_waddr = wr_en ? wr_addr : in_addr;
+  // Four banks, one per quarter of every allocation, so the readout takes four samples a cycle.
+  wire [1:0] ram_wbank = wr_en ? wr_bank : in_bank;
+  wire [RW-1:0] ram_waddr = wr_en ? wr_row : in_row;
   wire [2*ZW-1:0] ram_wdata = wr_en ? wr_data : in_data;
+  reg [1:0] rd_bank_q;
 
-  cm_ram_2p #(
-      .WIDTH (2 * ZW),
-      .DEPTH (CM_TPD_DEPTH),
-      .ADDR_W(AW)
-  ) u_store (
-      .clk  (clk),
-      .we   (ram_we),
-      .waddr(ram_waddr),
-      .wdata(ram_wdata),
-      .re   (rd_en),
-      .raddr(rd_addr),
-      .rdata(rd_data)
-  );
+  genvar b;
+  generate
+    for (b = 0; b < CM_TPD_BANKS; b = b + 1) begin : g_bank
+      cm_ram_2p #(
+          .WIDTH (2 * ZW),
+          .DEPTH (CM_TPD_ROWS),
+          .ADDR_W(RW)
+      ) u_store (
+          .clk  (clk),
+          .we   ((wr_en || in_we) && (ram_wbank == b)),
+          .waddr(ram_waddr),
+          .wdata(ram_wdata),
+          .re   (rd_all || (rd_en && (rd_bank == b))),
+          .raddr(rd_row),
+          .rdata(rd_quad[b*2*ZW+:2*ZW])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    rd_bank_q <= rd_bank;
+  end
+
+  wire [2*ZW-1:0] rd_data = rd_quad[rd_bank_q*2*ZW+:2*ZW];
 
   // COLLECTOR
   reg [2*ZW-1:0] col_q[0:4];

@@ -27,12 +27,13 @@ module cm_tpd_out (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NJ = CM_TPD_LANES;
+  localparam integer QUAD = CM_TPD_BANKS;
   localparam integer ZW = CM_TPD_Z_W;
   localparam integer LANES = CM_TP_LANES;
   localparam integer ITEM_W = 2 + CM_CHK_W + 32 * LANES;
   localparam integer DEPTH = 8;
   localparam integer PW = ZW + 18;
-  localparam integer OUT_LIMIT = DEPTH - 3;
+  localparam integer OUT_LIMIT = DEPTH - 4;
 
   input wire clk;
   input wire rst_n;
@@ -44,7 +45,7 @@ module cm_tpd_out (
   input wire [16:0] ro_f;
   input wire [3:0] ro_e;
   input wire [CM_CHK_W-1:0] ro_chk;
-  input wire [NJ*2*ZW-1:0] lane_data;
+  input wire [NJ*QUAD*2*ZW-1:0] lane_data;
   output wire out_room;
   output wire out_idle;
   output wire tpd_x_valid;
@@ -85,14 +86,13 @@ module cm_tpd_out (
   reg [CM_CHK_W-1:0] s2_chk;
   reg [CM_CHK_W-1:0] s3_chk;
   reg [CM_CHK_W-1:0] s4_chk;
-  reg signed [ZW-1:0] s2_i;
-  reg signed [ZW-1:0] s2_q;
-  reg signed [PW-1:0] s3_i;
-  reg signed [PW-1:0] s3_q;
-  reg [15:0] s4_i;
-  reg [15:0] s4_q;
+  reg signed [ZW-1:0] s2_i[0:QUAD-1];
+  reg signed [ZW-1:0] s2_q[0:QUAD-1];
+  reg signed [PW-1:0] s3_i[0:QUAD-1];
+  reg signed [PW-1:0] s3_q[0:QUAD-1];
+  reg [32*QUAD-1:0] s4_res;
 
-  wire [2*ZW-1:0] lane_word = lane_data[s1_lane*2*ZW+:2*ZW];
+  wire [QUAD*2*ZW-1:0] lane_words = lane_data[s1_lane*QUAD*2*ZW+:QUAD*2*ZW];
 
   function automatic [15:0] round_clip;
     input signed [PW-1:0] value;
@@ -114,59 +114,63 @@ module cm_tpd_out (
     end
   endfunction
 
+  integer k;
+
   always @(posedge clk) begin
     s1_lane <= ro_lane;
     s1_f    <= ro_f;
     s1_e    <= ro_e;
     s1_chk  <= ro_chk;
 
-    s2_i    <= lane_word[ZW-1:0];
-    s2_q    <= lane_word[2*ZW-1:ZW];
     s2_f    <= s1_f;
     s2_e    <= s1_e;
     s2_chk  <= s1_chk;
-
-    s3_i    <= s2_i * $signed({1'b0, s2_f});
-    s3_q    <= s2_q * $signed({1'b0, s2_f});
     s3_e    <= s2_e;
     s3_chk  <= s2_chk;
-
-    s4_i    <= round_clip(s3_i, s3_e);
-    s4_q    <= round_clip(s3_q, s3_e);
     s4_chk  <= s3_chk;
+
+    // bank k holds sample 4 g + k of the chunk
+    for (k = 0; k < QUAD; k = k + 1) begin
+      s2_i[k] <= lane_words[k*2*ZW+:ZW];
+      s2_q[k] <= lane_words[k*2*ZW+ZW+:ZW];
+      s3_i[k] <= s2_i[k] * $signed({1'b0, s2_f});
+      s3_q[k] <= s2_q[k] * $signed({1'b0, s2_f});
+      s4_res[32*k+:32] <= {round_clip(s3_q[k], s3_e), round_clip(s3_i[k], s3_e)};
+    end
   end
 
   // PACKER
-  reg [LANES*32-1:0] pack_q;
-  reg [2:0] fill_q;
+  // Two tokens of four samples make an item; a chunk of odd N ends with a half item.
+  reg [32*QUAD-1:0] pack_q;
+  reg half_q;
   reg push;
   reg [ITEM_W-1:0] push_item;
-  wire [LANES*32-1:0] pack_next = pack_q | ({{(LANES * 32 - 32) {1'b0}}, s4_q, s4_i} << (32 * fill_q));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pack_q <= {(LANES * 32) {1'b0}};
-      fill_q <= 3'd0;
+      pack_q <= {(32 * QUAD) {1'b0}};
+      half_q <= 1'b0;
     end else if (ctl_clear) begin
-      pack_q <= {(LANES * 32) {1'b0}};
-      fill_q <= 3'd0;
+      pack_q <= {(32 * QUAD) {1'b0}};
+      half_q <= 1'b0;
     end else if (v_q[4] && !head_q[4]) begin
-      if ((fill_q == 3'd7) || last_q[4]) begin
-        pack_q <= {(LANES * 32) {1'b0}};
-        fill_q <= 3'd0;
+      if (half_q || last_q[4]) begin
+        half_q <= 1'b0;
       end else begin
-        pack_q <= pack_next;
-        fill_q <= fill_q + 3'd1;
+        pack_q <= s4_res;
+        half_q <= 1'b1;
       end
     end
   end
 
   always @* begin
-    push = v_q[4] && (head_q[4] || (fill_q == 3'd7) || last_q[4]);
+    push = v_q[4] && (head_q[4] || half_q || last_q[4]);
     if (head_q[4]) begin
       push_item = {CM_KIND_HEAD, s4_chk, {(LANES * 32) {1'b0}}};
+    end else if (half_q) begin
+      push_item = {CM_KIND_DATA, s4_chk, s4_res, pack_q};
     end else begin
-      push_item = {CM_KIND_DATA, s4_chk, pack_next};
+      push_item = {CM_KIND_DATA, s4_chk, {(32 * QUAD) {1'b0}}, s4_res};
     end
   end
 
@@ -193,9 +197,9 @@ module cm_tpd_out (
 
   assign {tpd_x_kind, tpd_x_chk, tpd_x_data} = fifo_item;
 
-  // The five tokens in flight can add at most one head and two data items.
+  // The five tokens in flight can add at most one head and three data items.
   assign out_room = (fifo_count < OUT_LIMIT[$clog2(DEPTH+1)-1:0]);
-  assign out_idle = !(|v_q) && !tpd_x_valid && (fill_q == 3'd0);
+  assign out_idle = !(|v_q) && !tpd_x_valid && !half_q;
 
   wire unused_out = fifo_in_ready;
 

@@ -19,7 +19,9 @@ module cm_tpd_seq (
     radix,
     shift,
     rd_en,
-    rd_addr,
+    rd_all,
+    rd_bank,
+    rd_row,
     col_en,
     col_leg,
     fire,
@@ -27,7 +29,8 @@ module cm_tpd_seq (
     tw_i,
     tw_q,
     wr_en,
-    wr_addr,
+    wr_bank,
+    wr_row,
     ro_valid,
     ro_head,
     ro_last,
@@ -49,6 +52,7 @@ module cm_tpd_seq (
   localparam integer NALLOC = CM_MAX_ALLOCS;
   localparam integer NJ = CM_TPD_LANES;
   localparam integer AW = CM_TPD_ADDR_W;
+  localparam integer RW = CM_TPD_ROW_W;
   localparam integer TW = CM_TPD_TW_W;
   localparam integer TD = CM_TPD_TOK_DEPTH;
   localparam integer PSW = CM_TPD_PASS_W;
@@ -84,7 +88,9 @@ module cm_tpd_seq (
   output reg [1:0] radix;
   output reg [1:0] shift;
   output wire rd_en;
-  output wire [AW-1:0] rd_addr;
+  output wire rd_all;
+  output wire [1:0] rd_bank;
+  output wire [RW-1:0] rd_row;
   output wire col_en;
   output wire [2:0] col_leg;
   output wire fire;
@@ -92,7 +98,8 @@ module cm_tpd_seq (
   output wire [TW-1:0] tw_i;
   output wire [TW-1:0] tw_q;
   output wire wr_en;
-  output wire [AW-1:0] wr_addr;
+  output wire [1:0] wr_bank;
+  output wire [RW-1:0] wr_row;
   output reg ro_valid;
   output reg ro_head;
   output reg ro_last;
@@ -127,7 +134,13 @@ module cm_tpd_seq (
   wire [CM_SYMBOLS-1:0] rec_bitmap = rec[CM_AR_BITMAP_LO+:CM_SYMBOLS];
   wire [3:0] rec_nsym = rec[CM_AR_NSYM_LO+:4];
   wire [2:0] rec_mod = rec[CM_AR_MOD_LO+:3];
+  // Only the row part of the offset is used: offsets are multiples of 12.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [AW-1:0] rec_off = rec[CM_AR_STOREOFF_LO+:AW];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RW-1:0] off_row = rec_off[AW-1:2];
+  wire [RW-1:0] quarter = {rec_nprb[RW-2:0], 1'b0} + {1'b0, rec_nprb[RW-2:0]};  // 3 N
+
   wire [7:0] slot_num = eng_tab[CM_SR_SLOTNUM_LO+:8];
   wire [1:0] slot_nupd = eng_tab[CM_SR_NUPD_LO+:2];
   wire [4:0] usym_sum = {1'b0, eng_tab[CM_SR_USYM0_LO+:4]} + {1'b0, eng_tab[CM_SR_USYM1_LO+:4]};
@@ -256,11 +269,26 @@ module cm_tpd_seq (
   wire take_bubble = (leg_q == 3'd0) && in_req && !bubble_q;
   wire issue = (st_q == S_PASS) && !eng_abort && !take_bubble;
 
+  // STORE BANK AND ROW
+  // RE a of the allocation is in bank a / 3N at row store_off / 4 + a mod 3N.
+  wire [AW:0] quarter1 = {3'b000, quarter};
+  wire [AW:0] quarter2 = {2'b00, quarter, 1'b0};
+  wire [AW:0] quarter3 = quarter2 + quarter1;
+  wire [AW:0] leg_wide = {1'b0, leg_addr_q};
+  wire [1:0] leg_bank = (leg_wide >= quarter3) ? 2'd3 : (leg_wide >= quarter2) ? 2'd2 :
+      (leg_wide >= quarter1) ? 2'd1 : 2'd0;
+  wire [AW:0] leg_sub = (leg_bank == 2'd3) ? quarter3 : (leg_bank == 2'd2) ? quarter2 :
+      (leg_bank == 2'd1) ? quarter1 : {(AW + 1) {1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [AW:0] leg_row = leg_wide - leg_sub + {3'd0, off_row};
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ISSUE REGISTERS
   reg iss_valid;
   reg [2:0] iss_leg;
   reg iss_last;
-  reg [AW-1:0] iss_addr;
+  reg [1:0] iss_bank;
+  reg [RW-1:0] iss_row;
   reg [9:0] iss_t2;
   reg [9:0] iss_t3;
   reg [6:0] iss_t5;
@@ -278,7 +306,8 @@ module cm_tpd_seq (
   always @(posedge clk) begin
     iss_leg  <= leg_q;
     iss_last <= leg_end;
-    iss_addr <= leg_addr_q + rec_off;
+    iss_bank <= leg_bank;
+    iss_row  <= leg_row[RW-1:0];
     iss_t2   <= leg_t2_q;
     iss_t3   <= leg_t3_q;
     iss_t5   <= leg_t5_q;
@@ -288,7 +317,8 @@ module cm_tpd_seq (
   reg [TD:1] tok_valid;
   reg [TD:1] tok_last;
   reg [2:0] tok_leg[1:TD];
-  reg [AW-1:0] tok_addr[1:TD];
+  reg [1:0] tok_bank[1:TD];
+  reg [RW-1:0] tok_row[1:TD];
   integer ti;
 
   always @(posedge clk or negedge rst_n) begin
@@ -304,11 +334,13 @@ module cm_tpd_seq (
   always @(posedge clk) begin
     tok_last[1] <= iss_last;
     tok_leg[1]  <= iss_leg;
-    tok_addr[1] <= iss_addr;
+    tok_bank[1] <= iss_bank;
+    tok_row[1]  <= iss_row;
     for (ti = 2; ti <= TD; ti = ti + 1) begin
       tok_last[ti] <= tok_last[ti-1];
       tok_leg[ti]  <= tok_leg[ti-1];
-      tok_addr[ti] <= tok_addr[ti-1];
+      tok_bank[ti] <= tok_bank[ti-1];
+      tok_row[ti]  <= tok_row[ti-1];
     end
   end
 
@@ -319,7 +351,8 @@ module cm_tpd_seq (
   assign fire = tok_valid[2] && tok_last[2];
   assign out_load = tok_valid[7] && tok_last[7];
   assign wr_en = tok_valid[wr_tap];
-  assign wr_addr = tok_addr[wr_tap];
+  assign wr_bank = tok_bank[wr_tap];
+  assign wr_row = tok_row[wr_tap];
 
   wire tokens_idle = !iss_valid && !(|tok_valid);
 
@@ -401,7 +434,7 @@ module cm_tpd_seq (
   // READOUT ORDER
   reg [2:0] digit_q[0:CM_TPD_PASSES-1];
   reg [AW-1:0] ro_addr_q;
-  reg [AW-1:0] ro_raddr_q;
+  reg [RW-1:0] ro_raddr_q;
   reg [CM_TPD_PASSES-1:0] digit_wrap;
   reg [2:0] carry_pass;
   integer di;
@@ -411,6 +444,8 @@ module cm_tpd_seq (
       digit_wrap[di] = (di < npass) &&
           (digit_q[di] == {1'b0, plan_q[di*PSW+CM_TPD_PS_RADIX+:2]} + 3'd1);
     end
+    // the first digit selects the bank, so the row counter starts at the second
+    digit_wrap[0] = 1'b1;
     carry_pass = 3'd0;
     for (di = CM_TPD_PASSES - 1; di >= 0; di = di - 1) begin
       if (!digit_wrap[di]) begin
@@ -423,7 +458,7 @@ module cm_tpd_seq (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PSW-1:0] carry_word = plan_q[carry_pass*PSW+:PSW];
   wire [AW:0] ro_step = {1'b0, carry_word[CM_TPD_PS_SUB+:AW]} + {1'b0, carry_word[CM_TPD_PS_LEN+:AW]} -
-      {1'b0, plan_m};
+      quarter1;
   wire [AW:0] ro_next = {1'b0, ro_addr_q} + ro_step;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -467,7 +502,7 @@ module cm_tpd_seq (
 
   wire ro_issue_head = (st_q == S_RO_HEAD) && !eng_abort && out_room && (&sc_have_q);
   wire ro_issue_data = (st_q == S_RO_DATA) && out_room;
-  wire ro_end = (t_q == plan_m - 12'd1);
+  wire ro_end = (t_q == {2'b00, quarter} - {{(AW - 1) {1'b0}}, 1'b1});
 
   // SEQUENCER
   always @(posedge clk or negedge rst_n) begin
@@ -502,7 +537,7 @@ module cm_tpd_seq (
       leg_t3_q   <= 10'd0;
       leg_t5_q   <= 7'd0;
       ro_addr_q  <= {AW{1'b0}};
-      ro_raddr_q <= {AW{1'b0}};
+      ro_raddr_q <= {RW{1'b0}};
       ro_valid   <= 1'b0;
       ro_head    <= 1'b0;
       ro_last    <= 1'b0;
@@ -666,7 +701,7 @@ module cm_tpd_seq (
         S_RO_DATA: begin
           if (ro_issue_data) begin
             ro_last    <= ro_end;
-            ro_raddr_q <= ro_addr_q + rec_off;
+            ro_raddr_q <= ro_addr_q[RW-1:0] + off_row;
             t_q        <= t_q + {{(AW - 1) {1'b0}}, 1'b1};
             ro_addr_q  <= ro_next[AW-1:0];
             for (di = 0; di < CM_TPD_PASSES; di = di + 1) begin
@@ -700,8 +735,10 @@ module cm_tpd_seq (
   end
 
   // LANE READ PORT
-  assign rd_en   = iss_valid || (ro_valid && !ro_head);
-  assign rd_addr = iss_valid ? iss_addr : ro_raddr_q;
+  assign rd_en   = iss_valid;
+  assign rd_all  = ro_valid && !ro_head;
+  assign rd_bank = iss_bank;
+  assign rd_row  = iss_valid ? iss_row : ro_raddr_q;
 
   // BANK OWNERSHIP
   wire active = (st_q != S_IDLE);
