@@ -42,13 +42,15 @@ CONTROL_WORDS = re.compile(
 
 # Tests that catch a fault in each unit's lines; the unit's own bench where it has one.
 UNIT_TEST = {
-    "fetch": "unit_fetch_small",
-    "wr": "unit_wr_small",
-    "gram": "unit_wpath_small",
-    "chol": "unit_wpath_small",
-    "solve": "unit_wpath_small",
+    "fetch": "fetch_unit_small",
+    "wr": "wr_unit_small",
+    "gram": "wpath_unit_small",
+    "chol": "wpath_unit_small",
+    "solve": "wpath_unit_small",
+    "tpd": "tpd_unit",
+    "cond": "top_fault_scenario",
 }
-TOP_TEST = "top_qpsk_one"
+TOP_TEST = "top_mu_mix"
 
 
 def candidate_lines():
@@ -68,6 +70,9 @@ def candidate_lines():
                                                             "wire [", "integer", "genvar")):
                         continue
                     if not any(old in code for old, _ in OPERATORS):
+                        continue
+                    # loop headers and reset branches give hangs or trivial kills
+                    if re.search(r"\bfor\s*\(", code) or re.search(r"if \(!rst_n\)", code):
                         continue
                     entry = f"{path}:{number}"
                     (control if CONTROL_WORDS.search(code) else data).append((unit, entry))
