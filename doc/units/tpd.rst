@@ -132,8 +132,8 @@ model of the scalar steps.
    * - chunk heads, LLR scale, flags, framing, bank busy, abort, clear, reset, bank handoff
      - pass, checker quiet
    * - synthesis of ``cm_tpd`` at 16 layers, slow corner, 2,500 ps, layout estimate
-     - 296,537 cells (48,855 registers), met with 23 ps to spare, latest path the radix
-       select into the constant products (run before the store was split into banks)
+     - 299,785 cells (49,233 registers), met with 10 ps to spare, latest path the radix
+       select of the twiddle delay into the twiddle product
 
 The synthesis figure comes from a single-unit run outside the project flow, without
 placement, with the symbol memories mapped by the RAM wrapper.
