@@ -348,6 +348,12 @@ included. Scenarios marked "requested" are described below for the generator.
        the first and third, the second all zero with reason 32 in its reports
      - L1, B2, second review case 3
      - passing
+   * - ``top_abort_partial``
+     - ``abort_partial``
+     - deadline while a 256QAM slot is writing, then a normal slot; every LLR byte of the
+       aborted slot between zero and the model's value, reason 32, exact second slot
+     - L1, B2, Deadline
+     - passing (about 44,000 of the 59,904 aborted-slot bytes carried model values)
    * - ``top_tp_read_error``
      - ``tp_read_error`` (requested)
      - SLVERR on one PRB of a 2-PRB DFT-s-OFDM allocation
@@ -424,6 +430,10 @@ instead of passing on weaker expectations.
   starts and no PRB of it is issued. Its reports are checked except the flags word. The
   completion entries are checked for count only, because the early abort makes their
   order free.
+* ``abort_partial``. The deadline is the absolute cycle 6,000, while the first slot's
+  LLR writes are under way. The case format has no record for "this value or zero", so
+  each byte of the aborted slot is checked with ``E T`` against half its model value with
+  half its magnitude as tolerance, which admits zero, the value and the bytes between.
 
 Cover points
 ------------

@@ -14,6 +14,7 @@ DEADLINE_MARGIN = 1_000  # covers reset, register set-up and the doorbell
 SINR_LIMIT_DB = 0.3
 ERASE_LLR = 4  # double-model LLR byte at or below one natural-log unit counts as an erasure
 CONFIDENT_LLR = 32  # eight natural-log units
+RECORD_MAX = 256
 
 
 class GenerationError(RuntimeError):
@@ -334,6 +335,58 @@ def write_aborted_slot(case, slot, number, ring_index):
     case.written(cq_addr, lay.CQE_BYTES)
 
 
+def either_value_or_zero(case, addr, values):
+    """E T records that accept each byte between zero and its model value.
+
+    The case format has no record for "this value or zero", so each byte is checked against
+    the midpoint with half its magnitude as tolerance. An odd value lets one LSB past zero
+    through as well.
+    """
+    values = [int(v) for v in values]
+    start = 0
+    while start < len(values):
+        tol = (abs(values[start]) + 1) // 2
+        end = start + 1
+        while end < len(values) and end - start < RECORD_MAX and (abs(values[end]) + 1) // 2 == tol:
+            end += 1
+        middle = bytes(int(math.copysign(abs(v) // 2, v)) & 0xFF for v in values[start:end])
+        case.expect.append(f"E T {addr + start:x} {tol} {middle.hex()}")
+        start = end
+
+
+def scenario_abort_partial(case, rng):
+    # The deadline falls while the first slot's PRBs are in flight. Each of its LLR bytes is
+    # then either the model's value or zero, and its reports carry reason 32.
+    gen = _gen()
+    # 256QAM on four layers keeps the write port busy from about cycle 4,000 to well past
+    # the deadline, so part of each range is written before it
+    first = lay.Slot(slot_id=0xA50, nupd=1, s0=2, deadline=6000, allocs=[
+        gen.alloc_at(0, 0, 0, 6, [0, 1], lay.MOD_QAM256, gen.DATA13),
+        gen.alloc_at(0, 1, 0, 6, [2, 3], lay.MOD_QAM256, gen.DATA13)])
+    second = lay.Slot(slot_id=0xA51, nupd=1, s0=2, allocs=[
+        gen.alloc_at(1, 0, 0, 6, [2, 3], lay.MOD_QAM64, gen.DATA13),
+        gen.alloc_at(1, 1, 0, 6, [0, 1], lay.MOD_QPSK, gen.DATA13)])
+    regs = slot_regs()
+    plan = gen.SlotPlan(first, 0, chan.SlotConfig(snr_db=15.0), check_llr=False, check_report=False,
+                        check_cqe=False)
+    inputs, result, _ = preview(case, plan, rng, regs)
+    int_llrs, _, _, _ = ci.run_slot(inputs, result, regs["burst_thresh"], regs["evm_thresh"])
+    case.config("WREADY 50")
+    case.config("MAXCYCLES 400000")
+    wseq = gen.write_slot(case, plan, rng, 0, 0, 0, regs)
+    for index, alloc in enumerate(first.allocs):
+        either_value_or_zero(case, alloc.llr_base, int_llrs[index])
+        count = result.results[index].count
+        case.exact(alloc.report_addr, lay.pack_words((first.slot_id | (index << 16) | (lay.RS_ABORTED << 24),)))
+        case.exact(alloc.report_addr + 0x08, lay.pack_words((count,)))
+    gen.write_slot(case, gen.SlotPlan(second, 1, chan.SlotConfig(snr_db=15.0), check_cqe=False), rng, 1, 1,
+                   wseq, regs)
+    case.reg_read("ID", lay.ID_VALUE)
+    _program(case)
+    case.reg_write("RING_HEAD", 2)
+    gen.host_finish(case, 2, aborted=1)
+
+
 SCENARIOS = {
     "burst_high_snr": (scenario_burst_high_snr, lay.PRODUCTION),
     "identical_columns": (scenario_identical_columns, lay.SMALL),
@@ -342,4 +395,5 @@ SCENARIOS = {
     "back_to_back_prod": (scenario_back_to_back_prod, lay.PRODUCTION),
     "exact_resets": (scenario_exact_resets, lay.SMALL),
     "abort_exact": (scenario_abort_exact, lay.SMALL),
+    "abort_partial": (scenario_abort_partial, lay.SMALL),
 }

@@ -149,3 +149,37 @@ def test_exact_resets_rings_after_each_reset():
     hard = host.index("H HARD_RESET")
     assert doorbells[0] < soft < doorbells[1] < hard < doorbells[2]
     assert host[-1] == "H END" or "H WAIT_CQ 1" in host
+
+
+def accepted(record, offset):
+    fields = record.split()
+    want = int.from_bytes(bytes.fromhex(fields[4])[offset:offset + 1], "little", signed=True)
+    tol = int(fields[3])
+    return set(range(want - tol, want + tol + 1))
+
+
+@pytest.mark.parametrize("value", [0, 1, 2, 5, 6, 127, -1, -6, -7, -127])
+def test_either_value_or_zero_accepts_zero_and_the_value(value):
+    case = gen_case.Case(lay.SMALL, 1)
+    extra.either_value_or_zero(case, 0x1000, [value])
+    allowed = accepted(case.expect[0], 0)
+    assert {0, value} <= allowed
+    low, high = min(0, value), max(0, value)
+    assert allowed <= set(range(low - 1, high + 2))
+    assert len(allowed) <= abs(value) + 2
+
+
+def test_abort_partial_checks_every_byte_of_the_aborted_slot():
+    case = gen_case.generate("abort_partial", 1)
+    ranges, covered, _ = check_consistent(case)
+    area = gen_case.slot_area(0)
+    llr = [(addr, size) for addr, size in ranges if area + gen_case.LLR_OFFSET <= addr < area + gen_case.REPORT_OFFSET]
+    checked = sum(size for addr, size in covered if area + gen_case.LLR_OFFSET <= addr < area + gen_case.REPORT_OFFSET)
+    assert checked == sum(size for _, size in llr) == 12 * 6 * 13 * 4 * 8
+    assert "H R 084 1 ffffffff" in case.text()
+
+
+def test_either_value_or_zero_keeps_records_short():
+    case = gen_case.Case(lay.SMALL, 1)
+    extra.either_value_or_zero(case, 0x1000, [127] * 600)
+    assert [len(line.split()[4]) // 2 for line in case.expect] == [256, 256, 88]
