@@ -47,7 +47,7 @@ UNIT_TEST = {
     "gram": "wpath_unit_small",
     "chol": "wpath_unit_small",
     "solve": "wpath_unit_small",
-    "tpd": "tpd_unit",
+    "tpd": "tpd_unit_small",
     "cond": "top_fault_scenario",
 }
 TOP_TEST = "top_mu_mix"

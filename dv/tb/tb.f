@@ -9,6 +9,7 @@ ${CM_ROOT}/dv/sva/cm_chol_sva.sv
 ${CM_ROOT}/dv/sva/cm_solve_sva.sv
 ${CM_ROOT}/dv/sva/cm_comb_sva.sv
 ${CM_ROOT}/dv/sva/cm_demap_sva.sv
+${CM_ROOT}/dv/sva/cm_tpd_sva.sv
 ${CM_ROOT}/dv/sva/cm_wr_sva.sv
 ${CM_ROOT}/dv/tb/tb_pkg.sv
 ${CM_ROOT}/dv/tb/tb_axi_rd_sub.sv
