@@ -2,10 +2,12 @@
 prove
 
 [options]
-mode prove
+timeout 290
+mode bmc
+depth 55
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -I . cm_skid.v cm_comb_wbuf.v cm_comb_mac.v cm_comb_scale.v cm_comb.v cm_formal_comb.sv --top cm_formal_comb

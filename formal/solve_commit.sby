@@ -3,6 +3,7 @@ prove
 columns
 
 [options]
+timeout 290
 prove: mode prove
 prove: depth 4
 columns: mode bmc

@@ -2,6 +2,7 @@
 prove
 
 [options]
+timeout 290
 mode prove
 depth 3
 

@@ -1,4 +1,4 @@
-// Concurrent forms of the formal proofs: W set ownership, commit columns, abort release, burst bytes.
+// Concurrent forms of the formal proofs: W set ownership, commit columns, abort release, chunks, bytes.
 
 // W SETS READ BY THE COMBINER
 module cm_formal_comb_sva (
@@ -232,6 +232,61 @@ module cm_formal_burst_sva #(
 
 endmodule
 
+// CHUNKS OF A STAGED SYMBOL
+module cm_formal_chunk_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        ctl_clear,
+    input wire [ 1:0] ctl_abort,
+    input wire        job_bank,
+    input wire        job_live,
+    input wire [23:0] cand,
+    input wire        start,
+    input wire        finish,
+    input wire        ev_chunk_valid,
+    input wire [ 4:0] ev_chunk_alloc
+);
+
+  reg [23:0] issued_q;
+  reg live_q;
+  reg [4:0] lowest;
+  integer a;
+
+  always @(*) begin
+    lowest = 5'd0;
+    for (a = 23; a >= 0; a = a - 1) begin
+      if (cand[a] && !issued_q[a]) lowest = a[4:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q <= 24'd0;
+      live_q   <= 1'b0;
+    end else if (ctl_clear || start) begin
+      issued_q <= 24'd0;
+      live_q   <= job_live;
+    end else begin
+      if (!job_live) live_q <= 1'b0;
+      if (ev_chunk_valid) issued_q[ev_chunk_alloc] <= 1'b1;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_chunk_not_aborted :
+  assert property (ev_chunk_valid |-> !ctl_abort[job_bank]);
+  a_chunk_once :
+  assert property (ev_chunk_valid |-> cand[ev_chunk_alloc] && !issued_q[ev_chunk_alloc]);
+  a_chunk_lowest_first :
+  assert property (ev_chunk_valid |-> ev_chunk_alloc == lowest);
+  a_chunk_all_issued :
+  assert property (finish && live_q && job_live |-> issued_q == cand);
+
+endmodule
+
 bind cm_comb cm_formal_comb_sva u_cm_formal_comb_sva (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -295,4 +350,18 @@ bind cm_wr_burst cm_formal_burst_sva #(
     .req_len   (req_len),
     .beat_strb (beat_strb),
     .beat_end  (beat_end)
+);
+
+bind cm_wr_chunk cm_formal_chunk_sva u_cm_formal_chunk_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ctl_clear     (ctl_clear),
+    .ctl_abort     (ctl_abort),
+    .job_bank      (job_bank),
+    .job_live      (job_live),
+    .cand          (cand),
+    .start         (start),
+    .finish        (finish),
+    .ev_chunk_valid(ev_chunk_valid),
+    .ev_chunk_alloc(ev_chunk_alloc)
 );

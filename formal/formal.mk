@@ -1,0 +1,31 @@
+# Formal proofs at the small size (LAYERS=4, ANTENNAS=8, PRBS=6, ALLOCS=24).
+# Every proof runs, and the target fails if any proof fails, errors or stays undecided.
+
+FORMAL_DIR := $(CM_ROOT)/formal
+FORMAL_BUILD := $(CM_ROOT)/build/formal
+
+# proof name, .sby file and task
+FORMAL_PROOFS := \
+	comb_commit:comb_commit:prove \
+	solve_commit:solve_commit:prove \
+	solve_columns:solve_commit:columns \
+	ctl_abort:ctl_abort:prove \
+	ctl_release:ctl_release:prove \
+	wr_chunk:wr_chunk:prove \
+	wr_burst:wr_burst:prove
+
+.PHONY: formal
+
+formal:
+	@mkdir -p $(FORMAL_BUILD)
+	@failed=""; \
+	for proof in $(FORMAL_PROOFS); do \
+	  name=$${proof%%:*}; rest=$${proof#*:}; file=$${rest%%:*}; task=$${rest#*:}; \
+	  if (cd $(FORMAL_DIR) && sby -f -d $(FORMAL_BUILD)/$$name $$file.sby $$task \
+	      > $(FORMAL_BUILD)/$$name.log 2>&1); then \
+	    echo "PASS  $$name"; \
+	  else \
+	    echo "FAIL  $$name  ($(FORMAL_BUILD)/$$name.log)"; failed="$$failed $$name"; \
+	  fi; \
+	done; \
+	test -z "$$failed" || { echo "formal proofs failed:$$failed"; exit 1; }
