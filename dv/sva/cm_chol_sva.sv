@@ -5,6 +5,7 @@ module cm_chol_sva #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire ctl_clear,
     input wire sol_adv,
     input wire gram_a_ready,
     input wire chol_l_valid,
@@ -19,12 +20,25 @@ module cm_chol_sva #(
     input wire [31:0] rsqrt_x
 );
 
+  // A soft reset clears the unit whatever the freeze, and restarts the sequence.
+  reg clear_late_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_late_q <= 1'b0;
+    end else begin
+      clear_late_q <= ctl_clear;
+    end
+  end
+
+  wire in_clear = ctl_clear || clear_late_q;
+
   wire out_stall = chol_l_valid && !(chol_l_ready && sol_adv);
   wire out_head = chol_l_valid && chol_l_ready && sol_adv && (chol_l_kind == 2'd0);
 
   // OUTPUT HANDSHAKE
   a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) out_stall |=> chol_l_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || in_clear) out_stall |=> chol_l_valid && $stable(
       chol_l_kind
   ) && $stable(
       chol_l_data
@@ -41,7 +55,7 @@ module cm_chol_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !(gram_a_ready && !sol_adv));
 
   a_frozen_outputs :
-  assert property (@(posedge clk) disable iff (!rst_n) !sol_adv |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || in_clear) !sol_adv |=> $stable(
       chol_l_valid
   ) && $stable(
       chol_l_kind
@@ -57,6 +71,8 @@ module cm_chol_sva #(
     if (!rst_n) begin
       seen_head <= 1'b0;
       last_seq  <= 16'd0;
+    end else if (ctl_clear) begin
+      seen_head <= 1'b0;
     end else if (out_head) begin
       seen_head <= 1'b1;
       last_seq  <= chol_l_seq;
@@ -107,6 +123,7 @@ bind cm_chol cm_chol_sva #(
 ) u_chol_sva (
     .clk         (clk),
     .rst_n       (rst_n),
+    .ctl_clear   (ctl_clear),
     .sol_adv     (sol_adv),
     .gram_a_ready(gram_a_ready),
     .chol_l_valid(chol_l_valid),

@@ -35,6 +35,19 @@ module cm_solve_sva #(
   wire [15:0] in_use = sol_commit_count - comb_release_count;
 
   // COMMIT PROTOCOL
+  // A soft reset clears the unit whatever the freeze; allow the cycle after it too.
+  reg clear_late_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_late_q <= 1'b0;
+    end else begin
+      clear_late_q <= ctl_clear;
+    end
+  end
+
+  wire in_clear = ctl_clear || clear_late_q;
+
   a_in_use :
   assert property (@(posedge clk) !rst_n || (in_use <= 16'd2));
   a_write_free :
@@ -44,7 +57,7 @@ module cm_solve_sva #(
     sol_w_we || sol_w_sc_we |-> sol_w_set == sol_commit_count[0] &&
                                 sol_w_sc_set == sol_commit_count[0]);
   a_commit_step :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear) ##1 sol_commit_count == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_clear) ##1 sol_commit_count == $past(
       sol_commit_count
   ) + {15'd0, $past(
       sol_w_sc_we
@@ -90,13 +103,13 @@ module cm_solve_sva #(
   a_frozen_writes :
   assert property (@(posedge clk) !rst_n || sol_adv || !(sol_w_we || sol_w_sc_we || chol_l_ready));
   a_frozen_count :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear) !sol_adv |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || in_clear) !sol_adv |=> $stable(
       sol_commit_count
   ));
 
   // REPORT HANDSHAKE
   a_rpt_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || in_clear)
     sol_rpt_valid && !sol_rpt_ready |=> sol_rpt_valid && $stable(
       sol_rpt_info
   ));
