@@ -58,6 +58,19 @@ proc expand_list {path relative skip} {
   return $sources
 }
 
+# Parameters that the top module declares, so that one list serves every unit
+proc module_parameters {top sources} {
+  foreach source $sources {
+    set handle [open $source r]
+    set text [read $handle]
+    close $handle
+    if {[regexp "module\\s+$top\\s*#\\s*\\((.*?)\\)\\s*\\(" $text -> header]} {
+      return [regexp -all -inline -- {parameter\s+(?:integer\s+)?([A-Za-z_0-9]+)} $header]
+    }
+  }
+  return {}
+}
+
 set top [env_or SYNTH_TOP cm_top]
 set out [env_or SYNTH_OUT build/syn]
 set units [env_or SYNTH_UNITS {}]
@@ -84,7 +97,9 @@ foreach dir $include_dirs {
   lappend read_options -include $dir
 }
 foreach param [env_or SYNTH_PARAMS {}] {
-  lappend read_options -parameter $param
+  if {[lsearch -exact [module_parameters $top $sources] [lindex [split $param =] 0]] >= 0} {
+    lappend read_options -parameter $param
+  }
 }
 set_memory_limit [env_or SYNTH_MEMORY_MAX_BITS 4096]
 set keep [env_or SYNTH_KEEP {}]
@@ -114,7 +129,8 @@ report_checks -path_count 5 -format end
 report_checks
 
 # Per unit: cells, area, registers and macros of each kept unit, and the worst setup
-# slack at the data pins of its registers and macros.
+# slack at the data pins of its registers and macros. These slacks take ideal clocks and
+# wires by fan-out before any repair; the closing note of the run gives the estimate.
 set end_slack [dict create]
 set end_worst [dict create]
 set end_pins [all_registers -data_pins]
@@ -132,9 +148,17 @@ foreach pin $end_pins {
 }
 
 set table [open $out/units.tsv w]
-puts $table "unit\tcells\tarea_um2\tregisters\tmacros\tmacro_area_um2\tworst_slack_ps"
+puts $table "unit\tcells\tarea_um2\tregisters\tmacros\tmacro_area_um2\tideal_slack_ps"
+if {$units eq ""} {
+  set units [list $top]
+}
 foreach unit $units {
-  set cells [get_cells -quiet $unit/*]
+  if {$unit eq $top} {
+    set cells [get_cells -quiet *]
+    dict set end_slack $unit [worst_slack -max]
+  } else {
+    set cells [get_cells -quiet $unit/*]
+  }
   set count 0
   set area 0.0
   set registers 0
