@@ -19,30 +19,62 @@ SYN_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
 SYN_MACRO_LIBS := $(patsubst %,$(ASAP7_LIB_DIR)/%.lib,$(SYN_MACROS))
 SYN_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# Units that keep their border, and their instances in cm_top
-SYN_KEEP ?= cm_ctl cm_fetch cm_cond cm_gram cm_chol cm_solve cm_comb cm_tpd cm_demap \
+# Units, each synthesized at full size as a top of its own
+SYN_UNITS ?= cm_ctl cm_fetch cm_cond cm_gram cm_chol cm_solve cm_comb cm_tpd cm_demap \
   cm_demap_tp cm_wr
-SYN_UNITS ?= u_ctl u_fetch u_cond u_gram u_chol u_solve u_comb u_tpd u_demap u_demap_tp u_wr
 
-.PHONY: synth
-synth:
+# The whole design in one run, with the units kept and reported by instance
+SYN_KEEP ?= $(SYN_UNITS)
+SYN_INSTANCES ?= u_ctl u_fetch u_cond u_gram u_chol u_solve u_comb u_tpd u_demap \
+  u_demap_tp u_wr
+
+SYN_ENV = SYNTH_FILE_LIST=rtl/cm_top.f \
+  SYNTH_SKIP_LISTS=rtl/common/macros/files.f \
+  SYNTH_PARAMS="$(SYN_PARAMS)" \
+  SYNTH_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" \
+  SYNTH_DONT_USE="$(SYN_DONT_USE)" \
+  SYNTH_SDC=syn/cm_top.sdc \
+  SYNTH_THREADS=$(SYN_THREADS) \
+  SYNTH_EFFORT=$(SYN_EFFORT) \
+  SYNTH_MEMORY_MAX_BITS=$(SYN_MEMORY_MAX_BITS)
+
+# Slack of the layout estimate, from the closing note of a run
+SYN_ESTIMATE = sed -n -e 's/.*FLOW-040.* met with \([0-9.]*\) ps.*/\1/p' \
+  -e 's/.*FLOW-040.* missed by \([0-9.]*\) ps.*/-\1/p'
+
+.PHONY: synth synth-libs synth-top
+
+synth-libs:
 	@for lib in $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS); do \
 	  test -f $$lib || { echo "missing library $$lib (is FLOW_HOME set?)"; exit 1; }; \
 	done
+
+# One run per unit, then one table
+synth: synth-libs
 	@mkdir -p $(SYN_BUILD)
-	SYNTH_TOP=cm_top \
-	SYNTH_FILE_LIST=rtl/cm_top.f \
-	SYNTH_SKIP_LISTS=rtl/common/macros/files.f \
-	SYNTH_PARAMS="$(SYN_PARAMS)" \
-	SYNTH_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" \
-	SYNTH_DONT_USE="$(SYN_DONT_USE)" \
-	SYNTH_SDC=syn/cm_top.sdc \
-	SYNTH_KEEP="$(SYN_KEEP)" \
-	SYNTH_UNITS="$(SYN_UNITS)" \
-	SYNTH_OUT=$(SYN_BUILD) \
-	SYNTH_THREADS=$(SYN_THREADS) \
-	SYNTH_EFFORT=$(SYN_EFFORT) \
-	SYNTH_MEMORY_MAX_BITS=$(SYN_MEMORY_MAX_BITS) \
-	$(SYNTH_RUN) > $(SYN_BUILD)/synth.log 2>&1 || { tail -40 $(SYN_BUILD)/synth.log; exit 1; }
-	@grep -A12 "=== RESULTS" $(SYN_BUILD)/synth.log
-	@column -t $(SYN_BUILD)/units.tsv
+	@status=0; \
+	for unit in $(SYN_UNITS); do \
+	  echo "synthesizing $$unit"; \
+	  mkdir -p $(SYN_BUILD)/$$unit; \
+	  $(SYN_ENV) SYNTH_TOP=$$unit SYNTH_OUT=$(SYN_BUILD)/$$unit \
+	    $(SYNTH_RUN) > $(SYN_BUILD)/$$unit/synth.log 2>&1 || { \
+	    echo "$$unit failed, see $(SYN_BUILD)/$$unit/synth.log"; status=1; }; \
+	done; \
+	printf "%s\testimate_slack_ps\n" "$$(head -1 $(SYN_BUILD)/$(firstword $(SYN_UNITS))/units.tsv)" \
+	  > $(SYN_BUILD)/units.tsv; \
+	for unit in $(SYN_UNITS); do \
+	  test -f $(SYN_BUILD)/$$unit/units.tsv || continue; \
+	  printf "%s\t%s\n" "$$(tail -n +2 $(SYN_BUILD)/$$unit/units.tsv)" "$$($(SYN_ESTIMATE) $(SYN_BUILD)/$$unit/synth.log)" \
+	    >> $(SYN_BUILD)/units.tsv; \
+	done; \
+	column -t $(SYN_BUILD)/units.tsv; \
+	exit $$status
+
+synth-top: synth-libs
+	@mkdir -p $(SYN_BUILD)/cm_top
+	$(SYN_ENV) SYNTH_TOP=cm_top SYNTH_OUT=$(SYN_BUILD)/cm_top SYNTH_KEEP="$(SYN_KEEP)" \
+	  SYNTH_UNITS="$(SYN_INSTANCES)" \
+	  $(SYNTH_RUN) > $(SYN_BUILD)/cm_top/synth.log 2>&1 || { \
+	  tail -20 $(SYN_BUILD)/cm_top/synth.log; exit 1; }
+	@echo "whole design, slack by the layout estimate: $$($(SYN_ESTIMATE) $(SYN_BUILD)/cm_top/synth.log) ps"
+	@column -t $(SYN_BUILD)/cm_top/units.tsv
