@@ -170,4 +170,10 @@ module cm_formal_bank (
     end
   end
 
+`ifdef COVER
+  always @(*) begin
+    if (rst_n && !init_q) cover (ctl_abort[1] && age_q[1] == SETTLE && open_q[1] == 10'd0 && u_bank.g_bank[1].issued_q == 10'd2);
+  end
+`endif
+
 endmodule

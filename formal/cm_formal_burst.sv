@@ -180,4 +180,10 @@ module cm_formal_burst (
     end
   end
 
+`ifdef COVER
+  always @(*) begin
+    if (rst_n && !init_q) cover (take && beat_end && start_q[11:3] == 9'h1f0 && bytes_q == 15'd200);
+  end
+`endif
+
 endmodule

@@ -198,4 +198,10 @@ module cm_formal_chunk (
     end
   end
 
+`ifdef COVER
+  always @(*) begin
+    if (rst_n && !init_q) cover (rd_release && live_q && issued_q[3] && issued_q[17]);
+  end
+`endif
+
 endmodule

@@ -173,6 +173,12 @@ module cm_formal_comb (
   reg [1:0] nupd_q;
   reg [4:0] usum_q;
   reg [15:0] sym_seq_q;
+  reg cur_rel_q;  // current symbol is the last user of its set
+  reg prev_rel_q;
+  reg started_q;  // a symbol of this PRB has started
+  reg [15:0] fin_q;  // sets whose last symbol has started
+  reg [13:0] map_q;
+  reg [3:0] cur_sym_q;
 
   reg [3:0] low_sym;
   always @(*) begin
@@ -183,6 +189,16 @@ module cm_formal_comb (
   end
 
   wire low_upd = (nupd_q == 2'd2) && ({low_sym, 1'b0} > usum_q);
+
+  // Last symbol of its set: no remaining symbol selects the same update
+  reg low_rel;
+  always @(*) begin
+    low_rel = 1'b1;
+    for (s = 0; s < 14; s = s + 1) begin
+      if (left_q[s] && s[3:0] != low_sym
+          && (((nupd_q == 2'd2) && (2 * s > usum_q)) == low_upd)) low_rel = 1'b0;
+    end
+  end
   wire [15:0] low_seq = base_q + {15'd0, low_upd && mask_q[0]};
   wire [1:0] want_kind = !in_prb_q || (left_q == 14'd0 && !in_sym_q) ? CM_KIND_HEAD :
       in_sym_q ? CM_KIND_DATA : CM_KIND_EXP;
@@ -194,12 +210,20 @@ module cm_formal_comb (
       beats_q     <= 6'd0;
       left_q      <= 14'd0;
       next_base_q <= 16'd0;
+      fin_q       <= 16'd0;
+      started_q   <= 1'b0;
+      cur_rel_q   <= 1'b0;
+      prev_rel_q  <= 1'b0;
     end else if (ctl_clear) begin
       in_prb_q    <= 1'b0;
       in_sym_q    <= 1'b0;
       beats_q     <= 6'd0;
       left_q      <= 14'd0;
       next_base_q <= 16'd0;
+      fin_q       <= 16'd0;
+      started_q   <= 1'b0;
+      cur_rel_q   <= 1'b0;
+      prev_rel_q  <= 1'b0;
     end else if (accept) begin
       if (cond_smp_kind == CM_KIND_HEAD) begin
         in_prb_q    <= 1'b1;
@@ -209,12 +233,19 @@ module cm_formal_comb (
         mask_q      <= cond_smp_hdr[CM_HDR_UPD_LO+:2];
         nupd_q      <= head_nupd;
         usum_q      <= head_usum;
+        map_q       <= head_map;
+        started_q   <= 1'b0;
       end
       if (cond_smp_kind == CM_KIND_EXP) begin
         in_sym_q  <= 1'b1;
         beats_q   <= 6'd0;
         left_q    <= left_q & ~(14'd1 << low_sym);
         sym_seq_q <= low_seq;
+        started_q <= 1'b1;
+        cur_sym_q <= low_sym;
+        cur_rel_q <= low_rel;
+        prev_rel_q <= cur_rel_q;
+        fin_q     <= fin_q + {15'd0, low_rel};
       end
       if (cond_smp_kind == CM_KIND_DATA) begin
         beats_q <= beats_q + 6'd1;
@@ -258,6 +289,107 @@ module cm_formal_comb (
     end
   end
 
+  // HELPER INVARIANTS
+  // They tie the combiner's sequencer, token pipeline and release flags to the model.
+  localparam integer END_IDX = 7;
+  reg [15:0] commit_prev_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) commit_prev_q <= 16'd0;
+    else commit_prev_q <= commit_q;
+  end
+
+  reg map_use0;
+  reg map_use1;
+  reg side_cur;
+  reg side_prev;
+  reg [3:0] side_count;
+  reg side_late;
+  integer t;
+
+  always @(*) begin
+    map_use0 = 1'b0;
+    map_use1 = 1'b0;
+    for (s = 0; s < 14; s = s + 1) begin
+      if (map_q[s]) begin
+        if (nupd_q == 2'd2 && 2 * s > usum_q) map_use1 = 1'b1;
+        else map_use0 = 1'b1;
+      end
+    end
+    side_cur   = 1'b0;
+    side_prev  = 1'b0;
+    side_count = 4'd0;
+    side_late  = 1'b0;
+    for (t = 0; t <= END_IDX; t = t + 1) begin
+      if (u_comb.tok_valid_q[t] && u_comb.tok_kind_q[t] == CM_KIND_EXP) begin
+        side_count = side_count + 4'd1;
+        if (u_comb.tok_par_q[t] == u_comb.cur_par_q) side_cur = 1'b1;
+        else side_prev = 1'b1;
+        if (in_sym_q && beats_q > t[5:0]) side_late = 1'b1;
+      end
+    end
+  end
+
+  wire sym_open = in_sym_q || u_comb.side_owed_q || side_cur;
+  wire [15:0] pending = {15'd0, sym_open && cur_rel_q} + {15'd0, side_prev && prev_rel_q};
+  wire [15:0] commit_lead = commit_q - fin_q;
+
+  always @(*) begin
+    if (rst_n && !init_q && !ctl_clear) begin
+      assert (u_comb.commit_q == commit_prev_q);
+      assert (u_comb.in_symbol_q == in_sym_q);
+      assert (!in_sym_q || (u_comb.beat_q == beats_q && beats_q <= 6'd47));
+      assert (u_comb.sym_left_q == left_q);
+      assert (!u_comb.side_owed_q || !in_sym_q);
+      assert (in_prb_q || (left_q == 14'd0 && !in_sym_q && !started_q && fin_q == next_base_q));
+      assert (side_count <= 4'd1 && !side_late);
+      assert (!u_comb.side_owed_q || side_count == 4'd0);
+      assert (!side_cur || (!in_sym_q && !u_comb.side_owed_q));
+      assert (!side_prev || in_sym_q);
+      assert (!u_comb.prep_ok_q || u_comb.next_any_q == (left_q != 14'd0));
+      assert (comb_release_count + pending == fin_q);
+      assert (commit_lead <= 16'd2);
+      assert (in_use <= 16'd2);
+      if (in_use >= 16'd1) assert (shadow_ok_q[~commit_q[0]] && shadow_seq_q[~commit_q[0]] == commit_q - 16'd1);
+      if (in_use == 16'd2) assert (shadow_ok_q[commit_q[0]] && shadow_seq_q[commit_q[0]] == commit_q - 16'd2);
+      if (in_prb_q) begin
+        assert (u_comb.hdr_q[CM_HDR_WSEQ_LO+:16] == base_q);
+        assert (u_comb.hdr_q[CM_HDR_UPD_LO+:2] == mask_q && mask_q == {map_use1, map_use0});
+        assert (u_comb.nupd_q == nupd_q && u_comb.usym_sum_q == usum_q);
+        assert (nupd_q == 2'd1 || nupd_q == 2'd2);
+        assert ((left_q & ~map_q) == 14'd0);
+        assert (next_base_q == base_q + {15'd0, map_use0} + {15'd0, map_use1});
+        assert (fin_q == (started_q ? sym_seq_q + {15'd0, cur_rel_q} : base_q));
+        if (started_q) begin
+          assert (map_q[cur_sym_q] && !left_q[cur_sym_q] && cur_sym_q <= 4'd13);
+          assert ((left_q & ((14'd2 << cur_sym_q) - 14'd1)) == 14'd0);
+          assert (((map_q & ~left_q) >> cur_sym_q) == 14'd1);
+          assert (sym_seq_q == base_q + {15'd0, mask_q[0] && (nupd_q == 2'd2)
+              && ({cur_sym_q, 1'b0} > usum_q)});
+          assert (cur_rel_q == (left_q == 14'd0 || low_upd != ((nupd_q == 2'd2)
+              && ({cur_sym_q, 1'b0} > usum_q))));
+        end
+        if (!started_q) assert (left_q == map_q);
+        if (left_q == 14'd0) assert (fin_q == next_base_q);
+        if (left_q != 14'd0) assert (low_seq == fin_q);
+        if (u_comb.prep_ok_q && left_q != 14'd0) begin
+          assert (u_comb.next_seq_q == low_seq && u_comb.next_sym_q == low_sym);
+          assert (u_comb.next_upd_q == low_upd && u_comb.next_release_q == low_rel);
+        end
+      end
+      if (in_sym_q || u_comb.side_owed_q) begin
+        assert (in_prb_q && started_q);
+        assert (commit_q - sym_seq_q == 16'd1 || commit_q - sym_seq_q == 16'd2);
+        assert (sym_seq_q - comb_release_count <= 16'd1);
+      end
+      if (in_sym_q || u_comb.side_owed_q) begin
+        assert (u_comb.set_q[u_comb.cur_par_q] == sym_seq_q[0]);
+      end
+      if (sym_open) assert (u_comb.release_q[u_comb.cur_par_q] == cur_rel_q);
+      if (side_prev) assert (u_comb.release_q[~u_comb.cur_par_q] == prev_rel_q);
+    end
+  end
+
   // PROPERTIES
   reg [15:0] release_q;
   reg release_known_q;
@@ -290,5 +422,11 @@ module cm_formal_comb (
       end
     end
   end
+
+`ifdef COVER
+  always @(*) begin
+    if (rst_n && !init_q) cover (data_in && commit_q == 16'd2 && in_use == 16'd2);
+  end
+`endif
 
 endmodule

@@ -1,16 +1,20 @@
 [tasks]
 prove
+cover
 
 [options]
 timeout 290
-mode bmc
-depth 55
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 10
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
-read_slang -I . cm_skid.v cm_comb_wbuf.v cm_comb_mac.v cm_comb_scale.v cm_comb.v cm_formal_comb.sv --top cm_formal_comb
+prove: read_slang -I . cm_skid.v cm_comb_wbuf.v cm_comb_mac.v cm_comb_scale.v cm_comb.v cm_formal_comb.sv --top cm_formal_comb
+cover: read_slang -I . -D COVER cm_skid.v cm_comb_wbuf.v cm_comb_mac.v cm_comb_scale.v cm_comb.v cm_formal_comb.sv --top cm_formal_comb
 prep -top cm_formal_comb
 cutpoint cm_comb_mac cm_comb_scale
 flatten

@@ -1,16 +1,20 @@
 [tasks]
 prove
+cover
 
 [options]
 timeout 290
-mode prove
-depth 4
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 20
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -I . cm_ctl_bank.v cm_formal_bank.sv --top cm_formal_bank
+prove: read_slang -I . cm_ctl_bank.v cm_formal_bank.sv --top cm_formal_bank
+cover: read_slang -D COVER -I . cm_ctl_bank.v cm_formal_bank.sv --top cm_formal_bank
 prep -top cm_formal_bank
 flatten
 opt_clean

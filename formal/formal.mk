@@ -7,12 +7,18 @@ FORMAL_BUILD := $(CM_ROOT)/build/formal
 # proof name, .sby file and task
 FORMAL_PROOFS := \
 	comb_commit:comb_commit:prove \
+	comb_commit_cover:comb_commit:cover \
 	solve_commit:solve_commit:prove \
 	solve_columns:solve_commit:columns \
 	ctl_abort:ctl_abort:prove \
 	ctl_release:ctl_release:prove \
+	ctl_release_cover:ctl_release:cover \
+	ctl_own:ctl_own:prove \
+	ctl_own_cover:ctl_own:cover \
 	wr_chunk:wr_chunk:prove \
-	wr_burst:wr_burst:prove
+	wr_chunk_cover:wr_chunk:cover \
+	wr_burst:wr_burst:prove \
+	wr_burst_cover:wr_burst:cover
 
 .PHONY: formal
 

@@ -1,16 +1,20 @@
 [tasks]
 prove
+cover
 
 [options]
 timeout 290
-mode prove
-depth 3
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 14
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -I . cm_wr_burst.v cm_wr_pack.v cm_wr_chunk.v cm_formal_chunk.sv --top cm_formal_chunk
+prove: read_slang -I . cm_wr_burst.v cm_wr_pack.v cm_wr_chunk.v cm_formal_chunk.sv --top cm_formal_chunk
+cover: read_slang -D COVER -I . cm_wr_burst.v cm_wr_pack.v cm_wr_chunk.v cm_formal_chunk.sv --top cm_formal_chunk
 prep -top cm_formal_chunk
 cutpoint cm_wr_pack
 flatten
