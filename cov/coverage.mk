@@ -7,25 +7,26 @@ COV_PARAMS := -GLAYERS=4 -GANTENNAS=8 -GPRBS=6 -GALLOCS=24
 COV_CASE_SIZE := 4 8 6 24
 COV_BIN := $(COV_DIR)/obj/tb_top
 COV_SOURCES := $(wildcard rtl/cm_top.f rtl/*/files.f rtl/*/*.v rtl/include/*.vh \
-  dv/tb/tb.f dv/tb/*.sv dv/tb/*.svh dv/sva/*.sv) cov/coverage.mk
+  dv/tb/tb.f dv/tb/*.sv dv/tb/*.svh dv/sva/*.sv) cov/cm_cover.sv cov/coverage.mk
 
 # Fast code at -O2, and the large one-time setup code (coverage point tables) at -O0,
 # because the latter takes far longer to compile than to run.
-COV_VFLAGS := --binary --coverage-line --coverage-toggle off --assert --timing \
-  -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --top-module tb_top $(COV_PARAMS) \
+COV_VFLAGS := --binary --coverage-line --coverage-user --assert --timing \
+  -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-IMPLICIT --top-module tb_top $(COV_PARAMS) \
   -j $(COV_JOBS) -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 
 .PHONY: coverage coverage-build coverage-run
 
 coverage: coverage-run
-	python3 cov/report.py $(COV_DIR)/runs/merged.info --threshold $(COV_THRESHOLD)
+	python3 cov/report.py $(COV_DIR)/runs/merged.info --points $(COV_DIR)/runs/merged.dat \
+	  --threshold $(COV_THRESHOLD)
 
 coverage-build: $(COV_BIN)
 
 $(COV_BIN): $(COV_SOURCES)
 	@mkdir -p $(COV_DIR)
 	rm -rf $(COV_DIR)/obj
-	CM_ROOT=$(CURDIR) verilator $(COV_VFLAGS) -f dv/tb/tb.f --Mdir $(COV_DIR)/obj -o tb_top \
+	CM_ROOT=$(CURDIR) verilator $(COV_VFLAGS) -f dv/tb/tb.f cov/cm_cover.sv --Mdir $(COV_DIR)/obj -o tb_top \
 	  > $(COV_DIR)/build.log 2>&1 || (tail -40 $(COV_DIR)/build.log; exit 1)
 
 coverage-run: $(COV_BIN)

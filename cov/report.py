@@ -69,6 +69,24 @@ def read_info(path):
     return lines, branches
 
 
+def read_cover_points(path):
+    """Hit counts of every cover property, summed over instances, keyed by (file, line, label)."""
+    points = collections.defaultdict(int)
+    with open(path, errors="replace") as handle:
+        for number, text in enumerate(handle, 1):
+            if not text.startswith("C '"):
+                if text.startswith("#") or not text.strip():
+                    continue
+                raise SystemExit(f"{path}:{number}: cannot parse the line")
+            body, count = text[3:].rstrip().rsplit("' ", 1)
+            fields = dict(item.split("\x02", 1) for item in body.split("\x01") if item)
+            if fields.get("t") != "user":
+                continue
+            source = os.path.relpath(os.path.realpath(os.path.join(ROOT, fields["f"])), ROOT)
+            points[(source, int(fields["l"]), fields.get("o", ""))] += int(count)
+    return points
+
+
 def unit_of(path):
     parts = path.split("/")
     return parts[1] if len(parts) > 2 else "top"
@@ -92,6 +110,7 @@ def ranges(numbers):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("info", help="merged coverage in lcov form (verilator_coverage --write-info)")
+    parser.add_argument("--points", help="merged coverage data (.dat) holding the cover properties")
     parser.add_argument("--exclusions", default=os.path.join(ROOT, "cov", "exclusions"))
     parser.add_argument("--threshold", type=float, default=90.0)
     parser.add_argument("--uncovered", type=int, default=12,
@@ -157,12 +176,31 @@ def main():
         for path in sorted(missed, key=lambda p: -len(missed[p]))[:args.uncovered]:
             print(f"  {path}: {ranges(missed[path])}")
 
+    missed_points = []
+    if args.points:
+        points = read_cover_points(args.points)
+        plan = sorted((k, v) for k, v in points.items() if k[0] == "cov/cm_cover.sv")
+        if not plan:
+            raise SystemExit(f"{args.points} holds no cover point of the test plan")
+        print("\ntest plan cover points")
+        for (_source, _line, label), count in plan:
+            print(f"  {label:32s} {count:9d}{'' if count else '  not hit'}")
+            if not count:
+                missed_points.append(label)
+        checkers = sorted((k, v) for k, v in points.items() if k[0].startswith("dv/"))
+        if checkers:
+            print("checker cover properties not hit")
+            for (source, line, label), count in checkers:
+                if not count:
+                    print(f"  {source}:{line} {label}")
+
     if stale:
         return 1
+    if missed_points:
+        print(f"\ntest plan cover points not hit: {' '.join(missed_points)}")
     if below:
         print(f"\nbelow {args.threshold:g}% of lines or branches: {' '.join(below)}")
-        return 1
-    return 0
+    return 1 if below or missed_points else 0
 
 
 if __name__ == "__main__":
