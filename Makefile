@@ -2,6 +2,7 @@
 
 export CM_ROOT := $(CURDIR)
 include tools/flow.mk
+include syn/synth.mk
 
 SEED ?= 1
 JOBS ?= $(shell nproc)

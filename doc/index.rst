@@ -13,12 +13,15 @@ Cantaloupe-MIMO
    numerics/solve
    numerics/comb
    numerics/demap
+   numerics/tpd
    units/ctl
    units/fetch
    units/cond
    units/wpath
    units/comb
+   units/tpd
    units/wr
+   units/ram
    design_review
    testplan
    known_issues
