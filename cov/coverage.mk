@@ -6,7 +6,7 @@ COV_THRESHOLD ?= 90
 COV_PARAMS := -GLAYERS=4 -GANTENNAS=8 -GPRBS=6 -GALLOCS=24
 COV_CASE_SIZE := 4 8 6 24
 COV_BIN := $(COV_DIR)/obj/tb_top
-COV_SOURCES := $(wildcard rtl/cm_top.f rtl/*/files.f rtl/*/*.v rtl/include/*.vh \
+COV_SOURCES := $(wildcard rtl/cm_top.f rtl/*/files.f rtl/*/*.v rtl/include/*.vh rtl/common/macros/* \
   dv/tb/tb.f dv/tb/*.sv dv/tb/*.svh dv/sva/*.sv) cov/cm_cover.sv cov/coverage.mk
 
 # Fast code at -O2, and the large one-time setup code (coverage point tables) at -O0,
