@@ -3,6 +3,7 @@
 export CM_ROOT := $(CURDIR)
 include tools/flow.mk
 include syn/synth.mk
+include formal/formal.mk
 
 SEED ?= 1
 JOBS ?= $(shell nproc)
