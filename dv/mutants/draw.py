@@ -17,7 +17,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 UNITS = ["ctl", "fetch", "cond", "gram", "chol", "solve", "comb", "tpd", "demap", "wr"]
-COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "result"]
 
 # Fixed fault operators, tried in this order on the drawn line.
 OPERATORS = [
@@ -138,14 +138,14 @@ def main():
         unit = units[entry]
         rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": path, "line": number,
                      "class": kind, "old": text.strip(), "new": new.strip(),
-                     "test": UNIT_TEST.get(unit, TOP_TEST)})
+                     "test": UNIT_TEST.get(unit, TOP_TEST), "result": "not run"})
         next_id += 1
 
     with open(TABLE, "w") as handle:
         handle.write("# Deliberate test bugs: one-line faults applied to a copy of the RTL, never to the product.\n")
         handle.write("\t".join(COLUMNS) + "\n")
         for row in rows:
-            handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
+            handle.write("\t".join(row.get(column, "not run") for column in COLUMNS) + "\n")
     print(f"{len(drawn)} rows added, {len(rows)} in the table")
     return 0
 
