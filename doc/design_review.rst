@@ -4,9 +4,9 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each row below is a fault they showed with a concrete case,
 the fix that went into the plan, and the test or run that covers it. A second reading of
-the fixed plan found the cases in the second table. A test named here that does not exist
-yet is marked "not written yet", and its status is tracked in :doc:`testplan` and
-:doc:`known_issues`.
+the fixed plan found the cases in the second table. Test names are those of ``dv/tests.list``;
+proof names are those of ``formal/README.rst``. A check that does not exist yet is marked
+"not written yet" and is also listed in :doc:`known_issues`.
 
 First review
 ------------
@@ -27,7 +27,7 @@ First review
      - critical
      - The combiner applies the whole exponent with saturation; everything after it is on
        the constellation's absolute scale.
-     - ``top_exp_spread`` (not written yet)
+     - ``top_exp_spread``, bit-exact against the integer model
    * - O2
      - Updates at symbols 2 and 11 with a half-slot allocation on symbols 0 to 6: the
        unused update is released at once and the combiner reads the next PRB's W, or
@@ -35,49 +35,52 @@ First review
      - major
      - The PRB command carries a used-update mask; only used updates are produced,
        numbered and released, in order, after their last use.
-     - ``top_mu_mix`` (not written yet); commit-ordering proof (not written yet)
+     - ``top_mu_mix``; proofs ``comb_commit`` and ``solve_commit``
    * - O3
      - Identical channel columns at 30 dB: the guard raises the loading but
        mu = 1 - s2 [A^-1]kk reports 20 dB where the true SINR is 0 dB.
      - major
      - mu and SINR come from the full A^-1 and the loading applied to each layer.
-     - W path testbench, identical-columns case (not written yet)
+     - ``top_identical_columns`` (SINR within 0.3 dB of the double model with the
+       applied loading, no confident LLR where the double model erases); guard reruns in
+       ``wpath_unit_prod``
    * - O4
      - A 12-layer allocation on symbols 0 to 6 and a 4-layer one on 0 to 13 share a PRB;
        a burst on symbol 9 is compared with the power of all 16 layers and missed.
      - minor
      - Expected power counts only the layers with data on the symbol.
-     - ``top_fault_scenario`` (not written yet)
+     - ``top_fault_scenario``, ``top_burst_high_snr``
    * - L1
      - A deadline abort while the W path is frozen with two sets committed: dropped
        symbols never release their set and the next slot hangs or reads a stale W.
      - critical
      - Abort never drops a header or W set; issued PRBs flow on as erased and each header
        carries its W sequence number.
-     - ``top_abort`` (not written yet); abort-to-idle and commit-ordering proofs (not
-       written yet)
+     - ``top_abort``, ``top_abort_bank_reuse``, ``top_abort_exact``; proofs ``ctl_abort``,
+       ``ctl_release`` and ``comb_commit``
    * - L2
      - Identical columns: the guard replaces layer 1 by identity and layer 0 reports
        48 dB while its estimate carries the other UE at full power.
      - critical
      - A failing layer stays in A; the last pass uses a loading proven to clear the floor,
        and the layer's own LLRs are zeroed and flagged.
-     - W path testbench, identical columns and fewer live antennas than layers (not
-       written yet)
+     - ``top_identical_columns``, ``top_few_antennas``; dropped-layer flags in
+       ``wpath_unit_prod``
    * - L3
      - SLVERR on one PRB of a 2-PRB DFT-s-OFDM allocation: mu_avg keeps the valid mu and
        every LLR is confident at a true SINR near 0 dB.
      - major
      - An erased PRB enters the store as zeros and the average as mu = 0; a burst on any
        PRB of a data symbol de-weights the whole chunk.
-     - ``top_tpd_errors`` (not written yet)
+     - ``tpd_unit_small`` (erased PRBs and bursts inside an allocation); a top-level
+       case with a read error inside a DFT-s-OFDM allocation is not written yet
    * - L4
      - A descriptor with 24 well-formed allocations and update symbols (7, 7) or (11, 2)
        is refused whole and the decoder reads stale LLRs.
      - major
      - Only an unreadable descriptor or too many allocations writes nothing; any other
        header fault zero-fills every well-formed allocation for its full count.
-     - ``top_hdr_fault``
+     - ``top_hdr_fault``, ``top_bad_header``
    * - L5
      - A block reset with a write burst half sent and 20 reads outstanding: the
        interconnect gives the next burst's beats to the old one and stale R beats land as
@@ -85,43 +88,36 @@ First review
      - critical
      - ``rst_n`` resets the interfaces and the memory side with the block; a soft reset
        finishes accepted write bursts and drains every R and B before clearing.
-     - ``top_soft_reset``, ``top_hard_reset`` (not written yet)
+     - ``top_soft_reset_mid``, ``top_hard_reset_mid``, ``top_exact_resets``
    * - B1
      - A 40-cycle Cholesky pass cannot be built from 16 pivots of about 13 cycles each,
        which undersized the W latency, look-ahead and H~ buffer.
      - critical
      - Pass latency at most 224 cycles with interleaved matrices for a 128-cycle interval,
        W latency at most 640, an 8-set H~ buffer and 1,280-beat rings.
-     - W path testbench interval and latency (not written yet); ``top_full_load`` (not
-       written yet); synthesis timing of cm_chol (not run yet)
+     - ``wpath_unit_small`` and ``wpath_unit_prod`` (interval 85 and latency 551 cycles
+       at full size); ``top_full_load``; ``make synth`` (``cm_chol`` misses by 15 ps, see
+       :doc:`known_issues`)
    * - B2
      - An abort with 40% of the LLRs unissued blocks the next slot for 26,000 cycles of
        zero-fill and the aborts cascade.
      - major
      - Zero-fill runs in the background from a captured context, the bank is released at
        once, and zero-fill gets at least one write beat in four.
-     - ``top_abort`` followed by a full slot (not written yet)
+     - ``top_abort_partial`` and ``top_abort_exact`` (aborted slot beside clean slots);
+       zero-fill share in ``wr_unit_prod``
    * - B3
      - Two readers on each sample ring cost about 3,500 cycles a slot.
      - major
      - Clip counts are taken as beats land and power is summed on the combine path, so
        each ring has one write and one read.
-     - ``top_full_load`` cycle count (not written yet); ring port assertions in the fetch
-       checker
+     - ``top_full_load`` (178,243 cycles); ring assertions in the fetch checker
    * - B4
      - Update symbols 1 and 2 leave fewer than two symbols on one side, and the combiner
        waits up to about 64 cycles per PRB.
      - minor
      - Accepted; usual DMRS positions give several symbols on each side.
-     - ``top_mu_mix`` with update symbols 1 and 2, measured time (not written yet)
-
-Second review
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 5 35 8 30 22
-
+     - ``top_mu_mix`` with update symbols 1 and 2
    * - Id
      - Failing case
      - Severity
@@ -134,14 +130,15 @@ Second review
      - major
      - cm_comb passes each PRB's error variance v = mu^2/SINR with mu; cm_tpd forms
        SINR = mu_avg^2 / (avg(v + mu^2) - mu_avg^2), with v = mu = 0 for erased PRBs.
-     - ``top_tpd_guard`` (not written yet)
+     - ``tpd_unit_small`` checks the chunk SINR and LLR scaling with the error variance;
+       a top-level co-located case is not written yet
    * - R2
      - A masked antenna stuck at full scale sets the common sample exponent and adds
        enough power to flag every PRB-symbol as a burst.
      - major
      - Samples of masked antennas are forced to zero before exponent alignment and the
        power sum.
-     - ``top_stuck_antenna`` (not written yet)
+     - ``top_stuck_antenna``
    * - R3
      - An abort releases the table bank while erased PRBs are still in the pipeline; a
        third queued descriptor is validated into the bank and the erased PRBs read its
@@ -149,8 +146,7 @@ Second review
      - critical
      - The bank is released only after the writer has captured its context, has retired
        every issued PRB, and the deprecoder holds nothing of the bank.
-     - ``top_abort_queued`` (not written yet); bank-release assertion in the control
-       checker
+     - ``top_abort_bank_reuse``; proofs ``ctl_release`` and ``ctl_own``
    * - R4
      - At 30 dB SNR with 16 layers of 256QAM a 20 dB burst raises the total power by only
        10%, which the power check cannot separate from data variation.
@@ -158,11 +154,11 @@ Second review
      - A second check in the demapper compares the mean squared distance to the nearest
        constellation point with the value predicted from the SINR, and either check flags
        the burst.
-     - ``top_burst_high_snr`` (not written yet)
+     - ``top_burst_high_snr``
    * - R5
      - An allocation listing the same layer twice passes validation and either hangs the
        writer or writes duplicated LLRs.
      - major
      - A layer index repeated in an allocation's own list rejects it (reason 17); it is
        zero-filled for its full count.
-     - ``top_layer_repeat`` (not written yet)
+     - ``top_rejected`` (reason 17)

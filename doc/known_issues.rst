@@ -1,0 +1,87 @@
+Known issues
+============
+
+This list holds every missed target, failing or unwritten check, feature not yet built
+and weakness found by a probe or by reasoning, one line and a reason each. No test in
+``dv/tests.list`` is marked ``xfail`` at present.
+
+Missed targets
+--------------
+
+* DFT-s-OFDM tail. A 270-PRB, 13-symbol allocation has its last output item 33,357
+  cycles after its last store write, against 16,000 (``tpd_unit_prod``). Each radix lane
+  does one butterfly leg per cycle instead of one butterfly, and readout gives four REs
+  per cycle instead of eight.
+* DFT-s-OFDM store writes share the lanes' write port while a transform runs, so the
+  combiner's ``comb_t`` stream slows to about one RE per 15 cycles and stalls the
+  combiner in slots with several transform-precoded allocations.
+* Synthesis timing. ``make synth`` synthesizes each unit alone at full size. Two paths
+  miss 2,500 ps at the slow corner: a multiplier stage in ``cm_chol`` (-15 ps) and the
+  report path from ``cm_solve`` into the writer's report sums (-9 ps at unit level,
+  -102 ps in a whole-design run at the small size, where the report data leaves
+  ``cm_solve`` without a register). See ``syn/README.rst``.
+* Whole-design synthesis at full size does not fit in the machine's 24 GB; only
+  unit-by-unit figures exist.
+* ``cm_chol`` (``lbuf``, ``ent_a``) and ``cm_solve`` (``lmat``, ``inverse_q``) hold
+  register arrays over 4,096 bits outside the RAM wrappers, because they are read on
+  many ports at once. Synthesis refuses them at the flow's memory limit unless the limit
+  is raised, and ``cm_solve`` alone is 3.2 million cells.
+* Mutation testing. Nine of the thirty deliberate faults survive every test that was run
+  on them (M15, M16, M17, M19, M20, M22, M24, M27, M29 in ``dv/mutants/mutants.tsv``).
+  Most change the reset value or default of a register that may be written before it is
+  read, and are candidates for an equivalence proof; M15 (a throttle bound in the
+  combiner), M22 (a writer candidate default) and M27 (the DFT-s-OFDM chunk drop reset)
+  need new tests. ``make mutants`` reports them as known survivors.
+
+Sign-off steps not yet run
+--------------------------
+
+* ``make pnr`` is not written. No layout, routed timing, equivalence check of a routed
+  netlist or gate-level run from an unknown state exists.
+* ``make coverage`` measures line and branch coverage under Verilator (``cov/README.rst``);
+  its figures are not yet at the 90% target where the table there says so.
+* Formal proofs: the bound from ``ctl_abort`` to ``wr_done`` with a write channel ready
+  one cycle in N, chunk address uniqueness across allocations, and H~ buffer ownership
+  are not proved (``formal/README.rst``).
+* The full ten-slot production run (``gen_case.py back_to_back_prod``) takes about 11
+  minutes and is not in the regression. It passed once with every byte exact in
+  1,750,717 cycles against 1,900,000. The regression runs three production slots.
+
+Tests not written yet
+---------------------
+
+* A top-level case with a read error inside a DFT-s-OFDM allocation (design-review row
+  L3) and one with a DFT-s-OFDM layer beside a co-located UE (row R1). Both rules are
+  checked in the deprecoder bench only.
+* A top-level case with a 1-PRB and a 270-PRB DFT-s-OFDM allocation beside 16-layer
+  MU-MIMO, from the requirements' corner cases.
+
+Weaknesses found by reasoning or by probes
+------------------------------------------
+
+* Identical channel columns never trip the Cholesky pivot guard at the top level,
+  because every pivot is at least its loading. The guard's reruns and dropped-layer flag
+  are exercised only in the W path bench.
+* SINR is reported in UQ16.16 and saturates at 48.2 dB, which one layer can reach at
+  30 dB input SNR with 64 antennas. No measured case hits it.
+* Dead antennas still count in the column norms and column exponents of their PRB,
+  because the dead mask is known only after the first pass over the estimate.
+* The demapper's distance-check flag is carried per PRB-symbol as an OR over layers, so
+  every allocation on that PRB-symbol counts it.
+* The chunk demapper of the DFT-s-OFDM path reports the distance check but cannot
+  de-weight the chunk, because its LLRs have already left.
+* A Cholesky guard rerun costs about 200 cycles and holds back the sets behind it.
+* A PRB's estimate head waits for its sample reads, so the W path runs ahead of the
+  combiner only as far as the sample rings reach (about 3.7 full-load PRBs).
+* A soft reset waits for every outstanding read; a subordinate that never answers keeps
+  the block in soft reset until ``rst_n``.
+* The writer's unit bench stalls after its first data item when built with Verilator,
+  although it passes in the project simulator. The cause is not known.
+* The writer's per-slot contexts are about 73% of its gates (table copies and report
+  sums in flops).
+* Design-review finding B4 is accepted: update symbols 1 and 2 make the combiner wait on
+  W, measured in ``top_mu_mix``.
+* The fetch unit bench cannot reach four faults planted in a copy of its RTL during
+  bring-up: a last beat and a timeout on one tracker in the same cycle, a shortened
+  clip-count wait, abort handling after ``ctl_abort`` falls, and one term of the skip
+  condition.
