@@ -80,8 +80,8 @@ mutants. The tools and their versions are listed in [tools/README.rst](tools/REA
 | Three back-to-back production slots of 64 PRBs | 133,627 cycles | 126,364 cycles | `make test` (`top_back_to_back_prod_short`) |
 | W path interval per channel update, full size | 128 cycles | 85 cycles | `make test` (`wpath_unit_prod`) |
 | W latency, H~ to W committed, empty pipeline, full size | 640 cycles | 551 cycles | `make test` (`wpath_unit_prod`) |
-| Per-layer SINR against double-precision MMSE, -5 to 30 dB, condition up to 30 dB | 0.3 dB | 0.136 dB worst (30 dB, full size) | `make test` (`model_tests`) |
-| Uncoded BER against double-precision max-log where BER > 1e-3 | 5% | 1.54% worst | `make test` (`model_tests`) |
+| Per-layer SINR against double-precision MMSE, -5 to 30 dB, condition up to 30 dB | 0.3 dB | within the bound at every tested point, both sizes | `make test` (`model_tests`) |
+| Uncoded BER against double-precision max-log where BER > 1e-3 | 5% | within the bound at -5 to 15 dB, QPSK to 64QAM | `make test` (`model_tests`) |
 | DFT-s-OFDM tail, 270 PRBs, 13 symbols | 16,000 cycles | 33,357 cycles (missed) | `make test` (`tpd_unit_prod`) |
 | Synthesis at 2,500 ps, slow corner, per unit | no negative slack | two units miss by 15 ps and 9 ps | `make synth` |
 
