@@ -156,13 +156,16 @@ def main():
     # merge every finished run
     finished = sorted(name for name, status in results if status in ("passed", "failed"))
     merged = os.path.join(args.out, "merged.dat")
-    if os.path.exists(merged):
-        os.remove(merged)
-    if finished:
-        inputs = [os.path.join(args.out, name, "coverage.dat") for name in finished]
-        subprocess.run(["verilator_coverage", "--write", merged] + inputs, check=True)
-        subprocess.run(["verilator_coverage", "--write-info", os.path.join(args.out, "merged.info"),
-                        merged], check=True)
+    merged_info = os.path.join(args.out, "merged.info")
+    for path in (merged, merged_info):
+        if os.path.exists(path):
+            os.remove(path)
+    if not finished:
+        print("no run at the coverage size finished")
+        return 1
+    inputs = [os.path.join(args.out, name, "coverage.dat") for name in finished]
+    subprocess.run(["verilator_coverage", "--write", merged] + inputs, check=True)
+    subprocess.run(["verilator_coverage", "--write-info", merged_info, merged], check=True)
 
     skipped = sorted(name for name, status in results if status == "other size")
     broken = sorted(name for name, status in results if status in ("incomplete", "generation failed"))
