@@ -44,9 +44,16 @@ module cm_formal_comb_sva (
   wire [15:0] read_ahead = sol_commit_count - read_seq;
   wire [15:0] read_held = read_seq - comb_release_count;
 
+  // Counters jump back at a soft reset, so checks that look back skip the cycle after it.
+  reg clear_late_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) clear_late_q <= 1'b0;
+    else clear_late_q <= ctl_clear;
+  end
+
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n || ctl_clear);
+  default disable iff (!rst_n || ctl_clear || clear_late_q);
 
   a_read_committed :
   assert property (exp_accept || data_accept |-> read_ahead != 16'd0 && !read_ahead[15]);
@@ -87,9 +94,16 @@ module cm_formal_solve_sva #(
 
   wire [15:0] in_use = sol_commit_count - comb_release_count;
 
+  // Counters jump back at a soft reset, so checks that look back skip the cycle after it.
+  reg clear_late_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) clear_late_q <= 1'b0;
+    else clear_late_q <= ctl_clear;
+  end
+
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n || ctl_clear);
+  default disable iff (!rst_n || ctl_clear || clear_late_q);
 
   // The last column may be written in the commit cycle.
   a_commit_after_columns :
@@ -272,9 +286,16 @@ module cm_formal_chunk_sva (
     end
   end
 
+  // Counters jump back at a soft reset, so checks that look back skip the cycle after it.
+  reg clear_late_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) clear_late_q <= 1'b0;
+    else clear_late_q <= ctl_clear;
+  end
+
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n || ctl_clear);
+  default disable iff (!rst_n || ctl_clear || clear_late_q);
 
   a_chunk_not_aborted :
   assert property (ev_chunk_valid |-> !ctl_abort[job_bank]);

@@ -15,7 +15,8 @@ module cm_tpd_sva (
 
     input wire        in_req,
     input wire        in_ack,
-    input wire [11:0] in_addr,
+    input wire [ 1:0] in_bank,
+    input wire [ 9:0] in_row,
     input wire [ 3:0] in_lane,
     input wire        wr_en,
     input wire        rd_en,
@@ -56,7 +57,7 @@ module cm_tpd_sva (
       tpd_x_data
   ));
   write_request_held :
-  assert property (in_req && !in_ack |=> in_req && $stable(in_addr) && $stable(in_lane));
+  assert property (in_req && !in_ack |=> in_req && $stable(in_bank) && $stable(in_row) && $stable(in_lane));
 
   // NOTHING TAKEN IN RESET OR IN THE CLEAR CYCLE
   ready_low_in_reset :
@@ -133,7 +134,8 @@ bind cm_tpd cm_tpd_sva u_cm_tpd_sva (
     .tpd_bank_busy (tpd_bank_busy),
     .in_req        (in_req),
     .in_ack        (in_ack),
-    .in_addr       (in_addr),
+    .in_bank       (in_bank),
+    .in_row        (in_row),
     .in_lane       (in_lane),
     .wr_en         (wr_en),
     .rd_en         (rd_en),
