@@ -154,9 +154,11 @@ def run_slot(inputs, result, noise_override=None, deweight=None, known_mask=None
                 j = lay.data_symbols(alloc.bitmap).index(symbol)
                 columns = [layer_list.index(layer) for layer in alloc.layers[:alloc.nu]]
                 if alloc.tp:
+                    mu, sinr = filt["mu"][columns[0]], filt["sinr"][columns[0]]
+                    gone = cmd.prb in inputs.erased
                     tp_store.setdefault(index, {})[(j, cmd.prb)] = (
-                        np.zeros(12) if cmd.prb in inputs.erased else z[:, columns[0]],
-                        0.0 if cmd.prb in inputs.erased else filt["mu"][columns[0]], update)
+                        np.zeros(12) if gone else z[:, columns[0]], 0.0 if gone else mu,
+                        0.0 if gone else mu * mu / max(sinr, 1e-300))
                     continue
                 if cmd.prb in inputs.erased:
                     continue
@@ -177,15 +179,25 @@ def run_slot(inputs, result, noise_override=None, deweight=None, known_mask=None
         alloc = slot.allocs[index]
         size = 12 * alloc.nprb
         for j, symbol in enumerate(lay.data_symbols(alloc.bitmap)):
-            z = np.concatenate([chunks[(j, p)][0] for p in range(alloc.p0, alloc.p0 + alloc.nprb)])
-            mu_avg = np.mean([chunks[(j, p)][1] for p in range(alloc.p0, alloc.p0 + alloc.nprb)])
-            x = np.fft.ifft(z) * np.sqrt(size) / max(mu_avg, 1e-300)
-            sinr = mu_avg / (1 - mu_avg) if mu_avg < 1 else np.inf
+            prbs = range(alloc.p0, alloc.p0 + alloc.nprb)
+            z = np.concatenate([chunks[(j, p)][0] for p in prbs])
+            x = np.fft.ifft(z) * np.sqrt(size) / max(np.mean([chunks[(j, p)][1] for p in prbs]), 1e-300)
+            sinr = chunk_sinr([chunks[(j, p)][1] for p in prbs], [chunks[(j, p)][2] for p in prbs])
             llr = maxlog(x, sinr, alloc.mod, np.arange(size)).reshape(-1)
             start = j * lay.chunk_bytes(alloc)
             soft[index][start:start + llr.size] = llr
             llrs[index][start:start + llr.size] = llr_bytes(llr)
     return llrs, soft, stats
+
+
+def chunk_sinr(mu, var):
+    """SINR after the IDFT from per-PRB gain and error variance, erased PRBs as zeros."""
+    mu, var = np.asarray(mu, float), np.asarray(var, float)
+    mu_avg = mu.mean()
+    den = np.mean(var + mu * mu) - mu_avg * mu_avg
+    if mu_avg == 0:
+        return 0.0
+    return mu_avg * mu_avg / den if den > 0 else np.inf
 
 
 def ber(soft, bits):

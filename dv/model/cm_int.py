@@ -4,6 +4,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 import cm_layout as lay
+import cm_tpd_model as tpd
 
 # ROUNDING AND SATURATION
 def rnd(z, n):
@@ -583,17 +584,17 @@ def clip_mask(front, prb, sym_map, clip_thresh, antennas):
     return counts >= clip_thresh
 
 
-def run_slot(inputs, result, burst_thresh=0x2000, evm_thresh=0x4000, keep=None):
-    """Bit-exact LLR bytes of every CP-OFDM allocation and the report statistics.
+def run_slot(inputs, result, burst_thresh=0x2000, evm_thresh=0x4000, keep=None, tp_keep=None):
+    """Bit-exact LLR bytes of every admitted allocation and the report statistics.
 
-    Transform-precoded allocations get their biased estimates and mu per PRB in tp_store,
-    because the IDFT has no integer section yet.
+    tp_store holds the deprecoder's input per transform-precoded allocation and (j, prb),
+    and tp_results its chunks.
     """
     params, slot = inputs.params, inputs.slot
     cfg = inputs.cfg
     na, nl = params.antennas, params.layers
     health = np.array([(inputs.health >> a) & 1 for a in range(na)], bool)
-    llrs, stats, tp_store, prb_flags = {}, {}, {}, {}
+    llrs, stats, tp_store, prb_flags, tp_fired = {}, {}, {}, {}, {}
     for index, alloc in lay.active_allocs(slot, result):
         llrs[index] = np.zeros(lay.llr_count(alloc), np.int64)
         stats[index] = AllocStats(alloc.nu)
@@ -666,15 +667,18 @@ def run_slot(inputs, result, burst_thresh=0x2000, evm_thresh=0x4000, keep=None):
                 j = lay.data_symbols(alloc.bitmap).index(symbol)
                 st = stats[index]
                 qm = lay.QM[alloc.mod]
+                if burst:
+                    st.power += 1
                 if alloc.tp:
                     layer = alloc.layers[0]
-                    tp_store.setdefault(index, {})[(j, cmd.prb)] = (
-                        x[:, layer], 0 if sym_erased else wset.mu[layer], burst)
+                    tp_store.setdefault(index, {})[(j, cmd.prb)] = tpd.PrbInput(
+                        x[:, layer], 0 if sym_erased else wset.mu[layer], 0 if sym_erased else wset.var[layer],
+                        burst, sym_erased)
+                    if symbol_distance:
+                        tp_fired.setdefault(index, set()).add((j, cmd.prb))
                     continue
                 start = lay.chunk_address(alloc, j, cmd.prb) - alloc.llr_base
                 chunk = np.zeros((12, alloc.nu, qm), np.int64)
-                if burst:
-                    st.power += 1
                 if symbol_distance:
                     st.distance += 1
                 for position, layer in enumerate(alloc.layers[:alloc.nu]):
@@ -688,8 +692,25 @@ def run_slot(inputs, result, burst_thresh=0x2000, evm_thresh=0x4000, keep=None):
                     st.sat[position] += int(saturated.sum())
                 flat = chunk.reshape(-1)
                 llrs[index][start:start + flat.size] = flat
+    # deprecoder and chunk demapper
+    tp_results = {}
+    for index, prb_inputs in tp_store.items():
+        alloc = slot.allocs[index]
+        out = tpd.deprecode(alloc, slot, prb_inputs, evm_thresh)
+        tp_results[index] = out
+        llrs[index][:] = out.llr
+        st = stats[index]
+        st.sat[0] += out.saturated
+        st.zero[0] += out.forced_zero
+        fired = tp_fired.get(index, set())
+        for chunk in out.chunks:
+            if chunk.distance:
+                fired |= {(chunk.j, p) for p in range(alloc.p0, alloc.p0 + alloc.nprb)}
+        st.distance += len(fired)
     if keep is not None:
         keep.extend(sets)
+    if tp_keep is not None:
+        tp_keep.update(tp_results)
     return llrs, stats, tp_store, prb_flags
 
 

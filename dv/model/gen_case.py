@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 import argparse
-import math
 import os
 import sys
 
@@ -70,23 +69,8 @@ class Case:
         if length:
             self.expect.append(f"E Z {addr:x} {length}")
 
-    def tolerant(self, addr, values, run=32):
-        """Signed LLR bytes from the double model, in runs that share one tolerance."""
-        values = np.asarray(values, np.int64)
-        for start in range(0, len(values), run):
-            part = values[start:start + run]
-            data = bytes(int(v) & 0xFF for v in part)
-            self.expect.append(f"E T {addr + start:x} {llr_tolerance(part)} {data.hex()}")
-
     def text(self):
         return "\n".join(self.lines + self.host + ["H END"] + self.expect) + "\n"
-
-
-def llr_tolerance(values):
-    # The double model leaves out the fixed-point steps. A byte of the block may differ by
-    # the SINR error (0.3 dB is 7 %, so 12 % leaves room for the LLR multiplier) and by two
-    # or three LSB from x quantization and output rounding, which a small run keeps local.
-    return 3 + math.ceil(0.12 * int(np.max(np.abs(values), initial=0)))
 
 
 # SLOT PLACEMENT
@@ -151,7 +135,6 @@ def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
 
     commands = lay.prb_schedule(slot, result, wseq_base) if not result.refused else []
     front = estimates = inputs = None
-    llrs = {}
     prb_flags = {}
     floored_prbs = set()
     if commands and not result.header_fault:
@@ -169,9 +152,8 @@ def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
                     if np.any(est.floored(cfg_regs["noise_floor"])):
                         floored_prbs.add((update, cmd.prb))
         inputs = flt.SlotInputs(params, slot, front, estimates, plan.health, cfg_regs, plan.erased)
-        llrs, _, _ = flt.run_slot(inputs, result)
-        int_llrs, stats, tp_store, prb_flags = ci.run_slot(inputs, result, cfg_regs["burst_thresh"],
-                                                           cfg_regs["evm_thresh"])
+        int_llrs, stats, _, prb_flags = ci.run_slot(inputs, result, cfg_regs["burst_thresh"],
+                                                    cfg_regs["evm_thresh"])
 
     # expected LLRs and zero ranges
     erased_total = 0
@@ -204,9 +186,9 @@ def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
             if alloc.tp:
                 start = lay.chunk_address(alloc, j)
                 size = lay.chunk_bytes(alloc)
-                deweighted = any(tp_store[index][(j, p)][2] for p in prbs)
-                if plan.check_llr and not erased_here and not deweighted:
-                    case.tolerant(start, llrs[index][start - alloc.llr_base:start - alloc.llr_base + size])
+                if plan.check_llr:
+                    case.exact(start, [int(v) & 0xFF for v in
+                                       int_llrs[index][start - alloc.llr_base:start - alloc.llr_base + size]])
                 continue
             for p in prbs:
                 start = lay.chunk_address(alloc, j, p)
@@ -228,16 +210,10 @@ def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
                 lay.RF_DIST_BURST if st.distance else 0)
             forced = sum(st.zero)
             words = lay.report_header_words(slot.slot_id, index, res.reason, flags, res.count, forced)
-            if alloc.tp:
-                # the IDFT path has no integer section yet, so only layout fields are exact
-                case.exact(alloc.report_addr, lay.pack_words(words[:1]))
-                case.exact(alloc.report_addr + 0x08, lay.pack_words(words[2:3]))
-                case.exact(alloc.report_addr + 0x14, lay.pack_words((len(erased_here), 0)))
-            else:
-                words += (st.power, len(erased_here), 0, st.distance)
-                case.exact(alloc.report_addr, lay.pack_words(words))
-                sinr, mu = st.report_fields()
-                case.exact(alloc.report_addr + 0x20, lay.pack_words(sinr + mu + st.sat + st.zero))
+            words += (st.power, len(erased_here), 0, st.distance)
+            case.exact(alloc.report_addr, lay.pack_words(words))
+            sinr, mu = st.report_fields()
+            case.exact(alloc.report_addr + 0x20, lay.pack_words(sinr + mu + st.sat + st.zero))
             case.exact(alloc.report_addr + 0x60, lay.pack_words((plan.health, plan.health >> 32, clip, clip >> 32,
                                                                  dead, dead >> 32, nfloor, nfloor >> 32)))
     erased_total = len({cmd.prb for cmd in commands} & plan.erased)
