@@ -19,7 +19,11 @@ module cm_chol_stage #(
   localparam integer START = ch_col_start(LAYERS, K);
   localparam integer START_NEXT = ch_col_start(LAYERS, K + 1);
   localparam integer LEAD = START_NEXT / 2 - START / 2;
-  localparam integer PRE = (LEAD >= CH_RECIP_LEAD) ? 0 : CH_RECIP_LEAD - LEAD;
+  localparam integer DEPTH = 8;  // head of the stream to the output register
+  localparam integer Y_AT = 4;  // head to the product with the reciprocal
+  localparam integer RECIP_CYCLES = 7;  // pivot at the input to its reciprocal
+  localparam integer NEED = RECIP_CYCLES - Y_AT;
+  localparam integer PRE = (LEAD >= NEED) ? 0 : NEED - LEAD;
   localparam [31:0] K32 = K;
   localparam [CH_IDX_W-1:0] KI = K32[CH_IDX_W-1:0];
   localparam signed [31:0] PIVOT_MIN = CH_PIVOT_MIN;
@@ -154,8 +158,6 @@ module cm_chol_stage #(
   endfunction
 
   // OPERANDS
-  reg [PAIR_W-1:0] c1_pair;
-  reg [1:0] c1_trail;
   reg [63:0] c1_a[0:1];
   reg [63:0] c1_b[0:1];
 
@@ -168,17 +170,18 @@ module cm_chol_stage #(
     end
   end
 
-  // P = a conj(b), two cycles
-  wire [83:0] c5_t[0:1][0:1];
-  wire [64:0] c3_p[0:1][0:1];
+  // P = a conj(b), three cycles
+  wire [83:0] c6_t[0:1][0:1];
+  wire [64:0] c4_p[0:1][0:1];
 
   genvar gs;
   generate
     for (gs = 0; gs < 2; gs = gs + 1) begin : g_slot
       cm_chol_dot #(
-          .W  (32),
-          .SUB(0),
-          .P_W(65)
+          .W    (32),
+          .SUB  (0),
+          .P_W  (65),
+          .SPLIT(1)
       ) u_p_i (
           .clk(clk),
           .en (en),
@@ -186,13 +189,14 @@ module cm_chol_stage #(
           .b0 (c1_b[gs][31:0]),
           .a1 (c1_a[gs][63:32]),
           .b1 (c1_b[gs][63:32]),
-          .p  (c3_p[gs][0])
+          .p  (c4_p[gs][0])
       );
 
       cm_chol_dot #(
-          .W  (32),
-          .SUB(1),
-          .P_W(65)
+          .W    (32),
+          .SUB  (1),
+          .P_W  (65),
+          .SPLIT(1)
       ) u_p_q (
           .clk(clk),
           .en (en),
@@ -200,7 +204,7 @@ module cm_chol_stage #(
           .b0 (c1_b[gs][31:0]),
           .a1 (c1_a[gs][31:0]),
           .b1 (c1_b[gs][63:32]),
-          .p  (c3_p[gs][1])
+          .p  (c4_p[gs][1])
       );
 
       // T = P y 2^-(17 + e), product in two cycles
@@ -213,9 +217,9 @@ module cm_chol_stage #(
       ) u_t_i (
           .clk(clk),
           .en (en),
-          .a  (c3_p[gs][0]),
+          .a  (c4_p[gs][0]),
           .b  (y_use),
-          .p  (c5_t[gs][0])
+          .p  (c6_t[gs][0])
       );
 
       cm_chol_mul #(
@@ -227,29 +231,21 @@ module cm_chol_stage #(
       ) u_t_q (
           .clk(clk),
           .en (en),
-          .a  (c3_p[gs][1]),
+          .a  (c4_p[gs][1]),
           .b  (y_use),
-          .p  (c5_t[gs][1])
+          .p  (c6_t[gs][1])
       );
     end
   endgenerate
 
-  reg [PAIR_W-1:0] c2_pair;
-  reg [1:0] c2_trail;
-  reg [PAIR_W-1:0] c3_pair;
-  reg [1:0] c3_trail;
-  reg [5:0] c4_shift;
-  reg [PAIR_W-1:0] c4_pair;
-  reg [1:0] c4_trail;
+  reg [PAIR_W-1:0] pair_q[1:DEPTH];
+  reg [1:0] trail_q[1:DEPTH-1];
   reg [5:0] c5_shift;
-  reg [PAIR_W-1:0] c5_pair;
-  reg [1:0] c5_trail;
-  reg [31:0] c6_t[0:1][0:1];
-  reg [PAIR_W-1:0] c6_pair;
-  reg [1:0] c6_trail;
-  reg [PAIR_W-1:0] c7_pair;
+  reg [5:0] c6_shift;
+  reg [31:0] c7_t[0:1][0:1];
   integer s;
   integer c;
+  integer d;
 
   // rhu(v, n) = ((v >>> (n - 1)) + 1) >>> 1 for n >= 1
   function automatic [31:0] round_sat;
@@ -265,70 +261,44 @@ module cm_chol_stage #(
   always @(posedge clk) begin
     if (en) begin
       for (s = 0; s < 2; s = s + 1) begin
-        for (c = 0; c < 2; c = c + 1) c6_t[s][c] <= round_sat(c5_t[s][c], c5_shift);
+        for (c = 0; c < 2; c = c + 1) c7_t[s][c] <= round_sat(c6_t[s][c], c6_shift);
       end
-      c4_shift <= e_use + 6'd17;
-      c5_shift <= c4_shift;
+      c5_shift <= e_use + 6'd17;
+      c6_shift <= c5_shift;
     end
   end
 
   // UPDATE
-  wire [63:0] c6_d0 = c6_pair[CH_P_DATA_LO+:64];
-  wire [63:0] c6_d1 = c6_pair[CH_P_DATA_LO+64+:64];
-  wire signed [32:0] diff0_i = {c6_d0[31], c6_d0[31:0]} - {c6_t[0][0][31], c6_t[0][0]};
-  wire signed [32:0] diff0_q = {c6_d0[63], c6_d0[63:32]} - {c6_t[0][1][31], c6_t[0][1]};
-  wire signed [32:0] diff1_i = {c6_d1[31], c6_d1[31:0]} - {c6_t[1][0][31], c6_t[1][0]};
-  wire signed [32:0] diff1_q = {c6_d1[63], c6_d1[63:32]} - {c6_t[1][1][31], c6_t[1][1]};
-  wire [63:0] new0 = c6_trail[0] ? {sat33(diff0_q), sat33(diff0_i)} : c6_d0;
-  wire [63:0] new1 = c6_trail[1] ? {sat33(diff1_q), sat33(diff1_i)} : c6_d1;
+  wire [PAIR_W-1:0] c7_pair = pair_q[DEPTH-1];
+  wire [1:0] c7_trail = trail_q[DEPTH-1];
+  wire [63:0] c7_d0 = c7_pair[CH_P_DATA_LO+:64];
+  wire [63:0] c7_d1 = c7_pair[CH_P_DATA_LO+64+:64];
+  wire signed [32:0] diff0_i = {c7_d0[31], c7_d0[31:0]} - {c7_t[0][0][31], c7_t[0][0]};
+  wire signed [32:0] diff0_q = {c7_d0[63], c7_d0[63:32]} - {c7_t[0][1][31], c7_t[0][1]};
+  wire signed [32:0] diff1_i = {c7_d1[31], c7_d1[31:0]} - {c7_t[1][0][31], c7_t[1][0]};
+  wire signed [32:0] diff1_q = {c7_d1[63], c7_d1[63:32]} - {c7_t[1][1][31], c7_t[1][1]};
+  wire [63:0] new0 = c7_trail[0] ? {sat33(diff0_q), sat33(diff0_i)} : c7_d0;
+  wire [63:0] new1 = c7_trail[1] ? {sat33(diff1_q), sat33(diff1_i)} : c7_d1;
 
   // PIPELINE OF PAIRS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      c1_pair  <= {PAIR_W{1'b0}};
-      c2_pair  <= {PAIR_W{1'b0}};
-      c3_pair  <= {PAIR_W{1'b0}};
-      c4_pair  <= {PAIR_W{1'b0}};
-      c5_pair  <= {PAIR_W{1'b0}};
-      c6_pair  <= {PAIR_W{1'b0}};
-      c7_pair  <= {PAIR_W{1'b0}};
-      c1_trail <= 2'b00;
-      c2_trail <= 2'b00;
-      c3_trail <= 2'b00;
-      c4_trail <= 2'b00;
-      c5_trail <= 2'b00;
-      c6_trail <= 2'b00;
+      for (d = 1; d <= DEPTH; d = d + 1) pair_q[d] <= {PAIR_W{1'b0}};
+      for (d = 1; d < DEPTH; d = d + 1) trail_q[d] <= 2'b00;
     end else if (clear) begin
-      c1_pair  <= {PAIR_W{1'b0}};
-      c2_pair  <= {PAIR_W{1'b0}};
-      c3_pair  <= {PAIR_W{1'b0}};
-      c4_pair  <= {PAIR_W{1'b0}};
-      c5_pair  <= {PAIR_W{1'b0}};
-      c6_pair  <= {PAIR_W{1'b0}};
-      c7_pair  <= {PAIR_W{1'b0}};
-      c1_trail <= 2'b00;
-      c2_trail <= 2'b00;
-      c3_trail <= 2'b00;
-      c4_trail <= 2'b00;
-      c5_trail <= 2'b00;
-      c6_trail <= 2'b00;
+      for (d = 1; d <= DEPTH; d = d + 1) pair_q[d] <= {PAIR_W{1'b0}};
+      for (d = 1; d < DEPTH; d = d + 1) trail_q[d] <= 2'b00;
     end else if (en) begin
-      c1_pair  <= head_pair;
-      c2_pair  <= c1_pair;
-      c3_pair  <= c2_pair;
-      c4_pair  <= c3_pair;
-      c5_pair  <= c4_pair;
-      c6_pair  <= c5_pair;
-      c7_pair  <= {new1, new0, c6_pair[CH_P_DATA_LO-1:0]};
-      c1_trail <= {trail1, trail0};
-      c2_trail <= c1_trail;
-      c3_trail <= c2_trail;
-      c4_trail <= c3_trail;
-      c5_trail <= c4_trail;
-      c6_trail <= c5_trail;
+      pair_q[1]  <= head_pair;
+      trail_q[1] <= {trail1, trail0};
+      for (d = 2; d < DEPTH; d = d + 1) begin
+        pair_q[d]  <= pair_q[d-1];
+        trail_q[d] <= trail_q[d-1];
+      end
+      pair_q[DEPTH] <= {new1, new0, c7_pair[CH_P_DATA_LO-1:0]};
     end
   end
 
-  assign out_pair = c7_pair;
+  assign out_pair = pair_q[DEPTH];
 
 endmodule
