@@ -1,6 +1,7 @@
 // Bound checks of cm_solve: W commit protocol, write order, freeze, report handshake, cell ranges.
 /* verilator lint_off SYNCASYNCNET */
 module cm_solve_sva #(
+    parameter integer LAYERS = 16,
     parameter integer ANTENNAS = 64,
     parameter integer INFO_W = 135,
     parameter integer TAG_W = 36
@@ -21,6 +22,9 @@ module cm_solve_sva #(
     input wire sol_rpt_valid,
     input wire sol_rpt_ready,
     input wire [INFO_W-1:0] sol_rpt_info,
+    input wire [LAYERS*32-1:0] sol_rpt_sinr,
+    input wire [LAYERS*16-1:0] sol_rpt_mu,
+    input wire [LAYERS-1:0] sol_rpt_drop,
     input wire recip_valid,
     input wire [47:0] recip_den,
     input wire [31:0] recip_lambda,
@@ -112,6 +116,12 @@ module cm_solve_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || in_clear)
     sol_rpt_valid && !sol_rpt_ready |=> sol_rpt_valid && $stable(
       sol_rpt_info
+  ) && $stable(
+      sol_rpt_sinr
+  ) && $stable(
+      sol_rpt_mu
+  ) && $stable(
+      sol_rpt_drop
   ));
 
   // CELL INPUT RANGES
@@ -127,6 +137,7 @@ module cm_solve_sva #(
 endmodule
 
 bind cm_solve cm_solve_sva #(
+    .LAYERS  (LAYERS),
     .ANTENNAS(ANTENNAS)
 ) u_solve_sva (
     .clk               (clk),
@@ -145,6 +156,9 @@ bind cm_solve cm_solve_sva #(
     .sol_rpt_valid     (sol_rpt_valid),
     .sol_rpt_ready     (sol_rpt_ready),
     .sol_rpt_info      (sol_rpt_info),
+    .sol_rpt_sinr      (sol_rpt_sinr),
+    .sol_rpt_mu        (sol_rpt_mu),
+    .sol_rpt_drop      (sol_rpt_drop),
     .recip_valid       (u_scalar.valid_q[17]),
     .recip_den         (u_scalar.q17_den_x),
     .recip_lambda      (u_scalar.q17_lambda_x),

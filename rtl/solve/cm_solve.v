@@ -560,9 +560,14 @@ module cm_solve (
   reg o1_valid;
   reg o1_w;
   reg o1_last;
-  reg [SV_SLOT_W-1:0] o1_slot;
   reg [ANT_W-1:0] o1_ant;
   reg [NL*32-1:0] o1_data;
+  reg [CM_INFO_W-1:0] o1_info;
+  reg [NL-1:0] o1_drop;
+
+  // A slot keeps its record until its set commits, so the copies below stay current.
+  wire o0_erase = slot_erase[o0_slot];
+  wire [NL-1:0] o0_drop = o0_erase ? {NL{1'b0}} : slot_drop[o0_slot];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -582,8 +587,9 @@ module cm_solve (
 
   always @(posedge clk) begin
     if (adv) begin
-      o1_slot <= o0_slot;
-      o1_ant  <= o0_col[ANT_W-1:0];
+      o1_ant   <= o0_col[ANT_W-1:0];
+      o1_info  <= slot_info[o0_slot];
+      o1_drop  <= o0_drop;
       for (k = 0; k < NL; k = k + 1) begin
         o1_data[32*k+:32] <= {
           mantissa(o0_vec[64*k+32+:32], row_shift_q[k]), mantissa(o0_vec[64*k+:32], row_shift_q[k])
@@ -658,21 +664,35 @@ module cm_solve (
   );
 
   reg [CM_SC_W-1:0] scal_q[0:NL-1];
+  wire [CM_SC_W-1:0] scal_word = {
+    1'b0, scal_llrs, scal_llrm, scal_uexp, scal_unb, scal_sinr, scal_var, scal_mu, wexp_q[scal_out_layer]
+  };
 
   always @(posedge clk) begin
     if (adv && scal_valid) begin
-      scal_q[scal_out_layer] <= {
-        1'b0,
-        scal_llrs,
-        scal_llrm,
-        scal_uexp,
-        scal_unb,
-        scal_sinr,
-        scal_var,
-        scal_mu,
-        wexp_q[scal_out_layer]
-      };
+      scal_q[scal_out_layer] <= scal_word;
     end
+  end
+
+  // Scalars as the next commit writes them: zero for an erased set, with the drop flags.
+  // They are formed one cycle ahead so that the commit writes them straight from flops.
+  reg [NL*CM_SC_W-1:0] sc_next;
+  reg [NL*CM_SC_W-1:0] sc_data_q;
+
+  always @(*) begin
+    for (k = 0; k < NL; k = k + 1) begin
+      if (o0_erase) begin
+        sc_next[CM_SC_W*k+:CM_SC_W] = {CM_SC_W{1'b0}};
+      end else if (scal_valid && (scal_out_layer == k[SV_IDX_W-1:0])) begin
+        sc_next[CM_SC_W*k+:CM_SC_W] = {o0_drop[k], scal_word[CM_SC_W-2:0]};
+      end else begin
+        sc_next[CM_SC_W*k+:CM_SC_W] = {o0_drop[k], scal_q[k][CM_SC_W-2:0]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (adv) sc_data_q <= sc_next;
   end
 
   // W WRITES AND COMMIT
@@ -680,23 +700,17 @@ module cm_solve (
   wire [CM_SEQ_W-1:0] in_use = commit_q - comb_release_count;
   wire set_free = in_use < 2;
   wire rpt_in_ready;
-  wire o1_erase = slot_erase[o1_slot];
-  wire [CM_INFO_W-1:0] o1_info = slot_info[o1_slot];
-  wire [NL-1:0] o1_drop = o1_erase ? {NL{1'b0}} : slot_drop[o1_slot];
 
   assign adv = !(o1_valid && !set_free) && !(o1_last && !rpt_in_ready);
 
   wire commit = adv && o1_last;
-  reg [NL*CM_SC_W-1:0] sc_data;
   reg [NL*CM_SINR_W-1:0] rpt_sinr;
   reg [NL*CM_MU_W-1:0] rpt_mu;
 
   always @(*) begin
     for (k = 0; k < NL; k = k + 1) begin
-      sc_data[CM_SC_W*k+:CM_SC_W] = o1_erase ? {CM_SC_W{1'b0}} :
-          {o1_drop[k], scal_q[k][CM_SC_W-2:0]};
-      rpt_sinr[32*k+:32] = o1_erase ? 32'd0 : scal_q[k][CM_SC_SINR+:32];
-      rpt_mu[16*k+:16] = o1_erase ? 16'd0 : scal_q[k][CM_SC_MU+:16];
+      rpt_sinr[32*k+:32] = sc_data_q[CM_SC_W*k+CM_SC_SINR+:32];
+      rpt_mu[16*k+:16]   = sc_data_q[CM_SC_W*k+CM_SC_MU+:16];
     end
   end
 
@@ -721,29 +735,46 @@ module cm_solve (
   assign sol_w_sc_we = commit;
   assign sol_w_sc_set = commit_q[0];
   assign sol_w_sc_tag = o1_info[CM_INFO_TAG_LO+:CM_TAG_W];
-  assign sol_w_sc_data = sc_data;
+  assign sol_w_sc_data = sc_data_q;
   assign sol_commit_count = commit_q;
 
   // REPORTS
-  wire [RPT_W-1:0] rpt_out;
-  // verilator lint_off PINCONNECTEMPTY
-  cm_fifo #(
-      .WIDTH(RPT_W),
-      .DEPTH(2)
-  ) u_rpt (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .in_valid (commit),
-      .in_ready (rpt_in_ready),
-      .in_data  ({o1_drop, rpt_mu, rpt_sinr, o1_info}),
-      .out_valid(sol_rpt_valid),
-      .out_ready(sol_rpt_ready),
-      .out_data (rpt_out),
-      .count    ()
-  );
-  // verilator lint_on PINCONNECTEMPTY
+  // Two entries, the older one in the output register, so a report leaves the unit from flops
+  // and the writer's report sums get the whole cycle.
+  reg rpt_valid_q;
+  reg [RPT_W-1:0] rpt_out;
+  reg rpt_spare_valid_q;
+  reg [RPT_W-1:0] rpt_spare_q;
+  wire [RPT_W-1:0] rpt_in = {o1_drop, rpt_mu, rpt_sinr, o1_info};
+  wire rpt_out_free = !rpt_valid_q || sol_rpt_ready;
 
+  assign rpt_in_ready = !rpt_spare_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rpt_valid_q       <= 1'b0;
+      rpt_spare_valid_q <= 1'b0;
+    end else if (clear) begin
+      rpt_valid_q       <= 1'b0;
+      rpt_spare_valid_q <= 1'b0;
+    end else if (rpt_out_free) begin
+      rpt_valid_q       <= rpt_spare_valid_q || commit;
+      rpt_spare_valid_q <= 1'b0;
+    end else if (commit) begin
+      rpt_spare_valid_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rpt_out_free) begin
+      rpt_out <= rpt_spare_valid_q ? rpt_spare_q : rpt_in;
+    end
+    if (commit && !rpt_out_free) begin
+      rpt_spare_q <= rpt_in;
+    end
+  end
+
+  assign sol_rpt_valid = rpt_valid_q;
   assign sol_rpt_info = rpt_out[CM_INFO_W-1:0];
   assign sol_rpt_sinr = rpt_out[CM_INFO_W+:NL*CM_SINR_W];
   assign sol_rpt_mu   = rpt_out[CM_INFO_W+NL*CM_SINR_W+:NL*CM_MU_W];
