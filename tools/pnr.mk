@@ -1,0 +1,34 @@
+# Synthesis, layout and equivalence commands of make pnr (pnr/pnr.mk)
+
+PNR_ROUTER ?= $(shell command -v laypnr)
+PNR_CHECKER ?= eqcheck
+PNR_CHECK_WALL ?= 1800
+PNR_CHECK_THREADS ?= 3
+
+# Synthesis of one unit from the flow's variables, with the stages that guide the checker
+PNR_SYNTH_ARGS = YOSYS_EXE=gatesyn RUN_YOSYS_ARGS="--orfs" SYNTH_GATESYN_STAGES=$(1)/stages \
+  run-yosys
+PNR_REFERENCE_ARGS = YOSYS_EXE=gatesyn RUN_YOSYS_ARGS="--orfs -ref $(1)" run-yosys
+PNR_LAYOUT_ARGS = OPENROAD_EXE=$(PNR_ROUTER)
+
+# Job of the checker, printed by the shell: $(1) unit, $(2) libraries. The checker runs in
+# the unit's eq folder and takes its inputs from eq/in.
+PNR_CHECK_JOB = printf '%s\n' \
+  "input_paths:" \
+  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+  "  - ['in/net.v', 'in/ref.v.boxes']" \
+  "verilog_design1_top: '$(1)'" \
+  "verilog_design2_top: '$(1)'" \
+  "liberty_files: [$(subst ' ','$(pnr_comma) ',$(patsubst %,'%',$(2)))]" \
+  "mode: replace" \
+  "golden_x: free" \
+  "coarse_cells: true" \
+  "clock: ['clk']" \
+  "hints: ['in/stages']" \
+  "budget_wall_s: $(PNR_CHECK_WALL)" \
+  "threads: $(PNR_CHECK_THREADS)" \
+  "report_json: 'report.json'"
+
+pnr_comma := ,
+
+PNR_CHECK = $(PNR_CHECKER) --config job.yaml
