@@ -1,0 +1,40 @@
+# DESIGN
+export PLATFORM = asap7
+export DESIGN_NAME ?= cm_ctl
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+export VERILOG_FILES = $(CM_ROOT)/rtl/top/cm_top.v \
+  $(foreach list,$(wildcard $(CM_ROOT)/rtl/*/files.f), \
+    $(addprefix $(dir $(list)),$(filter %.v,$(file < $(list)))))
+export VERILOG_INCLUDE_DIRS = $(CM_ROOT)/rtl/include
+export VERILOG_TOP_PARAMS = $(subst =, ,$(PNR_PARAMS))
+export SDC_FILE = $(CM_ROOT)/pnr/cm_unit.sdc
+
+# The twiddle table of cm_tpd is a constant array of 36,864 bits and is built as logic.
+# The limit is raised to fit it and no more, so that any other large array is still refused.
+export SYNTH_MEMORY_MAX_BITS = 36864
+
+# MACROS
+PNR_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+  fakeram7_256x32 fakeram7_128x64 fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export TNS_END_PERCENT = 100
+
+# Reset recovery and removal are timed from clock tree synthesis on, once placement has
+# buffered the reset nets.
+export PRE_CTS_TCL = $(CM_ROOT)/pnr/time_resets.tcl
+
+export NUM_CORES ?= 3

@@ -1,0 +1,100 @@
+# Layout of every unit: synthesis, place and route, figures, equivalence, one table.
+# Tool commands come from tools/pnr.mk.
+
+include $(CM_ROOT)/tools/pnr.mk
+
+PNR_BUILD ?= build/pnr
+PNR_THREADS ?= 3
+PNR_UNITS ?= cm_gram cm_fetch cm_demap cm_tpd cm_ctl cm_cond cm_chol cm_solve cm_comb cm_wr
+
+# SIZES
+# The small size is LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24. A unit that is still past
+# 40,000 cells there runs at 2 layers, the least even count. ANTENNAS is at its minimum of
+# 8 already, and ALLOCS sets only a register field, since the tables are sized by the
+# 24-allocation maximum.
+PNR_SIZE_cm_ctl ?= LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24
+PNR_SIZE_cm_fetch ?= LAYERS=4 ANTENNAS=8 PRBS=6
+PNR_SIZE_cm_cond ?= LAYERS=2 ANTENNAS=8
+PNR_SIZE_cm_gram ?= LAYERS=4 ANTENNAS=8
+PNR_SIZE_cm_chol ?= LAYERS=4
+PNR_SIZE_cm_solve ?= LAYERS=4 ANTENNAS=8
+PNR_SIZE_cm_comb ?= LAYERS=4 ANTENNAS=8
+PNR_SIZE_cm_tpd ?= LAYERS=4
+PNR_SIZE_cm_demap ?= LAYERS=4
+PNR_SIZE_cm_wr ?= LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24
+
+# Libraries of the equivalence check, the slow corner's as in synthesis
+PNR_PLATFORM = $(FLOW_HOME)/platforms/asap7
+PNR_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+  fakeram7_256x32 fakeram7_128x64 fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39
+PNR_CHECK_LIBS = $(sort $(wildcard $(PNR_PLATFORM)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)) \
+  $(patsubst %,$(PNR_PLATFORM)/lib/NLDM/%.lib,$(PNR_MACROS))
+
+PNR_WORK = $(CM_ROOT)/$(PNR_BUILD)/$(1)
+PNR_RESULTS = $(call PNR_WORK,$(1))/results/asap7/$(1)/base
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CM_ROOT)/pnr/config.mk WORK_HOME=$(call PNR_WORK,$(1)) DESIGN_NAME=$(1) \
+  PNR_PARAMS="$(PNR_SIZE_$(1))" NUM_CORES=$(PNR_THREADS)
+
+.PHONY: pnr pnr-flow
+.NOTPARALLEL: pnr
+
+pnr-flow:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point at the flow scripts"; exit 1; }
+	@test -n "$(PNR_ROUTER)" || { echo "the router is not installed"; exit 1; }
+
+# One unit: each step runs only if the one before it finished, and the row names the
+# first step that failed.
+pnr-cm_%: pnr-flow
+	@unit=cm_$*; work=$(call PNR_WORK,cm_$*); results=$(call PNR_RESULTS,cm_$*); \
+	rm -rf $$work; mkdir -p $$work/eq/in; \
+	echo "$$unit: synthesis"; \
+	$(call PNR_FLOW,cm_$*) $(call PNR_SYNTH_ARGS,$$work) > $$work/synth.log 2>&1 \
+	  && cp $(CM_ROOT)/pnr/cm_unit.sdc $$results/1_2_yosys.sdc || failed=synthesis; \
+	if [ -z "$$failed" ]; then \
+	  echo "$$unit: layout"; \
+	  $(call PNR_FLOW,cm_$*) $(PNR_LAYOUT_ARGS) -o $$results/1_2_yosys.v \
+	    -o $$results/1_2_yosys.sdc finish > $$work/layout.log 2>&1 || failed=layout; \
+	fi; \
+	if [ -z "$$failed" ]; then \
+	  $(call PNR_FLOW,cm_$*) $(PNR_LAYOUT_ARGS) RUN_SCRIPT=$(CM_ROOT)/pnr/report.tcl \
+	    PNR_REPORT=$$work/layout.tsv PNR_PATHS=$$work/paths.rpt run > $$work/report.log 2>&1 \
+	    && test "$$(wc -w < $$work/layout.tsv)" = 8 || failed=report; \
+	fi; \
+	check="not run"; \
+	if [ -z "$$failed" ]; then \
+	  echo "$$unit: equivalence"; \
+	  cp $$results/6_final.v $$work/eq/in/net.v && cp -r $$work/stages $$work/eq/in/stages \
+	    && $(call PNR_FLOW,cm_$*) $(call PNR_REFERENCE_ARGS,$$work/eq/in/ref.v) \
+	      > $$work/reference.log 2>&1 || check="no reference"; \
+	  if [ "$$check" = "not run" ]; then \
+	    cd $$work/eq && $(call PNR_CHECK_JOB,$$unit,$(PNR_CHECK_LIBS)) > job.yaml \
+	      && $(PNR_CHECK) > $$work/check.log 2>&1; code=$$?; cd $(CM_ROOT); \
+	    case $$code in 0) check=equal;; 1) check=different;; 2) check=undecided;; \
+	      *) check="refused ($$code)";; esac; \
+	  fi; \
+	fi; \
+	if [ -n "$$failed" ]; then \
+	  echo "$$unit failed at $$failed, see $$work"; \
+	  row="- - no - - - - -"; check="not run, $$failed failed"; \
+	else \
+	  read cells area unrouted drc figures < $$work/layout.tsv; \
+	  routed=yes; [ "$$unrouted" = 0 ] || routed="no,$$unrouted"; \
+	  row="$$cells $$area $$routed $$drc $$figures"; \
+	fi; \
+	printf "%s\t%s\t%s\t%s\n" "$$unit" "$(subst $() ,$(pnr_comma),$(PNR_SIZE_cm_$*))" \
+	  "$$(echo $$row | tr ' ' '\t')" "$$check" > $$work/row.tsv
+
+# Every unit, then the table. A unit misses where a route, a DRC, a slack or the proof
+# fails, and make pnr then ends in an error.
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@printf "unit\tsize\tcells\tarea_um2\trouted\tdrc\tsetup_wc_ps\thold_wc_ps\tsetup_bc_ps\thold_bc_ps\tequivalence\n" \
+	  > $(PNR_BUILD)/units.tsv; \
+	for unit in $(PNR_UNITS); do \
+	  cat $(PNR_BUILD)/$$unit/row.tsv >> $(PNR_BUILD)/units.tsv \
+	    || printf "%s\tno result\n" $$unit >> $(PNR_BUILD)/units.tsv; \
+	done; \
+	column -t -s "$$(printf '\t')" $(PNR_BUILD)/units.tsv; \
+	awk -F '\t' 'NR > 1 && ($$5 != "yes" || $$6 != "0" || $$7 < 0 || $$8 < 0 || $$9 < 0 || \
+	  $$10 < 0 || $$11 != "equal" || NF != 11) { miss = 1 } END { exit miss }' $(PNR_BUILD)/units.tsv \
+	  || { echo "make pnr: at least one unit misses"; exit 1; }
