@@ -1,0 +1,65 @@
+#!/usr/bin/env bash
+# Equivalence of a synthesized netlist with its RTL.
+# Usage: gates_equiv.sh FOLDER TOP NETLIST STAGES
+# The environment gives EQUIV_FILE_LIST, EQUIV_PARAMS, EQUIV_BOXES, EQUIV_LIBS,
+# EQUIV_THREADS and EQUIV_WALL_S. The exit code is that of eqcheck, so only 0 passes.
+set -euo pipefail
+
+folder=$1
+top=$2
+netlist=$3
+stages=$4
+
+# INPUTS
+# eqcheck refuses inputs in its working folder and paths through links, so the netlist
+# and the stages are copied one folder below it.
+rm -rf "$folder"
+mkdir -p "$folder/in"
+cp "$netlist" "$folder/in/net.v"
+cp -r "$stages" "$folder/in/stages"
+
+# REFERENCE
+params=()
+for param in $EQUIV_PARAMS; do
+  params+=(-G "$param")
+done
+boxes=()
+for box in $EQUIV_BOXES; do
+  boxes+=(--blackbox "$box")
+done
+gatesyn ref --top "$top" "${params[@]}" "${boxes[@]}" --hierarchical \
+  --threads "$EQUIV_THREADS" --findings "$folder/in/findings.txt" \
+  -o "$folder/in/ref.v" -f "$EQUIV_FILE_LIST" > "$folder/ref.log" 2>&1
+
+# An x of the RTL (a read past the end of an array, a default that is not given) may be
+# any value in the netlist, so the job takes x of the reference as don't care. The
+# findings list each such place.
+golden_x=free
+if grep -q -E '^(x|undriven|full_case|parallel_case)\b' "$folder/in/findings.txt"; then
+  golden_x=dont_care
+fi
+
+# JOB
+libs=""
+for lib in $EQUIV_LIBS; do
+  libs="$libs${libs:+, }'$lib'"
+done
+cat > "$folder/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$libs]
+mode: replace
+golden_x: $golden_x
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+threads: $EQUIV_THREADS
+budget_wall_s: $EQUIV_WALL_S
+report_json: 'report.json'
+JOB
+
+cd "$folder"
+eqcheck --config job.yaml > equiv.log 2>&1
