@@ -1,0 +1,107 @@
+# Gate-level checks of cm_top at the small size. Tool commands come from tools/gates.mk.
+include $(CM_ROOT)/tools/gates.mk
+
+GATE_BUILD ?= build/gates
+GATE_PARAMS ?= LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24
+GATE_THREADS ?= 3
+GATE_EQUIV_WALL_S ?= 3600
+
+# Every step reads the sources from one snapshot of the last commit, taken by
+# gatesim-synth, so that the netlist, the testbench and the reference agree while the
+# working tree moves on.
+GATE_SOURCE := $(abspath $(GATE_BUILD))/source
+GATE_NETLIST := $(abspath $(GATE_BUILD))/syn/cm_top.v
+GATE_STAGES := $(abspath $(GATE_BUILD))/syn/stages
+GATE_SIM_NETLIST := $(abspath $(GATE_BUILD))/sim/cm_top_netlist.v
+
+# Functional cell models of the platform. They exist for the TT corner only, and the
+# run has no timing, so they serve for the SS netlist.
+ASAP7_VERILOG_DIR ?= $(ASAP7_DIR)/verilog/stdcell
+GATE_CELL_MODELS := $(addprefix $(ASAP7_VERILOG_DIR)/asap7sc7p5t_, \
+  AO_RVT_TT_201020.v \
+  INVBUF_RVT_TT_201020.v \
+  OA_RVT_TT_201020.v \
+  SEQ_RVT_TT_220101.v \
+  SIMPLE_RVT_TT_201020.v)
+
+GATE_RUN_TESTS = GATE_NETLIST=$(GATE_SIM_NETLIST) python3 $(GATE_SOURCE)/dv/run_tests.py \
+  --list $(GATE_SOURCE)/dv/gate/tests.list --sim "$(GATE_SIM)" \
+  --sim-flags "$(GATE_SIM_FLAGS) $(addprefix -v ,$(GATE_CELL_MODELS))" \
+  --sim-seed "$(SIM_SEED)" --jobs 1 --work $(abspath $(GATE_BUILD))/tests --exact
+
+# Summary line of the known-value checker in a run log; a log without one fails
+GATE_XCHECK = awk '/^XCHECK [0-9]+ edges checked/ { found = 1; checked = $$2; unknown = $$5 } \
+  END { if (!found) { print "no known-value summary in " FILENAME; exit 1 } \
+        printf "%d edges after reset checked, %d with an unknown control output\n", checked, unknown; \
+        exit !(checked > 0 && unknown == 0) }'
+
+.PHONY: gatesim gatesim-synth gatesim-test gatesim-xcheck gatesim-equiv gatesim-source-check
+
+# Every step runs, and the target fails if any of them fails
+gatesim:
+	@status=0; \
+	for step in gatesim-synth gatesim-test gatesim-xcheck gatesim-equiv; do \
+	  $(MAKE) --no-print-directory -f Makefile -f syn/gatesim.mk $$step || { \
+	    echo "FAIL $$step"; status=1; }; \
+	done; \
+	exit $$status
+
+# SYNTHESIS
+# The arrays of cm_chol and cm_solve that sit outside the RAM wrappers need the memory
+# limit raised, as at full size.
+gatesim-synth: SYN_PARAMS = $(GATE_PARAMS)
+gatesim-synth: SYN_THREADS = $(GATE_THREADS)
+gatesim-synth: SYN_MEMORY_MAX_BITS = 100000000
+
+gatesim-synth: synth-libs
+	@rm -rf $(GATE_SOURCE) $(GATE_BUILD)/syn $(GATE_BUILD)/sim
+	@mkdir -p $(GATE_SOURCE) $(GATE_BUILD)/syn
+	git archive HEAD rtl dv syn tools | tar -x -C $(GATE_SOURCE)
+	@git rev-parse HEAD > $(GATE_SOURCE)/commit
+	cd $(GATE_SOURCE) && $(SYN_ENV) CM_ROOT=$(GATE_SOURCE) SYNTH_TOP=cm_top \
+	  SYNTH_OUT=$(dir $(GATE_NETLIST)) SYNTH_STAGES=$(GATE_STAGES) \
+	  SYNTH_KEEP="$(SYN_KEEP)" SYNTH_UNITS="$(SYN_INSTANCES)" \
+	  $(GATE_SYNTH_RUN) > $(dir $(GATE_NETLIST))synth.log 2>&1 || { \
+	  tail -20 $(dir $(GATE_NETLIST))synth.log; exit 1; }
+	@echo "commit $$(cat $(GATE_SOURCE)/commit), slack by the layout estimate:" \
+	  "$$($(SYN_ESTIMATE) $(GATE_BUILD)/syn/synth.log) ps"
+	@column -t $(GATE_BUILD)/syn/units.tsv
+
+gatesim-source-check:
+	@test -f $(GATE_SOURCE)/commit || { echo "no source snapshot, run gatesim-synth"; exit 1; }
+	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST)"; exit 1; }
+
+# SIMULATION
+# The testbench instantiates cm_top with parameters, so the netlist's top is renamed
+# and cm_top comes from the parameterized wrapper in dv/gate.
+$(GATE_SIM_NETLIST): $(GATE_NETLIST)
+	@mkdir -p $(dir $@)
+	sed -e 's/^module cm_top\b/module cm_top_netlist/' $< > $@
+	@grep -q '^module cm_top_netlist\b' $@ || { echo "no module cm_top in $<"; exit 1; }
+
+gatesim-test gatesim-xcheck: gatesim-source-check $(GATE_SIM_NETLIST)
+	@for file in $(GATE_CELL_MODELS); do \
+	  test -f $$file || { echo "missing cell model $$file (is FLOW_HOME set?)"; exit 1; }; \
+	done
+
+gatesim-test:
+	$(GATE_RUN_TESTS) top_qpsk_one_gates
+	@echo "top_qpsk_one_gates: $$($(GATE_XCHECK) $(GATE_BUILD)/tests/top_qpsk_one_gates/run.log)"
+
+# The verdict rests on the checker alone; the test's own result is printed above it
+gatesim-xcheck:
+	-$(GATE_RUN_TESTS) top_hard_reset_regs_gates
+	@$(GATE_XCHECK) $(GATE_BUILD)/tests/top_hard_reset_regs_gates/run.log
+
+# EQUIVALENCE
+gatesim-equiv: gatesim-source-check synth-libs
+	@test -d $(GATE_STAGES) || { echo "no stages in $(GATE_STAGES)"; exit 1; }
+	CM_ROOT=$(GATE_SOURCE) EQUIV_FILE_LIST=$(GATE_SOURCE)/rtl/cm_top.f \
+	  EQUIV_PARAMS="$(GATE_PARAMS)" EQUIV_BOXES="$(SYN_MACROS)" \
+	  EQUIV_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" \
+	  EQUIV_THREADS=$(GATE_THREADS) EQUIV_WALL_S=$(GATE_EQUIV_WALL_S) \
+	  $(GATE_EQUIV_RUN) $(GATE_BUILD)/equiv cm_top $(GATE_NETLIST) $(GATE_STAGES) || { \
+	  status=$$?; tail -20 $(GATE_BUILD)/equiv/equiv.log 2>/dev/null \
+	    || tail -20 $(GATE_BUILD)/equiv/ref.log; \
+	  echo "equivalence of cm_top: exit $$status, not proved"; exit 1; }
+	@echo "equivalence of cm_top: proved"
