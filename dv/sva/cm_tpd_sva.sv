@@ -1,4 +1,4 @@
-// Bound checks of cm_tpd: handshakes, chunk framing, store port sharing and bank ownership.
+// Bound checks of cm_tpd: handshakes, chunk framing, store bank sharing and bank ownership.
 module cm_tpd_sva (
     input wire clk,
     input wire rst_n,
@@ -15,11 +15,13 @@ module cm_tpd_sva (
 
     input wire        in_req,
     input wire        in_ack,
-    input wire [ 1:0] in_bank,
-    input wire [ 9:0] in_row,
+    input wire [ 2:0] in_bank,
+    input wire [ 8:0] in_row,
     input wire [ 3:0] in_lane,
-    input wire        wr_en,
-    input wire        rd_en,
+    input wire [ 7:0] wr_en,
+    input wire [ 7:0] rd_en,
+    input wire [ 7:0] issue_banks,
+    input wire [ 2:0] legs,
     input wire        out_push,
     input wire        out_push_ready,
     input wire        issue_valid,
@@ -66,12 +68,18 @@ module cm_tpd_sva (
   assert property (@(posedge clk) disable iff (1'b0) !rst_n && $past(!rst_n) |-> !tpd_x_valid);
 
   // STORE PORTS AND OUTPUT QUEUE
-  one_store_writer :
-  assert property (in_ack |-> !wr_en);
+  one_writer_per_bank :
+  assert property (in_ack |-> !wr_en[in_bank]);
   ack_only_on_request :
   assert property (in_ack |-> in_req);
   transform_or_readout :
   assert property (!(issue_valid && readout_valid));
+
+  // Every leg of a butterfly reads and, eight cycles later, writes a bank of its own.
+  legs_in_own_banks :
+  assert property (issue_valid |-> $countones(issue_banks) == legs);
+  writes_in_own_banks :
+  assert property (|wr_en |-> $countones(wr_en) == legs);
   queue_never_full :
   assert property (out_push |-> out_push_ready);
 
@@ -114,7 +122,9 @@ module cm_tpd_sva (
   backpressure_cover :
   cover property (tpd_x_valid && !tpd_x_ready);
   read_cover :
-  cover property (rd_en && readout_valid);
+  cover property (|rd_en && readout_valid);
+  shared_write_cover :
+  cover property (in_ack && |wr_en);
   input_cover :
   cover property (comb_t_valid && comb_t_ready);
 
@@ -139,6 +149,8 @@ bind cm_tpd cm_tpd_sva u_cm_tpd_sva (
     .in_lane       (in_lane),
     .wr_en         (wr_en),
     .rd_en         (rd_en),
+    .issue_banks   (u_seq.iss_en),
+    .legs          (u_seq.legs),
     .out_push      (u_out.push),
     .out_push_ready(u_out.fifo_in_ready),
     .issue_valid   (u_seq.iss_valid),

@@ -4,13 +4,16 @@
 localparam integer CM_TPD_LANES = 13;  // one symbol memory and radix lane per data symbol
 localparam integer CM_TPD_DEPTH = 3276;  // REs per symbol memory
 localparam integer CM_TPD_ADDR_W = 12;
-localparam integer CM_TPD_BANKS = 4;  // quarters of every allocation, one per first-pass leg
-localparam integer CM_TPD_ROWS = 819;
-localparam integer CM_TPD_ROW_W = 10;
+localparam integer CM_TPD_BANKS = 8;  // one butterfly or one output item a cycle without conflict
+localparam integer CM_TPD_BANK_W = 3;
+localparam integer CM_TPD_ROWS = 410;
+localparam integer CM_TPD_ROW_W = 9;
+localparam integer CM_TPD_U_IDX_W = 10;  // t / 4 of an RE, below 3 N
 localparam integer CM_TPD_Z_W = 24;  // stored component, signed
 localparam integer CM_TPD_U_W = 30;  // butterfly output with two guard bits
 localparam integer CM_TPD_TW_W = 18;  // twiddle component, 2^16 is one
 localparam integer CM_TPD_J_W = 4;
+localparam integer CM_TPD_LEGS = 5;  // legs of the widest butterfly
 
 // PLAN WORD FROM cm_tpd_plan_rom
 localparam integer CM_TPD_PASSES = 7;
@@ -48,6 +51,11 @@ localparam integer CM_TPD_SM_W = 25;  // sum of mu over the PRBs
 localparam integer CM_TPD_SQ_W = 42;  // sum of v 2^16 + mu^2
 
 // PIPELINE
-// The write of leg q of a butterfly follows its read by radix + CM_TPD_WR_LAT cycles.
-localparam integer CM_TPD_WR_LAT = 9;
-localparam integer CM_TPD_TOK_DEPTH = 14;
+// The writes of a butterfly follow its reads by CM_TPD_WR_LAT cycles.
+localparam integer CM_TPD_WR_LAT = 8;
+
+// DIVISION BY A RADIX, x r^-1 2^14 exact below 3,240
+localparam [13:0] CM_TPD_INV2 = 14'd8192;
+localparam [13:0] CM_TPD_INV3 = 14'd5462;
+localparam [13:0] CM_TPD_INV4 = 14'd4096;
+localparam [13:0] CM_TPD_INV5 = 14'd3277;

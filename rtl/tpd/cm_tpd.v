@@ -58,15 +58,20 @@ module cm_tpd #(
   localparam integer NJ = CM_TPD_LANES;
   localparam integer ZW = CM_TPD_Z_W;
   localparam integer TW = CM_TPD_TW_W;
+  localparam integer NB = CM_TPD_BANKS;
+  localparam integer BW = CM_TPD_BANK_W;
 
-  // INPUT AND STORE WRITES
+  // INPUT
   wire engine_held;
-  wire in_req;
-  wire [CM_TPD_J_W-1:0] in_lane;
-  wire [1:0] in_bank;
-  wire [CM_TPD_ROW_W-1:0] in_row;
-  wire [2*ZW-1:0] in_data;
-  wire in_ack;
+  wire [1:0] store_busy;
+  wire re_valid;
+  wire re_ready;
+  wire re_tab;
+  wire [CM_TPD_J_W-1:0] re_lane;
+  wire [CM_TPD_ADDR_W-1:0] re_addr;
+  wire [CM_PRB_W-1:0] re_nprb;
+  wire [CM_TPD_ADDR_W-1:0] re_off;
+  wire [2*ZW-1:0] re_data;
   wire done_valid;
   wire [CM_ALLOC_IDX_W-1:0] done_alloc;
   wire owner_bank;
@@ -96,12 +101,15 @@ module cm_tpd #(
       .comb_t_var   (comb_t_var),
       .comb_t_flags (comb_t_flags),
       .engine_held  (engine_held),
-      .in_req       (in_req),
-      .in_lane      (in_lane),
-      .in_bank      (in_bank),
-      .in_row       (in_row),
-      .in_data      (in_data),
-      .in_ack       (in_ack),
+      .store_busy   (store_busy),
+      .re_valid     (re_valid),
+      .re_ready     (re_ready),
+      .re_tab       (re_tab),
+      .re_lane      (re_lane),
+      .re_addr      (re_addr),
+      .re_nprb      (re_nprb),
+      .re_off       (re_off),
+      .re_data      (re_data),
       .done_valid   (done_valid),
       .done_alloc   (done_alloc),
       .owner_bank   (owner_bank),
@@ -113,27 +121,56 @@ module cm_tpd #(
       .sym_erased   (sym_erased)
   );
 
+  // STORE WRITES
+  wire in_req;
+  wire [CM_TPD_J_W-1:0] in_lane;
+  wire [BW-1:0] in_bank;
+  wire [CM_TPD_ROW_W-1:0] in_row;
+  wire [2*ZW-1:0] in_data;
+  wire in_ack;
+  wire store_fence;
+  wire store_fenced;
+
+  cm_tpd_addr u_addr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ctl_clear(ctl_clear),
+      .re_valid(re_valid),
+      .re_ready(re_ready),
+      .re_tab  (re_tab),
+      .re_lane (re_lane),
+      .re_addr (re_addr),
+      .re_nprb (re_nprb),
+      .re_off  (re_off),
+      .re_data (re_data),
+      .fence   (store_fence),
+      .fenced  (store_fenced),
+      .in_req  (in_req),
+      .in_lane (in_lane),
+      .in_bank (in_bank),
+      .in_row  (in_row),
+      .in_data (in_data),
+      .in_ack  (in_ack),
+      .busy    (store_busy)
+  );
+
   // SEQUENCER
   wire [1:0] engine_busy;
   wire [1:0] radix;
   wire [1:0] shift;
-  wire rd_en;
-  wire rd_all;
-  wire [1:0] rd_bank;
-  wire [CM_TPD_ROW_W-1:0] rd_row;
-  wire col_en;
-  wire [2:0] col_leg;
-  wire fire;
-  wire out_load;
-  wire [TW-1:0] tw_i;
-  wire [TW-1:0] tw_q;
-  wire wr_en;
-  wire [1:0] wr_bank;
-  wire [CM_TPD_ROW_W-1:0] wr_row;
+  wire [NB-1:0] rd_en;
+  wire [NB*CM_TPD_ROW_W-1:0] rd_row;
+  wire [CM_TPD_LEGS*BW-1:0] leg_bank;
+  wire [(CM_TPD_LEGS-1)*2*TW-1:0] tw;
+  wire [NB-1:0] wr_en;
+  wire [NB*CM_TPD_ROW_W-1:0] wr_row;
+  wire [NB*3-1:0] wr_leg;
   wire ro_valid;
   wire ro_head;
-  wire ro_last;
+  wire ro_half;
   wire [CM_TPD_J_W-1:0] ro_lane;
+  wire ro_swap;
+  wire [3:0] ro_rot;
   wire [16:0] ro_f;
   wire [3:0] ro_e;
   wire [CM_CHK_W-1:0] ro_chk;
@@ -141,50 +178,49 @@ module cm_tpd #(
   wire out_idle;
 
   cm_tpd_seq u_seq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ctl_clear  (ctl_clear),
-      .ctl_tab    (ctl_tab),
-      .ctl_abort  (ctl_abort),
-      .done_valid (done_valid),
-      .done_alloc (done_alloc),
-      .owner_bank (owner_bank),
-      .sum_mu     (sum_mu),
-      .sum_sq     (sum_sq),
-      .sym_burst  (sym_burst),
-      .sym_erased (sym_erased),
-      .engine_held(engine_held),
-      .engine_busy(engine_busy),
-      .in_req     (in_req),
-      .in_ack     (in_ack),
-      .radix      (radix),
-      .shift      (shift),
-      .rd_en      (rd_en),
-      .rd_all     (rd_all),
-      .rd_bank    (rd_bank),
-      .rd_row     (rd_row),
-      .col_en     (col_en),
-      .col_leg    (col_leg),
-      .fire       (fire),
-      .out_load   (out_load),
-      .tw_i       (tw_i),
-      .tw_q       (tw_q),
-      .wr_en      (wr_en),
-      .wr_bank    (wr_bank),
-      .wr_row     (wr_row),
-      .ro_valid   (ro_valid),
-      .ro_head    (ro_head),
-      .ro_last    (ro_last),
-      .ro_lane    (ro_lane),
-      .ro_f       (ro_f),
-      .ro_e       (ro_e),
-      .ro_chk     (ro_chk),
-      .out_room   (out_room),
-      .out_idle   (out_idle)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ctl_clear   (ctl_clear),
+      .ctl_tab     (ctl_tab),
+      .ctl_abort   (ctl_abort),
+      .done_valid  (done_valid),
+      .done_alloc  (done_alloc),
+      .owner_bank  (owner_bank),
+      .sum_mu      (sum_mu),
+      .sum_sq      (sum_sq),
+      .sym_burst   (sym_burst),
+      .sym_erased  (sym_erased),
+      .engine_held (engine_held),
+      .engine_busy (engine_busy),
+      .store_fence (store_fence),
+      .store_fenced(store_fenced),
+      .in_req      (in_req),
+      .in_bank     (in_bank),
+      .in_ack      (in_ack),
+      .radix       (radix),
+      .shift       (shift),
+      .rd_en       (rd_en),
+      .rd_row      (rd_row),
+      .leg_bank    (leg_bank),
+      .tw          (tw),
+      .wr_en       (wr_en),
+      .wr_row      (wr_row),
+      .wr_leg      (wr_leg),
+      .ro_valid    (ro_valid),
+      .ro_head     (ro_head),
+      .ro_half     (ro_half),
+      .ro_lane     (ro_lane),
+      .ro_swap     (ro_swap),
+      .ro_rot      (ro_rot),
+      .ro_f        (ro_f),
+      .ro_e        (ro_e),
+      .ro_chk      (ro_chk),
+      .out_room    (out_room),
+      .out_idle    (out_idle)
   );
 
   // LANES
-  wire [NJ*CM_TPD_BANKS*2*ZW-1:0] lane_data;
+  wire [NJ*NB*2*ZW-1:0] lane_data;
 
   genvar j;
   generate
@@ -194,19 +230,13 @@ module cm_tpd #(
           .radix   (radix),
           .shift   (shift),
           .rd_en   (rd_en),
-          .rd_all  (rd_all),
-          .rd_bank (rd_bank),
           .rd_row  (rd_row),
-          .rd_quad (lane_data[j*CM_TPD_BANKS*2*ZW+:CM_TPD_BANKS*2*ZW]),
-          .col_en  (col_en),
-          .col_leg (col_leg),
-          .fire    (fire),
-          .out_load(out_load),
-          .tw_i    (tw_i),
-          .tw_q    (tw_q),
+          .rd_data (lane_data[j*NB*2*ZW+:NB*2*ZW]),
+          .leg_bank(leg_bank),
+          .tw      (tw),
           .wr_en   (wr_en),
-          .wr_bank (wr_bank),
           .wr_row  (wr_row),
+          .wr_leg  (wr_leg),
           .in_we   (in_ack && (in_lane == j)),
           .in_bank (in_bank),
           .in_row  (in_row),
@@ -222,8 +252,10 @@ module cm_tpd #(
       .ctl_clear  (ctl_clear),
       .ro_valid   (ro_valid),
       .ro_head    (ro_head),
-      .ro_last    (ro_last),
+      .ro_half    (ro_half),
       .ro_lane    (ro_lane),
+      .ro_swap    (ro_swap),
+      .ro_rot     (ro_rot),
       .ro_f       (ro_f),
       .ro_e       (ro_e),
       .ro_chk     (ro_chk),

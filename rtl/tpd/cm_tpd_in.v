@@ -1,4 +1,4 @@
-// Deprecoder input: stores the combiner's transform-precoded estimates and sums the scalars.
+// Deprecoder input: takes the combiner's transform-precoded estimates and sums the scalars.
 module cm_tpd_in #(
     parameter integer LAYERS = 16
 ) (
@@ -18,12 +18,15 @@ module cm_tpd_in #(
     comb_t_var,
     comb_t_flags,
     engine_held,
-    in_req,
-    in_lane,
-    in_bank,
-    in_row,
-    in_data,
-    in_ack,
+    store_busy,
+    re_valid,
+    re_ready,
+    re_tab,
+    re_lane,
+    re_addr,
+    re_nprb,
+    re_off,
+    re_data,
     done_valid,
     done_alloc,
     owner_bank,
@@ -65,12 +68,15 @@ module cm_tpd_in #(
   input wire [LAYERS*CM_MU_W-1:0] comb_t_var;
   input wire [7:0] comb_t_flags;
   input wire engine_held;
-  output reg in_req;
-  output reg [CM_TPD_J_W-1:0] in_lane;
-  output wire [1:0] in_bank;
-  output wire [CM_TPD_ROW_W-1:0] in_row;
-  output reg [2*ZW-1:0] in_data;
-  input wire in_ack;
+  input wire [1:0] store_busy;
+  output reg re_valid;
+  input wire re_ready;
+  output reg re_tab;
+  output reg [CM_TPD_J_W-1:0] re_lane;
+  output reg [AW-1:0] re_addr;
+  output reg [CM_PRB_W-1:0] re_nprb;
+  output reg [AW-1:0] re_off;
+  output reg [2*ZW-1:0] re_data;
   output reg done_valid;
   output reg [CM_ALLOC_IDX_W-1:0] done_alloc;
   output reg owner_bank;
@@ -166,7 +172,7 @@ module cm_tpd_in #(
   wire [CM_PRB_W-1:0] rec_nprb = rec[CM_AR_NPRB_LO+:CM_PRB_W];
   wire [CM_SYMBOLS-1:0] rec_bitmap = rec[CM_AR_BITMAP_LO+:CM_SYMBOLS];
   wire [3:0] rec_nsym = rec[CM_AR_NSYM_LO+:4];
-  wire [AW-3:0] rec_off_row = rec[CM_AR_STOREOFF_LO+2+:AW-2];  // offsets are multiples of 12
+  wire [AW-1:0] rec_off = rec[CM_AR_STOREOFF_LO+:AW];
   wire [CM_PRB_W-1:0] rel_prb = cur_prb_q - rec_prb0;
 
   // data-symbol index of the item's symbol within the allocation
@@ -197,27 +203,9 @@ module cm_tpd_in #(
 
   wire [AW-1:0] rel_re = {rel_prb, 3'b000} + {1'b0, rel_prb, 2'b00} + {8'd0, it_sc_q};
 
-  // STORE BANK AND ROW
-  // RE a of an allocation of M = 12 N REs is in bank a / 3N, row store_off / 4 + a mod 3N.
-  reg [AW-1:0] in_addr;
-  reg [CM_TPD_ROW_W-1:0] in_quarter;  // 3 N
-  reg [CM_TPD_ROW_W-1:0] in_base;
-  wire [AW:0] quarter1 = {3'b000, in_quarter};
-  wire [AW:0] quarter2 = {2'b00, in_quarter, 1'b0};
-  wire [AW:0] quarter3 = quarter2 + quarter1;
-  wire [AW:0] addr_wide = {1'b0, in_addr};
-  wire [AW:0] quarter_sub = (addr_wide >= quarter3) ? quarter3 :
-      (addr_wide >= quarter2) ? quarter2 :
-      (addr_wide >= quarter1) ? quarter1 : {(AW + 1) {1'b0}};
-
-  assign in_bank = (addr_wide >= quarter3) ? 2'd3 : (addr_wide >= quarter2) ? 2'd2 :
-      (in_addr >= {2'b00, in_quarter}) ? 2'd1 : 2'd0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [AW:0] row_wide = addr_wide - quarter_sub + {3'd0, in_base};
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign in_row = row_wide[CM_TPD_ROW_W-1:0];
-  wire step_data = it_valid_q && !it_side_q && !cur_abort && (|it_mask_q) && (!in_req || in_ack);
-  wire step_side = it_valid_q && it_side_q && !cur_abort && (|it_mask_q) && !in_req;
+  wire step_data = it_valid_q && !it_side_q && !cur_abort && (|it_mask_q) &&
+      (!re_valid || re_ready);
+  wire step_side = it_valid_q && it_side_q && !cur_abort && (|it_mask_q) && !re_valid;
   wire last_step = ~|(it_mask_q & ~({{(LAYERS - 1) {1'b0}}, 1'b1} << pick));
 
   wire [31:0] pick_data = it_data_q[32*pick+:32];
@@ -236,21 +224,17 @@ module cm_tpd_in #(
       it_flags_q  <= 8'd0;
       it_sc_q     <= 4'd0;
       sc_q        <= 4'd0;
-      in_req      <= 1'b0;
-      in_lane     <= {CM_TPD_J_W{1'b0}};
-      in_addr     <= {AW{1'b0}};
-      in_quarter  <= {CM_TPD_ROW_W{1'b0}};
-      in_base     <= {CM_TPD_ROW_W{1'b0}};
+      re_valid    <= 1'b0;
     end else if (ctl_clear) begin
       cur_bank_q <= 1'b0;
       left_q     <= {COUNT_W{1'b0}};
       it_valid_q <= 1'b0;
       it_mask_q  <= {LAYERS{1'b0}};
       sc_q       <= 4'd0;
-      in_req     <= 1'b0;
+      re_valid   <= 1'b0;
     end else begin
-      if (in_ack) begin
-        in_req <= 1'b0;
+      if (re_ready) begin
+        re_valid <= 1'b0;
       end
 
       if (accept && is_head) begin
@@ -282,11 +266,7 @@ module cm_tpd_in #(
       end
 
       if (step_data) begin
-        in_req  <= 1'b1;
-        in_lane <= sym_j;
-        in_addr    <= rel_re;
-        in_quarter <= {rec_nprb[CM_TPD_ROW_W-2:0], 1'b0} + {1'b0, rec_nprb[CM_TPD_ROW_W-2:0]};
-        in_base    <= rec_off_row;
+        re_valid <= 1'b1;
       end
     end
   end
@@ -298,7 +278,12 @@ module cm_tpd_in #(
       it_var_q  <= comb_t_var;
     end
     if (step_data) begin
-      in_data <= {
+      re_tab  <= cur_bank_q;
+      re_lane <= sym_j;
+      re_addr <= rel_re;
+      re_nprb <= rec_nprb;
+      re_off  <= rec_off;
+      re_data <= {
         {(ZW - 16) {pick_data[31]}}, pick_data[31:16], {(ZW - 16) {pick_data[15]}}, pick_data[15:0]
       };
     end
@@ -442,10 +427,10 @@ module cm_tpd_in #(
   assign sym_erased = erased_q;
   assign open_any   = |open_q;
 
-  wire prb_busy = it_valid_q || in_req || s1_valid || s2_valid || (left_q != {COUNT_W{1'b0}});
+  wire prb_busy = it_valid_q || re_valid || s1_valid || s2_valid || (left_q != {COUNT_W{1'b0}});
   wire head_wait = comb_t_valid && is_head;
 
-  assign in_busy[0] = (prb_busy && !cur_bank_q) || (head_wait && !head_bank);
-  assign in_busy[1] = (prb_busy && cur_bank_q) || (head_wait && head_bank);
+  assign in_busy[0] = (prb_busy && !cur_bank_q) || (head_wait && !head_bank) || store_busy[0];
+  assign in_busy[1] = (prb_busy && cur_bank_q) || (head_wait && head_bank) || store_busy[1];
 
 endmodule

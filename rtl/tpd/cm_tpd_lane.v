@@ -1,22 +1,16 @@
-// One radix lane of the deprecoder: a symbol memory and its butterfly pipeline.
+// One radix lane of the deprecoder: a banked symbol memory and its butterfly pipeline.
 module cm_tpd_lane (
     clk,
     radix,
     shift,
     rd_en,
-    rd_all,
-    rd_bank,
     rd_row,
-    rd_quad,
-    col_en,
-    col_leg,
-    fire,
-    out_load,
-    tw_i,
-    tw_q,
+    rd_data,
+    leg_bank,
+    tw,
     wr_en,
-    wr_bank,
     wr_row,
+    wr_leg,
     in_we,
     in_bank,
     in_row,
@@ -32,6 +26,9 @@ module cm_tpd_lane (
   localparam integer UW = CM_TPD_U_W;
   localparam integer RW = CM_TPD_ROW_W;
   localparam integer TW = CM_TPD_TW_W;
+  localparam integer NB = CM_TPD_BANKS;
+  localparam integer BW = CM_TPD_BANK_W;
+  localparam integer NL = CM_TPD_LEGS;
   localparam integer PW = 27;  // butterfly sums
   localparam integer MW = PW + 18;  // constant products
   localparam integer XW = UW + TW;  // twiddle products
@@ -39,67 +36,45 @@ module cm_tpd_lane (
   input wire clk;
   input wire [1:0] radix;
   input wire [1:0] shift;
-  input wire rd_en;
-  input wire rd_all;
-  input wire [1:0] rd_bank;
-  input wire [RW-1:0] rd_row;
-  output wire [4*2*ZW-1:0] rd_quad;
-  input wire col_en;
-  input wire [2:0] col_leg;
-  input wire fire;
-  input wire out_load;
-  input wire [TW-1:0] tw_i;
-  input wire [TW-1:0] tw_q;
-  input wire wr_en;
-  input wire [1:0] wr_bank;
-  input wire [RW-1:0] wr_row;
+  input wire [NB-1:0] rd_en;
+  input wire [NB*RW-1:0] rd_row;
+  output wire [NB*2*ZW-1:0] rd_data;
+  input wire [NL*BW-1:0] leg_bank;
+  input wire [(NL-1)*2*TW-1:0] tw;
+  input wire [NB-1:0] wr_en;
+  input wire [NB*RW-1:0] wr_row;
+  input wire [NB*3-1:0] wr_leg;
   input wire in_we;
-  input wire [1:0] in_bank;
+  input wire [BW-1:0] in_bank;
   input wire [RW-1:0] in_row;
   input wire [2*ZW-1:0] in_data;
 
   // SYMBOL MEMORY
-  reg [2*ZW-1:0] wr_data;
-
-  // Four banks, one per quarter of every allocation, so the readout takes four samples a cycle.
-  wire [1:0] ram_wbank = wr_en ? wr_bank : in_bank;
-  wire [RW-1:0] ram_waddr = wr_en ? wr_row : in_row;
-  wire [2*ZW-1:0] ram_wdata = wr_en ? wr_data : in_data;
-  reg [1:0] rd_bank_q;
+  // A butterfly reads and writes each of its legs in its own bank, and a store write takes a
+  // bank that the butterflies leave free in that cycle.
+  reg [2*ZW-1:0] wr_data[0:NL-1];
 
   genvar b;
   generate
-    for (b = 0; b < CM_TPD_BANKS; b = b + 1) begin : g_bank
+    for (b = 0; b < NB; b = b + 1) begin : g_bank
+      wire [2:0] leg = wr_leg[b*3+:3];
+      wire store_here = in_we && (in_bank == b);
+
       cm_ram_2p #(
           .WIDTH (2 * ZW),
           .DEPTH (CM_TPD_ROWS),
           .ADDR_W(RW)
       ) u_store (
           .clk  (clk),
-          .we   ((wr_en || in_we) && (ram_wbank == b)),
-          .waddr(ram_waddr),
-          .wdata(ram_wdata),
-          .re   (rd_all || (rd_en && (rd_bank == b))),
-          .raddr(rd_row),
-          .rdata(rd_quad[b*2*ZW+:2*ZW])
+          .we   (wr_en[b] || store_here),
+          .waddr(wr_en[b] ? wr_row[b*RW+:RW] : in_row),
+          .wdata(wr_en[b] ? wr_data[leg] : in_data),
+          .re   (rd_en[b]),
+          .raddr(rd_row[b*RW+:RW]),
+          .rdata(rd_data[b*2*ZW+:2*ZW])
       );
     end
   endgenerate
-
-  always @(posedge clk) begin
-    rd_bank_q <= rd_bank;
-  end
-
-  wire [2*ZW-1:0] rd_data = rd_quad[rd_bank_q*2*ZW+:2*ZW];
-
-  // COLLECTOR
-  reg [2*ZW-1:0] col_q[0:4];
-
-  always @(posedge clk) begin
-    if (col_en) begin
-      col_q[col_leg] <= rd_data;
-    end
-  end
 
   // STAGE A: BUTTERFLY INPUTS
   reg signed [ZW-1:0] a_i[0:4];
@@ -107,11 +82,9 @@ module cm_tpd_lane (
   integer m;
 
   always @(posedge clk) begin
-    if (fire) begin
-      for (m = 0; m < 5; m = m + 1) begin
-        a_i[m] <= col_q[m][ZW-1:0];
-        a_q[m] <= col_q[m][2*ZW-1:ZW];
-      end
+    for (m = 0; m < NL; m = m + 1) begin
+      a_i[m] <= rd_data[leg_bank[m*BW+:BW]*2*ZW+:ZW];
+      a_q[m] <= rd_data[leg_bank[m*BW+:BW]*2*ZW+ZW+:ZW];
     end
   end
 
@@ -335,59 +308,69 @@ module cm_tpd_lane (
     endcase
   end
 
-  // OUTPUT SHIFT REGISTER
-  reg signed [UW-1:0] o_i[0:4];
-  reg signed [UW-1:0] o_q[0:4];
-
-  always @(posedge clk) begin
-    for (n = 0; n < 5; n = n + 1) begin
-      if (out_load) begin
-        o_i[n] <= u_i[n];
-        o_q[n] <= u_q[n];
-      end else if (n < 4) begin
-        o_i[n] <= o_i[n+1];
-        o_q[n] <= o_q[n+1];
-      end
-    end
-  end
-
   // TWIDDLE PRODUCTS
-  reg signed [XW-1:0] x_ii;
-  reg signed [XW-1:0] x_qq;
-  reg signed [XW-1:0] x_iq;
-  reg signed [XW-1:0] x_qi;
+  // Output 0 has the twiddle 2^16 exactly, so its product is a shift.
+  reg signed [XW-1:0] x_ii[1:4];
+  reg signed [XW-1:0] x_qq[1:4];
+  reg signed [XW-1:0] x_iq[1:4];
+  reg signed [XW-1:0] x_qi[1:4];
+  reg signed [UW-1:0] zero_i;
+  reg signed [UW-1:0] zero_q;
 
   always @(posedge clk) begin
-    x_ii <= o_i[0] * $signed(tw_i);
-    x_qq <= o_q[0] * $signed(tw_q);
-    x_iq <= o_i[0] * $signed(tw_q);
-    x_qi <= o_q[0] * $signed(tw_i);
+    for (n = 1; n < NL; n = n + 1) begin
+      x_ii[n] <= u_i[n] * $signed(tw[(n-1)*2*TW+:TW]);
+      x_qq[n] <= u_q[n] * $signed(tw[(n-1)*2*TW+TW+:TW]);
+      x_iq[n] <= u_i[n] * $signed(tw[(n-1)*2*TW+TW+:TW]);
+      x_qi[n] <= u_q[n] * $signed(tw[(n-1)*2*TW+:TW]);
+    end
+    zero_i <= u_i[0];
+    zero_q <= u_q[0];
   end
 
   // SCALE, ROUND AND SATURATE
+  function automatic [ZW-1:0] clip;
+    input signed [XW:0] value;
+    begin
+      if (value > $signed({{(XW - ZW + 2) {1'b0}}, {(ZW - 1) {1'b1}}})) begin
+        clip = {1'b0, {(ZW - 1) {1'b1}}};
+      end else if (value < -$signed({{(XW - ZW + 1) {1'b0}}, 1'b1, {(ZW - 1) {1'b0}}})) begin
+        clip = {1'b1, {(ZW - 1) {1'b0}}};
+      end else begin
+        clip = value[ZW-1:0];
+      end
+    end
+  endfunction
+
   function automatic [ZW-1:0] scale;
     input signed [XW-1:0] x;
     input signed [XW-1:0] y;
     input sub;
     input [1:0] s;
     reg signed [XW:0] total;
-    reg signed [XW:0] shifted;
     begin
-      total   = sub ? ({x[XW-1], x} - {y[XW-1], y}) : ({x[XW-1], x} + {y[XW-1], y});
-      total   = total + ({{XW{1'b0}}, 1'b1} <<< (5'd17 + {3'd0, s}));
-      shifted = total >>> (5'd18 + {3'd0, s});
-      if (shifted > $signed({{(XW - ZW + 2) {1'b0}}, {(ZW - 1) {1'b1}}})) begin
-        scale = {1'b0, {(ZW - 1) {1'b1}}};
-      end else if (shifted < -$signed({{(XW - ZW + 1) {1'b0}}, 1'b1, {(ZW - 1) {1'b0}}})) begin
-        scale = {1'b1, {(ZW - 1) {1'b0}}};
-      end else begin
-        scale = shifted[ZW-1:0];
-      end
+      total = sub ? ({x[XW-1], x} - {y[XW-1], y}) : ({x[XW-1], x} + {y[XW-1], y});
+      total = total + ({{XW{1'b0}}, 1'b1} <<< (5'd17 + {3'd0, s}));
+      scale = clip(total >>> (5'd18 + {3'd0, s}));
+    end
+  endfunction
+
+  function automatic [ZW-1:0] scale_one;
+    input signed [UW-1:0] x;
+    input [1:0] s;
+    reg signed [XW:0] total;
+    begin
+      total = {{(XW - UW + 1) {x[UW-1]}}, x};
+      total = total + ({{XW{1'b0}}, 1'b1} <<< (5'd1 + {3'd0, s}));
+      scale_one = clip(total >>> (5'd2 + {3'd0, s}));
     end
   endfunction
 
   always @(posedge clk) begin
-    wr_data <= {scale(x_iq, x_qi, 1'b0, shift), scale(x_ii, x_qq, 1'b1, shift)};
+    wr_data[0] <= {scale_one(zero_q, shift), scale_one(zero_i, shift)};
+    for (n = 1; n < NL; n = n + 1) begin
+      wr_data[n] <= {scale(x_iq[n], x_qi[n], 1'b0, shift), scale(x_ii[n], x_qq[n], 1'b1, shift)};
+    end
   end
 
 endmodule

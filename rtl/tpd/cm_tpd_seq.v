@@ -14,27 +14,26 @@ module cm_tpd_seq (
     sym_erased,
     engine_held,
     engine_busy,
+    store_fence,
+    store_fenced,
     in_req,
+    in_bank,
     in_ack,
     radix,
     shift,
     rd_en,
-    rd_all,
-    rd_bank,
     rd_row,
-    col_en,
-    col_leg,
-    fire,
-    out_load,
-    tw_i,
-    tw_q,
+    leg_bank,
+    tw,
     wr_en,
-    wr_bank,
     wr_row,
+    wr_leg,
     ro_valid,
     ro_head,
-    ro_last,
+    ro_half,
     ro_lane,
+    ro_swap,
+    ro_rot,
     ro_f,
     ro_e,
     ro_chk,
@@ -53,21 +52,28 @@ module cm_tpd_seq (
   localparam integer NJ = CM_TPD_LANES;
   localparam integer AW = CM_TPD_ADDR_W;
   localparam integer RW = CM_TPD_ROW_W;
+  localparam integer UW = CM_TPD_U_IDX_W;
   localparam integer TW = CM_TPD_TW_W;
-  localparam integer TD = CM_TPD_TOK_DEPTH;
+  localparam integer NB = CM_TPD_BANKS;
+  localparam integer BW = CM_TPD_BANK_W;
+  localparam integer NL = CM_TPD_LEGS;
+  localparam integer NP = CM_TPD_PASSES;
   localparam integer PSW = CM_TPD_PASS_W;
+  localparam integer TD = CM_TPD_WR_LAT - 1;  // token stages before the write registers
 
   localparam [3:0] S_IDLE = 4'd0;
   localparam [3:0] S_PLAN = 4'd1;
   localparam [3:0] S_PLAN_READ = 4'd2;
   localparam [3:0] S_SCAL0 = 4'd3;
   localparam [3:0] S_SCAL1 = 4'd4;
-  localparam [3:0] S_PASS_INIT = 4'd5;
-  localparam [3:0] S_PASS = 4'd6;
-  localparam [3:0] S_DRAIN = 4'd7;
-  localparam [3:0] S_RO_HEAD = 4'd8;
-  localparam [3:0] S_RO_DATA = 4'd9;
-  localparam [3:0] S_FINISH = 4'd10;
+  localparam [3:0] S_WEIGHTS = 4'd5;
+  localparam [3:0] S_PASS_INIT = 4'd6;
+  localparam [3:0] S_PASS_STEPS = 4'd7;
+  localparam [3:0] S_PASS = 4'd8;
+  localparam [3:0] S_DRAIN = 4'd9;
+  localparam [3:0] S_RO_HEAD = 4'd10;
+  localparam [3:0] S_RO_DATA = 4'd11;
+  localparam [3:0] S_FINISH = 4'd12;
 
   input wire clk;
   input wire rst_n;
@@ -83,27 +89,26 @@ module cm_tpd_seq (
   input wire [NALLOC*NJ-1:0] sym_erased;
   output wire engine_held;
   output wire [1:0] engine_busy;
+  output wire store_fence;
+  input wire store_fenced;
   input wire in_req;
+  input wire [BW-1:0] in_bank;
   output wire in_ack;
   output reg [1:0] radix;
   output reg [1:0] shift;
-  output wire rd_en;
-  output wire rd_all;
-  output wire [1:0] rd_bank;
-  output wire [RW-1:0] rd_row;
-  output wire col_en;
-  output wire [2:0] col_leg;
-  output wire fire;
-  output wire out_load;
-  output wire [TW-1:0] tw_i;
-  output wire [TW-1:0] tw_q;
-  output wire wr_en;
-  output wire [1:0] wr_bank;
-  output wire [RW-1:0] wr_row;
+  output wire [NB-1:0] rd_en;
+  output wire [NB*RW-1:0] rd_row;
+  output wire [NL*BW-1:0] leg_bank;
+  output wire [(NL-1)*2*TW-1:0] tw;
+  output reg [NB-1:0] wr_en;
+  output reg [NB*RW-1:0] wr_row;
+  output reg [NB*3-1:0] wr_leg;
   output reg ro_valid;
   output reg ro_head;
-  output reg ro_last;
+  output reg ro_half;
   output reg [CM_TPD_J_W-1:0] ro_lane;
+  output reg ro_swap;
+  output reg [3:0] ro_rot;
   output reg [16:0] ro_f;
   output reg [3:0] ro_e;
   output reg [CM_CHK_W-1:0] ro_chk;
@@ -119,8 +124,9 @@ module cm_tpd_seq (
   reg [2:0] pass_q;
   reg [3:0] j_q;
   reg [3:0] sym_q;
-  reg [AW-1:0] t_q;
+  reg [2:0] wait_q;
   reg bubble_q;
+  reg [1:0] stall_q;
 
   wire eng_abort = ctl_abort[eng_bank_q];
 
@@ -134,12 +140,10 @@ module cm_tpd_seq (
   wire [CM_SYMBOLS-1:0] rec_bitmap = rec[CM_AR_BITMAP_LO+:CM_SYMBOLS];
   wire [3:0] rec_nsym = rec[CM_AR_NSYM_LO+:4];
   wire [2:0] rec_mod = rec[CM_AR_MOD_LO+:3];
-  // Only the row part of the offset is used: offsets are multiples of 12.
+  // Offsets are multiples of 4, so bits 1:0 are not used.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [AW-1:0] rec_off = rec[CM_AR_STOREOFF_LO+:AW];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [RW-1:0] off_row = rec_off[AW-1:2];
-  wire [RW-1:0] quarter = {rec_nprb[RW-2:0], 1'b0} + {1'b0, rec_nprb[RW-2:0]};  // 3 N
 
   wire [7:0] slot_num = eng_tab[CM_SR_SLOTNUM_LO+:8];
   wire [1:0] slot_nupd = eng_tab[CM_SR_NUPD_LO+:2];
@@ -148,6 +152,7 @@ module cm_tpd_seq (
   // PENDING ALLOCATIONS
   reg [4:0] pick;
   integer pi;
+  integer di;
 
   always @* begin
     pick = 5'd0;
@@ -171,6 +176,16 @@ module cm_tpd_seq (
   wire [2:0] npass = plan_q[CM_TPD_PL_NPASS+:3];
   wire [11:0] plan_m = plan_q[CM_TPD_PL_M+:12];
   wire [PSW-1:0] pass_word = plan_q[pass_q*PSW+:PSW];
+  reg [1:0] code[0:NP-1];
+  reg [NP-1:0] used;
+  integer ci;
+
+  always @* begin
+    for (ci = 0; ci < NP; ci = ci + 1) begin
+      code[ci] = plan_q[ci*PSW+CM_TPD_PS_RADIX+:2];
+      used[ci] = (ci < npass);
+    end
+  end
 
   // SCALARS
   wire scal_busy;
@@ -220,29 +235,106 @@ module cm_tpd_seq (
     end
   end
 
+  // STORE LAYOUT OF THE ALLOCATION
+  // The digits q of an RE give its bank {B, L} and row, with t = q0 + 4 u the time index after
+  // the last pass: L = q0 + sum of (q >> 1) and B = xor of q[0] over the upper digits. Row
+  // u / 2 holds t / 8 in every bank. An allocation at an odd multiple of four keeps its last
+  // t / 4 group in the row below, with B flipped so that half rows of neighbours never meet.
+  reg [UW-1:0] last_u_q;
+  reg [RW-1:0] row_lo_q;
+  reg [RW-1:0] row_hi_q;
+  reg wrap_q;
+  reg flip_q;
+  reg last_parity;
+  integer wi;
+
+  always @* begin
+    last_parity = 1'b0;
+    for (wi = 1; wi < NP; wi = wi + 1) begin
+      if (used[wi] && !code[wi][0]) begin
+        last_parity = ~last_parity;
+      end
+    end
+  end
+
+  wire [10:0] nprb_three = {2'b00, rec_nprb} + {1'b0, rec_nprb, 1'b0};
+
+  always @(posedge clk) begin
+    last_u_q <= nprb_three[UW-1:0] - {{(UW - 1) {1'b0}}, 1'b1};
+    row_lo_q <= rec_off[AW-1:3];
+    row_hi_q <= rec_off[AW-1:3] + {{(RW - 1) {1'b0}}, rec_off[2]};
+    wrap_q   <= rec_off[2];
+    flip_q   <= rec_off[2] && !last_parity;
+  end
+
+  function automatic [UW-1:0] times_radix;
+    input [UW-1:0] value;
+    input [1:0] radix_code;
+    begin
+      case (radix_code)
+        CM_TPD_R2: times_radix = value << 1;
+        CM_TPD_R3: times_radix = (value << 1) + value;
+        CM_TPD_R4: times_radix = value << 2;
+        default:   times_radix = (value << 2) + value;
+      endcase
+    end
+  endfunction
+
+  function automatic [2:0] radix_of;
+    input [1:0] radix_code;
+    begin
+      radix_of = {1'b0, radix_code} + 3'd2;
+    end
+  endfunction
+
+  // Weight of digit k in u, the product of the radices of digits 1 .. k-1. The chain settles
+  // within NP cycles of the plan load, which S_WEIGHTS waits for.
+  reg [UW-1:0] weight_q[1:NP-1];
+  reg [UW-1:0] weight3_q[1:NP-1];
+
+  always @(posedge clk) begin
+    weight_q[1] <= {{(UW - 1) {1'b0}}, 1'b1};
+    for (wi = 2; wi < NP; wi = wi + 1) begin
+      weight_q[wi] <= times_radix(weight_q[wi-1], code[wi-1]);
+    end
+    for (wi = 1; wi < NP; wi = wi + 1) begin
+      weight3_q[wi] <= (weight_q[wi] << 1) + weight_q[wi];
+    end
+  end
+
+  function automatic [UW-1:0] digit_times;
+    input [2:0] digit;
+    input [UW-1:0] weight;
+    input [UW-1:0] weight3;
+    begin
+      case (digit)
+        3'd1: digit_times = weight;
+        3'd2: digit_times = weight << 1;
+        3'd3: digit_times = weight3;
+        3'd4: digit_times = weight << 2;
+        default: digit_times = {UW{1'b0}};
+      endcase
+    end
+  endfunction
+
   // PASS COUNTERS
   reg [AW-1:0] len_q;
   reg [AW-1:0] sub_q;
-  reg [9:0] d2_q;
-  reg [9:0] d3_q;
-  reg [6:0] d5_q;
-  reg [2:0] leg_q;
-  reg [AW-1:0] leg_addr_q;
-  reg [AW-1:0] bf_base_q;
+  reg [9:0] d2_q[1:NL-1];
+  reg [9:0] d3_q[1:NL-1];
+  reg [6:0] d5_q[1:NL-1];
   reg [AW-1:0] i0_q;
   reg [AW-1:0] blk_q;
-  reg [9:0] base_t2_q;
-  reg [9:0] base_t3_q;
-  reg [6:0] base_t5_q;
-  reg [9:0] leg_t2_q;
-  reg [9:0] leg_t3_q;
-  reg [6:0] leg_t5_q;
+  reg [9:0] t2_q[1:NL-1];
+  reg [9:0] t3_q[1:NL-1];
+  reg [6:0] t5_q[1:NL-1];
+  reg [2:0] dig_q[0:NP-1];
+  reg [UW-1:0] leg_u_q[0:NL-1];
+  reg first_pass_q;
 
-  wire [2:0] last_leg = {1'b0, radix} + 3'd1;
-  wire leg_end = (leg_q == last_leg);
   wire i0_end = (i0_q == sub_q - {{(AW - 1) {1'b0}}, 1'b1});
   wire [AW:0] blk_next = {1'b0, blk_q} + {1'b0, len_q};
-  wire pass_end = leg_end && i0_end && (blk_next == {1'b0, plan_m});
+  wire pass_end = i0_end && (blk_next == {1'b0, plan_m});
 
   function automatic [9:0] add_mod729;
     input [9:0] x;
@@ -264,203 +356,310 @@ module cm_tpd_seq (
     end
   endfunction
 
-  // A bubble is placed between butterflies for a waiting store write, so its slot reaches the
-  // write stage of the lanes with the same timing as the missing butterfly would have.
-  wire take_bubble = (leg_q == 3'd0) && in_req && !bubble_q;
+  // The digit counter runs over every digit but the pass digit, the last digit fastest, in the
+  // order of i0 within a block and of the blocks.
+  reg [NP-1:0] digit_full;
+  reg [NP-1:0] digit_step;
+  reg carry;
+
+  always @* begin
+    carry = 1'b1;
+    for (ci = NP - 1; ci >= 0; ci = ci - 1) begin
+      digit_full[ci] = !used[ci] || (ci == {29'd0, pass_q}) || (dig_q[ci] == radix_of(code[ci]) - 3'd1);
+      digit_step[ci] = carry && used[ci] && (ci != {29'd0, pass_q});
+      if (digit_step[ci] && !digit_full[ci]) begin
+        carry = 1'b0;
+      end
+    end
+  end
+
+  // A store write that has waited two cycles for its bank gets a butterfly slot left empty,
+  // which reaches the write stage with the same timing as the missing butterfly would have.
+  wire take_bubble = in_req && !in_ack && stall_q[1] && !bubble_q;
   wire issue = (st_q == S_PASS) && !eng_abort && !take_bubble;
 
-  // STORE BANK AND ROW
-  // RE a of the allocation is in bank a / 3N at row store_off / 4 + a mod 3N.
-  wire [AW:0] quarter1 = {3'b000, quarter};
-  wire [AW:0] quarter2 = {2'b00, quarter, 1'b0};
-  wire [AW:0] quarter3 = quarter2 + quarter1;
-  wire [AW:0] leg_wide = {1'b0, leg_addr_q};
-  wire [1:0] leg_bank = (leg_wide >= quarter3) ? 2'd3 : (leg_wide >= quarter2) ? 2'd2 :
-      (leg_wide >= quarter1) ? 2'd1 : 2'd0;
-  wire [AW:0] leg_sub = (leg_bank == 2'd3) ? quarter3 : (leg_bank == 2'd2) ? quarter2 :
-      (leg_bank == 2'd1) ? quarter1 : {(AW + 1) {1'b0}};
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [AW:0] leg_row = leg_wide - leg_sub + {3'd0, off_row};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // ADDRESS STAGE 1: DIGIT SNAPSHOT
+  reg x1_valid;
+  reg [2:0] x1_dig[0:NP-1];
+  reg [9:0] x1_t2[1:NL-1];
+  reg [9:0] x1_t3[1:NL-1];
+  reg [6:0] x1_t5[1:NL-1];
 
-  // ISSUE REGISTERS
+  // ADDRESS STAGE 2: PARTIAL SUMS OF u, L AND B
+  reg x2_valid;
+  reg [UW-1:0] x2_part[0:2];
+  reg [1:0] x2_low;
+  reg x2_high;
+  reg [9:0] x2_t2[1:NL-1];
+  reg [9:0] x2_t3[1:NL-1];
+  reg [6:0] x2_t5[1:NL-1];
+
+  // ADDRESS STAGE 3: BANK AND ROW OF EVERY LEG
+  reg x3_valid;
+  reg [UW-1:0] x3_u;
+  reg [1:0] x3_low;
+  reg x3_high;
+  reg [9:0] x3_t2[1:NL-1];
+  reg [9:0] x3_t3[1:NL-1];
+  reg [6:0] x3_t5[1:NL-1];
+
+  reg x4_valid;
+  reg [BW-1:0] x4_bank[0:NL-1];
+  reg [RW-1:0] x4_row[0:NL-1];
+  reg [9:0] x4_t2[1:NL-1];
+  reg [9:0] x4_t3[1:NL-1];
+  reg [6:0] x4_t5[1:NL-1];
+
+  // ISSUE: PER-BANK READS
   reg iss_valid;
-  reg [2:0] iss_leg;
-  reg iss_last;
-  reg [1:0] iss_bank;
-  reg [RW-1:0] iss_row;
-  reg [9:0] iss_t2;
-  reg [9:0] iss_t3;
-  reg [6:0] iss_t5;
+  reg [NB-1:0] iss_en;
+  reg [NB*RW-1:0] iss_row;
+  reg [NL*BW-1:0] iss_bank;
+  reg [NL*RW-1:0] iss_leg_row;
+  reg [9:0] iss_t2[1:NL-1];
+  reg [9:0] iss_t3[1:NL-1];
+  reg [6:0] iss_t5[1:NL-1];
+
+  wire [2:0] legs = {1'b0, radix} + 3'd2;
+  integer li;
+  integer bi;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      x1_valid  <= 1'b0;
+      x2_valid  <= 1'b0;
+      x3_valid  <= 1'b0;
+      x4_valid  <= 1'b0;
       iss_valid <= 1'b0;
     end else if (ctl_clear) begin
+      x1_valid  <= 1'b0;
+      x2_valid  <= 1'b0;
+      x3_valid  <= 1'b0;
+      x4_valid  <= 1'b0;
       iss_valid <= 1'b0;
     end else begin
-      iss_valid <= issue;
+      x1_valid  <= issue;
+      x2_valid  <= x1_valid;
+      x3_valid  <= x2_valid;
+      x4_valid  <= x3_valid;
+      iss_valid <= x4_valid;
+    end
+  end
+
+  reg [UW-1:0] term[1:NP-1];
+  reg [1:0] low_sum;
+  reg high_sum;
+  reg [UW-1:0] u_leg[0:NL-1];
+  reg [1:0] low_leg[0:NL-1];
+  reg high_leg[0:NL-1];
+
+  // u of the other digits, and their shares of L and B
+  always @* begin
+    low_sum  = x1_dig[0][1:0];
+    high_sum = flip_q;
+    for (li = 1; li < NP; li = li + 1) begin
+      term[li] = digit_times(x1_dig[li], weight_q[li], weight3_q[li]);
+      low_sum  = low_sum + x1_dig[li][2:1];
+      high_sum = high_sum ^ x1_dig[li][0];
+    end
+  end
+
+  // leg m sets the pass digit to m
+  always @* begin
+    for (li = 0; li < NL; li = li + 1) begin
+      u_leg[li] = x3_u + leg_u_q[li];
+      if (first_pass_q) begin
+        low_leg[li]  = x3_low + li[1:0];
+        high_leg[li] = x3_high;
+      end else begin
+        low_leg[li]  = x3_low + li[2:1];
+        high_leg[li] = x3_high ^ li[0];
+      end
     end
   end
 
   always @(posedge clk) begin
-    iss_leg  <= leg_q;
-    iss_last <= leg_end;
-    iss_bank <= leg_bank;
-    iss_row  <= leg_row[RW-1:0];
-    iss_t2   <= leg_t2_q;
-    iss_t3   <= leg_t3_q;
-    iss_t5   <= leg_t5_q;
+    for (li = 0; li < NP; li = li + 1) begin
+      x1_dig[li] <= dig_q[li];
+    end
+    for (li = 1; li < NL; li = li + 1) begin
+      x1_t2[li]  <= t2_q[li];
+      x1_t3[li]  <= t3_q[li];
+      x1_t5[li]  <= t5_q[li];
+      x2_t2[li]  <= x1_t2[li];
+      x2_t3[li]  <= x1_t3[li];
+      x2_t5[li]  <= x1_t5[li];
+      x3_t2[li]  <= x2_t2[li];
+      x3_t3[li]  <= x2_t3[li];
+      x3_t5[li]  <= x2_t5[li];
+      x4_t2[li]  <= x3_t2[li];
+      x4_t3[li]  <= x3_t3[li];
+      x4_t5[li]  <= x3_t5[li];
+      iss_t2[li] <= x4_t2[li];
+      iss_t3[li] <= x4_t3[li];
+      iss_t5[li] <= x4_t5[li];
+    end
+
+    x2_part[0] <= term[1] + term[2];
+    x2_part[1] <= term[3] + term[4];
+    x2_part[2] <= term[5] + term[6];
+    x2_low     <= low_sum;
+    x2_high    <= high_sum;
+
+    x3_u       <= x2_part[0] + x2_part[1] + x2_part[2];
+    x3_low     <= x2_low;
+    x3_high    <= x2_high;
+
+    for (li = 0; li < NL; li = li + 1) begin
+      x4_bank[li] <= {high_leg[li], low_leg[li]};
+      x4_row[li]  <= (wrap_q && (u_leg[li] == last_u_q)) ? row_lo_q :
+          row_hi_q + u_leg[li][UW-1:1];
+    end
+
+    for (bi = 0; bi < NB; bi = bi + 1) begin
+      iss_en[bi] <= 1'b0;
+      iss_row[bi*RW+:RW] <= {RW{1'b0}};
+      for (li = 0; li < NL; li = li + 1) begin
+        if ((li < {29'd0, legs}) && (x4_bank[li] == bi[BW-1:0])) begin
+          iss_en[bi] <= 1'b1;
+          iss_row[bi*RW+:RW] <= x4_row[li];
+        end
+      end
+    end
+    for (li = 0; li < NL; li = li + 1) begin
+      iss_bank[li*BW+:BW]   <= x4_bank[li];
+      iss_leg_row[li*RW+:RW] <= x4_row[li];
+    end
   end
 
   // TOKEN LINE
   reg [TD:1] tok_valid;
-  reg [TD:1] tok_last;
-  reg [2:0] tok_leg[1:TD];
-  reg [1:0] tok_bank[1:TD];
-  reg [RW-1:0] tok_row[1:TD];
+  reg [NL*BW-1:0] tok_bank[1:TD];
+  reg [NL*RW-1:0] tok_row[1:TD];
   integer ti;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tok_valid <= {TD{1'b0}};
+      wr_en     <= {NB{1'b0}};
     end else if (ctl_clear) begin
       tok_valid <= {TD{1'b0}};
+      wr_en     <= {NB{1'b0}};
     end else begin
       tok_valid <= {tok_valid[TD-1:1], iss_valid};
-    end
-  end
-
-  always @(posedge clk) begin
-    tok_last[1] <= iss_last;
-    tok_leg[1]  <= iss_leg;
-    tok_bank[1] <= iss_bank;
-    tok_row[1]  <= iss_row;
-    for (ti = 2; ti <= TD; ti = ti + 1) begin
-      tok_last[ti] <= tok_last[ti-1];
-      tok_leg[ti]  <= tok_leg[ti-1];
-      tok_bank[ti] <= tok_bank[ti-1];
-      tok_row[ti]  <= tok_row[ti-1];
-    end
-  end
-
-  wire [3:0] wr_tap = {2'b00, radix} + 4'd2 + CM_TPD_WR_LAT[3:0];
-
-  assign col_en = tok_valid[1];
-  assign col_leg = tok_leg[1];
-  assign fire = tok_valid[2] && tok_last[2];
-  assign out_load = tok_valid[7] && tok_last[7];
-  assign wr_en = tok_valid[wr_tap];
-  assign wr_bank = tok_bank[wr_tap];
-  assign wr_row = tok_row[wr_tap];
-
-  wire tokens_idle = !iss_valid && !(|tok_valid);
-
-  // STORE WRITES OF THE INPUT
-  assign in_ack = in_req && !wr_en;
-
-  // TWIDDLES
-  wire [35:0] rom_t2;
-  wire [35:0] rom_t3;
-  wire [35:0] rom_t5;
-
-  cm_tpd_twiddle_rom u_twiddle (
-      .clk (clk),
-      .en  (1'b1),
-      .t2  (iss_t2),
-      .t3  (iss_t3),
-      .t5  (iss_t5),
-      .t2_w(rom_t2),
-      .t3_w(rom_t3),
-      .t5_w(rom_t5)
-  );
-
-  reg signed [35:0] tw_p1[0:3];
-  reg signed [TW-1:0] tw_a_i;
-  reg signed [TW-1:0] tw_a_q;
-  reg signed [TW-1:0] tw5_i;
-  reg signed [TW-1:0] tw5_q;
-  reg signed [TW-1:0] tw5d_i;
-  reg signed [TW-1:0] tw5d_q;
-  reg signed [35:0] tw_p2[0:3];
-  reg signed [TW-1:0] tw_w_i;
-  reg signed [TW-1:0] tw_w_q;
-  reg [2*TW-1:0] tw_line[0:6];
-
-  function automatic signed [TW-1:0] rhu16;
-    input signed [35:0] x;
-    input signed [35:0] y;
-    input sub;
-    reg signed [36:0] total;
-    begin
-      total = sub ? ({x[35], x} - {y[35], y}) : ({x[35], x} + {y[35], y});
-      total = total + 37'sd32768;
-      rhu16 = total[TW+15:16];
-    end
-  endfunction
-
-  always @(posedge clk) begin
-    tw_p1[0] <= $signed(rom_t2[17:0]) * $signed(rom_t3[17:0]);
-    tw_p1[1] <= $signed(rom_t2[35:18]) * $signed(rom_t3[35:18]);
-    tw_p1[2] <= $signed(rom_t2[17:0]) * $signed(rom_t3[35:18]);
-    tw_p1[3] <= $signed(rom_t2[35:18]) * $signed(rom_t3[17:0]);
-    tw5_i    <= rom_t5[17:0];
-    tw5_q    <= rom_t5[35:18];
-
-    tw_a_i   <= rhu16(tw_p1[0], tw_p1[1], 1'b1);
-    tw_a_q   <= rhu16(tw_p1[2], tw_p1[3], 1'b0);
-    tw5d_i   <= tw5_i;
-    tw5d_q   <= tw5_q;
-
-    tw_p2[0] <= tw_a_i * tw5d_i;
-    tw_p2[1] <= tw_a_q * tw5d_q;
-    tw_p2[2] <= tw_a_i * tw5d_q;
-    tw_p2[3] <= tw_a_q * tw5d_i;
-
-    tw_w_i   <= rhu16(tw_p2[0], tw_p2[1], 1'b1);
-    tw_w_q   <= rhu16(tw_p2[2], tw_p2[3], 1'b0);
-
-    tw_line[0] <= {tw_w_q, tw_w_i};
-    for (ti = 1; ti < 7; ti = ti + 1) begin
-      tw_line[ti] <= tw_line[ti-1];
-    end
-  end
-
-  wire [2:0] tw_tap = {1'b0, radix} + 3'd3;
-
-  assign tw_i = tw_line[tw_tap][TW-1:0];
-  assign tw_q = tw_line[tw_tap][2*TW-1:TW];
-
-  // READOUT ORDER
-  reg [2:0] digit_q[0:CM_TPD_PASSES-1];
-  reg [AW-1:0] ro_addr_q;
-  reg [RW-1:0] ro_raddr_q;
-  reg [CM_TPD_PASSES-1:0] digit_wrap;
-  reg [2:0] carry_pass;
-  integer di;
-
-  always @* begin
-    for (di = 0; di < CM_TPD_PASSES; di = di + 1) begin
-      digit_wrap[di] = (di < npass) &&
-          (digit_q[di] == {1'b0, plan_q[di*PSW+CM_TPD_PS_RADIX+:2]} + 3'd1);
-    end
-    // the first digit selects the bank, so the row counter starts at the second
-    digit_wrap[0] = 1'b1;
-    carry_pass = 3'd0;
-    for (di = CM_TPD_PASSES - 1; di >= 0; di = di - 1) begin
-      if (!digit_wrap[di]) begin
-        carry_pass = di[2:0];
+      for (bi = 0; bi < NB; bi = bi + 1) begin
+        wr_en[bi] <= 1'b0;
+        for (li = 0; li < NL; li = li + 1) begin
+          if (tok_valid[TD] && (li < {29'd0, legs}) && (tok_bank[TD][li*BW+:BW] == bi[BW-1:0])) begin
+            wr_en[bi] <= 1'b1;
+          end
+        end
       end
     end
   end
 
-  // Only the lengths of the pass word are used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PSW-1:0] carry_word = plan_q[carry_pass*PSW+:PSW];
-  wire [AW:0] ro_step = {1'b0, carry_word[CM_TPD_PS_SUB+:AW]} + {1'b0, carry_word[CM_TPD_PS_LEN+:AW]} -
-      quarter1;
-  wire [AW:0] ro_next = {1'b0, ro_addr_q} + ro_step;
-  /* verilator lint_on UNUSEDSIGNAL */
+  always @(posedge clk) begin
+    tok_bank[1] <= iss_bank;
+    tok_row[1]  <= iss_leg_row;
+    for (ti = 2; ti <= TD; ti = ti + 1) begin
+      tok_bank[ti] <= tok_bank[ti-1];
+      tok_row[ti]  <= tok_row[ti-1];
+    end
+    for (bi = 0; bi < NB; bi = bi + 1) begin
+      wr_row[bi*RW+:RW] <= {RW{1'b0}};
+      wr_leg[bi*3+:3]   <= 3'd0;
+      for (li = 0; li < NL; li = li + 1) begin
+        if ((li < {29'd0, legs}) && (tok_bank[TD][li*BW+:BW] == bi[BW-1:0])) begin
+          wr_row[bi*RW+:RW] <= tok_row[TD][li*RW+:RW];
+          wr_leg[bi*3+:3]   <= li[2:0];
+        end
+      end
+    end
+  end
+
+  assign leg_bank = tok_bank[1];
+
+  wire tokens_idle = !x1_valid && !x2_valid && !x3_valid && !x4_valid && !iss_valid &&
+      !(|tok_valid) && !(|wr_en);
+
+  // STORE WRITES OF THE INPUT
+  assign in_ack = in_req && !wr_en[in_bank];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_q <= 2'b00;
+    end else if (ctl_clear) begin
+      stall_q <= 2'b00;
+    end else begin
+      stall_q <= (in_req && !in_ack) ? {stall_q[0], 1'b1} : 2'b00;
+    end
+  end
+
+  // TWIDDLES OF OUTPUTS 1 TO 4
+  genvar q;
+  generate
+    for (q = 1; q < NL; q = q + 1) begin : g_twiddle
+      cm_tpd_twiddle u_twiddle (
+          .clk(clk),
+          .t2 (iss_t2[q]),
+          .t3 (iss_t3[q]),
+          .t5 (iss_t5[q]),
+          .w  (tw[(q-1)*2*TW+:2*TW])
+      );
+    end
+  endgenerate
+
+  // READOUT ORDER
+  // Each output item is the group t / 8 = g: u = 2 g and 2 g + 1, four t each. Their B differ,
+  // so bank half B(2 g) holds u = 2 g, rotated by L(2 g), and the other half u = 2 g + 1.
+  reg [9:0] grp_q;
+  reg [2:0] ro_dig0_q[1:NP-1];
+  reg [2:0] ro_dig1_q[1:NP-1];
+  reg [2:0] ro_next0[1:NP-1];
+  reg [2:0] ro_next1[1:NP-1];
+  reg [1:0] ro_low0;
+  reg [1:0] ro_low1;
+  reg ro_high0;
+  reg ro_carry0;
+  reg ro_carry1;
+  reg [NB*RW-1:0] ro_rows_q;
+
+  // add two to u: digit 1 is the lowest digit of u
+  always @* begin
+    ro_carry0 = 1'b0;
+    ro_carry1 = 1'b0;
+    for (ci = 1; ci < NP; ci = ci + 1) begin
+      if (ci == 1) begin
+        ro_next0[ci] = ro_dig0_q[ci] + 3'd2;
+        ro_next1[ci] = ro_dig1_q[ci] + 3'd2;
+      end else begin
+        ro_next0[ci] = ro_dig0_q[ci] + {2'b00, ro_carry0};
+        ro_next1[ci] = ro_dig1_q[ci] + {2'b00, ro_carry1};
+      end
+      ro_carry0 = used[ci] && (ro_next0[ci] >= radix_of(code[ci]));
+      ro_carry1 = used[ci] && (ro_next1[ci] >= radix_of(code[ci]));
+      if (ro_carry0) begin
+        ro_next0[ci] = ro_next0[ci] - radix_of(code[ci]);
+      end
+      if (ro_carry1) begin
+        ro_next1[ci] = ro_next1[ci] - radix_of(code[ci]);
+      end
+    end
+    ro_low0  = 2'd0;
+    ro_low1  = 2'd0;
+    ro_high0 = flip_q;
+    for (ci = 1; ci < NP; ci = ci + 1) begin
+      ro_low0  = ro_low0 + ro_dig0_q[ci][2:1];
+      ro_low1  = ro_low1 + ro_dig1_q[ci][2:1];
+      ro_high0 = ro_high0 ^ ro_dig0_q[ci][0];
+    end
+  end
+
+  wire [UW-1:0] grp_u0 = {grp_q[UW-2:0], 1'b0};
+  wire [UW-1:0] grp_u1 = {grp_q[UW-2:0], 1'b1};
+  wire [RW-1:0] grp_row = row_hi_q + grp_q[RW-1:0];
+  wire [RW-1:0] ro_row0 = (wrap_q && (grp_u0 == last_u_q)) ? row_lo_q : grp_row;
+  wire [RW-1:0] ro_row1 = (wrap_q && (grp_u1 == last_u_q)) ? row_lo_q : grp_row;
 
   // CHUNK OF THE CURRENT DATA SYMBOL
   wire [CM_SYMBOLS-1:0] later_syms = rec_bitmap & ~((14'd2 << sym_q) - 14'd1);
@@ -502,51 +701,58 @@ module cm_tpd_seq (
 
   wire ro_issue_head = (st_q == S_RO_HEAD) && !eng_abort && out_room && (&sc_have_q);
   wire ro_issue_data = (st_q == S_RO_DATA) && out_room;
-  wire ro_end = (t_q == {2'b00, quarter} - {{(AW - 1) {1'b0}}, 1'b1});
+  wire [10:0] grp_next2 = {grp_q, 1'b0} + 11'd2;
+  wire ro_end = (grp_next2 >= nprb_three);
 
   // SEQUENCER
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      st_q       <= S_IDLE;
-      eng_bank_q <= 1'b0;
-      alloc_q    <= 5'd0;
-      pending_q  <= {NALLOC{1'b0}};
-      plan_q     <= {CM_TPD_PLAN_W{1'b0}};
-      pass_q     <= 3'd0;
-      j_q        <= 4'd0;
-      sym_q      <= 4'd0;
-      t_q        <= {AW{1'b0}};
-      bubble_q   <= 1'b0;
-      sc_have_q  <= 2'b00;
-      radix      <= 2'd0;
-      shift      <= 2'd0;
-      len_q      <= {AW{1'b0}};
-      sub_q      <= {AW{1'b0}};
-      d2_q       <= 10'd0;
-      d3_q       <= 10'd0;
-      d5_q       <= 7'd0;
-      leg_q      <= 3'd0;
-      leg_addr_q <= {AW{1'b0}};
-      bf_base_q  <= {AW{1'b0}};
-      i0_q       <= {AW{1'b0}};
-      blk_q      <= {AW{1'b0}};
-      base_t2_q  <= 10'd0;
-      base_t3_q  <= 10'd0;
-      base_t5_q  <= 7'd0;
-      leg_t2_q   <= 10'd0;
-      leg_t3_q   <= 10'd0;
-      leg_t5_q   <= 7'd0;
-      ro_addr_q  <= {AW{1'b0}};
-      ro_raddr_q <= {RW{1'b0}};
-      ro_valid   <= 1'b0;
-      ro_head    <= 1'b0;
-      ro_last    <= 1'b0;
-      ro_lane    <= {CM_TPD_J_W{1'b0}};
-      ro_f       <= 17'd0;
-      ro_e       <= 4'd0;
-      ro_chk     <= {CM_CHK_W{1'b0}};
-      for (di = 0; di < CM_TPD_PASSES; di = di + 1) begin
-        digit_q[di] <= 3'd0;
+      st_q         <= S_IDLE;
+      eng_bank_q   <= 1'b0;
+      alloc_q      <= 5'd0;
+      pending_q    <= {NALLOC{1'b0}};
+      plan_q       <= {CM_TPD_PLAN_W{1'b0}};
+      pass_q       <= 3'd0;
+      j_q          <= 4'd0;
+      sym_q        <= 4'd0;
+      wait_q       <= 3'd0;
+      bubble_q     <= 1'b0;
+      sc_have_q    <= 2'b00;
+      radix        <= 2'd0;
+      shift        <= 2'd0;
+      first_pass_q <= 1'b0;
+      len_q        <= {AW{1'b0}};
+      sub_q        <= {AW{1'b0}};
+      i0_q         <= {AW{1'b0}};
+      blk_q        <= {AW{1'b0}};
+      grp_q        <= 10'd0;
+      ro_valid     <= 1'b0;
+      ro_head      <= 1'b0;
+      ro_half      <= 1'b0;
+      ro_lane      <= {CM_TPD_J_W{1'b0}};
+      ro_swap      <= 1'b0;
+      ro_rot       <= 4'd0;
+      ro_f         <= 17'd0;
+      ro_e         <= 4'd0;
+      ro_chk       <= {CM_CHK_W{1'b0}};
+      ro_rows_q    <= {(NB * RW) {1'b0}};
+      for (ci = 0; ci < NP; ci = ci + 1) begin
+        dig_q[ci] <= 3'd0;
+      end
+      for (ci = 1; ci < NP; ci = ci + 1) begin
+        ro_dig0_q[ci] <= 3'd0;
+        ro_dig1_q[ci] <= 3'd0;
+      end
+      for (ci = 0; ci < NL; ci = ci + 1) begin
+        leg_u_q[ci] <= {UW{1'b0}};
+      end
+      for (ci = 1; ci < NL; ci = ci + 1) begin
+        d2_q[ci] <= 10'd0;
+        d3_q[ci] <= 10'd0;
+        d5_q[ci] <= 7'd0;
+        t2_q[ci] <= 10'd0;
+        t3_q[ci] <= 10'd0;
+        t5_q[ci] <= 7'd0;
       end
     end else if (ctl_clear) begin
       st_q      <= S_IDLE;
@@ -601,66 +807,90 @@ module cm_tpd_seq (
         end
 
         S_SCAL1: begin
-          st_q   <= eng_abort ? S_FINISH : S_PASS_INIT;
+          st_q   <= S_WEIGHTS;
+          wait_q <= 3'd0;
           pass_q <= 3'd0;
         end
 
+        // the weights settle, and store writes taken before the pick land
+        S_WEIGHTS: begin
+          if (eng_abort) begin
+            st_q <= S_FINISH;
+          end else if (wait_q != 3'd7) begin
+            wait_q <= wait_q + 3'd1;
+          end else if (!store_fenced) begin
+            st_q <= S_PASS_INIT;
+          end
+        end
+
         S_PASS_INIT: begin
-          radix      <= pass_word[CM_TPD_PS_RADIX+:2];
-          shift      <= pass_word[CM_TPD_PS_SHIFT+:2];
-          len_q      <= pass_word[CM_TPD_PS_LEN+:AW];
-          sub_q      <= pass_word[CM_TPD_PS_SUB+:AW];
-          d2_q       <= pass_word[CM_TPD_PS_D2+:10];
-          d3_q       <= pass_word[CM_TPD_PS_D3+:10];
-          d5_q       <= pass_word[CM_TPD_PS_D5+:7];
-          leg_q      <= 3'd0;
-          leg_addr_q <= {AW{1'b0}};
-          bf_base_q  <= {AW{1'b0}};
-          i0_q       <= {AW{1'b0}};
-          blk_q      <= {AW{1'b0}};
-          base_t2_q  <= 10'd0;
-          base_t3_q  <= 10'd0;
-          base_t5_q  <= 7'd0;
-          leg_t2_q   <= 10'd0;
-          leg_t3_q   <= 10'd0;
-          leg_t5_q   <= 7'd0;
-          st_q       <= eng_abort ? S_FINISH : S_PASS;
+          radix        <= pass_word[CM_TPD_PS_RADIX+:2];
+          shift        <= pass_word[CM_TPD_PS_SHIFT+:2];
+          first_pass_q <= (pass_q == 3'd0);
+          len_q        <= pass_word[CM_TPD_PS_LEN+:AW];
+          sub_q        <= pass_word[CM_TPD_PS_SUB+:AW];
+          d2_q[1]      <= pass_word[CM_TPD_PS_D2+:10];
+          d3_q[1]      <= pass_word[CM_TPD_PS_D3+:10];
+          d5_q[1]      <= pass_word[CM_TPD_PS_D5+:7];
+          i0_q         <= {AW{1'b0}};
+          blk_q        <= {AW{1'b0}};
+          for (ci = 0; ci < NP; ci = ci + 1) begin
+            dig_q[ci] <= 3'd0;
+          end
+          for (ci = 1; ci < NL; ci = ci + 1) begin
+            t2_q[ci] <= 10'd0;
+            t3_q[ci] <= 10'd0;
+            t5_q[ci] <= 7'd0;
+          end
+          leg_u_q[0] <= {UW{1'b0}};
+          for (ci = 1; ci < NL; ci = ci + 1) begin
+            leg_u_q[ci] <= (pass_q == 3'd0) ? {UW{1'b0}} :
+                digit_times(ci[2:0], weight_q[pass_q], weight3_q[pass_q]);
+          end
+          st_q <= eng_abort ? S_FINISH : S_PASS_STEPS;
+        end
+
+        // twiddle steps of outputs 2, 3 and 4
+        S_PASS_STEPS: begin
+          d2_q[2] <= d2_q[1] << 1;
+          d3_q[2] <= add_mod729(d3_q[1], d3_q[1]);
+          d5_q[2] <= add_mod125(d5_q[1], d5_q[1]);
+          d2_q[3] <= d2_q[1] + (d2_q[1] << 1);
+          d3_q[3] <= add_mod729(add_mod729(d3_q[1], d3_q[1]), d3_q[1]);
+          d5_q[3] <= add_mod125(add_mod125(d5_q[1], d5_q[1]), d5_q[1]);
+          d2_q[4] <= d2_q[1] << 2;
+          d3_q[4] <= add_mod729(add_mod729(d3_q[1], d3_q[1]), add_mod729(d3_q[1], d3_q[1]));
+          d5_q[4] <= add_mod125(add_mod125(d5_q[1], d5_q[1]), add_mod125(d5_q[1], d5_q[1]));
+          st_q    <= eng_abort ? S_FINISH : S_PASS;
         end
 
         S_PASS: begin
           if (eng_abort) begin
             st_q <= S_FINISH;
           end else if (issue) begin
-            if (!leg_end) begin
-              leg_q      <= leg_q + 3'd1;
-              leg_addr_q <= leg_addr_q + sub_q;
-              leg_t2_q   <= leg_t2_q + base_t2_q;
-              leg_t3_q   <= add_mod729(leg_t3_q, base_t3_q);
-              leg_t5_q   <= add_mod125(leg_t5_q, base_t5_q);
+            for (ci = 0; ci < NP; ci = ci + 1) begin
+              if (digit_step[ci]) begin
+                dig_q[ci] <= digit_full[ci] ? 3'd0 : dig_q[ci] + 3'd1;
+              end
+            end
+            if (!i0_end) begin
+              i0_q <= i0_q + {{(AW - 1) {1'b0}}, 1'b1};
+              for (ci = 1; ci < NL; ci = ci + 1) begin
+                t2_q[ci] <= t2_q[ci] + d2_q[ci];
+                t3_q[ci] <= add_mod729(t3_q[ci], d3_q[ci]);
+                t5_q[ci] <= add_mod125(t5_q[ci], d5_q[ci]);
+              end
             end else begin
-              leg_q    <= 3'd0;
-              leg_t2_q <= 10'd0;
-              leg_t3_q <= 10'd0;
-              leg_t5_q <= 7'd0;
-              if (!i0_end) begin
-                i0_q       <= i0_q + {{(AW - 1) {1'b0}}, 1'b1};
-                bf_base_q  <= bf_base_q + {{(AW - 1) {1'b0}}, 1'b1};
-                leg_addr_q <= bf_base_q + {{(AW - 1) {1'b0}}, 1'b1};
-                base_t2_q  <= base_t2_q + d2_q;
-                base_t3_q  <= add_mod729(base_t3_q, d3_q);
-                base_t5_q  <= add_mod125(base_t5_q, d5_q);
-              end else begin
-                i0_q       <= {AW{1'b0}};
-                blk_q      <= blk_next[AW-1:0];
-                bf_base_q  <= blk_next[AW-1:0];
-                leg_addr_q <= blk_next[AW-1:0];
-                base_t2_q  <= 10'd0;
-                base_t3_q  <= 10'd0;
-                base_t5_q  <= 7'd0;
+              i0_q  <= {AW{1'b0}};
+              blk_q <= blk_next[AW-1:0];
+              for (ci = 1; ci < NL; ci = ci + 1) begin
+                t2_q[ci] <= 10'd0;
+                t3_q[ci] <= 10'd0;
+                t5_q[ci] <= 7'd0;
               end
-              if (pass_end) begin
-                st_q <= S_DRAIN;
-              end
+            end
+            if (pass_end) begin
+              st_q <= S_DRAIN;
             end
           end
         end
@@ -684,14 +914,14 @@ module cm_tpd_seq (
           if (eng_abort) begin
             st_q <= S_FINISH;
           end else if (ro_issue_head) begin
-            ro_chk    <= chunk_head;
-            ro_f      <= sc_f_q[sym_upd];
-            ro_e      <= sc_e_q[sym_upd];
-            ro_lane   <= j_q;
-            t_q       <= {AW{1'b0}};
-            ro_addr_q <= {AW{1'b0}};
-            for (di = 0; di < CM_TPD_PASSES; di = di + 1) begin
-              digit_q[di] <= 3'd0;
+            ro_chk  <= chunk_head;
+            ro_f    <= sc_f_q[sym_upd];
+            ro_e    <= sc_e_q[sym_upd];
+            ro_lane <= j_q;
+            grp_q   <= 10'd0;
+            for (ci = 1; ci < NP; ci = ci + 1) begin
+              ro_dig0_q[ci] <= 3'd0;
+              ro_dig1_q[ci] <= (ci == 1) ? 3'd1 : 3'd0;
             end
             st_q <= S_RO_DATA;
           end
@@ -700,16 +930,16 @@ module cm_tpd_seq (
         // a chunk once started is finished so the stream stays framed
         S_RO_DATA: begin
           if (ro_issue_data) begin
-            ro_last    <= ro_end;
-            ro_raddr_q <= ro_addr_q[RW-1:0] + off_row;
-            t_q        <= t_q + {{(AW - 1) {1'b0}}, 1'b1};
-            ro_addr_q  <= ro_next[AW-1:0];
-            for (di = 0; di < CM_TPD_PASSES; di = di + 1) begin
-              if (di < carry_pass) begin
-                digit_q[di] <= 3'd0;
-              end else if (di[2:0] == carry_pass) begin
-                digit_q[di] <= digit_q[di] + 3'd1;
-              end
+            ro_half   <= (grp_u1 == nprb_three[UW-1:0]);
+            ro_swap   <= ro_high0;
+            ro_rot    <= {ro_low1, ro_low0};
+            for (bi = 0; bi < NB; bi = bi + 1) begin
+              ro_rows_q[bi*RW+:RW] <= ((bi >= NB / 2) == ro_high0) ? ro_row0 : ro_row1;
+            end
+            grp_q <= grp_q + 10'd1;
+            for (ci = 1; ci < NP; ci = ci + 1) begin
+              ro_dig0_q[ci] <= ro_next0[ci];
+              ro_dig1_q[ci] <= ro_next1[ci];
             end
             if (ro_end) begin
               if (eng_abort || (j_q == rec_nsym - 4'd1)) begin
@@ -734,11 +964,14 @@ module cm_tpd_seq (
     end
   end
 
-  // LANE READ PORT
-  assign rd_en   = iss_valid;
-  assign rd_all  = ro_valid && !ro_head;
-  assign rd_bank = iss_bank;
-  assign rd_row  = iss_valid ? iss_row : ro_raddr_q;
+  // LANE READ PORTS
+  wire ro_read = ro_valid && !ro_head;
+
+  assign rd_en  = iss_valid ? iss_en : {NB{ro_read}};
+  assign rd_row = iss_valid ? iss_row : ro_rows_q;
+
+  // STORE FENCE
+  assign store_fence = (st_q == S_IDLE) && (|pending_q) && !ctl_abort[owner_bank] && !scal_busy;
 
   // BANK OWNERSHIP
   wire active = (st_q != S_IDLE);
