@@ -74,6 +74,14 @@ def colocated(rng, antennas, layers, pairs, closeness=1e-3):
     return h
 
 
+def equal_gain(rng, antennas, layers, pairs):
+    """Unit-modulus entries of random phase, with the columns of each pair identical."""
+    h = np.exp(2j * np.pi * rng.random((antennas, layers)))
+    for first, second in pairs:
+        h[:, second] = h[:, first]
+    return h
+
+
 def condition_db(h):
     s = np.linalg.svd(h, compute_uv=False)
     return 20 * np.log10(s[0] / s[-1]) if s[-1] > 0 else np.inf
@@ -184,7 +192,7 @@ class Estimate:
 class SlotConfig:
     def __init__(self, **kwargs):
         self.snr_db = 15.0  # per layer and antenna, before whitening
-        self.channel = "rayleigh"  # rayleigh, correlated, colocated, identical
+        self.channel = "rayleigh"  # rayleigh, correlated, colocated, identical, equal_gain
         self.pairs = ((0, 1),)
         self.est_error = 0.0  # estimate error variance relative to the noise
         self.noise_var = 65536.0  # per complex sample at exponent zero
@@ -216,6 +224,8 @@ def _channel(rng, cfg, antennas, layers):
         return colocated(rng, antennas, layers, cfg.pairs)
     if cfg.channel == "identical":
         return colocated(rng, antennas, layers, cfg.pairs, closeness=0.0)
+    if cfg.channel == "equal_gain":
+        return equal_gain(rng, antennas, layers, cfg.pairs)
     return rayleigh(rng, antennas, layers)
 
 

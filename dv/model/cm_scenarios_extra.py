@@ -387,7 +387,173 @@ def scenario_abort_partial(case, rng):
     gen.host_finish(case, 2, aborted=1)
 
 
+# DFT-S-OFDM
+def chunk_sinr_gaps(alloc, sets, out):
+    """(j, integer SINR, double SINR, gap in dB) of every chunk of one transform-precoded allocation.
+
+    The double model gets each PRB's integer whitened channel and applied loading, forms
+    v = mu^2 / SINR per PRB and enters an erased PRB as mu = v = 0.
+    """
+    by_key = {(prb, update): (hset, wset) for prb, update, hset, wset in sets}
+    layer = alloc.layers[0]
+    gaps = []
+    for chunk in out.chunks:
+        mu, var = [], []
+        for prb in range(alloc.p0, alloc.p0 + alloc.nprb):
+            hset, wset = by_key[(prb, chunk.update)]
+            if wset.erased:
+                mu.append(0.0)
+                var.append(0.0)
+                continue
+            active = [k for k in range(len(hset.dexp)) if (hset.layer_mask >> k) & 1]
+            load = np.array([wset.load[k] * 2.0 ** (2 * hset.dexp[k] - 22) for k in active])
+            _, mu_double, sinr_double, _ = flt.mmse(ci.whitened_value(hset)[:, active], load)
+            column = active.index(layer)
+            mu.append(mu_double[column])
+            var.append(mu_double[column] ** 2 / max(sinr_double[column], 1e-300))
+        double = flt.chunk_sinr(mu, var)
+        got = max(chunk.scalars.sinr, 1) / 65536
+        gaps.append((chunk.j, got, double, 10 * math.log10(got / max(double, 1e-12))))
+    return gaps
+
+
+def gain_only_sinr(chunk):
+    """SINR from mu_avg alone, the value that ignores noise and leakage beyond the gain."""
+    mu = chunk.scalars.mu_avg / 65536
+    return mu / (1 - mu) if mu < 1 else math.inf
+
+
+def tp_preview(case, plan, rng, regs):
+    inputs, result, signal = preview(case, plan, rng, regs)
+    sets, chunks = [], {}
+    int_llrs, stats, _, _ = ci.run_slot(inputs, result, regs["burst_thresh"], regs["evm_thresh"], keep=sets,
+                                        tp_keep=chunks)
+    return inputs, result, signal, sets, chunks, int_llrs, stats
+
+
+def _require_chunk_sinr(name, alloc, sets, out):
+    gaps = chunk_sinr_gaps(alloc, sets, out)
+    worst = max(abs(gap[3]) for gap in gaps)
+    _require(worst < SINR_LIMIT_DB, f"{name}: chunk SINR {worst:.3f} dB from the double model")
+    return gaps, worst
+
+
+def scenario_tp_read_error(case, rng):
+    # SLVERR on a sample read of PRB 3 erases it inside the 2-PRB 16QAM allocation 0, and a
+    # burst on symbol 5 of PRB 2 must de-weight that whole chunk
+    gen = _gen()
+    params = case.params
+    slot = lay.Slot(slot_id=0xC00, nupd=1, s0=2, allocs=[
+        gen.alloc_at(0, 0, 2, 2, [0], lay.MOD_QAM16, gen.DATA13, tp=True),
+        gen.alloc_at(0, 1, 0, 2, [0, 3], lay.MOD_QAM16, gen.DATA13),
+        gen.alloc_at(0, 2, 0, 6, [1, 2], lay.MOD_QPSK, gen.DATA13),
+        gen.alloc_at(0, 3, 4, 2, [0, 3], lay.MOD_QAM64, gen.DATA13)])
+    gen.place_slot(slot, 0)
+    sample = lay.sample_address(params, slot.sample_base, 7, 3, 4, 0)
+    faults = [f"SLVERR {manager} {sample:x}" for manager in "ab"]
+    cfg = chan.SlotConfig(snr_db=12.0, burst=(5, lambda p: p == 2, 30.0))
+    plan = gen.SlotPlan(slot, 0, cfg, erased={3}, faults=faults)
+    regs = slot_regs()
+    _, _, _, sets, chunks, _, _ = tp_preview(case, plan, rng, regs)
+    out = chunks[0]
+    _require(not any(c.erased for c in out.chunks), "tp_read_error: a chunk is all erased")
+    burst_j = lay.data_symbols(slot.allocs[0].bitmap).index(5)
+    flagged = [c.j for c in out.chunks if c.burst]
+    _require(flagged == [burst_j], f"tp_read_error: chunks {flagged} de-weighted, want [{burst_j}]")
+    gaps, worst = _require_chunk_sinr("tp_read_error", slot.allocs[0], sets, out)
+    case.comment(f"PRB 3 erased: mu_avg {out.chunks[0].scalars.mu_avg}, chunk SINR {10 * math.log10(gaps[0][1]):.2f} dB, "
+                 f"double model {10 * math.log10(gaps[0][2]):.2f} dB, gain-only "
+                 f"{10 * math.log10(gain_only_sinr(out.chunks[0])):.2f} dB, largest gap {worst:.3f} dB; "
+                 f"burst chunk {burst_j}")
+    case.config("MAXCYCLES 400000")
+    gen.build(case, [plan], rng)
+
+
+def scenario_tp_two_allocs(case, rng):
+    # Two transform-precoded allocations on layer 0, one after the other, beside CP-OFDM
+    # layers that span both
+    gen = _gen()
+    slot = lay.Slot(slot_id=0xC40, nupd=1, s0=2, allocs=[
+        gen.alloc_at(0, 0, 2, 2, [0], lay.MOD_QAM16, gen.DATA13, tp=True),
+        gen.alloc_at(0, 1, 4, 2, [0], lay.MOD_QPSK, gen.DATA13, tp=True),
+        gen.alloc_at(0, 2, 0, 6, [1, 2], lay.MOD_QPSK, gen.DATA13),
+        gen.alloc_at(0, 3, 2, 4, [3], lay.MOD_QAM64, gen.DATA13)])
+    case.config("MAXCYCLES 200000")
+    gen.build(case, [gen.SlotPlan(slot, 0, chan.SlotConfig(snr_db=12.0))], rng)
+
+
+def scenario_dfts_colocated(case, rng, prbs=4, attempts=20, leakage_db=2.0):
+    # Identical equal-gain columns in pairs at 40 dB leave the pivot of a pair's second layer
+    # within the reciprocal error of its loading on 64 antennas, so the guard fires on some
+    # PRBs. At the small size the pivots keep above half the loading and it never fires.
+    gen = _gen()
+    mods = [lay.MOD_QAM16, lay.MOD_QPSK, lay.MOD_QAM64]
+    slot = lay.Slot(slot_id=0xC10, nupd=1, s0=2, allocs=[
+        gen.alloc_at(0, 0, 0, prbs, [0], lay.MOD_QPSK, gen.DATA13, tp=True),
+        gen.alloc_at(0, 1, 0, prbs, [1], lay.MOD_QPSK, gen.DATA13)] + [
+        gen.alloc_at(0, 2 + i, 0, prbs, [2 + 4 * i + k for k in range(4) if 2 + 4 * i + k < 16], mods[i % 3],
+                     gen.DATA13) for i in range(4)])
+    cfg = chan.SlotConfig(snr_db=40.0, channel="equal_gain", pairs=tuple((k, k + 1) for k in range(0, 16, 2)))
+    plan = gen.SlotPlan(slot, 0, cfg)
+    regs = slot_regs()
+
+    # draws until the guard raises the co-located layer alone and the leakage matters
+    found = None
+    for attempt in range(attempts):
+        trial = np.random.default_rng((case.seed, attempt))
+        _, _, _, sets, chunks, _, _ = tp_preview(case, plan, trial, regs)
+        raised = []
+        for prb, _, hset, wset in sets:
+            load0 = ci.gram(hset)[2]
+            if wset.load[1] > load0[1] and wset.load[0] == load0[0] and not wset.drop & 3:
+                raised.append((prb, wset.passes))
+        out = chunks[0]
+        gaps = chunk_sinr_gaps(slot.allocs[0], sets, out)
+        worst = max(abs(gap[3]) for gap in gaps)
+        excess = 10 * math.log10(gain_only_sinr(out.chunks[0]) / gaps[0][1])
+        if raised and worst < SINR_LIMIT_DB and excess >= leakage_db:
+            found = attempt
+            break
+    _require(found is not None, f"dfts_colocated: no draw of {attempts} raised the co-located layer's loading "
+             f"with the chunk SINR within {SINR_LIMIT_DB} dB of the double model")
+    case.comment(f"draw {found}: loading of layer 1 raised on (PRB, passes) {raised}; chunk SINR "
+                 f"{10 * math.log10(gaps[0][1]):.2f} dB, double model {10 * math.log10(gaps[0][2]):.2f} dB, "
+                 f"{excess:.2f} dB below the gain-only value, largest gap {worst:.3f} dB")
+    case.config("MAXCYCLES 400000")
+    gen.build(case, [plan], trial)
+
+
+def scenario_dfts_sizes_prod(case, rng):
+    # A 1-PRB and a 270-PRB transform-precoded allocation on layer 0 beside 15 CP-OFDM
+    # layers, so every PRB carries 16 layers. The long allocation holds the slot's last
+    # PRB, so its store write ends the combiner's work.
+    gen = _gen()
+    allocs = [
+        gen.alloc_at(0, 0, 0, 1, [0], lay.MOD_PI2BPSK, gen.DATA13, tp=True),
+        gen.alloc_at(0, 1, 3, 270, [0], lay.MOD_QAM16, gen.DATA13, tp=True),
+        gen.alloc_at(0, 2, 1, 2, [0], lay.MOD_QPSK, gen.DATA13),
+        gen.alloc_at(0, 3, 0, 273, [1, 2, 3, 4], lay.MOD_QPSK, gen.DATA13),
+        gen.alloc_at(0, 4, 0, 273, [5, 6, 7, 8], lay.MOD_QAM16, gen.DATA13),
+        gen.alloc_at(0, 5, 0, 273, [9, 10, 11, 12], lay.MOD_QAM64, gen.DATA13),
+        gen.alloc_at(0, 6, 0, 273, [13, 14, 15], lay.MOD_QAM256, gen.DATA13)]
+    slot = lay.Slot(slot_id=0xC20, nupd=1, s0=2, allocs=allocs)
+    plan = gen.SlotPlan(slot, 0, chan.SlotConfig(snr_db=-5.0))
+    regs = slot_regs()
+    _, result, _, sets, chunks, _, _ = tp_preview(case, plan, rng, regs)
+    _require(all(r.cls == lay.ACTIVE for r in result.results), "dfts_sizes_prod: an allocation was not admitted")
+    for index in (0, 1):
+        gaps, worst = _require_chunk_sinr("dfts_sizes_prod", allocs[index], sets, chunks[index])
+        case.comment(f"allocation {index}: {allocs[index].nprb} PRBs, chunk SINR {10 * math.log10(gaps[0][1]):.2f} dB, "
+                     f"largest gap to the double model {worst:.3f} dB")
+    case.config("MAXCYCLES 800000")
+    gen.build(case, [plan], rng)
+
+
 SCENARIOS = {
+    "tp_read_error": (scenario_tp_read_error, lay.SMALL),
+    "tp_two_allocs": (scenario_tp_two_allocs, lay.SMALL),
+    "dfts_colocated": (scenario_dfts_colocated, lay.PRODUCTION),
+    "dfts_sizes_prod": (scenario_dfts_sizes_prod, lay.PRODUCTION),
     "burst_high_snr": (scenario_burst_high_snr, lay.PRODUCTION),
     "identical_columns": (scenario_identical_columns, lay.SMALL),
     "few_antennas": (scenario_few_antennas, lay.SMALL),

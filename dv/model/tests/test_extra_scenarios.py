@@ -38,7 +38,7 @@ def check_consistent(case):
 
 
 @pytest.mark.parametrize("name", ["identical_columns", "few_antennas", "exact_resets", "abort_exact",
-                                  "burst_high_snr"])
+                                  "burst_high_snr", "tp_read_error", "tp_two_allocs", "dfts_colocated"])
 def test_extra_case_expectations_are_consistent(name):
     case = gen_case.generate(name, 1)
     check_consistent(case)

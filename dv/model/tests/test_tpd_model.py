@@ -281,7 +281,8 @@ def exact_bytes(case):
     return covered
 
 
-@pytest.mark.parametrize("name", ["mu_mix", "exp_spread", "hdr_fault"])
+@pytest.mark.parametrize("name", ["mu_mix", "exp_spread", "hdr_fault", "tp_read_error", "tp_two_allocs",
+                                  "dfts_colocated"])
 def test_generated_cases_check_transform_precoded_allocations_exactly(name):
     case = gen_case.generate(name, 1)
     covered = exact_bytes(case)
@@ -304,3 +305,20 @@ def test_generated_cases_check_transform_precoded_allocations_exactly(name):
                 assert set(range(alloc.llr_base, alloc.llr_base + res.count)) <= covered
                 assert set(range(alloc.report_addr, alloc.report_addr + lay.REPORT_BYTES)) <= covered
     assert found >= 1
+
+
+def test_read_error_case_erases_one_prb_and_deweights_one_chunk():
+    text = gen_case.generate("tp_read_error", 1).text()
+    assert "burst chunk 4" in text
+    assert text.count("F SLVERR ") == 2
+    report = gen_case.DATA_BASE + gen_case.REPORT_OFFSET
+    line = next(line for line in text.splitlines() if line.startswith(f"E B {report:x} "))
+    words = bytes.fromhex(line.split()[3])
+    flags = int.from_bytes(words[4:8], "little")
+    assert flags & lay.RF_ERASED and flags & lay.RF_POWER_BURST
+    assert int.from_bytes(words[20:24], "little") == 1
+
+
+def test_colocated_case_raises_the_other_layers_loading():
+    text = gen_case.generate("dfts_colocated", 1).text()
+    assert "loading of layer 1 raised" in text and text.startswith("P 16 64 273 24\n")
