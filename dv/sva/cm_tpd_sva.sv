@@ -150,7 +150,7 @@ bind cm_tpd cm_tpd_sva u_cm_tpd_sva (
     .wr_en         (wr_en),
     .rd_en         (rd_en),
     .issue_banks   (u_seq.iss_en),
-    .legs          (u_seq.legs),
+    .legs          (u_seq.u_legs.legs),
     .out_push      (u_out.push),
     .out_push_ready(u_out.fifo_in_ready),
     .issue_valid   (u_seq.iss_valid),

@@ -59,7 +59,6 @@ module cm_tpd_seq (
   localparam integer NL = CM_TPD_LEGS;
   localparam integer NP = CM_TPD_PASSES;
   localparam integer PSW = CM_TPD_PASS_W;
-  localparam integer TD = CM_TPD_WR_LAT - 1;  // token stages before the write registers
 
   localparam [3:0] S_IDLE = 4'd0;
   localparam [3:0] S_PLAN = 4'd1;
@@ -100,9 +99,9 @@ module cm_tpd_seq (
   output wire [NB*RW-1:0] rd_row;
   output wire [NL*BW-1:0] leg_bank;
   output wire [(NL-1)*2*TW-1:0] tw;
-  output reg [NB-1:0] wr_en;
-  output reg [NB*RW-1:0] wr_row;
-  output reg [NB*3-1:0] wr_leg;
+  output wire [NB-1:0] wr_en;
+  output wire [NB*RW-1:0] wr_row;
+  output wire [NB*3-1:0] wr_leg;
   output reg ro_valid;
   output reg ro_head;
   output reg ro_half;
@@ -153,6 +152,7 @@ module cm_tpd_seq (
   reg [4:0] pick;
   integer pi;
   integer di;
+  integer bi;
 
   always @* begin
     pick = 5'd0;
@@ -332,6 +332,7 @@ module cm_tpd_seq (
   reg [UW-1:0] leg_u_q[0:NL-1];
   reg first_pass_q;
 
+  wire [2:0] pass_digit = (pass_q == 3'd0) ? 3'd1 : pass_q;  // first pass has no weight
   wire i0_end = (i0_q == sub_q - {{(AW - 1) {1'b0}}, 1'b1});
   wire [AW:0] blk_next = {1'b0, blk_q} + {1'b0, len_q};
   wire pass_end = i0_end && (blk_next == {1'b0, plan_m});
@@ -378,209 +379,67 @@ module cm_tpd_seq (
   wire take_bubble = in_req && !in_ack && stall_q[1] && !bubble_q;
   wire issue = (st_q == S_PASS) && !eng_abort && !take_bubble;
 
-  // ADDRESS STAGE 1: DIGIT SNAPSHOT
-  reg x1_valid;
-  reg [2:0] x1_dig[0:NP-1];
-  reg [9:0] x1_t2[1:NL-1];
-  reg [9:0] x1_t3[1:NL-1];
-  reg [6:0] x1_t5[1:NL-1];
+  // LEG ADDRESSES, TWIDDLES AND WRITES
+  wire [NP*3-1:0] digits;
+  wire [(NL-1)*10-1:0] steps2;
+  wire [(NL-1)*10-1:0] steps3;
+  wire [(NL-1)*7-1:0] steps5;
+  wire [(NP-1)*UW-1:0] weights;
+  wire [(NP-1)*UW-1:0] weights3;
+  wire [NL*UW-1:0] leg_offsets;
+  wire iss_valid;
+  wire [NB-1:0] iss_en;
+  wire [NB*RW-1:0] iss_row;
+  wire tokens_idle;
 
-  // ADDRESS STAGE 2: PARTIAL SUMS OF u, L AND B
-  reg x2_valid;
-  reg [UW-1:0] x2_part[0:2];
-  reg [1:0] x2_low;
-  reg x2_high;
-  reg [9:0] x2_t2[1:NL-1];
-  reg [9:0] x2_t3[1:NL-1];
-  reg [6:0] x2_t5[1:NL-1];
-
-  // ADDRESS STAGE 3: BANK AND ROW OF EVERY LEG
-  reg x3_valid;
-  reg [UW-1:0] x3_u;
-  reg [1:0] x3_low;
-  reg x3_high;
-  reg [9:0] x3_t2[1:NL-1];
-  reg [9:0] x3_t3[1:NL-1];
-  reg [6:0] x3_t5[1:NL-1];
-
-  reg x4_valid;
-  reg [BW-1:0] x4_bank[0:NL-1];
-  reg [RW-1:0] x4_row[0:NL-1];
-  reg [9:0] x4_t2[1:NL-1];
-  reg [9:0] x4_t3[1:NL-1];
-  reg [6:0] x4_t5[1:NL-1];
-
-  // ISSUE: PER-BANK READS
-  reg iss_valid;
-  reg [NB-1:0] iss_en;
-  reg [NB*RW-1:0] iss_row;
-  reg [NL*BW-1:0] iss_bank;
-  reg [NL*RW-1:0] iss_leg_row;
-  reg [9:0] iss_t2[1:NL-1];
-  reg [9:0] iss_t3[1:NL-1];
-  reg [6:0] iss_t5[1:NL-1];
-
-  wire [2:0] legs = {1'b0, radix} + 3'd2;
-  integer li;
-  integer bi;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      x1_valid  <= 1'b0;
-      x2_valid  <= 1'b0;
-      x3_valid  <= 1'b0;
-      x4_valid  <= 1'b0;
-      iss_valid <= 1'b0;
-    end else if (ctl_clear) begin
-      x1_valid  <= 1'b0;
-      x2_valid  <= 1'b0;
-      x3_valid  <= 1'b0;
-      x4_valid  <= 1'b0;
-      iss_valid <= 1'b0;
-    end else begin
-      x1_valid  <= issue;
-      x2_valid  <= x1_valid;
-      x3_valid  <= x2_valid;
-      x4_valid  <= x3_valid;
-      iss_valid <= x4_valid;
+  genvar g;
+  generate
+    for (g = 0; g < NP; g = g + 1) begin : g_digits
+      assign digits[g*3+:3] = dig_q[g];
     end
-  end
-
-  reg [UW-1:0] term[1:NP-1];
-  reg [1:0] low_sum;
-  reg high_sum;
-  reg [UW-1:0] u_leg[0:NL-1];
-  reg [1:0] low_leg[0:NL-1];
-  reg high_leg[0:NL-1];
-
-  // u of the other digits, and their shares of L and B
-  always @* begin
-    low_sum  = x1_dig[0][1:0];
-    high_sum = flip_q;
-    for (li = 1; li < NP; li = li + 1) begin
-      term[li] = digit_times(x1_dig[li], weight_q[li], weight3_q[li]);
-      low_sum  = low_sum + x1_dig[li][2:1];
-      high_sum = high_sum ^ x1_dig[li][0];
+    for (g = 1; g < NL; g = g + 1) begin : g_steps
+      assign steps2[(g-1)*10+:10] = t2_q[g];
+      assign steps3[(g-1)*10+:10] = t3_q[g];
+      assign steps5[(g-1)*7+:7]   = t5_q[g];
     end
-  end
-
-  // leg m sets the pass digit to m
-  always @* begin
-    for (li = 0; li < NL; li = li + 1) begin
-      u_leg[li] = x3_u + leg_u_q[li];
-      if (first_pass_q) begin
-        low_leg[li]  = x3_low + li[1:0];
-        high_leg[li] = x3_high;
-      end else begin
-        low_leg[li]  = x3_low + li[2:1];
-        high_leg[li] = x3_high ^ li[0];
-      end
+    for (g = 1; g < NP; g = g + 1) begin : g_weights
+      assign weights[(g-1)*UW+:UW]  = weight_q[g];
+      assign weights3[(g-1)*UW+:UW] = weight3_q[g];
     end
-  end
-
-  always @(posedge clk) begin
-    for (li = 0; li < NP; li = li + 1) begin
-      x1_dig[li] <= dig_q[li];
+    for (g = 0; g < NL; g = g + 1) begin : g_offsets
+      assign leg_offsets[g*UW+:UW] = leg_u_q[g];
     end
-    for (li = 1; li < NL; li = li + 1) begin
-      x1_t2[li]  <= t2_q[li];
-      x1_t3[li]  <= t3_q[li];
-      x1_t5[li]  <= t5_q[li];
-      x2_t2[li]  <= x1_t2[li];
-      x2_t3[li]  <= x1_t3[li];
-      x2_t5[li]  <= x1_t5[li];
-      x3_t2[li]  <= x2_t2[li];
-      x3_t3[li]  <= x2_t3[li];
-      x3_t5[li]  <= x2_t5[li];
-      x4_t2[li]  <= x3_t2[li];
-      x4_t3[li]  <= x3_t3[li];
-      x4_t5[li]  <= x3_t5[li];
-      iss_t2[li] <= x4_t2[li];
-      iss_t3[li] <= x4_t3[li];
-      iss_t5[li] <= x4_t5[li];
-    end
+  endgenerate
 
-    x2_part[0] <= term[1] + term[2];
-    x2_part[1] <= term[3] + term[4];
-    x2_part[2] <= term[5] + term[6];
-    x2_low     <= low_sum;
-    x2_high    <= high_sum;
-
-    x3_u       <= x2_part[0] + x2_part[1] + x2_part[2];
-    x3_low     <= x2_low;
-    x3_high    <= x2_high;
-
-    for (li = 0; li < NL; li = li + 1) begin
-      x4_bank[li] <= {high_leg[li], low_leg[li]};
-      x4_row[li]  <= (wrap_q && (u_leg[li] == last_u_q)) ? row_lo_q :
-          row_hi_q + u_leg[li][UW-1:1];
-    end
-
-    for (bi = 0; bi < NB; bi = bi + 1) begin
-      iss_en[bi] <= 1'b0;
-      iss_row[bi*RW+:RW] <= {RW{1'b0}};
-      for (li = 0; li < NL; li = li + 1) begin
-        if ((li < {29'd0, legs}) && (x4_bank[li] == bi[BW-1:0])) begin
-          iss_en[bi] <= 1'b1;
-          iss_row[bi*RW+:RW] <= x4_row[li];
-        end
-      end
-    end
-    for (li = 0; li < NL; li = li + 1) begin
-      iss_bank[li*BW+:BW]   <= x4_bank[li];
-      iss_leg_row[li*RW+:RW] <= x4_row[li];
-    end
-  end
-
-  // TOKEN LINE
-  reg [TD:1] tok_valid;
-  reg [NL*BW-1:0] tok_bank[1:TD];
-  reg [NL*RW-1:0] tok_row[1:TD];
-  integer ti;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tok_valid <= {TD{1'b0}};
-      wr_en     <= {NB{1'b0}};
-    end else if (ctl_clear) begin
-      tok_valid <= {TD{1'b0}};
-      wr_en     <= {NB{1'b0}};
-    end else begin
-      tok_valid <= {tok_valid[TD-1:1], iss_valid};
-      for (bi = 0; bi < NB; bi = bi + 1) begin
-        wr_en[bi] <= 1'b0;
-        for (li = 0; li < NL; li = li + 1) begin
-          if (tok_valid[TD] && (li < {29'd0, legs}) && (tok_bank[TD][li*BW+:BW] == bi[BW-1:0])) begin
-            wr_en[bi] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    tok_bank[1] <= iss_bank;
-    tok_row[1]  <= iss_leg_row;
-    for (ti = 2; ti <= TD; ti = ti + 1) begin
-      tok_bank[ti] <= tok_bank[ti-1];
-      tok_row[ti]  <= tok_row[ti-1];
-    end
-    for (bi = 0; bi < NB; bi = bi + 1) begin
-      wr_row[bi*RW+:RW] <= {RW{1'b0}};
-      wr_leg[bi*3+:3]   <= 3'd0;
-      for (li = 0; li < NL; li = li + 1) begin
-        if ((li < {29'd0, legs}) && (tok_bank[TD][li*BW+:BW] == bi[BW-1:0])) begin
-          wr_row[bi*RW+:RW] <= tok_row[TD][li*RW+:RW];
-          wr_leg[bi*3+:3]   <= li[2:0];
-        end
-      end
-    end
-  end
-
-  assign leg_bank = tok_bank[1];
-
-  wire tokens_idle = !x1_valid && !x2_valid && !x3_valid && !x4_valid && !iss_valid &&
-      !(|tok_valid) && !(|wr_en);
+  cm_tpd_legs u_legs (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ctl_clear (ctl_clear),
+      .issue     (issue),
+      .digits    (digits),
+      .t2        (steps2),
+      .t3        (steps3),
+      .t5        (steps5),
+      .weights   (weights),
+      .weights3  (weights3),
+      .offsets   (leg_offsets),
+      .first_pass(first_pass_q),
+      .radix     (radix),
+      .flip      (flip_q),
+      .wrap      (wrap_q),
+      .last_u    (last_u_q),
+      .row_lo    (row_lo_q),
+      .row_hi    (row_hi_q),
+      .iss_valid (iss_valid),
+      .iss_en    (iss_en),
+      .iss_row   (iss_row),
+      .leg_bank  (leg_bank),
+      .tw        (tw),
+      .wr_en     (wr_en),
+      .wr_row    (wr_row),
+      .wr_leg    (wr_leg),
+      .idle      (tokens_idle)
+  );
 
   // STORE WRITES OF THE INPUT
   assign in_ack = in_req && !wr_en[in_bank];
@@ -594,20 +453,6 @@ module cm_tpd_seq (
       stall_q <= (in_req && !in_ack) ? {stall_q[0], 1'b1} : 2'b00;
     end
   end
-
-  // TWIDDLES OF OUTPUTS 1 TO 4
-  genvar q;
-  generate
-    for (q = 1; q < NL; q = q + 1) begin : g_twiddle
-      cm_tpd_twiddle u_twiddle (
-          .clk(clk),
-          .t2 (iss_t2[q]),
-          .t3 (iss_t3[q]),
-          .t5 (iss_t5[q]),
-          .w  (tw[(q-1)*2*TW+:2*TW])
-      );
-    end
-  endgenerate
 
   // READOUT ORDER
   // Each output item is the group t / 8 = g: u = 2 g and 2 g + 1, four t each. Their B differ,
@@ -845,7 +690,7 @@ module cm_tpd_seq (
           leg_u_q[0] <= {UW{1'b0}};
           for (ci = 1; ci < NL; ci = ci + 1) begin
             leg_u_q[ci] <= (pass_q == 3'd0) ? {UW{1'b0}} :
-                digit_times(ci[2:0], weight_q[pass_q], weight3_q[pass_q]);
+                digit_times(ci[2:0], weight_q[pass_digit], weight3_q[pass_digit]);
           end
           st_q <= eng_abort ? S_FINISH : S_PASS_STEPS;
         end

@@ -3,6 +3,7 @@ cm_tpd_twiddle_rom.v
 cm_tpd_twiddle.v
 cm_tpd_lane.v
 cm_tpd_scal.v
+cm_tpd_legs.v
 cm_tpd_seq.v
 cm_tpd_addr.v
 cm_tpd_in.v
