@@ -8,13 +8,6 @@ and weakness found by a probe or by reasoning, one line and a reason each. No te
 Missed targets
 --------------
 
-* DFT-s-OFDM tail. A 270-PRB, 13-symbol allocation has its last output item 33,357
-  cycles after its last store write, against 16,000 (``tpd_unit_prod``). Each radix lane
-  does one butterfly leg per cycle instead of one butterfly, and readout gives four REs
-  per cycle instead of eight.
-* DFT-s-OFDM store writes share the lanes' write port while a transform runs, so the
-  combiner's ``comb_t`` stream slows to about one RE per 15 cycles and stalls the
-  combiner in slots with several transform-precoded allocations.
 * Synthesis timing. ``make synth`` synthesizes each unit alone at full size. Two paths
   miss 2,500 ps at the slow corner: a multiplier stage in ``cm_chol`` (-15 ps) and the
   report path from ``cm_solve`` into the writer's report sums (-9 ps at unit level,
@@ -70,6 +63,11 @@ Weaknesses found by reasoning or by probes
   every allocation on that PRB-symbol counts it.
 * The chunk demapper of the DFT-s-OFDM path reports the distance check but cannot
   de-weight the chunk, because its LLRs have already left.
+* A DFT-s-OFDM store write that arrives while a transform runs waits for a cycle in which
+  no butterfly writes its bank, and after two cycles takes an empty butterfly slot, so
+  each such write can cost the transform one cycle. The tail of a 270-PRB, 13-symbol
+  allocation is 12,811 cycles against 16,000 (``tpd_unit_prod``), measured without store
+  writes during the transform; no test measures it with them.
 * A Cholesky guard rerun costs about 200 cycles and holds back the sets behind it.
 * A PRB's estimate head waits for its sample reads, so the W path runs ahead of the
   combiner only as far as the sample rings reach (about 3.7 full-load PRBs).

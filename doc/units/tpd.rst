@@ -13,20 +13,28 @@ the same control words.
    * - Module
      - Job
    * - ``cm_tpd_in``
-     - takes ``comb_t``, writes each transform-precoded RE to its symbol memory, sums
-       ``mu`` and ``v + mu^2`` per allocation and update, keeps the burst and erased flags
-       per allocation and data symbol, and reports an allocation whose last PRB is stored
+     - takes ``comb_t``, passes each transform-precoded RE on with its lane and frequency
+       index, sums ``mu`` and ``v + mu^2`` per allocation and update, keeps the burst and
+       erased flags per allocation and data symbol, and reports an allocation whose last
+       PRB is stored
+   * - ``cm_tpd_addr``
+     - store address of an input RE: its pass digits, bank and row, in nine stages
    * - ``cm_tpd_seq``
-     - pending allocations, pass plan, butterfly addresses, twiddles, the token line that
-       times the lanes, the readout order and the chunk heads
+     - pending allocations, pass plan, digit counter, twiddle indices, the readout order
+       and the chunk heads
+   * - ``cm_tpd_legs``
+     - bank and row of every butterfly leg, the per-bank read and write controls and the
+       token line that times them
+   * - ``cm_tpd_twiddle``
+     - one twiddle from the three tables, four instances for outputs 1 to 4
    * - ``cm_tpd_lane``
-     - one symbol memory (four banks of 819 x 48 bits behind ``cm_ram_2p``) and its
+     - one symbol memory (eight banks of 410 x 48 bits behind ``cm_ram_2p``) and its
        butterfly pipeline, 13 instances in lockstep
    * - ``cm_tpd_scal``
      - ``mu_avg``, the output factor, the SINR and the LLR multiplier and shift of each
        update
    * - ``cm_tpd_out``
-     - scales by the chunk factor, packs eight REs per item and queues the items
+     - puts eight REs in time order, scales them by the chunk factor and queues the items
    * - ``cm_tpd_plan_rom``, ``cm_tpd_twiddle_rom``
      - generated constant tables (``gen_cm_tpd_tables.py``)
 
@@ -35,18 +43,40 @@ Operation
 
 An allocation is processed when the side item of its last data symbol on its last PRB
 has been summed. The sequencer reads its pass plan, starts the scalars of both updates,
-and runs the passes. Each pass issues one butterfly leg per cycle to all 13 lanes at the
-same address. A lane collects the ``r`` legs, computes the butterfly in five stages,
-shifts the outputs out one per cycle through the twiddle multiply and writes each back to
-the address it was read from, ``r + 9`` cycles after the read. The next pass starts when
-the token line is empty. The readout then sends, for every data symbol ``j``, the head and
-the ``M`` REs of lane ``j`` in time order, four per cycle.
+waits for the store writes already taken to land, and runs the passes. Each pass issues
+one whole butterfly per cycle to all 13 lanes. A lane reads the ``r`` legs from ``r``
+different banks, computes the butterfly in five stages, multiplies outputs 1 to ``r - 1``
+by their twiddles in parallel (output 0 has the twiddle ``2^16`` and is only shifted) and
+writes every output back to the bank and row it was read from, eight cycles after the read.
+The next pass starts when the token line is empty. The readout then sends, for every data
+symbol ``j``, the head and the ``M`` REs of lane ``j`` in time order, eight per cycle.
 
-Each symbol memory is split into four banks by the quarter of the allocation: RE ``a`` of an
-allocation of ``M = 12 N`` REs is at row ``store_off / 4 + a mod 3N`` of bank ``a / 3N``.
-The first pass is always radix 4 with legs ``3N`` apart, so the first digit of the readout
-order selects the bank and samples ``4g .. 4g + 3`` share one row. Offsets are multiples
-of 12, so every allocation starts on a row.
+Store layout
+------------
+
+We write the address of an RE as its pass digits ``q_1 .. q_P`` (``a = q_1 L_2 + ... +
+q_P``) and its time index after the last pass as ``t = q_1 + 4 u`` with ``u = q_2 + r_2
+(q_3 + r_3 (...))``. An RE is kept in bank ``{B, L}`` with
+
+.. code-block:: text
+
+   L = (q_1 + sum over p >= 2 of floor(q_p / 2)) mod 4
+   B = xor over p >= 2 of (q_p mod 2)
+
+at row ``floor(t / 8)`` of the allocation. The legs of a butterfly differ in one digit
+only, and the values ``0 .. r - 1`` of that digit give ``r`` different banks for every
+radix. The eight samples of an output item are ``u = 2g`` and ``u = 2g + 1``, whose ``B``
+differ, so an item reads one row of all eight banks. The checker asserts the first property
+on every butterfly of the unit testbench, which runs all 53 lengths.
+
+Allocations are packed by their store offsets, which are multiples of 4, so eight REs
+share a row with a neighbour when the offset is an odd multiple of 4. Such an allocation
+starts at row ``ceil(store_off / 8)`` and keeps its last ``u`` group (four REs) in the half
+row below, with ``B`` inverted when needed so that this group lies in banks 4 to 7. The
+last half row of an allocation always lies in banks 0 to 3, so neighbours never meet and
+the 13 memories need 410 rows. The input computes the digits of each frequency index by
+multiplying with ``2^14 / r`` for the radices from the last pass down, and ``u`` by
+Horner's rule on the way.
 
 .. list-table:: Latency of a 3,240-point, 13-symbol allocation, measured in the unit
    testbench with ``tpd_x_ready`` high
@@ -55,18 +85,14 @@ of 12, so every allocation starts on a row.
    * - Figure
      - Cycles
    * - last store write to the first head (seven passes)
-     - 22,815
+     - 7,534
    * - last store write to last output item
-     - 33,357
+     - 12,811
    * - budget (last store write to last LLR write)
      - 16,000
 
-The lanes reach one leg per cycle rather than one butterfly per cycle, and the readout four
-REs per cycle rather than eight, so the tail is about twice the budget. The passes are
-limited by the one read port that a butterfly's legs share after the first pass. Reading
-the four banks in parallel in the first two passes (four blocks, one per bank, through four
-butterfly units per lane) would remove about 4,900 cycles. Meeting the budget needs every
-pass at one butterfly per cycle.
+The seven passes take 7,398 butterfly cycles and about 20 cycles of drain each. The
+readout is 13 chunks of 405 items.
 
 Store ownership
 ---------------
@@ -74,13 +100,13 @@ Store ownership
 The store holds one slot at a time. The first data item of a new bank waits on
 ``comb_t`` while the other bank still has a partly stored allocation, a pending
 allocation or a running one. ``tpd_bank_busy[b]`` is high while any of these belongs to
-bank ``b``, while an item of bank ``b`` is being stored or summed, while the head of a
-PRB of bank ``b`` waits at the input, and in the cycle an allocation passes from the input
-to the queue.
+bank ``b``, while an item of bank ``b`` is being stored or summed or is in the address
+stages, while the head of a PRB of bank ``b`` waits at the input, and in the cycle an
+allocation passes from the input to the queue.
 
-Store writes of the input share the write port of the lanes. The sequencer leaves one
-butterfly slot empty when a write waits, and the write takes the lanes' idle write cycle.
-A running transform therefore slows the input to about one RE per 15 cycles.
+A store write takes its bank's write port in any cycle in which no butterfly output is
+written to that bank. A write that has waited two cycles gets an empty butterfly slot
+from the sequencer, so a running transform delays the input by a few cycles at most.
 
 Abort and clear
 ---------------
@@ -103,8 +129,9 @@ Rules decided here
 * Chunk flag [2] (aborted) is never set. ``cm_wr`` drops the chunks of an aborted slot.
 * Data items carry the chunk head on ``tpd_x_chk`` as well, and their lanes past the end
   of the chunk are zero.
-* ``dv/sva/cm_tpd_sva.sv`` is bound in the unit testbench. The top-level file list does
-  not list it yet.
+* ``dv/sva/cm_tpd_sva.sv`` is bound in the unit testbench and at the top level. It checks
+  that the legs of every butterfly read and write banks of their own and that a store
+  write never meets a butterfly write in its bank.
 
 Verification
 ------------
@@ -131,9 +158,6 @@ model of the scalar steps.
      - pass, largest error 0.40 of the bound
    * - chunk heads, LLR scale, flags, framing, bank busy, abort, clear, reset, bank handoff
      - pass, checker quiet
-   * - synthesis of ``cm_tpd`` at 16 layers, slow corner, 2,500 ps, layout estimate
-     - 299,785 cells (49,233 registers), met with 10 ps to spare, latest path the radix
-       select of the twiddle delay into the twiddle product
 
-The synthesis figure comes from a single-unit run outside the project flow, without
-placement, with the symbol memories mapped by the RAM wrapper.
+The errors are the same as before the lanes were widened, as expected from unchanged
+arithmetic, and the top-level tests match the integer model byte for byte.
