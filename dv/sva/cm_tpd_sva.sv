@@ -22,6 +22,12 @@ module cm_tpd_sva (
     input wire [ 7:0] rd_en,
     input wire [ 7:0] issue_banks,
     input wire [ 2:0] legs,
+    input wire        re_valid,
+    input wire        re_ready,
+    input wire [11:0] re_addr,
+    input wire [ 3:0] re_lane,
+    input wire        issue,
+    input wire        store_fenced,
     input wire        out_push,
     input wire        out_push_ready,
     input wire        issue_valid,
@@ -58,6 +64,8 @@ module cm_tpd_sva (
   ) && $stable(
       tpd_x_data
   ));
+  re_held :
+  assert property (re_valid && !re_ready |=> re_valid && $stable(re_addr) && $stable(re_lane));
   write_request_held :
   assert property (in_req && !in_ack |=> in_req && $stable(in_bank) && $stable(in_row) && $stable(in_lane));
 
@@ -76,6 +84,10 @@ module cm_tpd_sva (
   assert property (!(issue_valid && readout_valid));
 
   // Every leg of a butterfly reads and, eight cycles later, writes a bank of its own.
+  // Store writes taken before an allocation was picked land before its first read.
+  no_issue_behind_fence :
+  assert property (issue |-> !store_fenced);
+
   legs_in_own_banks :
   assert property (issue_valid |-> $countones(issue_banks) == legs);
   writes_in_own_banks :
@@ -151,6 +163,12 @@ bind cm_tpd cm_tpd_sva u_cm_tpd_sva (
     .rd_en         (rd_en),
     .issue_banks   (u_seq.iss_en),
     .legs          (u_seq.u_legs.legs),
+    .re_valid      (re_valid),
+    .re_ready      (re_ready),
+    .re_addr       (re_addr),
+    .re_lane       (re_lane),
+    .issue         (u_seq.issue),
+    .store_fenced  (store_fenced),
     .out_push      (u_out.push),
     .out_push_ready(u_out.fifo_in_ready),
     .issue_valid   (u_seq.iss_valid),

@@ -59,6 +59,17 @@ module cm_tpd_lane (
     for (b = 0; b < NB; b = b + 1) begin : g_bank
       wire [2:0] leg = wr_leg[b*3+:3];
       wire store_here = in_we && (in_bank == b);
+      reg [2*ZW-1:0] leg_data;
+
+      always @* begin
+        case (leg)
+          3'd1: leg_data = wr_data[1];
+          3'd2: leg_data = wr_data[2];
+          3'd3: leg_data = wr_data[3];
+          3'd4: leg_data = wr_data[4];
+          default: leg_data = wr_data[0];
+        endcase
+      end
 
       cm_ram_2p #(
           .WIDTH (2 * ZW),
@@ -68,7 +79,7 @@ module cm_tpd_lane (
           .clk  (clk),
           .we   (wr_en[b] || store_here),
           .waddr(wr_en[b] ? wr_row[b*RW+:RW] : in_row),
-          .wdata(wr_en[b] ? wr_data[leg] : in_data),
+          .wdata(wr_en[b] ? leg_data : in_data),
           .re   (rd_en[b]),
           .raddr(rd_row[b*RW+:RW]),
           .rdata(rd_data[b*2*ZW+:2*ZW])
