@@ -158,6 +158,12 @@ model of the scalar steps.
      - pass, largest error 0.40 of the bound
    * - chunk heads, LLR scale, flags, framing, bank busy, abort, clear, reset, bank handoff
      - pass, checker quiet
+   * - synthesis of ``cm_tpd`` at 16 layers, slow corner, 2,500 ps, layout estimate
+     - 523,492 cells (57,596 registers, 416 register-file macros), met with 1 ps to spare,
+       latest path from a twiddle register into the twiddle products of the lanes
 
 The errors are the same as before the lanes were widened, as expected from unchanged
-arithmetic, and the top-level tests match the integer model byte for byte.
+arithmetic, and the top-level tests match the integer model byte for byte. The synthesis
+figure comes from ``make synth`` with ``cm_tpd`` as the only unit. Each twiddle component
+feeds 26 multipliers across the 13 lanes, so copies of the twiddle registers are the first
+repair if the layout misses.
