@@ -14,6 +14,10 @@ GATE_NETLIST := $(abspath $(GATE_BUILD))/syn/cm_top.v
 GATE_STAGES := $(abspath $(GATE_BUILD))/syn/stages
 GATE_SIM_NETLIST := $(abspath $(GATE_BUILD))/sim/cm_top_netlist.v
 
+# A synthesis run that was stopped, by the kernel for memory among others, goes on from
+# its last checkpoint when it is started again on the same snapshot.
+GATE_CHECKPOINT := $(abspath $(GATE_BUILD))/checkpoint
+
 # Functional cell models of the platform. They exist for the TT corner only, and the
 # run has no timing, so they serve for the SS netlist.
 ASAP7_VERILOG_DIR ?= $(ASAP7_DIR)/verilog/stdcell
@@ -35,7 +39,8 @@ GATE_XCHECK = awk '/^XCHECK [0-9]+ edges checked/ { found = 1; checked = $$2; un
         printf "%d edges after reset checked, %d with an unknown control output\n", checked, unknown; \
         exit !(checked > 0 && unknown == 0) }'
 
-.PHONY: gatesim gatesim-synth gatesim-test gatesim-xcheck gatesim-equiv gatesim-source-check
+.PHONY: gatesim gatesim-synth gatesim-test gatesim-xcheck gatesim-equiv gatesim-source-check \
+  gatesim-models-check
 
 # Every step runs, and the target fails if any of them fails
 gatesim:
@@ -79,10 +84,12 @@ $(GATE_SIM_NETLIST): $(GATE_NETLIST)
 	sed -e 's/^module cm_top\b/module cm_top_netlist/' $< > $@
 	@grep -q '^module cm_top_netlist\b' $@ || { echo "no module cm_top in $<"; exit 1; }
 
-gatesim-test gatesim-xcheck: gatesim-source-check $(GATE_SIM_NETLIST)
+gatesim-models-check:
 	@for file in $(GATE_CELL_MODELS); do \
 	  test -f $$file || { echo "missing cell model $$file (is FLOW_HOME set?)"; exit 1; }; \
 	done
+
+gatesim-test gatesim-xcheck: gatesim-source-check gatesim-models-check $(GATE_SIM_NETLIST)
 
 gatesim-test:
 	$(GATE_RUN_TESTS) top_qpsk_one_gates
