@@ -3,10 +3,11 @@ export PLATFORM = asap7
 export DESIGN_NAME ?= cm_ctl
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
-export VERILOG_FILES = $(CM_ROOT)/rtl/top/cm_top.v \
-  $(foreach list,$(wildcard $(CM_ROOT)/rtl/*/files.f), \
+PNR_RTL ?= $(CM_ROOT)/rtl
+export VERILOG_FILES = $(PNR_RTL)/top/cm_top.v \
+  $(foreach list,$(wildcard $(PNR_RTL)/*/files.f), \
     $(addprefix $(dir $(list)),$(filter %.v,$(file < $(list)))))
-export VERILOG_INCLUDE_DIRS = $(CM_ROOT)/rtl/include
+export VERILOG_INCLUDE_DIRS = $(PNR_RTL)/include
 export VERILOG_TOP_PARAMS = $(subst =, ,$(PNR_PARAMS))
 export SDC_FILE = $(CM_ROOT)/pnr/cm_unit.sdc
 
@@ -29,6 +30,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
+# pnr/pnr.mk lowers the utilization of units whose die is sized by their pins.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100

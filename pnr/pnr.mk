@@ -4,24 +4,32 @@
 include $(CM_ROOT)/tools/pnr.mk
 
 PNR_BUILD ?= build/pnr
+PNR_RTL ?= $(CM_ROOT)/rtl
 PNR_THREADS ?= 3
-PNR_UNITS ?= cm_gram cm_fetch cm_demap cm_tpd cm_ctl cm_cond cm_chol cm_solve cm_comb cm_wr
+
+# FLOORPLAN
+# Most units have over 11,000 port bits, most of them the 10,704-bit table bus, so their
+# die is sized by its edge rather than by its cells. Pins take every second track of M4
+# to M7, some 18 a micron of edge, and the rule leaves room for corners and power straps.
+PNR_UTILIZATION ?= 40
+PNR_EDGE_PER_PIN ?= 0.07
+PNR_UNITS ?= cm_gram cm_comb cm_fetch cm_demap cm_ctl cm_chol cm_cond cm_solve cm_tpd cm_wr
 
 # SIZES
-# The small size is LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24. A unit that is still past
-# 40,000 cells there runs at 2 layers, the least even count. ANTENNAS is at its minimum of
-# 8 already, and ALLOCS sets only a register field, since the tables are sized by the
-# 24-allocation maximum.
+# The small size is LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24. A unit past 40,000 cells there
+# runs at 2 layers, the least even count. ANTENNAS is at its minimum of 8 already, and the
+# tables are sized by the 24-allocation maximum, so ALLOCS saves nothing. cm_fetch stays
+# at the small size, because 2 layers take only 72 cells off it.
 PNR_SIZE_cm_ctl ?= LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24
 PNR_SIZE_cm_fetch ?= LAYERS=4 ANTENNAS=8 PRBS=6
 PNR_SIZE_cm_cond ?= LAYERS=2 ANTENNAS=8
 PNR_SIZE_cm_gram ?= LAYERS=4 ANTENNAS=8
-PNR_SIZE_cm_chol ?= LAYERS=4
-PNR_SIZE_cm_solve ?= LAYERS=4 ANTENNAS=8
-PNR_SIZE_cm_comb ?= LAYERS=4 ANTENNAS=8
-PNR_SIZE_cm_tpd ?= LAYERS=4
-PNR_SIZE_cm_demap ?= LAYERS=4
-PNR_SIZE_cm_wr ?= LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24
+PNR_SIZE_cm_chol ?= LAYERS=2
+PNR_SIZE_cm_solve ?= LAYERS=2 ANTENNAS=8
+PNR_SIZE_cm_comb ?= LAYERS=2 ANTENNAS=8
+PNR_SIZE_cm_tpd ?= LAYERS=2
+PNR_SIZE_cm_demap ?= LAYERS=2
+PNR_SIZE_cm_wr ?= LAYERS=2 ANTENNAS=8 PRBS=6 ALLOCS=24
 
 # Libraries of the equivalence check, the slow corner's as in synthesis
 PNR_PLATFORM = $(FLOW_HOME)/platforms/asap7
@@ -34,7 +42,7 @@ PNR_WORK = $(CM_ROOT)/$(PNR_BUILD)/$(1)
 PNR_RESULTS = $(call PNR_WORK,$(1))/results/asap7/$(1)/base
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CM_ROOT)/pnr/config.mk WORK_HOME=$(call PNR_WORK,$(1)) DESIGN_NAME=$(1) \
-  PNR_PARAMS="$(PNR_SIZE_$(1))" NUM_CORES=$(PNR_THREADS)
+  PNR_PARAMS="$(PNR_SIZE_$(1))" PNR_RTL=$(PNR_RTL) NUM_CORES=$(PNR_THREADS)
 
 .PHONY: pnr pnr-flow
 .NOTPARALLEL: pnr
@@ -52,8 +60,16 @@ pnr-cm_%: pnr-flow
 	$(call PNR_FLOW,cm_$*) $(call PNR_SYNTH_ARGS,$$work) > $$work/synth.log 2>&1 \
 	  && cp $(CM_ROOT)/pnr/cm_unit.sdc $$results/1_2_yosys.sdc || failed=synthesis; \
 	if [ -z "$$failed" ]; then \
-	  echo "$$unit: layout"; \
-	  $(call PNR_FLOW,cm_$*) $(PNR_LAYOUT_ARGS) -o $$results/1_2_yosys.v \
+	  pins=$$(awk '/^ *(input|output) / { width = 1; \
+	      if ($$2 ~ /^\[/) { gsub(/[^0-9:]/, "", $$2); split($$2, range, ":"); \
+	        width = range[1] - range[2] + 1 } \
+	      total += width } /^endmodule/ { exit } END { print total }' $$results/1_2_yosys.v); \
+	  area=$$(awk '/Chip area for module/ { print $$NF }' $$work/reports/asap7/cm_$*/base/synth_stat.txt); \
+	  utilization=$$(awk -v pins=$$pins -v area=$$area 'BEGIN { side = pins * $(PNR_EDGE_PER_PIN) / 4; \
+	      u = 100 * area / (side * side); if (u > $(PNR_UTILIZATION)) u = $(PNR_UTILIZATION); \
+	      printf "%.1f", u }'); \
+	  echo "$$unit: layout, $$pins pins, $$area um2 of cells, $$utilization% utilization"; \
+	  $(call PNR_FLOW,cm_$*) $(PNR_LAYOUT_ARGS) CORE_UTILIZATION=$$utilization -o $$results/1_2_yosys.v \
 	    -o $$results/1_2_yosys.sdc finish > $$work/layout.log 2>&1 || failed=layout; \
 	fi; \
 	if [ -z "$$failed" ]; then \
