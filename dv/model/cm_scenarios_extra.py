@@ -523,13 +523,13 @@ def scenario_dfts_colocated(case, rng, prbs=4, attempts=20, leakage_db=2.0):
     gen.build(case, [plan], trial)
 
 
-def scenario_dfts_sizes_prod(case, rng):
+def scenario_dfts_sizes_prod(case, rng, short_tp=True):
     # A 1-PRB and a 270-PRB transform-precoded allocation on layer 0 beside 15 CP-OFDM
     # layers, so every PRB carries 16 layers. The long allocation holds the slot's last
     # PRB, so its store write ends the combiner's work.
     gen = _gen()
     allocs = [
-        gen.alloc_at(0, 0, 0, 1, [0], lay.MOD_PI2BPSK, gen.DATA13, tp=True),
+        gen.alloc_at(0, 0, 0, 1, [0], lay.MOD_PI2BPSK, gen.DATA13, tp=short_tp),
         gen.alloc_at(0, 1, 3, 270, [0], lay.MOD_QAM16, gen.DATA13, tp=True),
         gen.alloc_at(0, 2, 1, 2, [0], lay.MOD_QPSK, gen.DATA13),
         gen.alloc_at(0, 3, 0, 273, [1, 2, 3, 4], lay.MOD_QPSK, gen.DATA13),
@@ -541,7 +541,7 @@ def scenario_dfts_sizes_prod(case, rng):
     regs = slot_regs()
     _, result, _, sets, chunks, _, _ = tp_preview(case, plan, rng, regs)
     _require(all(r.cls == lay.ACTIVE for r in result.results), "dfts_sizes_prod: an allocation was not admitted")
-    for index in (0, 1):
+    for index in sorted(chunks):
         gaps, worst = _require_chunk_sinr("dfts_sizes_prod", allocs[index], sets, chunks[index])
         case.comment(f"allocation {index}: {allocs[index].nprb} PRBs, chunk SINR {10 * math.log10(gaps[0][1]):.2f} dB, "
                      f"largest gap to the double model {worst:.3f} dB")
@@ -549,11 +549,17 @@ def scenario_dfts_sizes_prod(case, rng):
     gen.build(case, [plan], rng)
 
 
+def scenario_dfts_long_prod(case, rng):
+    # the same slot with PRB 0 on CP-OFDM, so the 270-PRB allocation is the only transform
+    scenario_dfts_sizes_prod(case, rng, short_tp=False)
+
+
 SCENARIOS = {
     "tp_read_error": (scenario_tp_read_error, lay.SMALL),
     "tp_two_allocs": (scenario_tp_two_allocs, lay.SMALL),
     "dfts_colocated": (scenario_dfts_colocated, lay.PRODUCTION),
     "dfts_sizes_prod": (scenario_dfts_sizes_prod, lay.PRODUCTION),
+    "dfts_long_prod": (scenario_dfts_long_prod, lay.PRODUCTION),
     "burst_high_snr": (scenario_burst_high_snr, lay.PRODUCTION),
     "identical_columns": (scenario_identical_columns, lay.SMALL),
     "few_antennas": (scenario_few_antennas, lay.SMALL),
