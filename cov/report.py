@@ -11,8 +11,9 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
 
 class Exclusion:
-    def __init__(self, path, first, last, reason, where):
+    def __init__(self, path, first, last, reason, where, build=False):
         self.path, self.first, self.last, self.reason, self.where = path, first, last, reason, where
+        self.build = build
         self.used = 0
 
     def covers(self, path, line):
@@ -26,6 +27,9 @@ def read_exclusions(path):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
+            build = text.startswith("build ")
+            if build:
+                text = text[6:].strip()
             match = re.fullmatch(r"(rtl/\S+)\s+(\d+)(?:-(\d+))?\s+(\S.*)", text)
             if not match:
                 raise SystemExit(f"{path}:{number}: cannot parse '{text}'")
@@ -36,8 +40,19 @@ def read_exclusions(path):
                 raise SystemExit(f"{path}:{number}: bad range or reason too short")
             if not os.path.isfile(os.path.join(ROOT, match.group(1))):
                 raise SystemExit(f"{path}:{number}: no file {match.group(1)}")
-            exclusions.append(Exclusion(match.group(1), first, last, reason, f"{path}:{number}"))
+            exclusions.append(Exclusion(match.group(1), first, last, reason, f"{path}:{number}", build))
     return exclusions
+
+
+def write_control(exclusions, path):
+    """Verilator control file that leaves the build exclusions out of the coverage model."""
+    lines = ["`verilator_config"]
+    for rule in exclusions:
+        if rule.build:
+            lines.append(f"// {os.path.relpath(rule.where, ROOT)}")
+            lines.append(f'coverage_off -file "*{rule.path}" -lines {rule.first}-{rule.last}')
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
 
 
 def read_info(path):
@@ -109,13 +124,21 @@ def ranges(numbers):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("info", help="merged coverage in lcov form (verilator_coverage --write-info)")
+    parser.add_argument("info", nargs="?", help="merged coverage in lcov form (verilator_coverage --write-info)")
     parser.add_argument("--points", help="merged coverage data (.dat) holding the cover properties")
     parser.add_argument("--exclusions", default=os.path.join(ROOT, "cov", "exclusions"))
     parser.add_argument("--threshold", type=float, default=90.0)
     parser.add_argument("--uncovered", type=int, default=12,
                         help="files listed with their uncovered lines")
+    parser.add_argument("--write-control", metavar="VLT",
+                        help="write the Verilator control file of the build exclusions and stop")
     args = parser.parse_args()
+
+    if args.write_control:
+        write_control(read_exclusions(args.exclusions), args.write_control)
+        return 0
+    if not args.info:
+        parser.error("the coverage file is required")
 
     if not os.path.isfile(args.info):
         raise SystemExit(f"no coverage file {args.info}")
@@ -150,9 +173,16 @@ def main():
         if gaps:
             missed[path] = gaps
 
-    stale = [e for e in exclusions if not e.used]
+    stale = [e for e in exclusions if not e.build and not e.used]
     for rule in stale:
         print(f"{rule.where}: exclusion {rule.path} {rule.first}-{rule.last} covers no coverage point")
+    # A build exclusion that still has points means the control file was not applied.
+    leaked = [e for e in exclusions if e.build and e.used]
+    for rule in leaked:
+        print(f"{rule.where}: build exclusion {rule.path} {rule.first}-{rule.last} still has coverage points")
+    built_out = sum(e.last - e.first + 1 for e in exclusions if e.build)
+    if built_out:
+        print(f"{built_out} source lines left out of the coverage build by cov/exclusions")
 
     print(f"{'unit':8s} {'lines':>13s} {'%':>6s} {'branches':>13s} {'%':>6s} {'excluded':>9s}")
     below = []
@@ -194,7 +224,7 @@ def main():
                 if not count:
                     print(f"  {source}:{line} {label}")
 
-    if stale:
+    if stale or leaked:
         return 1
     if missed_points:
         print(f"\ntest plan cover points not hit: {' '.join(missed_points)}")
