@@ -1,0 +1,287 @@
+#!/usr/bin/env python3
+"""Write the coverage cases dv/tests/cases/cov_*.txt with the case generator and the models."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+import cm_channel as chan  # noqa: E402
+import cm_int as ci  # noqa: E402
+import cm_layout as lay  # noqa: E402
+import cm_scenarios_extra as extra  # noqa: E402
+import gen_case as gen  # noqa: E402
+
+CASE_DIR = os.path.join(ROOT, "dv", "tests", "cases")
+TOO_MANY = 25
+SPACING = 12000
+
+
+# HOST PROGRAM AND SPECIAL SLOTS
+def program(case):
+    case.reg_read("ID", lay.ID_VALUE)
+    extra._program(case)
+
+
+def refused_slot(slot_id, number):
+    return lay.Slot(slot_id=slot_id, nupd=1, s0=2, nalloc=TOO_MANY,
+                    allocs=[gen.alloc_at(number, 0, 0, 1, [0], lay.MOD_QPSK, gen.DATA13)])
+
+
+def aborted_slot(case, slot, number, ring_index, cq_index):
+    """A slot whose deadline has passed before it starts: all zero, reason 32, status 1."""
+    params = case.params
+    gen.place_slot(slot, number)
+    result = lay.validate(slot, params)
+    assert all(r.cls == lay.ACTIVE for r in result.results)
+    case.mem(lay.ring_entry_address(gen.RING_BASE, ring_index, 16, lay.DESC_BYTES),
+             lay.encode_descriptor(slot, params))
+    case.mem(slot.health_address, bytes(8))
+    for index, (alloc, res) in enumerate(zip(slot.allocs, result.results)):
+        case.written(alloc.llr_base, res.count)
+        case.zero(alloc.llr_base, res.count)
+        case.written(alloc.report_addr, lay.REPORT_BYTES)
+        words = lay.report_header_words(slot.slot_id, index, lay.RS_ABORTED, lay.RF_ABORTED, res.count, res.count)
+        case.exact(alloc.report_addr, lay.pack_words(words + (0,) * 16))
+        per_layer = [res.count // alloc.nu if position < alloc.nu else 0 for position in range(4)]
+        case.exact(alloc.report_addr + 0x50, lay.pack_words(per_layer) + bytes(32))
+    cq_addr = lay.ring_entry_address(gen.CQ_BASE, cq_index, 16, lay.CQE_BYTES)
+    case.written(cq_addr, lay.CQE_BYTES)
+    words = (lay.cqe_word0(slot.slot_id, lay.ST_ABORTED, slot.nalloc), ring_index, lay.CF_ABORTED, 0, 0)
+    case.exact(cq_addr, lay.pack_words(words))
+    case.exact(cq_addr + 0x1C, bytes(4))
+
+
+# COMPLETIONS OUT OF SLOT ORDER
+def case_completion_order(case, rng):
+    # A refused slot posts its entry as soon as its descriptor is read, while the slot
+    # before it may still be writing. Ring index 2 therefore completes before ring index
+    # 1 (zero-fill of an invalid header), and ring index 4 before ring index 3 (zero-fill
+    # after a deadline that passed before the slot started). The zero-fills are kept
+    # many times longer than a descriptor read, so the order is fixed.
+    regs = extra.slot_regs()
+    quad = [0, 1, 2, 3]
+    bad_header = lay.Slot(slot_id=0xD01, nupd=3, s0=2, allocs=[
+        gen.alloc_at(1, index, 0, 6, quad, lay.MOD_QAM256, gen.DATA13) for index in range(4)])
+    aborted = lay.Slot(slot_id=0xD03, nupd=1, s0=2, deadline=1, allocs=[
+        gen.alloc_at(3, 0, 0, 6, [0, 1], lay.MOD_QAM256, gen.DATA13),
+        gen.alloc_at(3, 1, 0, 6, [2, 3], lay.MOD_QAM256, gen.DATA13)])
+    case.config("WREADY 50")
+    case.config("MAXCYCLES 200000")
+    gen.write_slot(case, gen.SlotPlan(refused_slot(0xD00, 0), 0), rng, 0, 0, 0, regs)
+    gen.write_slot(case, gen.SlotPlan(bad_header, 1), rng, 1, 2, 0, regs)
+    gen.write_slot(case, gen.SlotPlan(refused_slot(0xD02, 2), 2), rng, 2, 1, 0, regs)
+    aborted_slot(case, aborted, 3, 3, 4)
+    gen.write_slot(case, gen.SlotPlan(refused_slot(0xD04, 4), 4), rng, 4, 3, 0, regs)
+    program(case)
+    case.reg_write("RING_HEAD", 3)
+    case.host.append("H WAIT_CQ 3")
+    case.reg_write("RING_HEAD", 5)
+    gen.host_finish(case, 5, aborted=1)
+
+
+# DEPRECODER
+def tp(number, index, p0, nprb, layer, mod, bitmap=gen.DATA13):
+    return gen.alloc_at(number, index, p0, nprb, [layer], mod, bitmap, tp=True)
+
+
+def lengths_slots():
+    # every length of the coverage size, 12 to 72 points, with radix 5 at 60 points
+    first = lay.Slot(slot_id=0xD10, nupd=1, s0=2, allocs=[
+        tp(0, 0, 0, 6, 0, lay.MOD_QPSK),
+        tp(0, 1, 0, 5, 1, lay.MOD_QAM16),
+        tp(0, 2, 1, 4, 2, lay.MOD_QAM64, gen.bitmap_of(range(7, 14))),
+        tp(0, 3, 2, 3, 3, lay.MOD_QAM256)])
+    second = lay.Slot(slot_id=0xD11, nupd=2, s0=2, s1=11, allocs=[
+        tp(1, 0, 0, 1, 0, lay.MOD_PI2BPSK),
+        tp(1, 1, 1, 2, 0, lay.MOD_QPSK, gen.bitmap_of(s for s in range(14) if s not in (2, 11))),
+        tp(1, 2, 3, 3, 0, lay.MOD_QAM16, gen.bitmap_of(range(7))),
+        tp(1, 3, 0, 6, 1, lay.MOD_QAM256),
+        tp(1, 4, 1, 5, 2, lay.MOD_QPSK, gen.bitmap_of(range(0, 14, 2)))])
+    return first, second
+
+
+def case_tpd_lengths(case, rng):
+    first, second = lengths_slots()
+    case.config("MAXCYCLES 400000")
+    plans = [gen.SlotPlan(first, 0, chan.SlotConfig(snr_db=20.0)),
+             gen.SlotPlan(second, 1, chan.SlotConfig(snr_db=14.0))]
+    gen.build(case, plans, rng)
+
+
+def case_tpd_faults(case, rng):
+    # A sample read error erases PRB 3, part of allocation 0 and all of allocation 1. A
+    # burst on symbol 5 of PRB 5 hits allocations 2 and 4. The write port is ready on a
+    # quarter of the cycles, so the deprecoder output backs up.
+    params = case.params
+    first = lay.Slot(slot_id=0xD20, nupd=1, s0=2, allocs=[
+        tp(0, 0, 2, 2, 0, lay.MOD_QAM16),
+        tp(0, 1, 3, 1, 1, lay.MOD_QPSK),
+        tp(0, 2, 4, 2, 2, lay.MOD_QPSK),
+        gen.alloc_at(0, 3, 0, 6, [3], lay.MOD_QAM64, gen.DATA13),
+        tp(0, 4, 4, 2, 0, lay.MOD_PI2BPSK),
+        tp(0, 5, 0, 3, 1, lay.MOD_QPSK)])
+    gen.place_slot(first, 0)
+    sample = lay.sample_address(params, first.sample_base, 9, 3, 5, 0)
+    faults = [f"SLVERR {manager} {sample:x}" for manager in "ab"]
+    cfg = chan.SlotConfig(snr_db=12.0, burst=(5, lambda p: p == 5, 20.0))
+    second = lay.Slot(slot_id=0xD21, nupd=2, s0=2, s1=11, allocs=[
+        tp(1, 0, 0, 2, 0, lay.MOD_QAM64),
+        tp(1, 1, 2, 4, 0, lay.MOD_QAM16),
+        gen.alloc_at(1, 2, 0, 6, [1, 2], lay.MOD_QPSK, gen.DATA13)])
+    gen.place_slot(second, 1)
+    estimate = lay.estimate_address(params, second.estimate_base, 0, 1) + 64
+    case.config("WREADY 25")
+    case.config("MAXCYCLES 600000")
+    plans = [gen.SlotPlan(first, 0, cfg, erased={3}, faults=faults),
+             gen.SlotPlan(second, 1, chan.SlotConfig(snr_db=18.0), erased={1}, faults=[f"SLVERR c {estimate:x}"])]
+    gen.build(case, plans, rng)
+
+
+def case_tpd_mixed_updates(case, rng):
+    # Two transform-precoded allocations and a CP-OFDM one on PRB 0 with two updates. The
+    # report of allocation 1 is never written, although all its LLRs are.
+    slot = lay.Slot(slot_id=0xD40, nupd=2, s0=2, s1=11, allocs=[
+        tp(0, 0, 0, 1, 0, lay.MOD_PI2BPSK),
+        tp(0, 1, 0, 6, 1, lay.MOD_QAM256),
+        gen.alloc_at(0, 2, 0, 6, [3], lay.MOD_QAM16, gen.DATA13)])
+    case.config("MAXCYCLES 60000")
+    gen.build(case, [gen.SlotPlan(slot, 0, chan.SlotConfig(snr_db=14.0))], rng)
+
+
+def busy_slot(number, slot_id, deadline=0):
+    # four transforms that end on PRBs 4 and 5, so passes and readout overlap the input
+    return lay.Slot(slot_id=slot_id, nupd=1, s0=2, deadline=deadline, allocs=[
+        tp(number, 0, 0, 6, 0, lay.MOD_QPSK),
+        tp(number, 1, 0, 5, 1, lay.MOD_QAM16),
+        tp(number, 2, 1, 4, 2, lay.MOD_QAM64),
+        tp(number, 3, 2, 3, 3, lay.MOD_QAM256)])
+
+
+def ring_apart(case, slots, spacing):
+    # Doorbells at fixed distances, so that each slot starts at a known cycle whatever
+    # the read latencies of the slots before it were.
+    program(case)
+    for count in range(1, slots + 1):
+        if count > 1:
+            case.host.append(f"H DELAY {spacing}")
+        case.reg_write("RING_HEAD", count)
+
+
+def case_tpd_timing(case, rng):
+    regs = extra.slot_regs()
+    case.config("LAT 200 200")
+    case.config("MAXCYCLES 200000")
+    wseq = 0
+    for number in range(4):
+        plan = gen.SlotPlan(busy_slot(number, 0xD30 + number), number, chan.SlotConfig(snr_db=16.0))
+        wseq = gen.write_slot(case, plan, rng, number, number, wseq, regs)
+    ring_apart(case, 4, SPACING)
+    gen.host_finish(case, 4)
+
+
+# Cycles of the block counter, placed from a run of the same slots without deadlines (and
+# LAT 200 200). Slot k rings SLOT_PERIOD k cycles after the first.
+SLOT_PERIOD = SPACING + 84
+ABORT_AT = (4480, SLOT_PERIOD + 7215, 2 * SLOT_PERIOD + 7490)  # input, passes, readout
+RESET_DELAY = 7120  # doorbell to soft reset, inside the second transform's passes
+
+
+def abort_expectations(case, slot, number, rng, regs):
+    plan = gen.SlotPlan(slot, number, chan.SlotConfig(snr_db=16.0), check_llr=False, check_report=False,
+                        check_cqe=False)
+    inputs, result, _ = extra.preview(case, plan, rng, regs)
+    int_llrs, _, _, _ = ci.run_slot(inputs, result, regs["burst_thresh"], regs["evm_thresh"])
+    return plan, result, int_llrs
+
+
+def case_tpd_abort(case, rng):
+    # Deadlines during the input of the first slot, the passes of the second and the
+    # readout of the third. Each LLR byte of an aborted slot is its model value or zero.
+    regs = extra.slot_regs()
+    case.config("LAT 200 200")
+    case.config("MAXCYCLES 200000")
+    wseq = 0
+    for number in range(4):
+        deadline = ABORT_AT[number] if number < len(ABORT_AT) else 0
+        slot = busy_slot(number, 0xD50 + number, deadline)
+        if not deadline:
+            plan = gen.SlotPlan(slot, number, chan.SlotConfig(snr_db=16.0), check_cqe=False)
+            wseq = gen.write_slot(case, plan, rng, number, number, wseq, regs)
+            continue
+        plan, result, int_llrs = abort_expectations(case, slot, number, rng, regs)
+        wseq = gen.write_slot(case, plan, rng, number, number, wseq, regs)
+        for index, alloc in enumerate(slot.allocs):
+            count = result.results[index].count
+            if number == 0:
+                # no transform has started, so nothing but zero-fill reaches memory
+                case.zero(alloc.llr_base, count)
+                case.exact(alloc.report_addr, lay.pack_words((slot.slot_id | (index << 16) | (lay.RS_ABORTED << 24),)))
+                case.exact(alloc.report_addr + 0x08, lay.pack_words((count, count)))
+                continue
+            extra.either_value_or_zero(case, alloc.llr_base, int_llrs[index])
+            # A report written before the deadline keeps reason 0, so the reason byte may be 0 or 32.
+            case.exact(alloc.report_addr, lay.pack_words((slot.slot_id | (index << 16),))[:3])
+            case.expect.append(f"E T {alloc.report_addr + 3:x} {lay.RS_ABORTED // 2} {lay.RS_ABORTED // 2:02x}")
+            case.exact(alloc.report_addr + 0x08, lay.pack_words((count,)))
+    ring_apart(case, 4, SPACING)
+    gen.host_finish(case, 4, aborted=len(ABORT_AT))
+
+
+def case_tpd_resets(case, rng):
+    # A soft and then a hard reset while the deprecoder runs its passes, each followed by
+    # the doorbell again. The expectations are those of one clean run.
+    regs = extra.slot_regs()
+    case.config("LAT 200 200")
+    case.config("MAXCYCLES 200000")
+    gen.write_slot(case, gen.SlotPlan(busy_slot(0, 0xD60), 0, chan.SlotConfig(snr_db=16.0)), rng, 0, 0, 0, regs)
+    program(case)
+    case.reg_write("RING_HEAD", 1)
+    case.host.append(f"H DELAY {RESET_DELAY}")
+    case.host.append("H SOFT_RESET")
+    case.reg_write("RING_HEAD", 1)
+    case.host.append(f"H DELAY {RESET_DELAY + 100}")
+    case.host.append("H HARD_RESET")
+    extra._program(case)
+    case.reg_write("RING_HEAD", 1)
+    gen.host_finish(case, 1)
+
+
+CASES = {
+    "completion_order": case_completion_order,
+    "tpd_lengths": case_tpd_lengths,
+    "tpd_faults": case_tpd_faults,
+    "tpd_mixed_updates": case_tpd_mixed_updates,
+    "tpd_abort": case_tpd_abort,
+    "tpd_resets": case_tpd_resets,
+}
+
+# The slots of tpd_abort without deadlines, to place ABORT_AT and RESET_DELAY again when the
+# deprecoder's timing changes
+CALIBRATION = {
+    "tpd_timing": case_tpd_timing,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("names", nargs="*", help="cases to write, all by default")
+    parser.add_argument("--out", default=CASE_DIR)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    for name in args.names or sorted(CASES):
+        case = gen.Case(lay.SMALL, args.seed)
+        {**CASES, **CALIBRATION}[name](case, np.random.default_rng(args.seed))
+        path = os.path.join(args.out, f"cov_{name}.txt")
+        with open(path, "w") as handle:
+            handle.write(case.text())
+        print(f"{path}: {len(case.lines) + len(case.host) + len(case.expect)} records")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
