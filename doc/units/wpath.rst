@@ -21,9 +21,9 @@ reaches its interval with a pass latency of about two intervals.
   passes, starts ``cm_recip`` on the pivot, and rewrites every element of a later column
   with ``a - P y 2^-(17+e)``. Earlier columns and column ``k`` pass unchanged.
 * The reciprocal is ready 7 cycles after the pivot enters a stage, and a trailing
-  element needs it 3 cycles after it enters. When fewer than 4 pairs separate the pivot
+  element needs it 4 cycles after it enters. When fewer than 3 pairs separate the pivot
   from the first trailing element (the last columns), the stage delays the whole stream
-  by the difference. Every stage is then a fixed delay of 7 to 10 cycles, which keeps the
+  by the difference. Every stage is then a fixed delay of 8 to 10 cycles, which keeps the
   control to a valid bit per pair.
 * After the last stage a collector takes the reciprocal square root of each diagonal
   element with ``cm_rsqrt``, scales its column, and writes the factor into a buffer of
@@ -40,9 +40,9 @@ issuer for 69 cycles.
    * - Figure
      - Value
    * - Stage delays, pivots 0 to 14
-     - 7 cycles for pivots 0 to 8, then 8, 8, 8, 9, 10, 10 (116 in all)
+     - 8 cycles for pivots 0 to 11, then 9, 10, 10 (125 in all)
    * - Last matrix row accepted to last factor row sent
-     - 215 cycles (bound 224)
+     - 224 cycles (bound 224)
    * - Factors sent back to back
      - one every 78 cycles (bound 128), 9 of them the row hold below
    * - Entries
@@ -102,6 +102,12 @@ constant can join the sum for free. A product and the addition that consumes it 
 never share a cycle. The cells keep their 18 x 20 products in single stages and register
 each product before the sum that follows it.
 
+The dot products of the pivot stages take a third cycle (``SPLIT``). Their 67-bit sum of
+eight partial products missed the clock at the slow corner, so the second cycle
+adds the low 32 bits and the high bits of every term apart, and the third joins the two
+with one short carry. The result is the same integer. The 65 x 18 product that follows
+is now the latest path of the unit.
+
 Solve arrays
 ------------
 
@@ -140,7 +146,7 @@ last W column.
      - 479 cycles, one set every 85 cycles back to back
 
 With ``cm_gram`` taking about 70 cycles from a complete H~ set to its head, the W latency
-is about 550 cycles against the bound of 640.
+is about 560 cycles against the bound of 640.
 
 H~ reads
 ~~~~~~~~
@@ -166,7 +172,16 @@ no room, the whole W path holds and the write waits in the output register. The 
 and tag are written with the last W column, and ``sol_commit_count`` increments at the
 same clock edge, so the combiner sees the new count one cycle after the last write. An
 erased set writes no W column, only zero scalars and its tag, and is committed in its
-place in the sequence. Reports go through a two-entry FIFO to ``cm_wr``.
+place in the sequence.
+
+Every data output of the write interface and of ``sol_rpt`` comes straight from a
+register, so the combiner and the writer get the whole cycle. The scalars are formed one
+cycle ahead of the commit, from the scalar results and the slot record of the column
+entering the output register, and the slot record is copied into that register with the
+column. A slot is rewritten only after its set commits, so the copies are current when
+they are written. Reports go through two entries to ``cm_wr``, the older one in the
+output register. This adds no cycle to the commit or to a report. Only the write enables
+and ``sol_adv`` still depend on ``comb_release_count`` in the same cycle.
 
 Synthesis
 ---------
