@@ -1,0 +1,10 @@
+# Equivalence proofs of deliberate faults that no test can reach (dv/mutants/mutants.tsv).
+# Each proof applies its row's fault to a copy of rtl/ and compares the copy with rtl/.
+
+EQY_PROOFS := m15_comb_threshold
+EQY_BUILD := $(CM_ROOT)/build/eqy
+
+.PHONY: eqy
+
+eqy:
+	python3 $(CM_ROOT)/formal/eqy/prove.py --work $(EQY_BUILD) $(EQY_PROOFS)

@@ -1,0 +1,83 @@
+#!/usr/bin/env python3
+"""Prove surviving mutants equivalent to the product RTL with eqy."""
+
+import argparse
+import importlib.util
+import os
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+HERE = os.path.join(ROOT, "formal", "eqy")
+RUNNER = os.path.join(ROOT, "dv", "mutants", "run.py")
+
+
+def load_runner():
+    spec = importlib.util.spec_from_file_location("mutant_runner", RUNNER)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def make_gate(runner, name, work):
+    rows = [row for row in runner.read_rows(runner.TABLE) if row["test"] == name]
+    if len(rows) != 1:
+        raise SystemExit(f"{name}: expected one row of mutants.tsv with this proof, found {len(rows)}")
+    gate = os.path.join(work, "gate")
+    shutil.rmtree(gate, ignore_errors=True)
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(gate, "rtl"))
+    if not runner.apply_fault(gate, rows[0]):
+        raise SystemExit(f"{name}: line of {rows[0]['id']} not found in {rows[0]['file']}")
+    return gate
+
+
+def prove(name, gate, work):
+    template = os.path.join(HERE, name + ".eqy")
+    if not os.path.exists(template):
+        return False, f"no proof {template}"
+    with open(template) as handle:
+        text = handle.read().replace("@GOLD@", ROOT).replace("@GATE@", os.path.abspath(gate))
+    os.makedirs(work, exist_ok=True)
+    config = os.path.join(work, name + ".eqy")
+    with open(config, "w") as handle:
+        handle.write(text)
+    out = os.path.join(work, name)
+    shutil.rmtree(out, ignore_errors=True)
+
+    # Yosys's abc can hang with a long TMPDIR, so every proof runs with /tmp.
+    env = dict(os.environ, TMPDIR="/tmp")
+    try:
+        result = subprocess.run(["eqy", "-f", config, "-d", out, "-j", "1"], cwd=work, env=env,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    except OSError as error:
+        return False, f"eqy did not start: {error}"
+    with open(os.path.join(work, name + ".log"), "w") as handle:
+        handle.write(result.stdout)
+    passed = result.returncode == 0 and "DONE (PASS" in result.stdout
+    return passed, result.stdout[-600:]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--gate", default="", help="copy of the repository with the fault applied")
+    parser.add_argument("--work", default=os.path.join(ROOT, "build", "eqy"))
+    parser.add_argument("proofs", nargs="+")
+    args = parser.parse_args()
+
+    runner = load_runner()
+    failed = []
+    for name in args.proofs:
+        work = os.path.join(os.path.abspath(args.work), name)
+        gate = args.gate or make_gate(runner, name, work)
+        passed, tail = prove(name, gate, work)
+        print(f"{'PASS' if passed else 'FAIL':5s} {name}", flush=True)
+        if not passed:
+            print("    " + tail.strip().replace("\n", "\n    "))
+            failed.append(name)
+    print(f"{len(args.proofs) - len(failed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
