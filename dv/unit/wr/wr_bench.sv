@@ -182,7 +182,9 @@ module wr_bench #(
 
   // HANDSHAKE COUNTERS
   // The driver threads change inputs only at falling edges and learn of a handshake from
-  // these counters, so the result does not depend on the simulator's scheduling.
+  // these counters, so the result does not depend on the simulator's scheduling. They use
+  // blocking assignments, because Verilator keeps the first of two nonblocking writes to
+  // one signal in a time step of a suspended process, which dropped valid between items.
   int dm_taken = 0, dt_taken = 0, sol_taken = 0, cond_taken = 0, slot_taken = 0, cqe_taken = 0;
   always @(posedge clk) begin
     if (dm_valid && dm_ready) dm_taken++;
@@ -622,32 +624,32 @@ module wr_bench #(
   // STREAM DRIVERS
   task automatic dm_send(logic [1:0] kind);
     int n0 = dm_taken;
-    dm_kind  <= kind;
-    dm_valid <= 1'b1;
+    dm_kind  = kind;
+    dm_valid = 1'b1;
     do @(negedge clk); while (dm_taken == n0);
-    dm_valid <= 1'b0;
+    dm_valid = 1'b0;
   endtask
 
   task automatic dt_send(logic [1:0] kind);
     int n0 = dt_taken;
-    dt_kind  <= kind;
-    dt_valid <= 1'b1;
+    dt_kind  = kind;
+    dt_valid = 1'b1;
     do @(negedge clk); while (dt_taken == n0);
-    dt_valid <= 1'b0;
+    dt_valid = 1'b0;
   endtask
 
   task automatic sol_send();
     int n0 = sol_taken;
-    sol_valid <= 1'b1;
+    sol_valid = 1'b1;
     do @(negedge clk); while (sol_taken == n0);
-    sol_valid <= 1'b0;
+    sol_valid = 1'b0;
   endtask
 
   task automatic cond_send();
     int n0 = cond_taken;
-    cond_valid <= 1'b1;
+    cond_valid = 1'b1;
     do @(negedge clk); while (cond_taken == n0);
-    cond_valid <= 1'b0;
+    cond_valid = 1'b0;
   endtask
 
   function automatic int owner_of_layer(int s, int p, int k, output int pos);
@@ -715,13 +717,12 @@ module wr_bench #(
           info[CM_INFO_TAG_LO+CM_TAG_SLOT_LO+:8] = s;
           info[CM_INFO_LMASK_LO+:16] = lmask;
           info[CM_INFO_OWNER_LO+:80] = own;
-          sol_info <= info;
+          sol_info = info;
           for (int k = 0; k < LAYERS; k++) begin
-            sol_sinr[32*k+:32] <= $urandom;
-            sol_mu[16*k+:16] <= $urandom;
-            sol_drop[k] <= ($urandom_range(0, 49) == 0);
+            sol_sinr[32*k+:32] = $urandom;
+            sol_mu[16*k+:16] = $urandom;
+            sol_drop[k] = ($urandom_range(0, 49) == 0);
           end
-          #0;
           @(negedge clk);
           if (!erase) begin
             for (int a = 0; a < s_nalloc[s]; a++) begin
@@ -738,10 +739,10 @@ module wr_bench #(
           sol_send();
         end
       end
-      cond_hdr <= hdr;
-      cond_clip <= {$urandom, $urandom} & {$urandom, $urandom} & {$urandom, $urandom};
-      cond_dead <= {$urandom, $urandom} & {$urandom, $urandom} & {$urandom, $urandom};
-      cond_nfloor <= ($urandom_range(0, 3) == 0) ? 64'h1 << $urandom_range(0, 63) : 64'h0;
+      cond_hdr = hdr;
+      cond_clip = {$urandom, $urandom} & {$urandom, $urandom} & {$urandom, $urandom};
+      cond_dead = {$urandom, $urandom} & {$urandom, $urandom} & {$urandom, $urandom};
+      cond_nfloor = ($urandom_range(0, 3) == 0) ? 64'h1 << $urandom_range(0, 63) : 64'h0;
       @(negedge clk);
       for (int a = 0; a < s_nalloc[s]; a++) begin
         if (amap[a]) begin
@@ -755,7 +756,7 @@ module wr_bench #(
     end
 
     // head, then 12 items and a side item per symbol
-    dm_hdr <= hdr;
+    dm_hdr = hdr;
     e_heads[s_bank[s]]++;
     dm_send(CM_KIND_HEAD);
     for (int l = 0; l < 14; l++) begin
@@ -766,8 +767,8 @@ module wr_bench #(
           int a = owner_of_layer(s, p, k, pos);
           if (a >= 0 && !a_tp[s][a] && a_map[s][a][l]) lv[k] = 1'b1;
         end
-        dm_sym <= l;
-        dm_lvalid <= lv;
+        dm_sym = l;
+        dm_lvalid = lv;
         for (int sc = 0; sc < 12; sc++) begin
           logic [LAYERS*64-1:0] d;
           for (int k = 0; k < LAYERS; k++) begin
@@ -780,7 +781,7 @@ module wr_bench #(
               end
             end
           end
-          dm_data <= d;
+          dm_data = d;
           dm_send(CM_KIND_DATA);
         end
         begin
@@ -807,9 +808,9 @@ module wr_bench #(
               end
             end
           end
-          dm_sat <= sat;
-          dm_zero <= zero;
-          dm_flags <= flags;
+          dm_sat = sat;
+          dm_zero = zero;
+          dm_flags = flags;
           dm_send(CM_KIND_EXP);
         end
       end
@@ -826,7 +827,7 @@ module wr_bench #(
     chk[CM_CHK_MOD_LO+:3] = a_mod[s][a];
     chk[CM_CHK_NPRB_LO+:9] = a_n[s][a];
     chk[CM_CHK_SLOT_LO+:8] = s;
-    dt_chk <= chk;
+    dt_chk = chk;
     dt_send(CM_KIND_HEAD);
     for (int t0 = 0; t0 < n_re; t0 += 8) begin
       logic [511:0] d;
@@ -834,15 +835,15 @@ module wr_bench #(
       for (int b = 0; b < 8; b++)
       d[64*r+8*b+:8] = (t0 + r < n_re && b < qm) ? llr_value(s, a, j, 0, t0 + r, 0, b)
           : byte'($urandom_range(1, 255));
-      dt_data <= d;
+      dt_data = d;
       dt_send(CM_KIND_DATA);
     end
     t_sat[s][a][j] = $urandom_range(0, 300);
     t_zero[s][a][j] = $urandom_range(0, 5);
     t_flags[s][a][j] = ($urandom_range(0, 3) == 0) ? 1 << CM_FL_POWER_BURST : 0;
-    dt_sat <= t_sat[s][a][j];
-    dt_zero <= t_zero[s][a][j];
-    dt_flags <= t_flags[s][a][j];
+    dt_sat = t_sat[s][a][j];
+    dt_zero = t_zero[s][a][j];
+    dt_flags = t_flags[s][a][j];
     dt_send(CM_KIND_EXP);
     tp_sent[s][a]++;
   endtask
@@ -875,13 +876,13 @@ module wr_bench #(
     load_bank(s);
     claim(s);
     err_pct = s_err_pct[s];
-    ctl_slot_bank <= b;
-    ctl_slot_empty <= s_empty[s];
+    ctl_slot_bank = b;
+    ctl_slot_empty = s_empty[s];
     begin
       int n0 = slot_taken;
-      ctl_slot_valid <= 1'b1;
+      ctl_slot_valid = 1'b1;
       do @(negedge clk); while (slot_taken == n0);
-      ctl_slot_valid <= 1'b0;
+      ctl_slot_valid = 1'b0;
     end
     if (s_empty[s]) return;
 
@@ -904,13 +905,13 @@ module wr_bench #(
         int ack_before = acks[b];
         // the write port stalls across the deadline
         stall_until = cycle + 400;
-        ctl_abort[b] <= 1'b1;
+        ctl_abort[b] = 1'b1;
         // one PRB already issued flows on as erased
         send_prb(s, sched[n], n == 0, 1'b0, 1'b1, 1'b1);
         while (acks[b] == ack_before) @(negedge clk);
         while (retires[b] != e_heads[b]) @(negedge clk);
         repeat ($urandom_range(0, 20)) @(negedge clk);
-        ctl_abort[b] <= 1'b0;
+        ctl_abort[b] = 1'b0;
         bank_busy[b] = 1'b0;
         t_prbs_done[s] = cycle;
         return;
@@ -932,7 +933,7 @@ module wr_bench #(
   task automatic apply_reset(int s);
     if (s_reset_kind[s] == 0) begin
       longint t0 = cycle;
-      ctl_quiesce <= 1'b1;
+      ctl_quiesce = 1'b1;
       @(negedge clk);
       while (!wr_idle) begin
         @(negedge clk);
@@ -943,20 +944,20 @@ module wr_bench #(
         end
       end
       $display("soft reset: idle %0d cycles after quiesce", cycle - t0);
-      ctl_clear <= 1'b1;
+      ctl_clear = 1'b1;
       @(negedge clk);
-      ctl_clear <= 1'b0;
-      ctl_quiesce <= 1'b0;
+      ctl_clear = 1'b0;
+      ctl_quiesce = 1'b0;
     end else begin
-      rst_n <= 1'b0;
+      rst_n = 1'b0;
       repeat (3) @(negedge clk);
-      rst_n <= 1'b1;
+      rst_n = 1'b1;
     end
     e_heads = '{0, 0};
     retires = '{0, 0};
     acks = '{0, 0};
     bank_busy = '{0, 0};
-    ctl_abort <= 2'b00;
+    ctl_abort = 2'b00;
     s_done[s] = 1;
   endtask
 
@@ -976,9 +977,9 @@ module wr_bench #(
         wrerr = wr_done_wrerr;
         erased = wr_done_erased;
         flags = wr_done_flags;
-        wr_done_ready <= 1'b1;
+        wr_done_ready = 1'b1;
         @(negedge clk);
-        wr_done_ready <= 1'b0;
+        wr_done_ready = 1'b0;
         if (s >= n_slots || s_done[s] != 0) begin
           $error("completion for unknown or finished slot %0d", s);
           errors++;
@@ -990,13 +991,14 @@ module wr_bench #(
           cq_index++;
           s_cqe[s] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
           for (int x = 0; x < 32; x++) owner[s_cq_addr[s]+x] = s * 10000 + 2;
-          ctl_cqe_addr <= s_cq_addr[s];
-          ctl_cqe_data <= s_cqe[s];
+          ctl_cqe_addr = s_cq_addr[s];
+          ctl_cqe_data = s_cqe[s];
           begin
-            int n0 = cqe_taken;
-            ctl_cqe_valid <= 1'b1;
+            int n0;
+            n0 = cqe_taken;
+            ctl_cqe_valid = 1'b1;
             do @(negedge clk); while (cqe_taken == n0);
-            ctl_cqe_valid <= 1'b0;
+            ctl_cqe_valid = 1'b0;
           end
           while (!wr_cqe_done) @(negedge clk);
           if (wr_cqe_err != s_cqe_err[s]) begin
@@ -1195,7 +1197,7 @@ module wr_bench #(
   initial begin : main
     setup_cases();
     repeat (5) @(negedge clk);
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
     repeat (5) @(negedge clk);
     fork
       begin
