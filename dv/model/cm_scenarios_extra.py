@@ -461,7 +461,8 @@ def scenario_tp_read_error(case, rng):
     flagged = [c.j for c in out.chunks if c.burst]
     _require(flagged == [burst_j], f"tp_read_error: chunks {flagged} de-weighted, want [{burst_j}]")
     gaps, worst = _require_chunk_sinr("tp_read_error", slot.allocs[0], sets, out)
-    case.comment(f"PRB 3 erased: mu_avg {out.chunks[0].scalars.mu_avg}, chunk SINR {10 * math.log10(gaps[0][1]):.2f} dB, "
+    case.comment(f"PRB 3 erased: mu_avg {out.chunks[0].scalars.mu_avg}, "
+                 f"chunk SINR {10 * math.log10(gaps[0][1]):.2f} dB, "
                  f"double model {10 * math.log10(gaps[0][2]):.2f} dB, gain-only "
                  f"{10 * math.log10(gain_only_sinr(out.chunks[0])):.2f} dB, largest gap {worst:.3f} dB; "
                  f"burst chunk {burst_j}")

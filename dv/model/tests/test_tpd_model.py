@@ -209,7 +209,8 @@ def test_burst_deweights_the_whole_chunk_and_erasure_zeroes_it():
     assert not first.burst and second.burst and third.erased and not third.burst
     assert np.array_equal(first.llr, clean.chunks[0].llr)
     d = ci.distances(clean.chunks[1].x, alloc.mod, np.arange(36))
-    assert np.array_equal(second.llr, ci.requantize(d, first.scalars.llr_mult, first.scalars.llr_shift, True)[0].reshape(-1))
+    deweighted, _ = ci.requantize(d, first.scalars.llr_mult, first.scalars.llr_shift, True)
+    assert np.array_equal(second.llr, deweighted.reshape(-1))
     assert not np.array_equal(second.llr, clean.chunks[1].llr)
     assert not third.llr.any() and third.forced_zero == 36 * 4 and hit.forced_zero == 36 * 4
     # the gain and noise sums come from the first data symbol of the update, so the
