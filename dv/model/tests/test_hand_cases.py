@@ -63,7 +63,11 @@ def test_report_headers_agree_with_validation(path):
                 continue
             word0 = int.from_bytes(seen[0:4], "little")
             count = int.from_bytes(seen[8:12], "little")
-            assert (word0 >> 24) == res.reason, (os.path.basename(path), slot.slot_id, index)
+            # an admitted allocation of a slot with a deadline may report the abort instead
+            reasons = {res.reason}
+            if res.cls == lay.ACTIVE and slot.deadline:
+                reasons.add(lay.RS_ABORTED)
+            assert (word0 >> 24) in reasons, (os.path.basename(path), slot.slot_id, index)
             assert word0 & 0xFFFF == slot.slot_id
             assert count == res.count, (os.path.basename(path), slot.slot_id, index)
             checked += 1
