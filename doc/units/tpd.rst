@@ -56,7 +56,7 @@ Store layout
 
 We write the address of an RE as its pass digits ``q_1 .. q_P`` (``a = q_1 L_2 + ... +
 q_P``) and its time index after the last pass as ``t = q_1 + 4 u`` with ``u = q_2 + r_2
-(q_3 + r_3 (...))``. An RE is kept in bank ``{B, L}`` with
+(q_3 + r_3 (...))``. An RE is kept in bank ``4 B + L`` with
 
 .. code-block:: text
 
@@ -69,8 +69,8 @@ radix. The eight samples of an output item are ``u = 2g`` and ``u = 2g + 1``, wh
 differ, so an item reads one row of all eight banks. The checker asserts the first property
 on every butterfly of the unit testbench, which runs all 53 lengths.
 
-Allocations are packed by their store offsets, which are multiples of 4, so eight REs
-share a row with a neighbour when the offset is an odd multiple of 4. Such an allocation
+Allocations are packed by their store offsets, which are multiples of 4, so a row holds
+four REs of each of two neighbours when the offset is an odd multiple of 4. Such an allocation
 starts at row ``ceil(store_off / 8)`` and keeps its last ``u`` group (four REs) in the half
 row below, with ``B`` inverted when needed so that this group lies in banks 4 to 7. The
 last half row of an allocation always lies in banks 0 to 3, so neighbours never meet and
