@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Apply each fault of mutants.tsv to its own copy of the RTL and run the row's test."""
+"""Apply each fault of mutants.tsv to its own copy of the RTL and run the row's test, or its eqy proof."""
 
 import argparse
 import concurrent.futures
