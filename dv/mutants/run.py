@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Apply each fault of mutants.tsv to its own copy of the RTL and run the row's test, or its eqy proof."""
+"""Apply each fault of mutants.tsv to a copy of the RTL and run its test or its eqy proof."""
 
 import argparse
 import concurrent.futures
@@ -114,8 +114,9 @@ def main():
     # A row recorded as survived is a known survivor, listed in doc/known_issues.rst.
     killed = sum(1 for _, status in results if status == "killed")
     proved = sum(1 for _, status in results if status == "equivalent")
+    missed = ("survived", "no-test", "timeout", "unproved")
     not_killed = [(row, status) for row, status in results
-                  if status in ("survived", "no-test", "timeout", "unproved") and row["id"] not in waived]
+                  if status in missed and row["id"] not in waived]
     known = [row["id"] for row, status in not_killed
              if status == "survived" and row.get("result") == "survived"]
     bad = [row["id"] for row, _ in not_killed if row["id"] not in known]

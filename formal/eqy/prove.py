@@ -23,7 +23,7 @@ def load_runner():
 def make_gate(runner, name, work):
     rows = [row for row in runner.read_rows(runner.TABLE) if row["test"] == name]
     if len(rows) != 1:
-        raise SystemExit(f"{name}: expected one row of mutants.tsv with this proof, found {len(rows)}")
+        raise SystemExit(f"{name}: {len(rows)} rows of mutants.tsv name this proof, expected one")
     gate = os.path.join(work, "gate")
     shutil.rmtree(gate, ignore_errors=True)
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(gate, "rtl"))
