@@ -546,7 +546,7 @@ def scenario_dfts_sizes_prod(case, rng, short_tp=True):
         gaps, worst = _require_chunk_sinr("dfts_sizes_prod", allocs[index], sets, chunks[index])
         case.comment(f"allocation {index}: {allocs[index].nprb} PRBs, chunk SINR {10 * math.log10(gaps[0][1]):.2f} dB, "
                      f"largest gap to the double model {worst:.3f} dB")
-    case.config("MAXCYCLES 800000")
+    case.config("MAXCYCLES 400000")
     gen.build(case, [plan], rng)
 
 
