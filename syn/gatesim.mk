@@ -14,10 +14,6 @@ GATE_NETLIST := $(abspath $(GATE_BUILD))/syn/cm_top.v
 GATE_STAGES := $(abspath $(GATE_BUILD))/syn/stages
 GATE_SIM_NETLIST := $(abspath $(GATE_BUILD))/sim/cm_top_netlist.v
 
-# A synthesis run that was stopped, by the kernel for memory among others, goes on from
-# its last checkpoint when it is started again on the same snapshot.
-GATE_CHECKPOINT := $(abspath $(GATE_BUILD))/checkpoint
-
 # Functional cell models of the platform. They exist for the TT corner only, and the
 # run has no timing, so they serve for the SS netlist.
 ASAP7_VERILOG_DIR ?= $(ASAP7_DIR)/verilog/stdcell
