@@ -4,6 +4,7 @@ export CM_ROOT := $(CURDIR)
 include tools/flow.mk
 include syn/synth.mk
 include formal/formal.mk
+include formal/eqy/eqy.mk
 
 SEED ?= 1
 JOBS ?= $(shell nproc)

@@ -19,12 +19,14 @@ Missed targets
   register arrays over 4,096 bits outside the RAM wrappers, because they are read on
   many ports at once. Synthesis refuses them at the flow's memory limit unless the limit
   is raised, and ``cm_solve`` alone is 3.2 million cells.
-* Mutation testing. Nine of the thirty deliberate faults survive every test that was run
-  on them (M15, M16, M17, M19, M20, M22, M24, M27, M29 in ``dv/mutants/mutants.tsv``).
-  Most change the reset value or default of a register that may be written before it is
-  read, and are candidates for an equivalence proof; M15 (a throttle bound in the
-  combiner), M22 (a writer candidate default) and M27 (the DFT-s-OFDM chunk drop reset)
-  need new tests. ``make mutants`` reports them as known survivors.
+* Mutation testing. Of the thirty deliberate faults, M15 is proved equivalent by eqy
+  (``formal/eqy/m15_comb_threshold.eqy``, run by ``make mutants`` and ``make eqy``), and
+  M22 and M29 are waived with their reasons in ``dv/mutants/waived.tsv``. Six survive
+  every test run on them (M16, M17, M19, M20, M24, M27). Each changes the reset or clear
+  value of a register that drives its module's outputs and is masked in the consuming
+  unit. A proof from reset of ``cm_wr_tp`` for M27 did not close, and the other five need
+  their whole unit in the proof. ``make mutants`` reports them as known survivors. The
+  requirement allows at most two waived faults and no survivors, so this is a miss.
 
 Sign-off steps not yet run
 --------------------------
