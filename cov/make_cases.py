@@ -184,10 +184,14 @@ def case_tpd_timing(case, rng):
     gen.host_finish(case, 4)
 
 
-# Cycles of the block counter, placed from a run of the same slots without deadlines (and
-# LAT 200 200). Slot k rings SLOT_PERIOD k cycles after the first.
+# Cycles of the block counter, placed from runs of the same slots without deadlines (LAT
+# 200 200). Slot k rings SLOT_PERIOD k cycles after the first. The deprecoder's states last
+# tens of cycles and fall a little differently in the two simulators, so deadlines at several
+# points of a slot's input, passes, drain, weights, readout and chunk heads are used.
 SLOT_PERIOD = SPACING + 84
-ABORT_AT = (4480, SLOT_PERIOD + 7215, 2 * SLOT_PERIOD + 7490)  # input, passes, readout
+FIRST_PASS = 6400  # no transform has started before this many cycles into a slot
+ABORT_IN_SLOT = (6500, 4480, 7215, 7490, 7700, 7900, 8250, 8550, 6450, 7750)
+ABORT_AT = tuple(number * SLOT_PERIOD + offset for number, offset in enumerate(ABORT_IN_SLOT))
 RESET_DELAY = 7120  # doorbell to soft reset, inside the second transform's passes
 
 
@@ -200,13 +204,14 @@ def abort_expectations(case, slot, number, rng, regs):
 
 
 def case_tpd_abort(case, rng):
-    # Deadlines during the input of the first slot, the passes of the second and the
-    # readout of the third. Each LLR byte of an aborted slot is its model value or zero.
+    # Deadlines at several points of the deprecoder's work, then one clean slot. Each LLR
+    # byte of a slot aborted during a transform is its model value or zero.
     regs = extra.slot_regs()
     case.config("LAT 200 200")
-    case.config("MAXCYCLES 200000")
+    case.config("MAXCYCLES 300000")
     wseq = 0
-    for number in range(4):
+    slots = len(ABORT_AT) + 1
+    for number in range(slots):
         deadline = ABORT_AT[number] if number < len(ABORT_AT) else 0
         slot = busy_slot(number, 0xD50 + number, deadline)
         if not deadline:
@@ -217,19 +222,22 @@ def case_tpd_abort(case, rng):
         wseq = gen.write_slot(case, plan, rng, number, number, wseq, regs)
         for index, alloc in enumerate(slot.allocs):
             count = result.results[index].count
-            if number == 0:
+            if ABORT_IN_SLOT[number] < FIRST_PASS:
                 # no transform has started, so nothing but zero-fill reaches memory
                 case.zero(alloc.llr_base, count)
                 case.exact(alloc.report_addr, lay.pack_words((slot.slot_id | (index << 16) | (lay.RS_ABORTED << 24),)))
                 case.exact(alloc.report_addr + 0x08, lay.pack_words((count, count)))
                 continue
-            extra.either_value_or_zero(case, alloc.llr_base, int_llrs[index])
+            # The value-or-zero records are large, so two slots carry them and the others
+            # are checked for count and single writes only.
+            if number in (0, 3):
+                extra.either_value_or_zero(case, alloc.llr_base, int_llrs[index])
             # A report written before the deadline keeps reason 0, so the reason byte may be 0 or 32.
             case.exact(alloc.report_addr, lay.pack_words((slot.slot_id | (index << 16),))[:3])
             case.expect.append(f"E T {alloc.report_addr + 3:x} {lay.RS_ABORTED // 2} {lay.RS_ABORTED // 2:02x}")
             case.exact(alloc.report_addr + 0x08, lay.pack_words((count,)))
-    ring_apart(case, 4, SPACING)
-    gen.host_finish(case, 4, aborted=len(ABORT_AT))
+    ring_apart(case, slots, SPACING)
+    gen.host_finish(case, slots, aborted=len(ABORT_AT))
 
 
 def case_tpd_resets(case, rng):
