@@ -2,11 +2,17 @@ Known issues
 ============
 
 This list holds every missed target, failing or unwritten check, feature not yet built
-and weakness found by a probe or by reasoning, one line and a reason each. No test in
-``dv/tests.list`` is marked ``xfail`` at present.
+and weakness found by a probe or by reasoning, one line and a reason each. The tests
+marked ``xfail`` in ``dv/tests.list`` are those under Failing tests below.
 
 Missed targets
 --------------
+
+* A full-load slot whose 270-PRB allocation is transform-precoded completes 192,275
+  cycles after its doorbell, against 190,000 (``top_dfts_long_prod``, which prints the
+  figure but does not assert it). The deprecoder's tail of about 14,000 cycles after the
+  last store write adds to the combiner's 178,000 cycles, because the last transform can
+  start only when its last symbol is stored.
 
 * Synthesis timing. ``make synth`` synthesizes each unit alone at full size. Two paths
   miss 2,500 ps at the slow corner: a multiplier stage in ``cm_chol`` (-15 ps) and the
@@ -42,14 +48,18 @@ Sign-off steps not yet run
   minutes and is not in the regression. It passed once with every byte exact in
   1,750,717 cycles against 1,900,000. The regression runs three production slots.
 
-Tests not written yet
----------------------
+Failing tests
+-------------
 
-* A top-level case with a read error inside a DFT-s-OFDM allocation (design-review row
-  L3) and one with a DFT-s-OFDM layer beside a co-located UE (row R1). Both rules are
-  checked in the deprecoder bench only.
-* A top-level case with a 1-PRB and a 270-PRB DFT-s-OFDM allocation beside 16-layer
-  MU-MIMO, from the requirements' corner cases.
+* ``top_dfts_sizes_prod``: a 1-PRB pi/2-BPSK and a 270-PRB 16QAM transform-precoded
+  allocation beside 16-layer MU-MIMO at full size. Every LLR byte is exact, but the
+  reports of five allocations and the completion entry are never written and the
+  watchdog ends the run.
+* ``top_tp_read_error``: a read error on one PRB of a transform-precoded allocation. The
+  LLRs are exact, but the report shows no erased PRB (flag bit 3 and the count at 0x14).
+* ``top_dfts_colocated`` and ``top_tp_read_error``: the distance-check count of a
+  transform-precoded allocation (report 0x1C and flag bit 11) stays zero where the
+  interface's rule gives 28 and 1.
 
 Weaknesses found by reasoning or by probes
 ------------------------------------------
