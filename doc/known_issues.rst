@@ -8,9 +8,9 @@ marked ``xfail`` in ``dv/tests.list`` are those under Failing tests below.
 Missed targets
 --------------
 
-* A full-load slot whose 270-PRB allocation is transform-precoded completes 192,275
-  cycles after its doorbell, against 190,000 (``top_dfts_long_prod``, which prints the
-  figure but does not assert it). The deprecoder's tail of about 14,000 cycles after the
+* A full-load slot whose 270-PRB allocation is transform-precoded takes 192,275 cycles,
+  against 190,000 (``MEASURE cycles`` of ``top_dfts_long_prod``, which does not assert
+  it). The deprecoder's tail of about 14,000 cycles after the
   last store write adds to the combiner's 178,000 cycles, because the last transform can
   start only when its last symbol is stored.
 

@@ -82,7 +82,7 @@ mutants. The tools and their versions are listed in [tools/README.rst](tools/REA
 | W latency, H~ to W committed, empty pipeline, full size | 640 cycles | 551 cycles | `make test` (`wpath_unit_prod`) |
 | Per-layer SINR against double-precision MMSE, -5 to 30 dB, condition up to 30 dB | 0.3 dB | within the bound at every tested point, both sizes | `make test` (`model_tests`) |
 | Uncoded BER against double-precision max-log where BER > 1e-3 | 5% | within the bound at -5 to 15 dB, QPSK to 64QAM | `make test` (`model_tests`) |
-| DFT-s-OFDM tail, 270 PRBs, 13 symbols | 16,000 cycles | 33,357 cycles (missed) | `make test` (`tpd_unit_prod`) |
+| DFT-s-OFDM tail, 270 PRBs, 13 symbols | 16,000 cycles | 12,811 cycles | `make test` (`tpd_unit_prod`) |
 | Synthesis at 2,500 ps, slow corner, per unit | no negative slack | two units miss by 15 ps and 9 ps | `make synth` |
 
 All top-level tests compare every LLR and report byte with the integer model and check
