@@ -72,8 +72,9 @@ First review
      - major
      - An erased PRB enters the store as zeros and the average as mu = 0; a burst on any
        PRB of a data symbol de-weights the whole chunk.
-     - ``tpd_unit_small`` (erased PRBs and bursts inside an allocation); a top-level
-       case with a read error inside a DFT-s-OFDM allocation is not written yet
+     - ``tpd_unit_small`` (erased PRBs and bursts inside an allocation);
+       ``top_tp_read_error`` checks the LLRs bit-exact at the top level (it fails on the
+       report's erased and distance counts, see :doc:`known_issues`)
    * - L4
      - A descriptor with 24 well-formed allocations and update symbols (7, 7) or (11, 2)
        is refused whole and the decoder reads stale LLRs.
@@ -131,7 +132,8 @@ First review
      - cm_comb passes each PRB's error variance v = mu^2/SINR with mu; cm_tpd forms
        SINR = mu_avg^2 / (avg(v + mu^2) - mu_avg^2), with v = mu = 0 for erased PRBs.
      - ``tpd_unit_small`` checks the chunk SINR and LLR scaling with the error variance;
-       a top-level co-located case is not written yet
+       ``top_dfts_colocated`` checks the LLRs and the chunk SINR bit-exact at full size
+       (it fails on the distance count of the report, see :doc:`known_issues`)
    * - R2
      - A masked antenna stuck at full scale sets the common sample exponent and adds
        enough power to flag every PRB-symbol as a burst.

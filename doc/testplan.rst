@@ -130,91 +130,75 @@ eight entries each unless stated.
    * - Test
      - Checks
      - Covers
-     - Status
    * - ``top_regs``
      - reset value of every register, ``ID`` and ``PARAM``, RW fields and the bits that
        read as zero, RO registers ignoring writes, W1C on a clear bit, byte strobes
        (including strobe zero), unmapped offsets, a read and a write in one cycle,
        ``CYCLE_LO`` and ``CYCLE_HI``, ring head writes that would overfill ignored
      - Registers, Order where requests meet (register port)
-     - passing
    * - ``top_hard_reset_regs``
      - every register returns to its reset value; access in the first cycle after each
        of two hard resets
      - Resets; L5
-     - passing
    * - ``top_soft_reset_idle``
      - configuration kept, indices, counters and ``IRQ_STATUS`` cleared, after an idle
        block and after a completed slot; the ring restarts at index 0; two soft resets in
        a row; first access after each
      - Resets; L5
-     - passing
    * - ``top_cq_refused``
      - allocation count 25 (status 3), SLVERR on the descriptor read (status 2), an
        empty slot (status 0); nothing written but the three entries
      - Validation, Completion queue, Read errors
-     - passing
    * - ``top_malformed``
      - ten malformed allocations, one per rule; a report each with reason 1 to 5 and the
        slot's health mask, no LLR write, completion flag 5
      - Validation
-     - passing
    * - ``top_bad_header``
      - five slots with invalid headers: update symbols equal (24 allocations) and out of
        order, update count 3 and 0, update symbol 14; every well-formed allocation
        zero-filled exactly once over stale memory, including a range across a 4 KB
        boundary; reports with reason 22, a malformed allocation keeps reason 3; status 4
      - L4
-     - passing
    * - ``top_rejected``
      - a layer listed twice (reason 17, twice), pi/2-BPSK with two layers (18),
        transform precoding with two layers (19); zero-fill for the full count, per-layer
        zero counts, completion flag 4
      - Validation; second review case 5
-     - passing
    * - ``top_cq_full``
      - a two-entry queue with three slots: ``STATUS.CQ_WAIT`` while full, the third entry
        after ``CQ_HEAD`` moves, written over entry 0
      - Order where requests meet (completion queue full)
-     - passing
    * - ``top_conflict_zero_input``
      - a layer taken on an overlapping PRB (reason 16) beside two admitted allocations
        whose samples, estimates and noise variances are all zero; counts exact, no hang
      - Validation; invariant 4 (bad input)
-     - passing
    * - ``top_soft_reset_mid``
      - soft reset during the first reads and again with a zero-fill burst half sent and
        about 20 reads outstanding, then the slot runs clean; every range written exactly
        once after the last reset, nothing outside, rejected range zero
      - L5, Resets
-     - failing: ``cm_ctl_sva`` ``a_release_normal0`` fires at the second reset
    * - ``top_hard_reset_mid``
      - the same with hard resets, registers programmed again after each
      - L5, Resets
-     - passing
    * - ``top_write_error``
      - SLVERR on one zero-fill burst; the completion entry counts exactly one error and
        sets flag 2
      - Write errors
-     - passing
    * - ``top_late_estimate``
      - arbitrary samples and estimates, half of the estimate records written late with
        ``F LATE``; counts exact, no hang
      - invariant 4 (bad input), estimator model
-     - passing
    * - ``top_stuck_antenna``
      - antenna 3 in the health mask with every sample at 0x7FFF + j0x7FFF and exponent
        15, the others zero, over a well-conditioned estimate; no PRB-symbol flagged by
        the power check. With the antenna left out of the mask and ``CLIP_THRESH`` at
        0xFFFF, all 78 PRB-symbols are flagged, so the case discriminates
      - second review case 2
-     - passing
    * - ``top_noise_extremes``
      - noise variance code 0 on three PRBs (every antenna floored and flagged in the
        report) and 0xFFFF on the other three (every LLR within +-2 of zero); arbitrary
        samples and estimates, exact counts
      - corner case "noise variance of zero or full scale", invariant 4
-     - passing
    * - ``top_abort_bank_reuse``
      - deadline abort of the first of three queued slots with PRBs in flight, the write
        port at 30% and an estimate read failing; the third slot uses other layers and
@@ -222,13 +206,12 @@ eight entries each unless stated.
        ``SLOTS_ABORTED`` 1. Deadlines from 700 to 6,000 cycles also passed
      - L1, B2, second review case 3, corner case "abort while the write port stalls and
        an estimate read fails"
-     - passing
 
 Generated tests
 ---------------
 
 The generator writes the whole case, memory image, host program and expectations
-included. Scenarios marked "requested" are described below for the generator.
+included.
 
 .. list-table::
    :header-rows: 1
@@ -237,166 +220,114 @@ included. Scenarios marked "requested" are described below for the generator.
      - Scenario
      - Checks
      - Covers
-     - Status
    * - ``top_qpsk_one``
      - ``qpsk_one``
      - first QPSK allocation from doorbell to LLRs, report and completion
      - build order step 1
-     - failing: mean SINR of layer 0 is 0x0005D270, model 0x0005D26F
    * - ``top_hdr_fault``
      - ``hdr_fault``
      - invalid headers and every validation class beside admitted allocations
      - L4, Validation
-     - failing: LLRs of the transform-precoded allocation 12 are all zero, and
-       one LLR differs by 1
    * - ``top_rd_errors``
      - ``rd_errors``
      - SLVERR on samples, exponents and estimates, a hung sample burst with
        ``RD_TIMEOUT`` lowered; erased PRBs zero, exact LLR counts
      - Read errors, invariant 1
-     - passing
    * - ``top_mu_mix``
      - ``mu_mix``
      - MU-MIMO mix of all modulations, half-slot bitmaps, two updates at symbols 1 and 2
        and at 2 and 11
      - O2, B4
-     - failing: LLRs of the transform-precoded allocation 5 are all zero
    * - ``top_exp_spread``
      - ``exp_spread``
      - PRB gains spread over many exponent steps, 16QAM and above and DFT-s-OFDM
      - O1
-     - failing: all 1,248 LLRs of the transform-precoded allocation 3 are zero
    * - ``top_abort``
      - ``abort``
      - deadline abort with the write port at 50% and an estimate read failing, then a
        normal slot; every byte written exactly once
      - L1, B2, corner case "abort while the write port stalls"
-     - failing: one LLR differs by 1, a mean SINR by 2 LSB
    * - ``top_back_to_back``
      - ``back_to_back``
      - ten slots rung at once, random allocations, one and two updates
      - Targets (ten slots)
-     - failing: 79 mismatches, LLRs off by 1 and mean SINR and gain off by a few
-       LSB
    * - ``top_fault_scenario``
      - ``fault_scenario``
      - dead, junk and clipping antennas, a 20 dB burst on every fourth PRB
      - Robustness target, O4
-     - failing: three LLRs differ by 1, a mean SINR by 3 LSB
    * - ``top_corners``
      - ``corners``
      - the corner cases of the requirements at the small size
      - Corner cases, O3, L2
-     - failing: LLRs off by 1, mean gain 0x6AAC where the model gives 0x6AEC
    * - ``top_full_load``
      - ``full_load_prod``
      - production size, 16 layers on 273 PRBs, ``E CYCLES 190000``
      - Throughput target, B1, B3
-     - failing: counts exact and 178,243 cycles, but 6,141 mismatches (LLRs off
-       by 1, mean SINR and gain off by a few LSB)
-   * - ``top_stuck_antenna_exact``
-     - ``stuck_antenna`` (requested)
-     - masked antenna stuck at full scale, exact LLRs
-     - second review case 2
-     - not yet written
-   * - ``top_dfts_colocated``
-     - ``dfts_colocated`` (requested)
-     - DFT-s-OFDM SINR beside a co-located layer with raised loading
-     - second review case 1, L3
-     - not yet written
-   * - ``top_burst_256qam``
-     - ``burst_256qam`` (requested)
-     - 20 dB burst at 30 dB SNR, 16 layers of 256QAM
-     - second review case 4, O4
-     - not yet written
    * - ``top_identical_columns``
      - ``identical_columns``
      - two layers with identical columns at 30 dB beside two clean layers, exact LLRs and
        reports; generation fails if a SINR misses the double model by 0.3 dB or more, or
-       if an LLR is confident where the double model erases
+       if an LLR is confident where the double model erases; largest SINR gap 0.146 dB; the guard did not fire
      - O3, L2
-     - passing (largest SINR gap 0.146 dB; the guard did not fire)
    * - ``top_few_antennas``
      - ``few_antennas``
      - three health-masked and two dead antennas leave three live antennas for four layers
        on every PRB and none on PRB 4; exact LLRs, dead-antenna and health fields
      - corner case "fewer live antennas than layers", L2
-     - passing
    * - ``top_burst_high_snr``
      - ``burst_high_snr``
      - production size, 8 PRBs, 16 layers of 256QAM at 30 dB, a 20 dB burst on symbol 5
-       of PRBs 0 and 4; exact LLRs and reports
+       of PRBs 0 and 4; exact LLRs and reports; both bursts found by the distance check alone
      - second review case 4 (R4), O4
-     - passing (both bursts found by the distance check alone)
    * - ``top_back_to_back_prod_short``
      - ``back_to_back_prod_short``
      - three production slots of 64 PRBs and 16 layers rung at once, deadlines one scaled
-       slot period apart, exact LLRs, no abort
+       slot period apart, exact LLRs, no abort; 126,364 cycles for the three slots, limit 133,627
      - Targets (back-to-back slots)
-     - passing (126,364 cycles for the three slots, limit 133,627)
    * - ``top_exact_resets``
      - ``exact_resets``
      - a soft and then a hard reset while the writes of a 256QAM slot are under way, then
        one clean run checked byte for byte
      - L5, Resets
-     - failing: every byte matches, but ``cm_chol_sva`` ``a_frozen_outputs`` and
-       ``cm_solve_sva`` ``a_commit_step`` and ``a_frozen_count`` fire at the soft reset and
-       ``cm_chol_sva`` ``a_seq_order`` fires on the first set after it
    * - ``top_abort_exact``
      - ``abort_exact``
      - three slots rung at once, the second with a deadline already passed; exact LLRs of
        the first and third, the second all zero with reason 32 in its reports
      - L1, B2, second review case 3
-     - passing
    * - ``top_abort_partial``
      - ``abort_partial``
      - deadline while a 256QAM slot is writing, then a normal slot; every LLR byte of the
-       aborted slot between zero and the model's value, reason 32, exact second slot
+       aborted slot between zero and the model's value, reason 32, exact second slot; about 44,000 of the 59,904 aborted-slot bytes carried model values
      - L1, B2, Deadline
-     - passing (about 44,000 of the 59,904 aborted-slot bytes carried model values)
+   * - ``top_tp_two_allocs``
+     - ``tp_two_allocs``
+     - two transform-precoded allocations at the small size, store writes arriving while a
+       transform runs, exact LLRs and reports
+     - DFT-s-OFDM path, store ownership
+   * - ``top_dfts_long_prod``
+     - ``dfts_long_prod``
+     - production size, a 270-PRB 16QAM transform-precoded allocation beside 16-layer
+       MU-MIMO on all 273 PRBs, exact LLRs and reports
+     - Targets (DFT-s-OFDM tail), corner case "270 PRBs"
+   * - ``top_dfts_sizes_prod``
+     - ``dfts_sizes_prod``
+     - production size, a 1-PRB pi/2-BPSK and a 270-PRB 16QAM transform-precoded
+       allocation beside 16-layer MU-MIMO, exact LLRs, reports and completion
+     - corner case "1 and 270 PRBs"
    * - ``top_tp_read_error``
-     - ``tp_read_error`` (requested)
-     - SLVERR on one PRB of a 2-PRB DFT-s-OFDM allocation
+     - ``tp_read_error``
+     - SLVERR on one PRB of a 2-PRB transform-precoded 16QAM allocation and a 30 dB burst
+       on another symbol; erased PRB entered as zeros, de-weighted chunk, report counts
      - L3
-     - not yet written
+   * - ``top_dfts_colocated``
+     - ``dfts_colocated``
+     - production size, a transform-precoded layer beside a co-located UE with identical
+       equal-gain columns at 40 dB, so the pivot guard raises the loading; chunk SINR
+       within 0.3 dB of the double model, exact LLRs
+     - second review case 1 (R1)
 
-Requested scenarios
-~~~~~~~~~~~~~~~~~~~
-
-These describe what the generator must write. Host programs follow the generator's
-usual start (bases, sizes, ``IRQ_ENABLE``, ``ENABLE``, doorbell) unless stated. The
-hand-written reset and abort cases check counts, zero-fill and reports; the generated
-versions add exact LLR values.
-
-* ``soft_reset_mid``. One slot of 6 PRBs with 256QAM on all four layers, so the write
-  port is busy. ``C WREADY 30`` keeps bursts half sent and ``C LAT 300 400`` keeps reads
-  outstanding. The host rings, waits with ``H DELAY`` until LLR writes have begun (about
-  4,000 cycles), and issues ``H SOFT_RESET``. It then rings ``RING_HEAD 1`` again, since
-  the indices are back at zero and the same descriptor sits at ring index 0, and waits
-  with ``H WAIT_CQ 1``. The expectations are those of one clean run of the slot, so a
-  stale beat written into a new burst shows as a double write or a wrong byte.
-* ``hard_reset_mid``. As ``soft_reset_mid`` with ``H HARD_RESET``, after which the host
-  programs every register again before ringing.
-* ``abort_bank_reuse``. Three slots rung at once. The first has a deadline placed so that
-  it expires while PRBs are in flight (about 1,500 cycles after the doorbell at the small
-  size, using ``cycle_counter_offset``). The third uses other layers, modulations and
-  output addresses than the first, so an erased PRB of the first that read the third's
-  table would write outside every range or twice. The first slot gets ``E W`` on its
-  ranges only, the second and third get full expectations.
-* ``stuck_antenna``. Antenna 3 is set in the health mask, and all of its samples are
-  0x7FFF and 0x7FFF with exponent 15. The expected LLRs are those of the model with the
-  antenna removed, the report has no power-check or distance-check count, and
-  flags 10 and 11 are clear.
-* ``dfts_colocated``. A 4-PRB single-layer DFT-s-OFDM allocation whose PRBs also carry a
-  second UE with a nearly identical channel column, so the pivot guard raises the
-  loading. The report SINR must be within 0.3 dB of the double model and the LLRs
-  bit-exact against the integer model.
-* ``burst_256qam``. Parameter set ``P 16 64 6 24``: 16 layers of 256QAM at 30 dB SNR and
-  a burst 20 dB over the noise on one symbol of one PRB. The report must show the
-  distance check (flag 11 and the count at 0x1C) and the symbol must be de-weighted as the
-  model says.
-* ``tp_read_error``. SLVERR on one PRB of a 2-PRB DFT-s-OFDM 16QAM allocation. The report
-  counts the erased PRB, and SINR follows the double model with that PRB zeroed.
+Whether a test passes is kept in ``dv/tests.list`` (``must`` or ``xfail``), and every
+``xfail`` test is in :doc:`known_issues` with its reason.
 
 Corner-case scenarios
 ~~~~~~~~~~~~~~~~~~~~~
