@@ -12,7 +12,10 @@ PNR_REFERENCE_ARGS = YOSYS_EXE=gatesyn RUN_YOSYS_ARGS="--orfs -ref $(1)" run-yos
 PNR_LAYOUT_ARGS = OPENROAD_EXE=$(PNR_ROUTER)
 
 # Job of the checker, printed by the shell: $(1) unit, $(2) libraries. The checker runs in
-# the unit's eq folder and takes its inputs from eq/in.
+# the unit's eq folder and takes its inputs from eq/in. The reset is named, because the
+# RTL defines its state only from reset. An x of the reference (a read past the end of an
+# array, which the findings of the reference list) may take any value, as the synthesis
+# was free to choose one.
 PNR_CHECK_JOB = printf '%s\n' \
   "input_paths:" \
   "  - ['in/ref.v', 'in/ref.v.boxes']" \
@@ -21,7 +24,10 @@ PNR_CHECK_JOB = printf '%s\n' \
   "verilog_design2_top: '$(1)'" \
   "liberty_files: [$(subst ' ','$(pnr_comma) ',$(patsubst %,'%',$(2)))]" \
   "mode: replace" \
-  "golden_x: free" \
+  "golden_x: $$(grep -qE '^(x|undriven|full_case|parallel_case) ' in/ref.v.found \
+    && echo dont_care || echo free)" \
+  "reset: {rst_n: 0}" \
+  "reset_cycles: 2" \
   "coarse_cells: true" \
   "clock: ['clk']" \
   "hints: ['in/stages']" \
