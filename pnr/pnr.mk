@@ -44,12 +44,25 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CM_ROOT)/pnr/config.mk WORK_HOME=$(call PNR_WORK,$(1)) DESIGN_NAME=$(1) \
   PNR_PARAMS="$(PNR_SIZE_$(1))" PNR_RTL=$(PNR_RTL) NUM_CORES=$(PNR_THREADS)
 
-.PHONY: pnr pnr-flow
+.PHONY: pnr pnr-flow pnr-table
 .NOTPARALLEL: pnr
 
 pnr-flow:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point at the flow scripts"; exit 1; }
 	@test -n "$(PNR_ROUTER)" || { echo "the router is not installed"; exit 1; }
+
+# Equivalence of the routed netlist of unit $(1), which leaves the verdict in $$check
+PNR_EQUIVALENCE = echo "$(1): equivalence"; \
+  rm -rf $$work/eq && mkdir -p $$work/eq/in \
+    && cp $$results/6_final.v $$work/eq/in/net.v && cp -r $$work/stages $$work/eq/in/stages \
+    && $(call PNR_FLOW,$(1)) $(call PNR_REFERENCE_ARGS,$$work/eq/in/ref.v) \
+      > $$work/reference.log 2>&1 || check="no reference"; \
+  if [ "$$check" = "not run" ]; then \
+    cd $$work/eq && $(call PNR_CHECK_JOB,$(1),$(PNR_CHECK_LIBS)) > job.yaml \
+      && $(PNR_CHECK) > $$work/check.log 2>&1; code=$$?; cd $(CM_ROOT); \
+    case $$code in 0) check=equal;; 1) check=different;; 2) check=undecided;; \
+      *) check="refused ($$code)";; esac; \
+  fi
 
 # One unit: each step runs only if the one before it finished, and the row names the
 # first step that failed.
@@ -79,16 +92,7 @@ pnr-cm_%: pnr-flow
 	fi; \
 	check="not run"; \
 	if [ -z "$$failed" ]; then \
-	  echo "$$unit: equivalence"; \
-	  cp $$results/6_final.v $$work/eq/in/net.v && cp -r $$work/stages $$work/eq/in/stages \
-	    && $(call PNR_FLOW,cm_$*) $(call PNR_REFERENCE_ARGS,$$work/eq/in/ref.v) \
-	      > $$work/reference.log 2>&1 || check="no reference"; \
-	  if [ "$$check" = "not run" ]; then \
-	    cd $$work/eq && $(call PNR_CHECK_JOB,$$unit,$(PNR_CHECK_LIBS)) > job.yaml \
-	      && $(PNR_CHECK) > $$work/check.log 2>&1; code=$$?; cd $(CM_ROOT); \
-	    case $$code in 0) check=equal;; 1) check=different;; 2) check=undecided;; \
-	      *) check="refused ($$code)";; esac; \
-	  fi; \
+	  $(call PNR_EQUIVALENCE,cm_$*); \
 	fi; \
 	if [ -n "$$failed" ]; then \
 	  echo "$$unit failed at $$failed, see $$work"; \
@@ -101,16 +105,33 @@ pnr-cm_%: pnr-flow
 	printf "%s\t%s\t%s\t%s\n" "$$unit" "$(subst $() ,$(pnr_comma),$(PNR_SIZE_cm_$*))" \
 	  "$$(echo $$row | tr ' ' '\t')" "$$check" > $$work/row.tsv
 
+# The equivalence check alone, on a unit that has been laid out
+pnr-check-cm_%: pnr-flow
+	@work=$(call PNR_WORK,cm_$*); results=$(call PNR_RESULTS,cm_$*); check="not run"; \
+	test -f $$work/row.tsv -a -f $$results/6_final.v || { echo "cm_$* has no layout"; exit 1; }; \
+	$(call PNR_EQUIVALENCE,cm_$*); \
+	awk -F '\t' -v OFS='\t' -v check="$$check" '{ $$NF = check; print }' $$work/row.tsv \
+	  > $$work/row.new && mv $$work/row.new $$work/row.tsv; \
+	echo "cm_$*: $$check"
+
 # Every unit, then the table. A unit misses where a route, a DRC, a slack or the proof
-# fails, and make pnr then ends in an error.
+# fails, and make pnr then ends in an error. pnr-table collects the rows of earlier runs.
+define PNR_TABLE
+@printf "unit\tsize\tcells\tarea_um2\trouted\tdrc\tsetup_wc_ps\thold_wc_ps\tsetup_bc_ps\thold_bc_ps\tequivalence\n" \
+  > $(PNR_BUILD)/units.tsv; \
+for unit in $(PNR_UNITS); do \
+  cat $(PNR_BUILD)/$$unit/row.tsv >> $(PNR_BUILD)/units.tsv 2> /dev/null \
+    || printf "%s\t-\t-\t-\tno\t-\t-\t-\t-\t-\tnot run\n" $$unit >> $(PNR_BUILD)/units.tsv; \
+done; \
+column -t -s "$$(printf '\t')" $(PNR_BUILD)/units.tsv; \
+awk -F '\t' 'NR > 1 && ($$5 != "yes" || $$6 != "0" || $$7 < 0 || $$8 < 0 || $$9 < 0 || \
+  $$10 < 0 || $$11 != "equal" || NF != 11) { miss = 1 } END { exit miss }' $(PNR_BUILD)/units.tsv \
+  || { echo "make pnr: at least one unit misses"; exit 1; }
+endef
+
 pnr: $(addprefix pnr-,$(PNR_UNITS))
-	@printf "unit\tsize\tcells\tarea_um2\trouted\tdrc\tsetup_wc_ps\thold_wc_ps\tsetup_bc_ps\thold_bc_ps\tequivalence\n" \
-	  > $(PNR_BUILD)/units.tsv; \
-	for unit in $(PNR_UNITS); do \
-	  cat $(PNR_BUILD)/$$unit/row.tsv >> $(PNR_BUILD)/units.tsv \
-	    || printf "%s\tno result\n" $$unit >> $(PNR_BUILD)/units.tsv; \
-	done; \
-	column -t -s "$$(printf '\t')" $(PNR_BUILD)/units.tsv; \
-	awk -F '\t' 'NR > 1 && ($$5 != "yes" || $$6 != "0" || $$7 < 0 || $$8 < 0 || $$9 < 0 || \
-	  $$10 < 0 || $$11 != "equal" || NF != 11) { miss = 1 } END { exit miss }' $(PNR_BUILD)/units.tsv \
-	  || { echo "make pnr: at least one unit misses"; exit 1; }
+	$(PNR_TABLE)
+
+pnr-table:
+	@mkdir -p $(PNR_BUILD)
+	$(PNR_TABLE)
