@@ -2,7 +2,7 @@
 # Equivalence of a synthesized netlist with its RTL.
 # Usage: gates_equiv.sh FOLDER TOP NETLIST STAGES
 # The environment gives EQUIV_FILE_LIST, EQUIV_PARAMS, EQUIV_BOXES, EQUIV_LIBS,
-# EQUIV_THREADS and EQUIV_WALL_S. The exit code is that of eqcheck, so only 0 passes.
+# EQUIV_THREADS, EQUIV_WALL_S and EQUIV_RSS_GB. The exit code is that of eqcheck, so only 0 passes.
 set -euo pipefail
 
 folder=$1
@@ -58,6 +58,7 @@ clock: ['clk']
 hints: ['in/stages']
 threads: $EQUIV_THREADS
 budget_wall_s: $EQUIV_WALL_S
+budget_rss_gb: $EQUIV_RSS_GB
 report_json: 'report.json'
 JOB
 
