@@ -5,6 +5,7 @@ GATE_BUILD ?= build/gates
 GATE_PARAMS ?= LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24
 GATE_THREADS ?= 3
 GATE_EQUIV_WALL_S ?= 3600
+GATE_EQUIV_RSS_GB ?= 8
 
 # Every step reads the sources from one snapshot of the last commit, taken by
 # gatesim-synth, so that the netlist, the testbench and the reference agree while the
@@ -101,8 +102,9 @@ gatesim-equiv: gatesim-source-check synth-libs
 	@test -d $(GATE_STAGES) || { echo "no stages in $(GATE_STAGES)"; exit 1; }
 	CM_ROOT=$(GATE_SOURCE) EQUIV_FILE_LIST=$(GATE_SOURCE)/rtl/cm_top.f \
 	  EQUIV_PARAMS="$(GATE_PARAMS)" EQUIV_BOXES="$(SYN_MACROS)" \
-	  EQUIV_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" \
+	  EQUIV_LIBS="$(SYN_CELL_LIBS)" \
 	  EQUIV_THREADS=$(GATE_THREADS) EQUIV_WALL_S=$(GATE_EQUIV_WALL_S) \
+	  EQUIV_RSS_GB=$(GATE_EQUIV_RSS_GB) \
 	  $(GATE_EQUIV_RUN) $(GATE_BUILD)/equiv cm_top $(GATE_NETLIST) $(GATE_STAGES) || { \
 	  status=$$?; tail -20 $(GATE_BUILD)/equiv/equiv.log 2>/dev/null \
 	    || tail -20 $(GATE_BUILD)/equiv/ref.log; \
