@@ -1,4 +1,9 @@
 # Gate-level checks of cm_top at the small size. Tool commands come from tools/gates.mk.
+
+# The file is read twice where the top Makefile includes it and the command line names
+# it as well, so the second reading is skipped.
+ifndef GATE_MK_READ
+GATE_MK_READ := 1
 include $(CM_ROOT)/tools/gates.mk
 
 GATE_BUILD ?= build/gates
@@ -110,3 +115,5 @@ gatesim-equiv: gatesim-source-check synth-libs
 	    || tail -20 $(GATE_BUILD)/equiv/ref.log; \
 	  echo "equivalence of cm_top: exit $$status, not proved"; exit 1; }
 	@echo "equivalence of cm_top: proved"
+
+endif
