@@ -12,9 +12,9 @@ COV_CONTROL := $(COV_DIR)/exclusions.vlt
 COV_SOURCES := $(wildcard rtl/cm_top.f rtl/*/files.f rtl/*/*.v rtl/include/*.vh rtl/common/macros/* \
   dv/tb/tb.f dv/tb/*.sv dv/tb/*.svh dv/sva/*.sv) cov/cm_cover.sv cov/coverage.mk cov/exclusions
 
-# The model is compiled in one group per build job. Fast code is compiled at -O1, because
-# -O2 takes about twice as long on the generated code and gains little over a two-minute
-# run, and the one-time setup code (coverage point tables) at -O0.
+# The model is compiled in one group per build job. Fast code is compiled at -O1 and the
+# one-time setup code (coverage point tables) at -O0, because the build, not the runs,
+# takes most of the target's time.
 COV_VFLAGS := --binary --coverage-line --coverage-user --assert --timing \
   -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-IMPLICIT --top-module tb_top $(COV_PARAMS) \
   -j $(COV_BUILD_JOBS) -MAKEFLAGS "OPT_FAST=$(COV_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(COV_OPT)"
