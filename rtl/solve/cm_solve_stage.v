@@ -28,15 +28,12 @@ module cm_solve_stage #(
 
   localparam signed [31:0] MAX32 = 32'sh7fffffff;
   localparam signed [31:0] MIN32 = 32'sh80000000;
-  // An entry is below 2^31 and a rounded product below 2^42, so 44 bits hold every
-  // difference exactly. A wider subtraction only lengthens the carry chain.
-  localparam integer DIFF_W = 44;
 
   function automatic [31:0] sat32;
-    input signed [DIFF_W-1:0] value;
+    input signed [63:0] value;
     begin
-      if (value > $signed({{(DIFF_W - 32) {1'b0}}, MAX32})) sat32 = MAX32;
-      else if (value < $signed({{(DIFF_W - 32) {1'b1}}, MIN32})) sat32 = MIN32;
+      if (value > $signed({{32{1'b0}}, MAX32})) sat32 = MAX32;
+      else if (value < $signed({{32{1'b1}}, MIN32})) sat32 = MIN32;
       else sat32 = value[31:0];
     end
   endfunction
@@ -165,12 +162,12 @@ module cm_solve_stage #(
         wire signed [64:0] round_i = $signed(c4_p_i) >>> 22;
         wire signed [64:0] round_q = $signed(c4_p_q) >>> 22;
         // verilator lint_on UNUSEDSIGNAL
-        wire signed [DIFF_W-1:0] diff_i = $signed(
-            {{(DIFF_W - 32) {c4_vec[64*gi+31]}}, c4_vec[64*gi+:32]}
-        ) - round_i[DIFF_W-1:0];
-        wire signed [DIFF_W-1:0] diff_q = $signed(
-            {{(DIFF_W - 32) {c4_vec[64*gi+63]}}, c4_vec[64*gi+32+:32]}
-        ) - round_q[DIFF_W-1:0];
+        wire signed [63:0] diff_i = $signed(
+            {{32{c4_vec[64*gi+31]}}, c4_vec[64*gi+:32]}
+        ) - round_i[63:0];
+        wire signed [63:0] diff_q = $signed(
+            {{32{c4_vec[64*gi+63]}}, c4_vec[64*gi+32+:32]}
+        ) - round_q[63:0];
         assign c4_new[64*gi+:64] = {sat32(diff_q), sat32(diff_i)};
       end else if (gi == K) begin : g_pivot
         assign c4_new[64*gi+:64] = c4_y;
