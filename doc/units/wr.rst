@@ -87,7 +87,8 @@ three contexts are in use. Each context keeps, per allocation:
 
 A report is built when the allocation is complete (or malformed), no chunk of the
 context is between the scheduler and the arbiter, and every LLR and zero-fill burst of
-the context has its B response. The last condition makes the write error count final.
+the context has its B response. The count of chunks in flight takes a CP-OFDM chunk and
+a DFT-s-OFDM head of the same context in one cycle as two. The last condition makes the write error count final.
 The builder runs eight restoring dividers in parallel for 43 cycles, assembles the
 128 bytes and writes them as one or two bursts.
 
@@ -164,7 +165,8 @@ after the reset. A watchdog bounds the run.
 The bound checker ``cm_wr_sva`` holds the AXI handshake rules, burst shape, 4 KB
 boundaries, beat counts against ``awlen``, write data behind its address, the
 ``dm_llr`` framing, one retire per PRB head, the abort acknowledge, issue-once of every
-chunk and the zero-fill share.
+chunk, each context's count of chunks in flight against its own tally, and the
+zero-fill share.
 
 .. list-table:: Measured at the production size (seed 1, both AXI ready signals 90%)
    :header-rows: 1

@@ -52,7 +52,13 @@ module cm_wr_sva #(
     input logic zf_grant,
     input logic other_grant,
     input logic zf_waiting,
-    input logic [1:0] bank_live
+    input logic [1:0] bank_live,
+    // chunk bookkeeping of the slot contexts
+    input logic ev_tph_valid,
+    input logic [1:0] ev_tph_ctx,
+    input logic grant_chunk_end,
+    input logic [1:0] grant_ctx,
+    input logic [3*6-1:0] ctx_pend
 );
 
   localparam integer BEAT = ANTENNAS;
@@ -217,6 +223,33 @@ module cm_wr_sva #(
     end
   end
 
+  // CHUNKS BETWEEN SCHEDULER AND ARBITER
+  // Each context's count must follow every chunk, including a CP-OFDM chunk and a
+  // DFT-s-OFDM head taken in the same cycle, or its reports wait forever.
+  int pend_model[3];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ctl_clear) begin
+      foreach (pend_model[c]) pend_model[c] <= 0;
+    end else begin
+      for (int c = 0; c < 3; c++) begin
+        int tally;
+        tally = pend_model[c];
+        a_pend_count :
+        assert (ctx_pend[c*6+:6] == tally[5:0])
+        else begin
+          $error("context %0d counts %0d chunks in flight, expected %0d", c, ctx_pend[c*6+:6], tally);
+          tally = int'(ctx_pend[c*6+:6]);  // follow the design so that one slip reports once
+        end
+        if (slot_start && slot_ctx == c) begin
+          pend_model[c] <= 0;
+        end else begin
+          pend_model[c] <= tally + int'(ev_chunk_valid && ev_chunk_ctx == c)
+              + int'(ev_tph_valid && ev_tph_ctx == c) - int'(grant_chunk_end && grant_ctx == c);
+        end
+      end
+    end
+  end
+
   // ZERO-FILL SHARE
   // Zero-fill waits for at most a few bursts of other traffic.
   int unsigned zf_wait;
@@ -303,5 +336,10 @@ bind cm_wr cm_wr_sva #(
     .zf_grant        (u_axi.grant && u_axi.pick == 3'd4),
     .other_grant     (u_axi.grant && u_axi.pick != 3'd4),
     .zf_waiting      (src_req_valid[4]),
-    .bank_live       (bank_ctx_valid)
+    .bank_live       (bank_ctx_valid),
+    .ev_tph_valid    (ev_tph_valid),
+    .ev_tph_ctx      (ev_tph_ctx),
+    .grant_chunk_end (u_ctx.grant_chunk_end),
+    .grant_ctx       (u_ctx.grant_ctx),
+    .ctx_pend        ({u_ctx.g_ctx[2].pend_q, u_ctx.g_ctx[1].pend_q, u_ctx.g_ctx[0].pend_q})
 );

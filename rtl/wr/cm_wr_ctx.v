@@ -340,7 +340,9 @@ module cm_wr_ctx #(
       wire [ALLOCS-1:0] is_bad;
       wire [ALLOCS-1:0] has_drop;
 
-      wire pend_up = (ev_chunk_valid && ev_chunk_ctx == gc) || (ev_tph_valid && ev_tph_ctx == gc);
+      // A CP-OFDM chunk and a DFT-s-OFDM head can both be taken in one cycle.
+      wire [1:0] pend_up = {1'b0, ev_chunk_valid && ev_chunk_ctx == gc}
+          + {1'b0, ev_tph_valid && ev_tph_ctx == gc};
       wire pend_down = grant_chunk_end && (grant_ctx == gc);
       wire outst_up = grant_ctx_ev && (grant_ctx == gc);
       wire outst_down = resp_ctx_ev && (resp_ctx == gc);
@@ -406,7 +408,7 @@ module cm_wr_ctx #(
           end
           outst_q <= outst_q + {6'd0, outst_up} - {6'd0, outst_down};
           outst_llr_q <= outst_llr_q + {6'd0, llr_up} - {6'd0, llr_down};
-          pend_q <= pend_q + {5'd0, pend_up} - {5'd0, pend_down};
+          pend_q <= pend_q + {4'd0, pend_up} - {5'd0, pend_down};
         end
       end
 
