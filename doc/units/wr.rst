@@ -87,10 +87,10 @@ three contexts are in use. Each context keeps, per allocation:
 
 A report is built when the allocation is complete (or malformed), no chunk of the
 context is between the scheduler and the arbiter, and every LLR and zero-fill burst of
-the context has its B response. The count of chunks in flight takes a CP-OFDM chunk and
-a DFT-s-OFDM head of the same context in one cycle as two. The last condition makes the write error count final.
-The builder runs eight restoring dividers in parallel for 43 cycles, assembles the
-128 bytes and writes them as one or two bursts.
+the context has its B response. The last condition makes the write error count final.
+The count of chunks in flight takes a CP-OFDM chunk and a DFT-s-OFDM head of the same
+context in one cycle as two. The builder runs eight restoring dividers in parallel for
+43 cycles, assembles the 128 bytes and writes them as one or two bursts.
 
 The context presents ``wr_done`` when its last PRB is retired (or the slot is empty or
 aborted), every report is written, no zero-fill is pending and every B response is in.
