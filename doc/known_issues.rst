@@ -15,10 +15,12 @@ Missed targets
   start only when its last symbol is stored.
 
 * Synthesis timing. ``make synth`` synthesizes each unit alone at full size. Two paths
-  miss 2,500 ps at the slow corner: a multiplier stage in ``cm_chol`` (-15 ps) and the
-  report path from ``cm_solve`` into the writer's report sums (-9 ps at unit level,
-  -102 ps in a whole-design run at the small size, where the report data leaves
-  ``cm_solve`` without a register). See ``syn/README.rst``.
+  miss 2,500 ps at the slow corner: the entry update of a back-substitution stage in
+  ``cm_solve`` (-146 ps, ``make synth SYN_UNITS=cm_solve``) and the writer's report sums
+  behind the 500 ps input budget on ``sol_rpt`` (-9 ps, ``make synth``). ``cm_chol``
+  meets with 9 ps to spare (``make synth SYN_UNITS=cm_chol``). ``cm_solve`` now sends its
+  reports from a register, but the whole-design run at the small size, which missed by
+  102 ps on the report path, has not been repeated. See ``syn/README.rst``.
 * Whole-design synthesis at full size does not fit in the machine's 24 GB; only
   unit-by-unit figures exist.
 * ``cm_chol`` (``lbuf``, ``ent_a``) and ``cm_solve`` (``lmat``, ``inverse_q``) hold

@@ -180,8 +180,9 @@ cycle ahead of the commit, from the scalar results and the slot record of the co
 entering the output register, and the slot record is copied into that register with the
 column. A slot is rewritten only after its set commits, so the copies are current when
 they are written. Reports go through two entries to ``cm_wr``, the older one in the
-output register. This adds no cycle to the commit or to a report. Only the write enables
-and ``sol_adv`` still depend on ``comb_release_count`` in the same cycle.
+output register. This adds no cycle to the commit or to a report. The write enables,
+the H~ read address, ``chol_l_ready`` and ``sol_hset_free`` still follow ``sol_adv``,
+which depends on ``comb_release_count`` in the same cycle.
 
 Synthesis
 ---------
