@@ -42,7 +42,7 @@ GATE_XCHECK = awk '/^XCHECK [0-9]+ edges checked/ { found = 1; checked = $$2; un
         exit !(checked > 0 && unknown == 0) }'
 
 .PHONY: gatesim gatesim-synth gatesim-test gatesim-xcheck gatesim-equiv gatesim-source-check \
-  gatesim-models-check
+  gatesim-models-check gatesim-equiv-units
 
 # Every step runs, and the target fails if any of them fails
 gatesim:
@@ -115,5 +115,45 @@ gatesim-equiv: gatesim-source-check synth-libs
 	    || tail -20 $(GATE_BUILD)/equiv/ref.log; \
 	  echo "equivalence of cm_top: exit $$status, not proved"; exit 1; }
 	@echo "equivalence of cm_top: proved"
+
+# Each unit synthesized alone at the small size from the same snapshot, then proved.
+# This proves netlists of the units, not the netlist of cm_top: the kept units of that
+# netlist have lost their unused and constant port bits and no longer match the RTL.
+GATE_EQUIV_UNITS ?= cm_gram cm_fetch cm_comb cm_ctl cm_demap cm_cond cm_demap_tp cm_chol \
+  cm_solve cm_tpd cm_wr
+
+gatesim-equiv-units: SYN_PARAMS = $(GATE_PARAMS)
+gatesim-equiv-units: SYN_THREADS = $(GATE_THREADS)
+gatesim-equiv-units: SYN_MEMORY_MAX_BITS = 100000000
+
+gatesim-equiv-units: gatesim-source-check synth-libs
+	@mkdir -p $(GATE_BUILD)/units
+	@printf "unit\tcells\tequivalence\n" > $(GATE_BUILD)/units/equiv.tsv
+	@status=0; \
+	for unit in $(GATE_EQUIV_UNITS); do \
+	  out=$(abspath $(GATE_BUILD))/units/$$unit; \
+	  rm -rf $$out; mkdir -p $$out; \
+	  verdict=proved; \
+	  (cd $(GATE_SOURCE) && $(SYN_ENV) CM_ROOT=$(GATE_SOURCE) SYNTH_TOP=$$unit \
+	    SYNTH_OUT=$$out SYNTH_STAGES=$$out/stages $(GATE_SYNTH_RUN)) > $$out/synth.log 2>&1 \
+	    || verdict="synthesis failed"; \
+	  if [ "$$verdict" = proved ]; then \
+	    CM_ROOT=$(GATE_SOURCE) EQUIV_FILE_LIST=$(GATE_SOURCE)/rtl/cm_top.f \
+	      EQUIV_PARAMS="$$(for p in $(GATE_PARAMS); do \
+	        grep -q "parameter integer $${p%%=*}\b" $$(grep -l "^module $$unit\b" -r $(GATE_SOURCE)/rtl) \
+	        && echo $$p; done)" \
+	      EQUIV_BOXES="$(SYN_MACROS)" EQUIV_LIBS="$(SYN_CELL_LIBS)" \
+	      EQUIV_THREADS=$(GATE_THREADS) EQUIV_WALL_S=$(GATE_EQUIV_WALL_S) \
+	      EQUIV_RSS_GB=$(GATE_EQUIV_RSS_GB) \
+	      $(GATE_EQUIV_RUN) $$out/equiv $$unit $$out/$$unit.v $$out/stages \
+	      || verdict="not proved, exit $$?"; \
+	  fi; \
+	  cells=$$(tail -n +2 $$out/units.tsv 2>/dev/null | cut -f2); \
+	  printf "%s\t%s\t%s\n" $$unit "$${cells:-none}" "$$verdict" >> $(GATE_BUILD)/units/equiv.tsv; \
+	  echo "$$unit: $$verdict"; \
+	  [ "$$verdict" = proved ] || status=1; \
+	done; \
+	column -t -s "$$(printf '\t')" $(GATE_BUILD)/units/equiv.tsv; \
+	exit $$status
 
 endif
