@@ -46,6 +46,11 @@ address, one step per stage. In the fourth stage ``cm_wr_pack`` builds the chunk
 * the records are concatenated at the record length ``nu Qm``,
 * and the result is shifted by the address offset inside the first beat.
 
+On the first data symbol of an erased PRB the walk also takes every transform-precoded
+allocation of the header. Such an allocation gets no chunk, only an event that adds the
+PRB to its erased count, because its own chunks come later from ``dt_llr`` and carry no
+PRB.
+
 The image (384 bytes plus one beat) goes into one of four slots, each with its own burst
 planner. The planner splits at 4 KB and sets strobes on the first and last beat only.
 The next slot's bursts are offered as soon as the previous slot's last burst has been

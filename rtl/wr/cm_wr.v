@@ -223,6 +223,7 @@ module cm_wr #(
   wire [                       7:0] ev_chunk_flags;
   wire [                      31:0] ev_chunk_sat;
   wire [                      31:0] ev_chunk_zero;
+  wire                              ev_tp_prb_valid;
   wire                              ev_prb_valid;
   wire [              WR_CTX_W-1:0] ev_prb_ctx;
   wire                              ev_last_valid;
@@ -295,6 +296,7 @@ module cm_wr #(
       .ev_chunk_flags    (ev_chunk_flags),
       .ev_chunk_sat      (ev_chunk_sat),
       .ev_chunk_zero     (ev_chunk_zero),
+      .ev_tp_prb_valid   (ev_tp_prb_valid),
       .ev_prb_valid      (ev_prb_valid),
       .ev_prb_ctx        (ev_prb_ctx),
       .ev_last_valid     (ev_last_valid),
@@ -508,6 +510,7 @@ module cm_wr #(
       .ev_chunk_flags (ev_chunk_flags),
       .ev_chunk_sat   (ev_chunk_sat),
       .ev_chunk_zero  (ev_chunk_zero),
+      .ev_tp_prb_valid(ev_tp_prb_valid),
       .ev_prb_valid   (ev_prb_valid),
       .ev_prb_ctx     (ev_prb_ctx),
       .ev_last_valid  (ev_last_valid),

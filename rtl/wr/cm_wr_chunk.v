@@ -26,6 +26,7 @@ module cm_wr_chunk #(
     ev_chunk_flags,
     ev_chunk_sat,
     ev_chunk_zero,
+    ev_tp_prb_valid,
     ev_prb_valid,
     ev_prb_ctx,
     ev_last_valid,
@@ -76,6 +77,7 @@ module cm_wr_chunk #(
   output wire [7:0] ev_chunk_flags;
   output wire [31:0] ev_chunk_sat;
   output wire [31:0] ev_chunk_zero;
+  output wire ev_tp_prb_valid;  // erased DFT-s-OFDM PRB, with the chunk fields
   output wire ev_prb_valid;
   output wire [WR_CTX_W-1:0] ev_prb_ctx;
   output wire ev_last_valid;
@@ -133,6 +135,24 @@ module cm_wr_chunk #(
     end
   endgenerate
 
+  // ERASED DFT-S-OFDM PRBS
+  // A transform-precoded allocation is walked on the first data symbol of an erased PRB,
+  // so that its report counts the PRB. It gets no chunk.
+  wire [13:0] sym_below = (14'd1 << job_sym) - 14'd1;
+  wire [23:0] tp_cand;
+  generate
+    for (ga = 0; ga < 24; ga = ga + 1) begin : g_tp_cand
+      if (ga < ALLOCS) begin : g_on
+        wire [CM_AR_W-1:0] rec = bank_tab[CM_SR_W+ga*CM_AR_W+:CM_AR_W];
+        wire [13:0] bitmap = rec[CM_AR_BITMAP_LO+:14];
+        assign tp_cand[ga] = job_amap[ga] && rec[CM_AR_ACTIVE] && rec[CM_AR_TP] && bitmap[job_sym]
+            && job_erase && ((bitmap & sym_below) == 14'd0);
+      end else begin : g_off
+        assign tp_cand[ga] = 1'b0;
+      end
+    end
+  endgenerate
+
   // JOB SEQUENCE
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_RUN = 2'd1;
@@ -170,6 +190,7 @@ module cm_wr_chunk #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CM_AR_W-1:0] prec = bank_tab[CM_SR_W+pick*CM_AR_W+:CM_AR_W];
   /* verilator lint_on UNUSEDSIGNAL */
+  wire p_tp = prec[CM_AR_TP];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,7 +205,7 @@ module cm_wr_chunk #(
       case (state_q)
         ST_IDLE: begin
           if (rd_full) begin
-            todo_q  <= job_live ? (cand & job_amap) : 24'd0;
+            todo_q  <= job_live ? ((cand | tp_cand) & job_amap) : 24'd0;
             state_q <= ST_RUN;
           end
         end
@@ -246,7 +267,8 @@ module cm_wr_chunk #(
     end
   end
 
-  assign ev_chunk_valid = issue;
+  assign ev_chunk_valid = issue && !p_tp;
+  assign ev_tp_prb_valid = issue && p_tp;
   assign ev_chunk_ctx = job_ctx;
   assign ev_chunk_alloc = pick;
   assign ev_chunk_j = p_j;
@@ -292,7 +314,7 @@ module cm_wr_chunk #(
       s3_v_q <= 1'b0;
       s4_v_q <= 1'b0;
     end else if (adv) begin
-      s1_v_q <= issue;
+      s1_v_q <= issue && !p_tp;
       s2_v_q <= s1_v_q;
       s3_v_q <= s2_v_q;
       s4_v_q <= s3_v_q;

@@ -23,6 +23,7 @@ module cm_wr_ctx #(
     ev_chunk_flags,
     ev_chunk_sat,
     ev_chunk_zero,
+    ev_tp_prb_valid,
     ev_prb_valid,
     ev_prb_ctx,
     ev_last_valid,
@@ -115,6 +116,7 @@ module cm_wr_ctx #(
   input wire [7:0] ev_chunk_flags;
   input wire [31:0] ev_chunk_sat;
   input wire [31:0] ev_chunk_zero;
+  input wire ev_tp_prb_valid;  // erased DFT-s-OFDM PRB, with the chunk fields
   input wire ev_prb_valid;
   input wire [WR_CTX_W-1:0] ev_prb_ctx;
   input wire ev_last_valid;
@@ -483,6 +485,7 @@ module cm_wr_ctx #(
         wire hit_chunk = ev_chunk_valid && ev_chunk_ctx == gc && ev_chunk_alloc == AIDX;
         wire hit_tph = ev_tph_valid && ev_tph_ctx == gc && ev_tph_alloc == AIDX;
         wire hit_tps = ev_tps_valid && ev_tps_ctx == gc && ev_tps_alloc == AIDX;
+        wire hit_tp_prb = ev_tp_prb_valid && ev_chunk_ctx == gc && ev_chunk_alloc == AIDX;
         wire hit_resp = outst_down && resp_err && (resp_alloc == AIDX);
         wire hit_sol = sol_hit && uses_set;
         wire hit_cond = cond_hit && cond_amap[ga];
@@ -561,7 +564,7 @@ module cm_wr_ctx #(
               + {11'd0, (hit_chunk && ev_chunk_flags[CM_FL_DIST_BURST])
               || (hit_tps && ev_tps_flags[CM_FL_DIST_BURST])};
           acc_next[WR_ACC_ER_LO+:9] = acc_q[WR_ACC_ER_LO+:9]
-              + {8'd0, hit_chunk && ev_chunk_erase && (ev_chunk_j == 4'd0)};
+              + {8'd0, (hit_chunk || hit_tp_prb) && ev_chunk_erase && (ev_chunk_j == 4'd0)};
           acc_next[WR_ACC_WE_LO+:12] = acc_q[WR_ACC_WE_LO+:12] + {11'd0, hit_resp};
           acc_next[WR_ACC_NSET_LO+:WR_NSET_W] = acc_q[WR_ACC_NSET_LO+:WR_NSET_W]
               + {{(WR_NSET_W - 1) {1'b0}}, hit_sol};
