@@ -53,12 +53,6 @@ Sign-off steps not yet run
 Failing tests
 -------------
 
-* ``top_dfts_sizes_prod``: a 1-PRB pi/2-BPSK and a 270-PRB 16QAM transform-precoded
-  allocation beside 16-layer MU-MIMO at full size. Every LLR byte is exact, but the
-  reports of five allocations and the completion entry are never written and the
-  watchdog ends the run.
-* ``top_tp_read_error``: a read error on one PRB of a transform-precoded allocation. The
-  LLRs are exact, but the report shows no erased PRB (flag bit 3 and the count at 0x14).
 * ``top_dfts_colocated`` and ``top_tp_read_error``: the distance-check count of a
   transform-precoded allocation (report 0x1C and flag bit 11) stays zero where the
   interface's rule gives 28 and 1.
