@@ -1,4 +1,3 @@
-# Layout of every unit: synthesis, place and route, figures, equivalence, one table.
 # Tool commands come from tools/pnr.mk.
 
 include $(CM_ROOT)/tools/pnr.mk
