@@ -2,8 +2,8 @@ Known issues
 ============
 
 This list holds every missed target, failing or unwritten check, feature not yet built
-and weakness found by a probe or by reasoning, one line and a reason each. The tests
-marked ``xfail`` in ``dv/tests.list`` are those under Failing tests below.
+and weakness found by a probe or by reasoning, one line and a reason each. No test in
+``dv/tests.list`` is marked ``xfail`` at present.
 
 Missed targets
 --------------
@@ -50,15 +50,18 @@ Sign-off steps not yet run
   minutes and is not in the regression. It passed once with every byte exact in
   1,750,717 cycles against 1,900,000. The regression runs three production slots.
 
-Failing tests
--------------
-
-* ``top_dfts_colocated`` and ``top_tp_read_error``: the distance-check count of a
-  transform-precoded allocation (report 0x1C and flag bit 11) stays zero where the
-  interface's rule gives 28 and 1.
-
 Weaknesses found by reasoning or by probes
 ------------------------------------------
+
+* The power-check count (report 0x10) of a transform-precoded allocation counts chunks,
+  while the model counts PRB-symbols. The two differ when one symbol's burst hits two or
+  more PRBs of the allocation, which no test places.
+* The writer's unit bench does not predict the erased and distance counts of a
+  transform-precoded allocation in an aborted slot, because PRB-symbols dropped after an
+  abort leave no trace in memory. It checks only that the erased count does not exceed
+  the bench's own tally.
+* The distance count of transform-precoded allocations keeps 13 nine-bit counts per
+  allocation and writer context, about 8,400 flops at full size.
 
 * Identical channel columns never trip the Cholesky pivot guard at the top level,
   because every pivot is at least its loading. The guard's reruns and dropped-layer flag

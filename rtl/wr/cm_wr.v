@@ -235,6 +235,7 @@ module cm_wr #(
   wire                              ev_tps_valid;
   wire [              WR_CTX_W-1:0] ev_tps_ctx;
   wire [                       4:0] ev_tps_alloc;
+  wire [                       3:0] ev_tps_j;
   wire [                      15:0] ev_tps_sat;
   wire [                      15:0] ev_tps_zero;
   wire [                       7:0] ev_tps_flags;
@@ -338,6 +339,7 @@ module cm_wr #(
       .ev_side_valid (ev_tps_valid),
       .ev_side_ctx   (ev_tps_ctx),
       .ev_side_alloc (ev_tps_alloc),
+      .ev_side_j     (ev_tps_j),
       .ev_side_sat   (ev_tps_sat),
       .ev_side_zero  (ev_tps_zero),
       .ev_side_flags (ev_tps_flags),
@@ -522,6 +524,7 @@ module cm_wr #(
       .ev_tps_valid   (ev_tps_valid),
       .ev_tps_ctx     (ev_tps_ctx),
       .ev_tps_alloc   (ev_tps_alloc),
+      .ev_tps_j       (ev_tps_j),
       .ev_tps_sat     (ev_tps_sat),
       .ev_tps_zero    (ev_tps_zero),
       .ev_tps_flags   (ev_tps_flags),

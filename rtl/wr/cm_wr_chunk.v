@@ -77,7 +77,7 @@ module cm_wr_chunk #(
   output wire [7:0] ev_chunk_flags;
   output wire [31:0] ev_chunk_sat;
   output wire [31:0] ev_chunk_zero;
-  output wire ev_tp_prb_valid;  // erased DFT-s-OFDM PRB, with the chunk fields
+  output wire ev_tp_prb_valid;  // DFT-s-OFDM PRB-symbol, with the chunk fields
   output wire ev_prb_valid;
   output wire [WR_CTX_W-1:0] ev_prb_ctx;
   output wire ev_last_valid;
@@ -135,9 +135,9 @@ module cm_wr_chunk #(
     end
   endgenerate
 
-  // ERASED DFT-S-OFDM PRBS
-  // A transform-precoded allocation is walked on the first data symbol of an erased PRB,
-  // so that its report counts the PRB. It gets no chunk.
+  // DFT-S-OFDM PRB-SYMBOLS TO COUNT
+  // A transform-precoded allocation is walked on the first data symbol of an erased PRB
+  // and where the distance check fired, so that its report counts them. It gets no chunk.
   wire [13:0] sym_below = (14'd1 << job_sym) - 14'd1;
   wire [23:0] tp_cand;
   generate
@@ -146,7 +146,7 @@ module cm_wr_chunk #(
         wire [CM_AR_W-1:0] rec = bank_tab[CM_SR_W+ga*CM_AR_W+:CM_AR_W];
         wire [13:0] bitmap = rec[CM_AR_BITMAP_LO+:14];
         assign tp_cand[ga] = job_amap[ga] && rec[CM_AR_ACTIVE] && rec[CM_AR_TP] && bitmap[job_sym]
-            && job_erase && ((bitmap & sym_below) == 14'd0);
+            && ((job_erase && ((bitmap & sym_below) == 14'd0)) || job_flags[CM_FL_DIST_BURST]);
       end else begin : g_off
         assign tp_cand[ga] = 1'b0;
       end

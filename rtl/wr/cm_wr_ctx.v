@@ -35,6 +35,7 @@ module cm_wr_ctx #(
     ev_tps_valid,
     ev_tps_ctx,
     ev_tps_alloc,
+    ev_tps_j,
     ev_tps_sat,
     ev_tps_zero,
     ev_tps_flags,
@@ -116,7 +117,7 @@ module cm_wr_ctx #(
   input wire [7:0] ev_chunk_flags;
   input wire [31:0] ev_chunk_sat;
   input wire [31:0] ev_chunk_zero;
-  input wire ev_tp_prb_valid;  // erased DFT-s-OFDM PRB, with the chunk fields
+  input wire ev_tp_prb_valid;  // DFT-s-OFDM PRB-symbol, with the chunk fields
   input wire ev_prb_valid;
   input wire [WR_CTX_W-1:0] ev_prb_ctx;
   input wire ev_last_valid;
@@ -130,6 +131,7 @@ module cm_wr_ctx #(
   input wire ev_tps_valid;
   input wire [WR_CTX_W-1:0] ev_tps_ctx;
   input wire [4:0] ev_tps_alloc;
+  input wire [3:0] ev_tps_j;
   input wire [15:0] ev_tps_sat;
   input wire [15:0] ev_tps_zero;
   input wire [7:0] ev_tps_flags;
@@ -439,6 +441,7 @@ module cm_wr_ctx #(
         reg zf_pend_q;
         reg rpt_done_q;
         reg [WR_ACC_W-1:0] acc_q;
+        reg [13*9-1:0] tpdist_q;  // DFT-s-OFDM PRB-symbols counted per data symbol
 
         wire active = ar_q[CM_AR_ACTIVE];
         wire zfill = ar_q[CM_AR_ZFILL];
@@ -492,6 +495,17 @@ module cm_wr_ctx #(
         wire hit_zfa = ev_zfa_valid && ev_zfa_ctx == gc && ev_zfa_alloc == AIDX;
         wire hit_zfd = ev_zfd_valid && ev_zfd_ctx == gc && ev_zfd_alloc == AIDX;
         wire hit_rpd = ev_rpd_valid && ev_rpd_ctx == gc && ev_rpd_alloc == AIDX;
+
+        // DFT-S-OFDM DISTANCE COUNT
+        // A chunk whose own check fired counts all its PRB-symbols, so the PRB-symbols of
+        // that data symbol counted before are topped up to the PRB count and later ones are
+        // ignored. The two arrive in either order.
+        wire [8:0] prb_seen = tpdist_q[ev_chunk_j*9+:9];
+        wire [8:0] chunk_seen = tpdist_q[ev_tps_j*9+:9];
+        wire tps_dist = hit_tps && ev_tps_flags[CM_FL_DIST_BURST];
+        wire prb_dist = hit_tp_prb && ev_chunk_flags[CM_FL_DIST_BURST] && (prb_seen != n_prb)
+            && !(tps_dist && (ev_tps_j == ev_chunk_j));
+        wire [11:0] tp_db_inc = (tps_dist ? {3'd0, n_prb - chunk_seen} : 12'd0) + {11'd0, prb_dist};
 
         // ACCUMULATOR UPDATE
         reg [WR_ACC_W-1:0] acc_next;
@@ -561,8 +575,7 @@ module cm_wr_ctx #(
               + {11'd0, (hit_chunk && ev_chunk_flags[CM_FL_POWER_BURST])
               || (hit_tps && ev_tps_flags[CM_FL_POWER_BURST])};
           acc_next[WR_ACC_DB_LO+:12] = acc_q[WR_ACC_DB_LO+:12]
-              + {11'd0, (hit_chunk && ev_chunk_flags[CM_FL_DIST_BURST])
-              || (hit_tps && ev_tps_flags[CM_FL_DIST_BURST])};
+              + {11'd0, hit_chunk && ev_chunk_flags[CM_FL_DIST_BURST]} + tp_db_inc;
           acc_next[WR_ACC_ER_LO+:9] = acc_q[WR_ACC_ER_LO+:9]
               + {8'd0, (hit_chunk || hit_tp_prb) && ev_chunk_erase && (ev_chunk_j == 4'd0)};
           acc_next[WR_ACC_WE_LO+:12] = acc_q[WR_ACC_WE_LO+:12] + {11'd0, hit_resp};
@@ -587,6 +600,7 @@ module cm_wr_ctx #(
             zf_pend_q <= 1'b0;
             rpt_done_q <= 1'b1;
             acc_q <= {WR_ACC_W{1'b0}};
+            tpdist_q <= {(13 * 9) {1'b0}};
           end else if (ctl_clear) begin
             ar_q <= {CM_AR_W{1'b0}};
             ndone_q <= 9'd0;
@@ -595,6 +609,7 @@ module cm_wr_ctx #(
             zf_pend_q <= 1'b0;
             rpt_done_q <= 1'b1;
             acc_q <= {WR_ACC_W{1'b0}};
+            tpdist_q <= {(13 * 9) {1'b0}};
           end else if (start_c) begin
             ar_q <= start_rec;
             ndone_q <= 9'd0;
@@ -603,6 +618,7 @@ module cm_wr_ctx #(
             zf_pend_q <= start_rec[CM_AR_ZFILL] && (AIDX < start_nalloc);
             rpt_done_q <= !(AIDX < start_nalloc);
             acc_q <= {WR_ACC_W{1'b0}};
+            tpdist_q <= {(13 * 9) {1'b0}};
           end else begin
             acc_q <= acc_next;
             if (hit_chunk) begin
@@ -615,6 +631,12 @@ module cm_wr_ctx #(
             end
             if (hit_tph) begin
               tpmask_q[ev_tph_j] <= 1'b1;
+            end
+            if (tps_dist) begin
+              tpdist_q[ev_tps_j*9+:9] <= n_prb;
+            end
+            if (prb_dist) begin
+              tpdist_q[ev_chunk_j*9+:9] <= prb_seen + 9'd1;
             end
             if (capture[gc] && active && in_slot && !rpt_done_q) begin
               zf_pend_q <= 1'b1;

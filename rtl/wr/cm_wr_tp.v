@@ -25,6 +25,7 @@ module cm_wr_tp #(
     ev_side_valid,
     ev_side_ctx,
     ev_side_alloc,
+    ev_side_j,
     ev_side_sat,
     ev_side_zero,
     ev_side_flags,
@@ -72,6 +73,7 @@ module cm_wr_tp #(
   output wire ev_side_valid;
   output wire [WR_CTX_W-1:0] ev_side_ctx;
   output wire [4:0] ev_side_alloc;
+  output wire [3:0] ev_side_j;
   output wire [15:0] ev_side_sat;
   output wire [15:0] ev_side_zero;
   output wire [7:0] ev_side_flags;
@@ -315,6 +317,7 @@ module cm_wr_tp #(
   assign ev_side_valid = take_side && !drop_q;
   assign ev_side_ctx = ctx_q;
   assign ev_side_alloc = alloc_q;
+  assign ev_side_j = j_q;
   assign ev_side_sat = dt_llr_sat;
   assign ev_side_zero = dt_llr_zero;
   assign ev_side_flags = dt_llr_flags;

@@ -261,6 +261,8 @@ module wr_bench #(
   int c_erase[NSLOT][MAXA][14][64];
   int c_abort[NSLOT][MAXA][14][64];
   int t_flags[NSLOT][MAXA][14];
+  int tp_cp[NSLOT][MAXA][14];  // DFT-s-OFDM PRB-symbols with the CP-OFDM distance flag
+  int tp_er[NSLOT][MAXA];  // DFT-s-OFDM PRBs erased on their first data symbol
   int t_sat[NSLOT][MAXA][14];
   int t_zero[NSLOT][MAXA][14];
 
@@ -797,6 +799,11 @@ module wr_bench #(
           flags[CM_FL_ERASED] = erase;
           flags[CM_FL_ABORTED] = aborted;
           for (int a = 0; a < s_nalloc[s]; a++) begin
+            if (amap[a] && a_tp[s][a] && a_map[s][a][l]) begin
+              int j = j_of(s, a, l);
+              tp_cp[s][a][j] += flags[CM_FL_DIST_BURST];
+              tp_er[s][a] += (j == 0) && erase;
+            end
             if (amap[a] && !a_tp[s][a] && a_map[s][a][l]) begin
               int j = j_of(s, a, l);
               c_flags[s][a][j][p-a_p0[s][a]] = flags;
@@ -841,6 +848,7 @@ module wr_bench #(
     t_sat[s][a][j] = $urandom_range(0, 300);
     t_zero[s][a][j] = $urandom_range(0, 5);
     t_flags[s][a][j] = ($urandom_range(0, 3) == 0) ? 1 << CM_FL_POWER_BURST : 0;
+    if ($urandom_range(0, 5) == 0) t_flags[s][a][j] |= 1 << CM_FL_DIST_BURST;
     dt_sat = t_sat[s][a][j];
     dt_zero = t_zero[s][a][j];
     dt_flags = t_flags[s][a][j];
@@ -1124,6 +1132,7 @@ module wr_bench #(
             sat[0] += t_sat[s][a][j];
             lz[0] += t_zero[s][a][j];
             pb += (t_flags[s][a][j] >> CM_FL_POWER_BURST) & 1;
+            db += ((t_flags[s][a][j] >> CM_FL_DIST_BURST) & 1) ? a_n[s][a] : tp_cp[s][a][j];
           end else if (aborted && j >= tp_sent[s][a] && n_zero == ch) begin
             lz[0] += ch;
           end else begin
@@ -1132,6 +1141,13 @@ module wr_bench #(
           end
         end
         fz = lz[0];
+        er = tp_er[s][a];
+        // PRB-symbols dropped after an abort leave no trace in memory, so the counts of an
+        // aborted transform-precoded allocation are not predicted.
+        if (aborted) begin
+          er = (rd32(r + 20) <= tp_er[s][a]) ? rd32(r + 20) : -1;
+          db = rd32(r + 28);
+        end
       end
 
       // report
