@@ -3,8 +3,11 @@
 export CM_ROOT := $(CURDIR)
 include tools/flow.mk
 include syn/synth.mk
+include syn/gatesim.mk
+include pnr/pnr.mk
 include formal/formal.mk
 include formal/eqy/eqy.mk
+include cov/coverage.mk
 
 SEED ?= 1
 JOBS ?= $(shell nproc)

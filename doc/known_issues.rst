@@ -39,10 +39,31 @@ Missed targets
 Sign-off steps not yet run
 --------------------------
 
-* ``make pnr`` is not written. No layout, routed timing, equivalence check of a routed
-  netlist or gate-level run from an unknown state exists.
-* ``make coverage`` measures line and branch coverage under Verilator (``cov/README.rst``);
-  its figures are not yet at the 90% target where the table there says so.
+* Place and route. ``make pnr`` (``pnr/README.rst``) routes ``cm_gram``, ``cm_comb``,
+  ``cm_demap``, ``cm_ctl``, ``cm_chol``, ``cm_cond`` and ``cm_solve`` at their smallest
+  sizes with no DRC violation, no negative setup or hold slack at WC and BC, and a proved
+  equivalence of the routed netlist. ``cm_fetch`` does not route (2,333 violations at the
+  stop, mostly spacing at the M4 pins of its 24 register-file macros with the 2 um halo).
+  ``cm_tpd`` (531,884 cells, 416 macros) and ``cm_wr`` (562,359 cells) are too large at
+  the small size and have not been laid out. The layouts were made on the RTL before the
+  last Cholesky, solve, deprecoder and writer changes.
+* Six units are still past 40,000 cells at the smallest size their parameters allow, and
+  ``ALLOCS`` saves nothing because the tables are sized for 24 allocations.
+* Gate-level equivalence. ``make gatesim-equiv`` gives no answer for the synthesized
+  ``cm_top`` at the small size, because the proof's 8 GB memory budget runs out within a
+  minute. Units synthesized alone are proved for ``cm_gram``, ``cm_fetch``, ``cm_comb``,
+  ``cm_ctl`` and ``cm_cond`` (``make gatesim-equiv-units``). ``cm_demap`` and
+  ``cm_demap_tp`` give no answer in 900 s, and ``cm_chol``, ``cm_solve``, ``cm_tpd`` and
+  ``cm_wr`` have not been tried (``syn/gatesim.rst``).
+* Gate-level simulation (``make gatesim-test`` and ``make gatesim-xcheck``) passed
+  ``top_qpsk_one`` and the known-value check of every control output from X on a netlist
+  of an earlier commit. The later Cholesky, solve, deprecoder and writer changes have not
+  been run at gate level. Synthesis turns 8,346 unreset register bits into constants, so
+  the X check does not cover them.
+* ``make coverage`` runs at the small size only and leaves out the production-size cases
+  and the unit benches (``cov/README.rst``). A Cholesky rerun after a failed pivot, an
+  abort while a deprecoder chunk head waits and the transform-precoding size and
+  capacity rejections are not reached.
 * Formal proofs: the bound from ``ctl_abort`` to ``wr_done`` with a write channel ready
   one cycle in N, chunk address uniqueness across allocations, and H~ buffer ownership
   are not proved (``formal/README.rst``).
@@ -84,8 +105,6 @@ Weaknesses found by reasoning or by probes
   combiner only as far as the sample rings reach (about 3.7 full-load PRBs).
 * A soft reset waits for every outstanding read; a subordinate that never answers keeps
   the block in soft reset until ``rst_n``.
-* The writer's unit bench stalls after its first data item when built with Verilator,
-  although it passes in the project simulator. The cause is not known.
 * The writer's per-slot contexts are about 73% of its gates (table copies and report
   sums in flops).
 * Design-review finding B4 is accepted: update symbols 1 and 2 make the combiner wait on

@@ -369,37 +369,32 @@ instead of passing on weaker expectations.
 Cover points
 ------------
 
+The cover points are cover properties in ``cov/cm_cover.sv``, bound in the coverage
+build only, and ``make coverage`` fails when one is not hit (``cov/README.rst``).
+
 .. list-table::
    :header-rows: 1
 
    * - Cover point
      - Where it is hit
-     - Status
    * - Read beats of two IDs interleaved, completion out of order
      - every generated test (memory model)
-     - written
    * - 32 bursts outstanding on one read manager
      - every generated test (``peak_outstanding_a`` and ``_b`` reach 32)
-     - hit
    * - Write burst crossing a 4 KB boundary split by the block
      - ``top_bad_header``
-     - written
    * - Write response other than OKAY
      - ``top_write_error``
-     - hit
    * - Completion queue full and wrap
      - ``top_cq_full``
-     - written
    * - Completions out of slot order
-     - ``top_abort``
-     - generator ready
+     - ``top_cov_completion_order`` (a refused slot completes before the zero-filling slot
+       ahead of it)
    * - Access in the first cycle after each reset
      - every test, ``top_hard_reset_regs``, ``top_soft_reset_idle``
-     - written
    * - Reset with a write burst half sent and reads outstanding
      - ``top_soft_reset_mid``, ``top_hard_reset_mid`` (11 beats sent, 21 and 33 reads
        outstanding at the second reset)
-     - hit
 
 Design review findings
 ----------------------
