@@ -65,12 +65,15 @@ make elab       # elaboration check: no latch, loop, undriven or multiply driven
 make test       # regression: unit benches, top-level cases and Python model tests
 make formal     # SymbiYosys proofs at 4 layers by 8 antennas
 make mutants    # thirty deliberate one-line faults, each on a copy of the RTL
-make coverage   # line and branch coverage under Verilator
+make coverage   # line and branch coverage under Verilator, with the test plan's cover points
+make eqy        # equivalence proofs of deliberate faults that no test can reach
 make synth      # synthesis of every unit at full size, ASAP7 slow corner
+make gatesim    # synthesized netlist at the small size: one top-level test, X check, equivalence
+make pnr        # synthesis, layout and routed-netlist equivalence per unit at reduced sizes
 ```
 
-`bash .ci/run` installs the Python packages and runs lint, elab, test, formal and
-mutants. The tools and their versions are listed in [tools/README.rst](tools/README.rst).
+`bash .ci/run` installs the Python packages and runs lint, elab, test, formal, mutants
+and coverage. `make synth`, `make gatesim` and `make pnr` run outside CI. The tools and their versions are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -82,9 +85,14 @@ mutants. The tools and their versions are listed in [tools/README.rst](tools/REA
 | W latency, H~ to W committed, empty pipeline, full size | 640 cycles | 551 cycles | `make test` (`wpath_unit_prod`) |
 | Per-layer SINR against double-precision MMSE, -5 to 30 dB, condition up to 30 dB | 0.3 dB | within the bound at every tested point, both sizes | `make test` (`model_tests`) |
 | Uncoded BER against double-precision max-log where BER > 1e-3 | 5% | within the bound at -5 to 15 dB, QPSK to 64QAM | `make test` (`model_tests`) |
+| Full-load slot whose 270-PRB allocation is transform-precoded | 190,000 cycles | 192,275 cycles (missed) | `make test` (`top_dfts_long_prod`) |
 | DFT-s-OFDM tail, 270 PRBs, 13 symbols | 16,000 cycles | 12,811 cycles | `make test` (`tpd_unit_prod`) |
+| Line and branch coverage, small size | 90% each | 98.5% and 95.9%, every unit above 90% | `make coverage` |
+| Deliberate faults killed or proved equivalent | 30, at most 2 waived | 21 killed, 1 equivalent, 2 waived, 6 survive (missed) | `make mutants` |
+| Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | 7 of 10 at reduced sizes | `make pnr` |
 | Synthesis at 2,500 ps, slow corner, per unit | no negative slack | two units miss by 15 ps and 9 ps | `make synth` |
 
 All top-level tests compare every LLR and report byte with the integer model and check
-that each byte of each allocation is written exactly once. Place and route has not been
-run.
+that each byte of each allocation is written exactly once. The layout figures are from
+RTL before the last Cholesky, solve, deprecoder and writer changes (see
+[pnr/README.rst](pnr/README.rst)).
