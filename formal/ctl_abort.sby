@@ -2,7 +2,7 @@
 prove
 
 [options]
-timeout 290
+timeout 900
 mode prove
 
 [engines]

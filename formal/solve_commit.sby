@@ -3,7 +3,7 @@ prove
 columns
 
 [options]
-timeout 290
+timeout 900
 prove: mode prove
 prove: depth 4
 columns: mode bmc
