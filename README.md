@@ -82,7 +82,7 @@ and coverage. `make synth`, `make gatesim` and `make pnr` run outside CI. The to
 | Full-load slot (16 layers, 64 antennas, 273 PRBs, 13 data symbols), doorbell to completion | 190,000 cycles | 178,243 cycles | `make test` (`top_full_load`) |
 | Three back-to-back production slots of 64 PRBs | 133,627 cycles | 126,364 cycles | `make test` (`top_back_to_back_prod_short`) |
 | W path interval per channel update, full size | 128 cycles | 85 cycles | `make test` (`wpath_unit_prod`) |
-| W latency, H~ to W committed, empty pipeline, full size | 640 cycles | 551 cycles | `make test` (`wpath_unit_prod`) |
+| W latency, H~ to W committed, empty pipeline, full size | 640 cycles | 560 cycles | `make test` (`wpath_unit_prod`) |
 | Per-layer SINR against double-precision MMSE, -5 to 30 dB, condition up to 30 dB | 0.3 dB | within the bound at every tested point, both sizes | `make test` (`model_tests`) |
 | Uncoded BER against double-precision max-log where BER > 1e-3 | 5% | within the bound at -5 to 15 dB, QPSK to 64QAM | `make test` (`model_tests`) |
 | Full-load slot whose 270-PRB allocation is transform-precoded | 190,000 cycles | 192,275 cycles (missed) | `make test` (`top_dfts_long_prod`) |
@@ -90,7 +90,7 @@ and coverage. `make synth`, `make gatesim` and `make pnr` run outside CI. The to
 | Line and branch coverage, small size | 90% each | 98.5% and 95.9%, every unit above 90% | `make coverage` |
 | Deliberate faults killed or proved equivalent | 30, at most 2 waived | 21 killed, 1 equivalent, 2 waived, 6 survive (missed) | `make mutants` |
 | Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | 7 of 10 at reduced sizes | `make pnr` |
-| Synthesis at 2,500 ps, slow corner, per unit | no negative slack | two units miss by 15 ps and 9 ps | `make synth` |
+| Synthesis at 2,500 ps, slow corner, per unit | no negative slack | `cm_solve` misses by 146 ps and `cm_wr` by 9 ps | `make synth` |
 
 All top-level tests compare every LLR and report byte with the integer model and check
 that each byte of each allocation is written exactly once. The layout figures are from
