@@ -10,17 +10,20 @@ Missed targets
 
 * A full-load slot whose 270-PRB allocation is transform-precoded takes 192,275 cycles,
   against 190,000 (``MEASURE cycles`` of ``top_dfts_long_prod``, which does not assert
-  it). The deprecoder's tail of about 14,000 cycles after the
-  last store write adds to the combiner's 178,000 cycles, because the last transform can
-  start only when its last symbol is stored.
-
+  it). The deprecoder's tail of about 14,000 cycles after the last store write adds to
+  the combiner's 178,000 cycles, because the last transform can start only when its last
+  symbol is stored.
 * Synthesis timing. ``make synth`` synthesizes each unit alone at full size. Two paths
   miss 2,500 ps at the slow corner: the entry update of a back-substitution stage in
   ``cm_solve`` (-146 ps, ``make synth SYN_UNITS=cm_solve``) and the writer's report sums
   behind the 500 ps input budget on ``sol_rpt`` (-9 ps, ``make synth``). ``cm_chol``
   meets with 9 ps to spare (``make synth SYN_UNITS=cm_chol``). ``cm_solve`` now sends its
   reports from a register, but the whole-design run at the small size, which missed by
-  102 ps on the report path, has not been repeated. See ``syn/README.rst``.
+  102 ps on the report path, has not been repeated. See ``syn/README.rst``. Two attempts
+  were made at these paths. The best ``cm_solve`` figure was +30 ps, in the run before its
+  outputs were registered; the register does not touch the failing path, and the cause of
+  the change is not known. ``tools/synth.tcl`` reads parameters only from a module's
+  ``#( )`` header, so ``cm_chol`` and ``cm_solve`` are always synthesized at full size.
 * Whole-design synthesis at full size does not fit in the machine's 24 GB; only
   unit-by-unit figures exist.
 * ``cm_chol`` (``lbuf``, ``ent_a``) and ``cm_solve`` (``lmat``, ``inverse_q``) hold
