@@ -1,4 +1,4 @@
-// Unit testbench of cm_tpd: every transform length against NumPy's IFFT within the numerics bound.
+// Unit testbench of cm_tpd: every transform length bit-exact against the model and within the IFFT bound.
 module tb_tpd;
 
   `include "cm_defs.vh"
@@ -85,6 +85,7 @@ module tb_tpd;
   int e_llrm[13], e_llrs[13], e_burst[13], e_erased[13];
   real e_abs[13], e_rel[13], e_rms[13];
   real ref_i[13][MAXM], ref_q[13][MAXM];
+  int exact_i[2][13][MAXM], exact_q[2][13][MAXM];  // model output, then for negated data
   int syms  [13];
   int upd_of[13];
 
@@ -120,6 +121,13 @@ module tb_tpd;
           e_rms[j]
       );
       for (t = 0; t < 12 * n; t++) code = $fscanf(fd, "%f %f", ref_i[j][t], ref_q[j][t]);
+      for (t = 0; t < 12 * n; t++) code = $fscanf(fd, "%d %d", exact_i[0][j][t], exact_q[0][j][t]);
+      if (mode == 4 || mode == 6)
+        for (t = 0; t < 12 * n; t++) code = $fscanf(fd, "%d %d", exact_i[1][j][t], exact_q[1][j][t]);
+      if (code != 2) begin
+        fail("vector file ends early");
+        $finish;
+      end
     end
     j = 0;
     for (t = 0; t < 14; t++) begin
@@ -273,13 +281,14 @@ module tb_tpd;
 
   task automatic check_case(input int bank, input int alloc, input int slot, input string name,
                             input real sign);
-    int j, it, r, t, items, m;
+    int j, it, r, t, items, m, neg;
     logic [1:0] kind;
     logic [CM_CHK_W-1:0] chk;
     logic [CM_TP_LANES*32-1:0] data;
     real gi, gq, di, dq, lim, sq, rms;
     m = 12 * n;
     items = (m + 7) / 8;
+    neg = (sign < 0.0);
     for (j = 0; j < nsym; j++) begin
       get_item(kind, chk, data);
       if (j == 0) first_head_cycle = cycle;
@@ -321,6 +330,19 @@ module tb_tpd;
           end else begin
             gi  = $itor($signed(data[32*r+:16]));
             gq  = $itor($signed(data[32*r+16+:16]));
+            if ($signed(data[32*r+:16]) != exact_i[neg][j][t] ||
+                $signed(data[32*r+16+:16]) != exact_q[neg][j][t])
+              fail($sformatf(
+                   "%s: N=%0d chunk %0d t=%0d is %0.0f %0.0f, model %0d %0d",
+                   name,
+                   n,
+                   j,
+                   t,
+                   gi,
+                   gq,
+                   exact_i[neg][j][t],
+                   exact_q[neg][j][t]
+                   ));
             di  = gi - sign * ref_i[j][t];
             dq  = gq - sign * ref_q[j][t];
             lim = e_abs[j] + e_rel[j] * ((ref_i[j][t] < 0) ? -ref_i[j][t] : ref_i[j][t]);

@@ -3,8 +3,8 @@
 
 Every case is one transform-precoded allocation. The expected REs come from NumPy's
 double-precision IFFT, with the error bound of the deprecoding numerics for each chunk.
-The bit-exact deprecoder model of dv/model gives the LLR scalars and checks itself
-against the IFFT and the bound. Usage: tpd_vectors.py OUT [--seed N].
+The bit-exact deprecoder model of dv/model gives the LLR scalars and the exact output
+REs, and checks itself against the IFFT and the bound. Usage: tpd_vectors.py OUT [--seed N].
 """
 
 import argparse
@@ -122,8 +122,13 @@ def expect(case):
         rms = float(np.sqrt(np.mean(err ** 2)))
         burst = bool(case["burst"][j].any())
         erased_all = bool(case["erased"][u].all())
+        exact = [(yi, yq)]
+        if case["mode"] in (4, 6):
+            # the bench drives this chunk a second time with negated data, which rounds differently
+            ni, nq, _ = tpd.transform(-xi, -xq)
+            exact.append(tpd.scale_output(ni, nq, sc))
         out.append({"llrm": llrm, "llrs": llrs, "burst": burst, "erased": erased_all, "abs": absolute,
-                    "rel": relative, "sigma": sigma, "rms_model": rms, "ri": ri, "rq": rq, "yi": yi, "yq": yq})
+                    "rel": relative, "sigma": sigma, "rms_model": rms, "ri": ri, "rq": rq, "exact": exact})
     return out
 
 
@@ -168,6 +173,8 @@ def main():
                 f.write(f"{e['llrm']} {e['llrs']} {int(e['burst'])} {int(e['erased'])} "
                         f"{e['abs']:.6f} {e['rel']:.9f} {2 * e['sigma'] + 1.0:.6f}\n")
                 f.write(" ".join(f"{a:.4f} {b:.4f}" for a, b in zip(e["ri"], e["rq"])) + "\n")
+                for yi, yq in e["exact"]:
+                    f.write(" ".join(f"{a} {b}" for a, b in zip(yi, yq)) + "\n")
                 worst = max(worst, e["rms_model"] / (2 * e["sigma"] + 1.0))
     print(f"{len(cases)} cases, model RMS error at most {worst:.3f} of its limit")
 
