@@ -1,5 +1,7 @@
 // Cholesky factor of the loaded Gram matrix with the pivot guard and in-order output.
-module cm_chol (
+module cm_chol #(
+    parameter integer LAYERS = 16
+) (
     clk,
     rst_n,
     ctl_clear,
@@ -20,8 +22,6 @@ module cm_chol (
     chol_l_drop,
     chol_l_data
 );
-
-  parameter integer LAYERS = 16;
 
   // Shared constants; not every one is used here.
   // verilator lint_off UNUSEDPARAM

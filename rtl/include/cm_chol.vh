@@ -25,8 +25,6 @@ localparam integer CH_P_W = CH_P_DATA_LO + 128;
 
 // ARITHMETIC
 localparam integer CH_PIVOT_MIN = 4;  // clamp of the pivot, 2^-20 in F22
-localparam integer CH_STAGE_DEPTH = 7;  // compute registers of a pivot stage
-localparam integer CH_RECIP_LEAD = 4;  // pairs a trailing element must trail its pivot
 
 // First position of column k in the column-major lower triangle of an n x n matrix
 function automatic integer ch_col_start;

@@ -1,5 +1,8 @@
 // Forward and back substitution from the Cholesky factor to W, the inverse and the per-layer scalars.
-module cm_solve (
+module cm_solve #(
+    parameter integer LAYERS = 16,
+    parameter integer ANTENNAS = 64
+) (
     clk,
     rst_n,
     ctl_clear,
@@ -36,9 +39,6 @@ module cm_solve (
     sol_rpt_mu,
     sol_rpt_drop
 );
-
-  parameter integer LAYERS = 16;
-  parameter integer ANTENNAS = 64;
 
   // Shared constants; not every one is used here.
   // verilator lint_off UNUSEDPARAM
