@@ -39,6 +39,7 @@ module cm_formal_chunk (
   wire rd_buf;
   wire rd_release;
   wire ev_chunk_valid;
+  wire ev_tp_prb_valid;
   wire [4:0] ev_chunk_alloc;
   wire req_valid;
 
@@ -69,6 +70,7 @@ module cm_formal_chunk (
       .ev_chunk_flags    (),
       .ev_chunk_sat      (),
       .ev_chunk_zero     (),
+      .ev_tp_prb_valid   (ev_tp_prb_valid),
       .ev_prb_valid      (),
       .ev_prb_ctx        (),
       .ev_last_valid     (),
@@ -92,21 +94,33 @@ module cm_formal_chunk (
   end
 
   // REFERENCE OF THE RUNNING JOB
-  // Candidates of the staged symbol: admitted, not transform precoded, data on the symbol.
+  // Chunks of the staged symbol: admitted, not transform precoded, data on the symbol.
+  // Walks: transform precoded, data on the symbol, and either the first data symbol of an
+  // erased PRB or a distance flag.
   wire job_bank = rd_job[WR_JOB_BANK];
+  wire job_erase = rd_job[WR_JOB_ERASE];
+  wire [7:0] job_flags = rd_job[WR_JOB_FLAGS_LO+:8];
   wire [23:0] job_amap = rd_job[WR_JOB_AMAP_LO+:24];
   wire [3:0] job_sym = rd_job[WR_JOB_SYM_LO+:4];
+  wire [13:0] sym_below = (14'd1 << job_sym) - 14'd1;
   wire [CM_BANK_W-1:0] bank_tab = job_bank ? ctl_tab[CM_BANK_W+:CM_BANK_W] : ctl_tab[0+:CM_BANK_W];
   reg [23:0] want;
+  reg [23:0] walk;
+  reg [13:0] bitmap;
   integer a;
 
   always @(*) begin
     for (a = 0; a < 24; a = a + 1) begin
+      bitmap = bank_tab[CM_SR_W+a*CM_AR_W+CM_AR_BITMAP_LO+:14];
       want[a] = job_amap[a] && bank_tab[CM_SR_W+a*CM_AR_W+CM_AR_ACTIVE]
-          && !bank_tab[CM_SR_W+a*CM_AR_W+CM_AR_TP]
-          && bank_tab[CM_SR_W+a*CM_AR_W+CM_AR_BITMAP_LO+job_sym];
+          && !bank_tab[CM_SR_W+a*CM_AR_W+CM_AR_TP] && bitmap[job_sym];
+      walk[a] = job_amap[a] && bank_tab[CM_SR_W+a*CM_AR_W+CM_AR_ACTIVE]
+          && bank_tab[CM_SR_W+a*CM_AR_W+CM_AR_TP] && bitmap[job_sym]
+          && ((job_erase && ((bitmap & sym_below) == 14'd0)) || job_flags[CM_FL_DIST_BURST]);
     end
   end
+
+  wire [23:0] all = want | walk;
 
   reg running_q;
   reg live_q;  // no abort of the job's bank seen since the job started
@@ -121,7 +135,7 @@ module cm_formal_chunk (
   always @(*) begin
     lowest = 5'd0;
     for (a = 23; a >= 0; a = a - 1) begin
-      if (want[a] && !issued_q[a]) lowest = a[4:0];
+      if (all[a] && !issued_q[a]) lowest = a[4:0];
     end
   end
 
@@ -141,7 +155,7 @@ module cm_formal_chunk (
         issued_q  <= 24'd0;
       end else if (running_q) begin
         if (!job_live) live_q <= 1'b0;
-        if (ev_chunk_valid) issued_q[ev_chunk_alloc] <= 1'b1;
+        if (ev_chunk_valid || ev_tp_prb_valid) issued_q[ev_chunk_alloc] <= 1'b1;
         if (rd_release) running_q <= 1'b0;
       end
       job_q       <= rd_job;
@@ -174,13 +188,13 @@ module cm_formal_chunk (
       assert (running_q == (state != 2'd0));
       assert (state != 2'd3);
       if (state == 2'd1) begin
-        assert (u_chunk.todo_q == (live_q ? want & ~issued_q : 24'd0));
+        assert (u_chunk.todo_q == (live_q ? all & ~issued_q : 24'd0));
       end
       if (state == 2'd2) begin
         assert (u_chunk.todo_q == 24'd0);
-        assert (!live_q || issued_q == want);
+        assert (!live_q || issued_q == all);
       end
-      if (running_q) assert ((issued_q & ~want) == 24'd0);
+      if (running_q) assert ((issued_q & ~all) == 24'd0);
     end
   end
 
@@ -192,8 +206,14 @@ module cm_formal_chunk (
         assert (want[ev_chunk_alloc] && !issued_q[ev_chunk_alloc]);  // a candidate, once
         assert (ev_chunk_alloc == lowest);  // lowest index first
       end
+      if (ev_tp_prb_valid) begin
+        assert (running_q && live_q && !ctl_abort[job_bank]);
+        assert (walk[ev_chunk_alloc] && !issued_q[ev_chunk_alloc]);  // a walk, once
+        assert (ev_chunk_alloc == lowest);
+      end
+      assert (!(ev_chunk_valid && ev_tp_prb_valid));
       if (running_q && rd_release && live_q && job_live) begin
-        assert (issued_q == want);  // every candidate issued before the release
+        assert (issued_q == all);  // every chunk and walk issued before the release
       end
     end
   end
