@@ -79,8 +79,8 @@ and coverage. `make synth`, `make gatesim` and `make pnr` run outside CI. The to
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Full-load slot (16 layers, 64 antennas, 273 PRBs, 13 data symbols), doorbell to completion | 190,000 cycles | 178,243 cycles | `make test` (`top_full_load`) |
-| Three back-to-back production slots of 64 PRBs | 133,627 cycles | 126,364 cycles | `make test` (`top_back_to_back_prod_short`) |
+| Full-load slot (16 layers, 64 antennas, 273 PRBs, 13 data symbols), doorbell to completion | 190,000 cycles | 178,252 cycles | `make test` (`top_full_load`) |
+| Three back-to-back production slots of 64 PRBs | 133,627 cycles | 126,373 cycles | `make test` (`top_back_to_back_prod_short`) |
 | W path interval per channel update, full size | 128 cycles | 85 cycles | `make test` (`wpath_unit_prod`) |
 | W latency, H~ to W committed, empty pipeline, full size | 640 cycles | 560 cycles | `make test` (`wpath_unit_prod`) |
 | Per-layer SINR against double-precision MMSE, -5 to 30 dB, condition up to 30 dB | 0.3 dB | within the bound at every tested point, both sizes | `make test` (`model_tests`) |
