@@ -96,7 +96,7 @@ First review
      - critical
      - Pass latency at most 224 cycles with interleaved matrices for a 128-cycle interval,
        W latency at most 640, an 8-set H~ buffer and 1,280-beat rings.
-     - ``wpath_unit_small`` and ``wpath_unit_prod`` (interval 85 and latency 551 cycles
+     - ``wpath_unit_small`` and ``wpath_unit_prod`` (interval 85 and latency 560 cycles
        at full size); ``top_full_load``; ``make synth`` (``cm_chol`` misses by 15 ps, see
        :doc:`known_issues`)
    * - B2
@@ -112,7 +112,7 @@ First review
      - major
      - Clip counts are taken as beats land and power is summed on the combine path, so
        each ring has one write and one read.
-     - ``top_full_load`` (178,243 cycles); ring assertions in the fetch checker
+     - ``top_full_load`` (178,252 cycles); ring assertions in the fetch checker
    * - B4
      - Update symbols 1 and 2 leave fewer than two symbols on one side, and the combiner
        waits up to about 64 cycles per PRB.
