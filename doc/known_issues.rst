@@ -63,6 +63,9 @@ Sign-off steps not yet run
   of an earlier commit. The later Cholesky, solve, deprecoder and writer changes have not
   been run at gate level. Synthesis turns 8,346 unreset register bits into constants, so
   the X check does not cover them.
+* Coverage exclusions name files and line numbers, so they must be moved by hand when a
+  file changes above them. ``make coverage`` fails only when an exclusion lands on a line
+  with no coverage point, not when it lands on another line that has one.
 * ``make coverage`` runs at the small size only and leaves out the production-size cases
   and the unit benches (``cov/README.rst``). A Cholesky rerun after a failed pivot, an
   abort while a deprecoder chunk head waits and the transform-precoding size and
