@@ -17,15 +17,14 @@ Missed targets
   miss 2,500 ps at the slow corner: the entry update of a back-substitution stage in
   ``cm_solve`` (-146 ps, ``make synth SYN_UNITS=cm_solve``) and the writer's report sums
   behind the 500 ps input budget on ``sol_rpt`` (-9 ps, ``make synth``). ``cm_chol``
-  meets with 9 ps to spare (``make synth SYN_UNITS=cm_chol``). ``cm_solve`` now sends its
-  reports from a register. The whole design at the small size misses by 34 ps by the
-  layout estimate (``make synth-top SYN_PARAMS="LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24"``),
-  with its latest path from the deprecoder sequencer's shift register to a lane's write
-  data; before the register it missed by 102 ps on the report path. See ``syn/README.rst``. Two attempts
-  were made at these paths. The best ``cm_solve`` figure was +30 ps, in the run before its
-  outputs were registered; the register does not touch the failing path, and the cause of
-  the change is not known. ``tools/synth.tcl`` reads parameters only from a module's
-  ``#( )`` header, so ``cm_chol`` and ``cm_solve`` are always synthesized at full size.
+  meets with 9 ps to spare (``make synth SYN_UNITS=cm_chol``). Two attempts were made at
+  these paths. The best ``cm_solve`` figure was +30 ps, in the run before its outputs
+  were registered; the register does not touch the failing path, and the cause of the
+  change is not known. The whole design at the small size misses by 34 ps by the layout
+  estimate (``make synth-top SYN_PARAMS="LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24"``), with
+  its latest path from the deprecoder sequencer's shift register to a lane's write data;
+  before the solve outputs were registered it missed by 102 ps on the report path. See
+  ``syn/README.rst``.
 * Whole-design synthesis at full size does not fit in the machine's 24 GB; only
   unit-by-unit figures exist.
 * ``cm_chol`` (``lbuf``, ``ent_a``) and ``cm_solve`` (``lmat``, ``inverse_q``) hold
