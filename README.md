@@ -40,7 +40,7 @@ written in Verilog-2005 for one 400 MHz clock on ASAP7.
 - Deadline abort with background zero-fill, so every allocation receives exactly its LLR
   count at exactly its addresses on every path.
 - A bit-exact integer model and a double-precision model in Python; the RTL matches the
-  integer model byte for byte in every top-level test.
+  integer model byte for byte in every generated top-level test.
 
 Missed targets and open items are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -92,7 +92,7 @@ and coverage. `make synth`, `make gatesim` and `make pnr` run outside CI. The to
 | Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | 7 of 10 at reduced sizes | `make pnr` |
 | Synthesis at 2,500 ps, slow corner, per unit | no negative slack | `cm_solve` misses by 146 ps and `cm_wr` by 9 ps | `make synth` |
 
-All top-level tests compare every LLR and report byte with the integer model and check
+The generated top-level tests compare every LLR and report byte with the integer model and check
 that each byte of each allocation is written exactly once. The layout figures are from
 RTL before the last Cholesky, solve, deprecoder and writer changes (see
 [pnr/README.rst](pnr/README.rst)).
