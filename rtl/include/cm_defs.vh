@@ -71,7 +71,9 @@ localparam integer CM_A_W = 32;  // Gram and Cholesky entries per component
 localparam integer CM_X_W = 16;  // equalized symbols per component, Q4.11
 localparam integer CM_X_FRAC = 11;
 localparam integer CM_MU_W = 16;  // gain and error variance, Q0.16
-localparam integer CM_SINR_W = 32;  // linear SINR, Q16.16
+localparam integer CM_SINR_W = 32;  // linear SINR, UQ20.12
+localparam integer CM_SINR_FRAC = 12;
+localparam integer CM_VAR_W = 24;  // error variance v = mu^2 / SINR, UQ0.24
 localparam integer CM_UNB_W = 16;  // unbias mantissa, value unb 2^(uexp - 15)
 localparam integer CM_UEXP_W = 6;  // unbias exponent, unsigned left shift
 localparam integer CM_LLRM_W = 16;  // LLR multiplier
