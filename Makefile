@@ -14,8 +14,9 @@ JOBS ?= $(shell nproc)
 TOP_F := rtl/cm_top.f
 BUILD := build
 
-# Shipped builds: production and the small formal size
+# Shipped builds: production, the small formal size, and the small size with few allocations
 SMALL_PARAMS := -GLAYERS=4 -GANTENNAS=8 -GPRBS=6 -GALLOCS=24
+FEW_ALLOCS_PARAMS := -GLAYERS=4 -GANTENNAS=8 -GPRBS=6 -GALLOCS=4
 
 $(BUILD):
 	mkdir -p $(BUILD)
@@ -29,10 +30,13 @@ lint: lint-verilator lint-slang
 lint-verilator: | $(BUILD)
 	verilator --lint-only -Wall -f $(TOP_F) --top-module cm_top
 	verilator --lint-only -Wall -f $(TOP_F) --top-module cm_top $(SMALL_PARAMS)
+	verilator --lint-only -Wall dv/lint/few_allocs.vlt -f $(TOP_F) --top-module cm_top \
+	  $(FEW_ALLOCS_PARAMS)
 
 lint-slang:
 	slang -f $(TOP_F) --top cm_top
 	slang -f $(TOP_F) --top cm_top $(SMALL_PARAMS)
+	slang -f $(TOP_F) --top cm_top $(FEW_ALLOCS_PARAMS)
 
 test:
 	python3 dv/run_tests.py --sim "$(SIM)" --sim-flags "$(SIM_FLAGS)" \
@@ -41,6 +45,7 @@ test:
 elab:
 	@mkdir -p $(BUILD)
 	$(SYNTH_LINT) --top cm_top -f $(TOP_F)
+	$(SYNTH_LINT) --top cm_top -f $(TOP_F) $(FEW_ALLOCS_PARAMS)
 
 # Deliberate one-line faults, each on its own copy of the RTL (dv/mutants/mutants.tsv)
 MUTANT_UNITS ?=

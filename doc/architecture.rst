@@ -141,7 +141,8 @@ every stream downstream. The header is ``CM_HDR_W`` = 256 bits with the fields b
      - layers of the active allocations
    * - alloc_map
      - 24
-     - active allocations
+     - active allocations, bit ``i`` for allocation ``i`` (bits at ``ALLOCS`` and above
+       are zero)
    * - wseq
      - 16
      - sequence number of the PRB's first W set
@@ -214,7 +215,9 @@ Allocation tables
 
 ``cm_ctl`` exports both table banks as one flat vector ``ctl_tab`` of
 ``2 x CM_BANK_W`` bits, laid out as in ``rtl/include/cm_tab.vh``: a slot record followed
-by ``CM_MAX_ALLOCS`` allocation records. Units index it with the header's bank and owner
+by ``CM_MAX_ALLOCS`` allocation records. The layout is the same in every build. Only the
+first ``ALLOCS`` records of a bank are held in flops, the rest read as zero, and the units
+look at the first ``ALLOCS`` records alone. Units index it with the header's bank and owner
 fields. A bank is written only by validation and stays unchanged from the moment its slot
 starts until it is released.
 

@@ -36,7 +36,7 @@ Parameters
    * - ``ALLOCS``
      - 24
      - 24
-     - allocations per slot descriptor
+     - allocations per slot descriptor, 1 to 24
 
 The AXI data width is ``DW`` = 8 x ``ANTENNAS`` bits, so one beat is ``ANTENNAS`` bytes
 and one RE of all antennas is four beats.
@@ -377,7 +377,9 @@ A descriptor is a ring entry of 1,024 bytes, of which the block reads the first
      -
      - reserved, ignored
 
-Allocation record ``i`` is eight words at byte ``64 + 32 i``.
+Allocation record ``i`` is eight words at byte ``64 + 32 i``. The layouts do not change
+with ``ALLOCS``: the allocation-count field keeps its eight bits in every build, and so do
+the allocation index of a report and the allocation count of a completion entry.
 
 .. list-table::
    :header-rows: 1

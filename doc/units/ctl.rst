@@ -26,6 +26,11 @@ per job:
    * - ``cm_ctl_cq``
      - per-slot bookkeeping from descriptor read to completion entry, queue writer
 
+The parameter ``ALLOCS`` sizes every per-allocation structure: the allocation records of
+both banks, the admitted-set side table of validation and the scheduler's copies of the
+live slot. The banks keep the 24-record layout on ``ctl_tab``, and the records at
+``ALLOCS`` and above are constant zero, so they are never admitted or covered.
+
 Register port
 -------------
 
@@ -43,7 +48,8 @@ The fetch state machine takes a descriptor when ``ENABLE`` is set, the ring is n
 empty, no soft reset is running, a bank is free and the bookkeeping entry of the next
 slot number is free. It then:
 
-#. reads ``CM_DESC_READ_BYTES`` (832) from ``ring base + (tail mod size) x 1024``. The
+#. reads ``64 + 32 ALLOCS`` bytes (832 at 24 allocations) from
+   ``ring base + (tail mod size) x 1024``. The
    cycle counter is sampled when the read is accepted. Allocation words go straight into
    the bank records as beats arrive and header words into a small header buffer.
    ``RING_TAIL`` advances on the last beat, so software never sees an entry as free
@@ -60,12 +66,12 @@ Every slot taken from the ring, refused or not, advances the slot number by one.
 Validation
 ----------
 
-Validation visits all 24 records in order, six cycles each (load, decode, products,
-count, decide, write), so a descriptor is validated in 144 cycles. Records at or above
-the allocation count are written as zero. The conflict check compares the current
-record with every admitted record at once: each admitted record keeps its layer mask and
-PRB range in a side table, and the 24 range-and-mask compares are registered before
-they are ORed. The admitted transform-precoded PRBs are summed for the store capacity
+Validation visits all ``ALLOCS`` records in order, six cycles each (load, decode,
+products, count, decide, write), so a descriptor with 24 records is validated in 144
+cycles. Records at or above the allocation count are written as zero. The conflict check
+compares the current record with every admitted record at once: each admitted record
+keeps its layer mask and PRB range in a side table, and the ``ALLOCS`` range-and-mask
+compares are registered before they are ORed. The admitted transform-precoded PRBs are summed for the store capacity
 check and give the store offsets (12 N per admitted allocation, in admission order). A
 PRB count of the form 2^a 3^b 5^c is checked against a 512-bit constant table.
 
@@ -84,8 +90,9 @@ record, loads per-allocation copies of the range, layer mask and bitmap, and sen
 the PRBs with two three-stage pipelines that run side by side:
 
 * the next-PRB search computes, for every admitted allocation, the smallest PRB at or
-  above ``from`` that it covers, then takes the minimum in a 4:1 and a 6:1 stage.
-* the header build makes the 24 range compares, then the unions of bitmaps and layer
+  above ``from`` that it covers, then takes the minimum in a 4:1 stage and a stage over
+  the groups of four (6:1 at 24 allocations).
+* the header build makes the ``ALLOCS`` range compares, then the unions of bitmaps and layer
   masks and the owner of each layer, then the used-update mask.
 
 The header of PRB ``p`` and the search from ``p + 1`` finish together, so ``last`` is

@@ -1,7 +1,8 @@
 // Combiner: committed W double buffer, 256-MAC array, exponent application and power check.
 module cm_comb #(
     parameter integer LAYERS   = 16,
-    parameter integer ANTENNAS = 64
+    parameter integer ANTENNAS = 64,
+    parameter integer ALLOCS   = 24
 ) (
     clk,
     rst_n,
@@ -133,7 +134,7 @@ module cm_comb #(
     head_bitmap = {(14 * LAYERS) {1'b0}};
     for (k = 0; k < LAYERS; k = k + 1) begin
       owner = cond_smp_hdr[CM_HDR_OWNER_LO+5*k+:5];
-      for (a = 0; a < CM_MAX_ALLOCS; a = a + 1) begin
+      for (a = 0; a < ALLOCS; a = a + 1) begin
         if (owner == a[4:0]) begin
           head_tp[k]            = head_bank[CM_SR_W+a*CM_AR_W+CM_AR_TP];
           head_bitmap[14*k+:14] = head_bank[CM_SR_W+a*CM_AR_W+CM_AR_BITMAP_LO+:14];

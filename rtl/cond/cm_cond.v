@@ -1,7 +1,8 @@
 // Conditioning: masks, noise whitening, exponent alignment and column equilibration.
 module cm_cond #(
     parameter integer LAYERS   = 16,
-    parameter integer ANTENNAS = 64
+    parameter integer ANTENNAS = 64,
+    parameter integer ALLOCS   = 24
 ) (
     clk,
     rst_n,
@@ -514,7 +515,8 @@ module cm_cond #(
   // SAMPLE PATH
   cm_cond_smp #(
       .LAYERS  (LAYERS),
-      .ANTENNAS(ANTENNAS)
+      .ANTENNAS(ANTENNAS),
+      .ALLOCS  (ALLOCS)
   ) u_smp (
       .clk           (clk),
       .rst_n         (rst_n),

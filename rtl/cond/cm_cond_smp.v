@@ -1,7 +1,8 @@
 // Sample path: whitening, masking and one block exponent per PRB-symbol.
 module cm_cond_smp #(
     parameter integer LAYERS   = 16,
-    parameter integer ANTENNAS = 64
+    parameter integer ANTENNAS = 64,
+    parameter integer ALLOCS   = 24
 ) (
     clk,
     rst_n,
@@ -109,12 +110,12 @@ module cm_cond_smp #(
   generate
     for (g = 0; g < NL; g = g + 1) begin : g_map
       wire [4:0] owner = fet_smp_hdr[CM_HDR_OWNER_LO+5*g+:5];
-      wire in_range = owner < CM_MAX_ALLOCS[4:0];
+      wire in_range = owner < ALLOCS[4:0];
       reg [13:0] bitmap;
       integer alloc;
       always @(*) begin
         bitmap = 14'd0;
-        for (alloc = 0; alloc < CM_MAX_ALLOCS; alloc = alloc + 1) begin
+        for (alloc = 0; alloc < ALLOCS; alloc = alloc + 1) begin
           if (owner == alloc[4:0]) bitmap = bank[CM_SR_W+alloc*CM_AR_W+CM_AR_BITMAP_LO+:14];
         end
       end

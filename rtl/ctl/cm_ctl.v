@@ -81,7 +81,8 @@ module cm_ctl #(
 
   localparam integer DW = 8 * ANTENNAS;
   localparam integer TAB_W = 2 * CM_BANK_W;
-  localparam integer DESC_BEATS = CM_DESC_READ_BYTES * 8 / DW;
+  localparam integer DESC_BYTES = CM_DESC_HDR_BYTES + ALLOCS * CM_ALLOC_REC_BYTES;
+  localparam integer DESC_BEATS = DESC_BYTES * 8 / DW;
   localparam integer BEAT_W = $clog2(DESC_BEATS + 1);
 
   input wire clk;
@@ -332,7 +333,8 @@ module cm_ctl #(
 
   cm_ctl_valid #(
       .LAYERS(LAYERS),
-      .PRBS  (PRBS)
+      .PRBS  (PRBS),
+      .ALLOCS(ALLOCS)
   ) u_valid (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -359,6 +361,7 @@ module cm_ctl #(
 
   cm_ctl_tab #(
       .ANTENNAS(ANTENNAS),
+      .ALLOCS  (ALLOCS),
       .BEAT_W  (BEAT_W)
   ) u_tab (
       .clk       (clk),
@@ -384,7 +387,9 @@ module cm_ctl #(
   wire cmd_issued;
   wire sched_done;
 
-  cm_ctl_sched u_sched (
+  cm_ctl_sched #(
+      .ALLOCS(ALLOCS)
+  ) u_sched (
       .clk           (clk),
       .rst_n         (rst_n),
       .clear         (ctl_clear),

@@ -65,6 +65,7 @@ module cm_ctl_desc #(
   localparam integer WORDS_PER_BEAT = DW / 32;
   localparam integer OFFSET_W = $clog2(BEAT_BYTES);
   localparam integer HEADER_WORDS = 12;
+  localparam integer DESC_BYTES = CM_DESC_HDR_BYTES + ALLOCS * CM_ALLOC_REC_BYTES;
 
   input wire clk;
   input wire rst_n;
@@ -199,7 +200,7 @@ module cm_ctl_desc #(
             state_q      <= D_DESC_ADDR;
             fill_bank_q  <= fill_start_bank;
             addr_q       <= {ring_entry, 10'd0};
-            bytes_q      <= CM_DESC_READ_BYTES[10:0];
+            bytes_q      <= DESC_BYTES[10:0];
             ring_index_q <= ring_tail;
           end
         end

@@ -1,5 +1,7 @@
 // PRB scheduler that walks the live slot's covered PRBs in ascending order.
-module cm_ctl_sched (
+module cm_ctl_sched #(
+    parameter integer ALLOCS = 24
+) (
     clk,
     rst_n,
     clear,
@@ -31,8 +33,8 @@ module cm_ctl_sched (
   `include "cm_ctl.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer NA = CM_MAX_ALLOCS;
-  localparam integer GROUPS = NA / 4;
+  localparam integer NA = ALLOCS;
+  localparam integer GROUPS = (NA + 3) / 4;
   localparam [9:0] NONE = 10'h3FF;
 
   input wire clk;
@@ -137,7 +139,7 @@ module cm_ctl_sched (
   end
 
   // NEXT COVERED PRB AT OR ABOVE from_q
-  // Three stages: candidates, a 4:1 minimum, then a 6:1 minimum.
+  // Three stages: candidates, a 4:1 minimum, then the minimum over the groups (6:1 at 24).
   reg [9:0] candidate_q[0:NA-1];
   reg [9:0] group_min_q[0:GROUPS-1];
   reg [9:0] next_q;
@@ -150,8 +152,10 @@ module cm_ctl_sched (
     for (group = 0; group < GROUPS; group = group + 1) begin
       group_min[10*group+:10] = NONE;
       for (member = 0; member < 4; member = member + 1) begin
-        if (candidate_q[4*group+member] < group_min[10*group+:10]) begin
-          group_min[10*group+:10] = candidate_q[4*group+member];
+        if (4 * group + member < NA) begin
+          if (candidate_q[4*group+member] < group_min[10*group+:10]) begin
+            group_min[10*group+:10] = candidate_q[4*group+member];
+          end
         end
       end
     end
@@ -231,7 +235,7 @@ module cm_ctl_sched (
     hdr_next[CM_HDR_PRB_LO+:9] = prb_q;
     hdr_next[CM_HDR_SYM_LO+:14] = symbols_q;
     hdr_next[CM_HDR_LMASK_LO+:16] = layers_q;
-    hdr_next[CM_HDR_AMAP_LO+:24] = covered_q;
+    hdr_next[CM_HDR_AMAP_LO+:NA] = covered_q;
     hdr_next[CM_HDR_WSEQ_LO+:16] = wseq_q;
     hdr_next[CM_HDR_SLOT_LO+:8] = slot_number_q;
     hdr_next[CM_HDR_OWNER_LO+:80] = owner_q;

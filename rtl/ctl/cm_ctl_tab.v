@@ -1,6 +1,7 @@
 // Two allocation-table banks in flops, loaded from descriptor beats and validation results.
 module cm_ctl_tab #(
     parameter integer ANTENNAS = 64,
+    parameter integer ALLOCS   = 24,
     parameter integer BEAT_W   = 8
 ) (
     clk,
@@ -79,7 +80,7 @@ module cm_ctl_tab #(
       assign tab[bank*CM_BANK_W+:CM_SR_W] = slot_q;
 
       // ALLOCATION RECORDS
-      for (alloc = 0; alloc < CM_MAX_ALLOCS; alloc = alloc + 1) begin : g_alloc
+      for (alloc = 0; alloc < ALLOCS; alloc = alloc + 1) begin : g_alloc
         localparam integer Word0 = ALLOC_WORD0 + ALLOC_WORDS * alloc;
         localparam integer Beat0 = (Word0 + 0) / WORDS_PER_BEAT;
         localparam integer Beat1 = (Word0 + 1) / WORDS_PER_BEAT;
@@ -146,6 +147,13 @@ module cm_ctl_tab #(
         end
 
         assign tab[bank*CM_BANK_W+CM_SR_W+alloc*CM_AR_W+:CM_AR_W] = rec_q;
+      end
+
+      // The bank keeps the layout of the largest build. Records past ALLOCS hold no
+      // flops and read as zero, so they are never active.
+      if (ALLOCS < CM_MAX_ALLOCS) begin : g_unused
+        assign tab[bank*CM_BANK_W+CM_SR_W+ALLOCS*CM_AR_W+:(CM_MAX_ALLOCS-ALLOCS)*CM_AR_W] =
+            {((CM_MAX_ALLOCS - ALLOCS) * CM_AR_W) {1'b0}};
       end
     end
   endgenerate

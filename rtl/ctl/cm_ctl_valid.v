@@ -1,7 +1,8 @@
 // Allocation validation, one record at a time against every admitted record at once.
 module cm_ctl_valid #(
     parameter integer LAYERS = 16,
-    parameter integer PRBS   = 273
+    parameter integer PRBS   = 273,
+    parameter integer ALLOCS = 24
 ) (
     clk,
     rst_n,
@@ -52,8 +53,12 @@ module cm_ctl_valid #(
   localparam [2:0] V_DECIDE = 3'd5;
   localparam [2:0] V_WRITE = 3'd6;
 
+  localparam [4:0] LAST_INDEX = ALLOCS[4:0] - 5'd1;
+  localparam integer SLOT_W = (ALLOCS > 1) ? $clog2(ALLOCS) : 1;
+
   reg [2:0] state_q;
   reg [4:0] index_q;
+  wire [SLOT_W-1:0] slot = index_q[SLOT_W-1:0];
 
   // RAW RECORD OF THE FILL BANK
   wire [CM_BANK_W-1:0] fill_tab = fill_bank ? tab[CM_BANK_W+:CM_BANK_W] : tab[0+:CM_BANK_W];
@@ -62,7 +67,7 @@ module cm_ctl_valid #(
 
   always @(*) begin
     raw = {CM_AR_W{1'b0}};
-    for (record = 0; record < CM_MAX_ALLOCS; record = record + 1) begin
+    for (record = 0; record < ALLOCS; record = record + 1) begin
       if (index_q == record[4:0]) begin
         raw = fill_tab[CM_SR_W+record*CM_AR_W+:CM_AR_W];
       end
@@ -98,7 +103,7 @@ module cm_ctl_valid #(
   reg [10:0] chunk_q;  // 12 nu Qm
   reg [14:0] tp_chunk_q;  // 12 N Qm
   reg [12:0] prb_symbols_q;  // N S
-  reg [CM_MAX_ALLOCS-1:0] conflict_vec_q;
+  reg [ALLOCS-1:0] conflict_vec_q;
   reg capacity_ok_q;
   reg [23:0] count_q;
   reg conflict_q;
@@ -108,10 +113,10 @@ module cm_ctl_valid #(
   reg admit_q;
 
   // ADMITTED SET
-  reg [CM_MAX_ALLOCS-1:0] adm_valid_q;
-  reg [15:0] adm_mask_q[0:CM_MAX_ALLOCS-1];
-  reg [8:0] adm_first_q[0:CM_MAX_ALLOCS-1];
-  reg [8:0] adm_last_q[0:CM_MAX_ALLOCS-1];
+  reg [ALLOCS-1:0] adm_valid_q;
+  reg [15:0] adm_mask_q[0:ALLOCS-1];
+  reg [8:0] adm_first_q[0:ALLOCS-1];
+  reg [8:0] adm_last_q[0:ALLOCS-1];
   reg [9:0] tp_used_q;  // PRBs of admitted transform-precoded allocations
   reg any_zfill_q;
   reg any_malformed_q;
@@ -164,11 +169,11 @@ module cm_ctl_valid #(
   end
 
   // CONFLICTS AGAINST THE ADMITTED SET
-  reg [CM_MAX_ALLOCS-1:0] conflict_next;
+  reg [ALLOCS-1:0] conflict_next;
   integer other;
 
   always @(*) begin
-    for (other = 0; other < CM_MAX_ALLOCS; other = other + 1) begin
+    for (other = 0; other < ALLOCS; other = other + 1) begin
       conflict_next[other] = adm_valid_q[other] && (adm_first_q[other] <= last_prb_q) &&
           (prb0_q <= adm_last_q[other]) && |(adm_mask_q[other] & layer_mask_q);
     end
@@ -277,7 +282,7 @@ module cm_ctl_valid #(
         V_COUNT:   state_q <= V_DECIDE;
         V_DECIDE:  state_q <= V_WRITE;
         V_WRITE: begin
-          if (index_q == CM_MAX_ALLOCS[4:0] - 5'd1) begin
+          if (index_q == LAST_INDEX) begin
             state_q <= V_IDLE;
           end else begin
             state_q <= V_LOAD;
@@ -339,26 +344,26 @@ module cm_ctl_valid #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      adm_valid_q     <= {CM_MAX_ALLOCS{1'b0}};
+      adm_valid_q     <= {ALLOCS{1'b0}};
       tp_used_q       <= 10'd0;
       any_zfill_q     <= 1'b0;
       any_malformed_q <= 1'b0;
-      for (entry = 0; entry < CM_MAX_ALLOCS; entry = entry + 1) begin
+      for (entry = 0; entry < ALLOCS; entry = entry + 1) begin
         adm_mask_q[entry]  <= 16'd0;
         adm_first_q[entry] <= 9'd0;
         adm_last_q[entry]  <= 9'd0;
       end
     end else if (clear || (state_q == V_IDLE && start)) begin
-      adm_valid_q     <= {CM_MAX_ALLOCS{1'b0}};
+      adm_valid_q     <= {ALLOCS{1'b0}};
       tp_used_q       <= 10'd0;
       any_zfill_q     <= 1'b0;
       any_malformed_q <= 1'b0;
     end else if (state_q == V_WRITE) begin
       if (admit_q) begin
-        adm_valid_q[index_q] <= 1'b1;
-        adm_mask_q[index_q]  <= layer_mask_q;
-        adm_first_q[index_q] <= prb0_q;
-        adm_last_q[index_q]  <= last_prb_q;
+        adm_valid_q[slot] <= 1'b1;
+        adm_mask_q[slot]  <= layer_mask_q;
+        adm_first_q[slot] <= prb0_q;
+        adm_last_q[slot]  <= last_prb_q;
         if (tp_q) begin
           tp_used_q <= tp_used_q + {1'b0, nprb_q};
         end
@@ -375,7 +380,7 @@ module cm_ctl_valid #(
   assign rec_we = (state_q == V_WRITE);
   assign rec_index = index_q;
   assign rec_data = rec_q;
-  assign done = (state_q == V_WRITE) && (index_q == CM_MAX_ALLOCS[4:0] - 5'd1);
+  assign done = (state_q == V_WRITE) && (index_q == LAST_INDEX);
   assign any_zfill = any_zfill_q;
   assign any_malformed = any_malformed_q;
 

@@ -1,6 +1,7 @@
 // Demapper of the combiner stream: holds one PRB-symbol, checks distances, emits LLRs.
 module cm_demap #(
-    parameter integer LAYERS = 16
+    parameter integer LAYERS = 16,
+    parameter integer ALLOCS = 24
 ) (
     clk,
     rst_n,
@@ -114,7 +115,7 @@ module cm_demap #(
     head_mod = {(3 * LAYERS) {1'b0}};
     for (k = 0; k < LAYERS; k = k + 1) begin
       owner = comb_x_hdr[CM_HDR_OWNER_LO+5*k+:5];
-      for (a = 0; a < CM_MAX_ALLOCS; a = a + 1) begin
+      for (a = 0; a < ALLOCS; a = a + 1) begin
         if (owner == a[4:0]) begin
           head_mod[3*k+:3] = head_bank[CM_SR_W+a*CM_AR_W+CM_AR_MOD_LO+:3];
         end

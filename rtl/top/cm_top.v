@@ -438,7 +438,8 @@ module cm_top #(
 
   cm_cond #(
       .LAYERS  (LAYERS),
-      .ANTENNAS(ANTENNAS)
+      .ANTENNAS(ANTENNAS),
+      .ALLOCS  (ALLOCS)
   ) u_cond (
       .clk                (clk),
       .rst_n              (rst_sync_n),
@@ -579,7 +580,8 @@ module cm_top #(
 
   cm_comb #(
       .LAYERS  (LAYERS),
-      .ANTENNAS(ANTENNAS)
+      .ANTENNAS(ANTENNAS),
+      .ALLOCS  (ALLOCS)
   ) u_comb (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
@@ -652,7 +654,8 @@ module cm_top #(
   );
 
   cm_demap #(
-      .LAYERS(LAYERS)
+      .LAYERS(LAYERS),
+      .ALLOCS(ALLOCS)
   ) u_demap (
       .clk               (clk),
       .rst_n             (rst_sync_n),

@@ -1,0 +1,6 @@
+`verilator_config
+
+// The writer takes both table banks in the 24-record layout and the 24-bit allocation map
+// of the PRB header, and reads only the first ALLOCS records and bits of them.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/wr/cm_wr_ctx.v" -match "*'start_tab'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/wr/cm_wr_ctx.v" -match "*'cond_amap'*"
