@@ -22,6 +22,8 @@ export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+# Macro pins must sit on routing tracks, which the placer's grid does not ensure.
+export POST_MACRO_PLACE_TCL = $(CM_ROOT)/pnr/snap_macros.tcl
 
 # CORNERS
 export CORNER = WC

@@ -42,7 +42,12 @@ module fetch_bench #(
   wire [2:0] arsize[3];
   wire [1:0] arburst[3];
   wire arvalid[3];
-  logic arready[3];
+  logic arready_rand[3];
+  logic ar_hold = 1'b0;  // holds arready low on every manager
+  wire arready[3];
+  assign arready[0] = arready_rand[0] && !ar_hold;
+  assign arready[1] = arready_rand[1] && !ar_hold;
+  assign arready[2] = arready_rand[2] && !ar_hold;
   logic [4:0] rid[3];
   logic [DW-1:0] rdata[3];
   logic [1:0] rresp[3];
@@ -166,6 +171,15 @@ module fetch_bench #(
   // MEMORY CONTENTS
   // Every 32-bit word is a hash of its address. Words at every third word address clip
   // often and the others rarely, so clip counts fall on both sides of the threshold.
+  // In the quiet region no sample clips, except the words listed in clip_words, which
+  // clip in both mantissas.
+  longint unsigned quiet_region = 0;
+  bit clip_words[longint unsigned];
+
+  function automatic bit full_scale(input logic [15:0] v);
+    return (v == 16'h7FFF) || (v == 16'h8000);
+  endfunction
+
   function automatic logic [31:0] word_at(input longint unsigned addr);
     longint unsigned h;
     logic [31:0] w;
@@ -180,6 +194,11 @@ module fetch_bench #(
     end else begin
       if (h[9:4] == 6'd0) w[15:0] = 16'h8000;
       if (h[15:10] == 6'd0) w[31:16] = 16'h7FFF;
+    end
+    if (quiet_region != 0 && (addr >> 32) == quiet_region) begin
+      if (full_scale(w[15:0])) w[15:0] = 16'h4000;
+      if (full_scale(w[31:16])) w[31:16] = 16'h4000;
+      if (clip_words.exists(addr >> 2)) w = 32'h7FFF_7FFF;
     end
     return w;
   endfunction
@@ -227,6 +246,13 @@ module fetch_bench #(
     bit est_done;
     bit seen;
     logic [255:0] seen_hdr;
+    bit err_maybe;  // a last beat landed within the scan window after its deadline
+    longint last_ar;  // cycle of the command's latest new AR
+    longint abort_at;  // cycle in which the abort of its bank rose, or -1
+    bit abort_expect;  // accepted before an abort and frozen by no emitter
+    int beats_done;
+    int beats_total;
+    bit clip_check;  // directed clip case: the mask must not be zero
   } cmd_t;
 
   cmd_t cmds[$];
@@ -273,6 +299,11 @@ module fetch_bench #(
     int fault;  // 0 none, 1 SLVERR, 2 DECERR, 3 hung
     int err_beat;
     bit poison;  // data inverted, for a burst that fails or whose data must be dropped
+    int cmd;  // owning command, or -1
+    longint t_new;  // cycle in which its AR was first presented
+    longint last_at;  // earliest cycle of its last beat
+    bit aimed;  // last beat aimed at the timeout
+    bit held;  // carries the final sample beat of a directed clip case
   } burst_t;
 
   burst_t outq[3][$];
@@ -284,6 +315,14 @@ module fetch_bench #(
   bit prev_arvalid[3] = '{0, 0, 0};
   bit prev_ar_fire[3] = '{0, 0, 0};
   int abort_age[2] = '{0, 0};
+  longint ar_new_at[3];
+
+  // DIRECTED STIMULUS MODES
+  bit edge_mode = 0;  // last beats of PRB bursts land from 8 before to 40 after their timeout
+  bit clip_mode = 0;  // the burst with a PRB's final sample beat returns after all others
+  int edge_clean = 0;
+  int edge_window = 0;
+  int edge_late = 0;
   bit prev_quiesce = 0;
 
   function automatic bit in_range(input longint unsigned a, input int beats,
@@ -315,6 +354,35 @@ module fetch_bench #(
       end
     end
     return -1;
+  endfunction
+
+  // Address of the last sample beat of a command's last PRB-symbol
+  function automatic longint unsigned final_sample_beat(input int i);
+    int r = popcount(cmds[i].sym) - 1;
+    longint unsigned idx = sym_of(cmds[i].sym, r) * PRBS + cmds[i].prb;
+    return cmds[i].sbase + (idx * 48 + 47) * NA;
+  endfunction
+
+  function automatic bit beat_ready(input burst_t b);
+    if (b.ready_at > cycle) return 0;
+    if (b.beat == b.len && b.last_at > cycle) return 0;
+    if (b.held && cmds[b.cmd].beats_done + (b.len + 1 - b.beat) < cmds[b.cmd].beats_total) return 0;
+    return 1;
+  endfunction
+
+  // Sorts a last beat aimed at the timeout: before the deadline the burst is clean, far past
+  // it the scan has certainly expired it, and in between either may happen.
+  function automatic void edge_landed(input burst_t b);
+    longint age = cycle - b.t_new;
+    if (age <= rd_timeout - 2) begin
+      edge_clean++;
+    end else if (age >= rd_timeout + 32) begin
+      edge_late++;
+      cmds[b.cmd].err = 1;
+    end else begin
+      edge_window++;
+      cmds[b.cmd].err_maybe = 1;
+    end
   endfunction
 
   task automatic accept_burst(input int m);
@@ -354,6 +422,16 @@ module fetch_bench #(
     end
     b.ready_at = cycle + ((b.fault == 3) ? TIMEOUT + $urandom_range(300, 1500) :
                                            $urandom_range(LAT_MIN, LAT_MAX));
+    b.cmd = i;
+    b.t_new = ar_new_at[m];
+    b.last_at = 0;
+    b.aimed = edge_mode && (i >= 0);
+    b.held = 0;
+    if (b.aimed) b.last_at = b.t_new + rd_timeout + $urandom_range(0, 48) - 8;
+    if (clip_mode && i >= 0 && m < 2) begin
+      longint unsigned final_beat = final_sample_beat(i);
+      b.held = (final_beat >= b.addr) && (final_beat < b.addr + (b.len + 1) * NA);
+    end
     // With the timeout off a hung burst is only late. Below the least latency every
     // burst times out before its first beat.
     short_timeout = (rd_timeout != 0) && (rd_timeout < LAT_MIN - 40);
@@ -383,7 +461,7 @@ module fetch_bench #(
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int m = 0; m < 3; m++) begin
-        arready[m] <= 1'b0;
+        arready_rand[m] <= 1'b0;
         rvalid[m]  <= 1'b0;
         rlast[m]   <= 1'b0;
         rid[m]     <= '0;
@@ -397,6 +475,8 @@ module fetch_bench #(
         // beat taken
         if (rvalid[m] && rready[m]) begin
           automatic burst_t b = outq[m][cur[m]];
+          if (b.cmd >= 0) cmds[b.cmd].beats_done++;
+          if (b.beat == b.len && b.aimed) edge_landed(b);
           if (b.beat == b.len) begin
             if (b.fault != 3 && rd_timeout == TIMEOUT[15:0] && cycle - b.t_issue > TIMEOUT - 64)
               fail("responder latency came within 64 cycles of the timeout");
@@ -409,7 +489,10 @@ module fetch_bench #(
         if (arvalid[m] && !prev_arvalid[m] && prev_quiesce) fail("new AR during quiesce");
         if (arvalid[m] && (!prev_arvalid[m] || prev_ar_fire[m])) begin
           automatic int i = owner(m, araddr[m], arlen[m] + 1);
-          if (i >= 0 && abort_age[cmds[i].bank] >= 2)
+          ar_new_at[m] = cycle;
+          if (i >= 0) cmds[i].last_ar = cycle;
+          // An AR first presented in the cycle after the abort rose was taken under it.
+          if (i >= 0 && abort_age[cmds[i].bank] >= 1)
             fail($sformatf("read of PRB %0d issued under abort", cmds[i].prb));
           if (i >= 0 && cmds[i].hdr[CM_HDR_ERASE])
             fail($sformatf("read of PRB %0d issued although erased by its command", cmds[i].prb));
@@ -417,12 +500,12 @@ module fetch_bench #(
         prev_arvalid[m] = arvalid[m];
         prev_ar_fire[m] = arvalid[m] && arready[m];
         if (arvalid[m] && arready[m]) accept_burst(m);
-        arready[m] <= ($urandom_range(0, 99) < ar_ready_pct);
+        arready_rand[m] <= ($urandom_range(0, 99) < ar_ready_pct);
 
         // next beat, from any ready burst
         if (cur[m] < 0 || !rvalid[m]) begin
           automatic int ready[$];
-          foreach (outq[m][k]) if (outq[m][k].ready_at <= cycle) ready.push_back(k);
+          foreach (outq[m][k]) if (beat_ready(outq[m][k])) ready.push_back(k);
           if (ready.size() > 0 && $urandom_range(0, 99) >= r_gap_pct) begin
             automatic int k = ready[$urandom_range(0, ready.size() - 1)];
             automatic burst_t b = outq[m][k];
@@ -441,7 +524,13 @@ module fetch_bench #(
         end
       end
       prev_quiesce = ctl_quiesce;
-      for (int b = 0; b < 2; b++) abort_age[b] = ctl_abort[b] ? abort_age[b] + 1 : 0;
+      for (int b = 0; b < 2; b++) begin
+        if (ctl_abort[b] && abort_age[b] == 0) begin
+          for (int i = cmd_lo; i < cmds.size(); i++)
+            if (cmds[i].bank == b && cmds[i].abort_at < 0) cmds[i].abort_at = cycle;
+        end
+        abort_age[b] = ctl_abort[b] ? abort_age[b] + 1 : 0;
+      end
     end
   end
 
@@ -467,9 +556,16 @@ module fetch_bench #(
       if (abort_min.exists(s) && clean_max.exists(s) && abort_min[s] < clean_max[s])
         fail("abort flags not monotone in the slot");
     end
-    expect_hdr[CM_HDR_RDERR] = cmds[i].err;
+    if (aborted && cmds[i].abort_at >= 0 && cmds[i].last_ar > cmds[i].abort_at)
+      fail($sformatf("read of PRB %0d issued after its abort rose", cmds[i].prb));
+    if (!aborted && cmds[i].abort_expect)
+      fail($sformatf("PRB %0d not aborted although no head of it had left", cmds[i].prb));
+    // A burst aimed at the timeout that is still out when the head leaves has expired.
+    for (int m = 0; m < 3; m++)
+      foreach (outq[m][k]) if (outq[m][k].aimed && outq[m][k].cmd == i) cmds[i].err = 1;
+    expect_hdr[CM_HDR_RDERR] = cmds[i].err || (cmds[i].err_maybe && got[CM_HDR_RDERR]);
     expect_hdr[CM_HDR_ABORT] = aborted;
-    expect_hdr[CM_HDR_ERASE] = cmds[i].hdr[CM_HDR_ERASE] || cmds[i].err || aborted;
+    expect_hdr[CM_HDR_ERASE] = cmds[i].hdr[CM_HDR_ERASE] || expect_hdr[CM_HDR_RDERR] || aborted;
     if (got !== expect_hdr)
       fail($sformatf("head of PRB %0d: got %h expected %h", cmds[i].prb, got, expect_hdr));
     if (cmds[i].seen && cmds[i].seen_hdr !== got) fail("heads of one PRB differ between streams");
@@ -561,6 +657,8 @@ module fetch_bench #(
         h = check_head(est_i, fet_est_hdr);
         est_erased = h[CM_HDR_ERASE];
         want_clip = est_erased ? 64'd0 : clip_mask(est_i);
+        if (cmds[est_i].clip_check && (est_erased || want_clip == 64'd0))
+          fail($sformatf("directed clip case of PRB %0d expects no flag", cmds[est_i].prb));
         if (fet_est_clip !== want_clip)
           fail($sformatf("clip mask of PRB %0d: got %h expected %h", cmds[est_i].prb, fet_est_clip, want_clip));
         if (!est_erased) begin
@@ -622,8 +720,9 @@ module fetch_bench #(
   // STREAM READY
   bit ready_full = 0;
   bit est_hold = 0;
+  bit smp_hold = 0;
   always @(posedge clk) begin
-    fet_smp_ready <= ready_full || ($urandom_range(0, 99) < 75);
+    fet_smp_ready <= !smp_hold && (ready_full || ($urandom_range(0, 99) < 75));
     fet_est_ready <= !est_hold && (ready_full || ($urandom_range(0, 99) < 75));
   end
 
@@ -787,6 +886,12 @@ module fetch_bench #(
       c.smp_done = 0;
       c.est_done = 0;
       c.seen = 0;
+      c.err_maybe = 0;
+      c.last_ar = -1;
+      c.abort_expect = 0;
+      c.beats_done = 0;
+      c.beats_total = 49 * popcount(sym) + REC * (upd[0] + upd[1]);
+      c.clip_check = 0;
       // Valid stays high between back-to-back commands; it drops only for a gap.
       gap = (first_at_once && k == 0) ? 0 : $urandom_range(0, full_load ? 0 : 40);
       if (sent == abort_after || sent == quiesce_after || gap > 0) ctl_cmd_valid <= 1'b0;
@@ -807,6 +912,7 @@ module fetch_bench #(
       wait_handshake(0);
       c.accept_cycle = cycle;
       c.must_abort = ctl_abort[bank];
+      c.abort_at = c.must_abort ? c.accept_cycle : -1;
       c.first_psym = psym_count;
       psym_count += popcount(sym);
       cmds.push_back(c);
@@ -820,6 +926,118 @@ module fetch_bench #(
   task automatic release_abort(input int s);
     wait_slot_done(s);
     ctl_abort[s%2] <= 1'b0;
+  endtask
+
+  // Programs the bases of slot s into its bank and returns them.
+  task automatic program_bank(input int s, output longint unsigned sbase,
+                              output longint unsigned ebase, output longint unsigned cbase);
+    int bank = s % 2;
+    longint unsigned region = longint'(s + 1) << 32;
+    sbase = region + 40'h0_0100_0000 - 64 * $urandom_range(1, 256);
+    ebase = region + 40'h0_1100_0000 - NA * $urandom_range(1, 64);
+    cbase = region + 40'h0_2100_0000 - 64 * $urandom_range(1, 256);
+    ctl_tab[bank*CM_BANK_W+CM_SR_SMPBASE_LO+:40] = sbase[39:0];
+    ctl_tab[bank*CM_BANK_W+CM_SR_EXPBASE_LO+:40] = ebase[39:0];
+    ctl_tab[bank*CM_BANK_W+CM_SR_ESTBASE_LO+:40] = cbase[39:0];
+  endtask
+
+  // Sends one clean command of slot s and records it.
+  task automatic send_command(input int s, input int prb, input logic [13:0] sym,
+                              input logic [1:0] upd, input bit first, input bit last,
+                              input longint unsigned sbase, input longint unsigned ebase,
+                              input longint unsigned cbase, output int index);
+    cmd_t c;
+    int bank = s % 2;
+    c.hdr = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+    c.hdr[CM_HDR_BANK] = bank[0];
+    c.hdr[CM_HDR_FIRST] = first;
+    c.hdr[CM_HDR_LAST] = last;
+    c.hdr[CM_HDR_ERASE] = 1'b0;
+    c.hdr[CM_HDR_ABORT] = 1'b0;
+    c.hdr[CM_HDR_RDERR] = 1'b0;
+    c.hdr[CM_HDR_UPD_LO+:2] = upd;
+    c.hdr[CM_HDR_PRB_LO+:9] = prb[8:0];
+    c.hdr[CM_HDR_SYM_LO+:14] = sym;
+    c.slot = s;
+    c.bank = bank;
+    c.prb = prb;
+    c.sym = sym;
+    c.upd = upd;
+    c.sbase = sbase;
+    c.ebase = ebase;
+    c.cbase = cbase;
+    c.err = 0;
+    c.abort_slot = 0;
+    c.smp_done = 0;
+    c.est_done = 0;
+    c.seen = 0;
+    c.err_maybe = 0;
+    c.last_ar = -1;
+    c.abort_expect = 0;
+    c.beats_done = 0;
+    c.beats_total = 49 * popcount(sym) + REC * (upd[0] + upd[1]);
+    c.clip_check = 0;
+    ctl_cmd_hdr <= c.hdr;
+    ctl_cmd_valid <= 1'b1;
+    wait_handshake(0);
+    ctl_cmd_valid <= 1'b0;
+    c.accept_cycle = cycle;
+    c.must_abort = ctl_abort[bank];
+    c.abort_at = c.must_abort ? c.accept_cycle : -1;
+    c.first_psym = psym_count;
+    psym_count += popcount(sym);
+    index = cmds.size();
+    cmds.push_back(c);
+  endtask
+
+  // One PRB of one data symbol in a region where nothing clips but the final sample beat,
+  // which lands after every other beat of the PRB. Only that beat can raise the clip flags,
+  // so the estimate head must wait for its count.
+  task automatic run_clip_case(input int s);
+    longint unsigned sbase, ebase, cbase;
+    longint unsigned final_beat;
+    logic [13:0] sym = 14'd1 << $urandom_range(0, 13);
+    logic [1:0] upd = $urandom_range(1, 3);
+    int prb = $urandom_range(0, PRBS - 1);
+    int index;
+    program_bank(s, sbase, ebase, cbase);
+    quiet_region = s + 1;
+    final_beat = sbase + ((sym_of(sym, 0) * PRBS + prb) * 48 + 47) * NA;
+    for (int k = 0; k < NA / 4; k++) clip_words[(final_beat + 4 * k) >> 2] = 1;
+    send_command(s, prb, sym, upd, 1, 1, sbase, ebase, cbase, index);
+    cmds[index].clip_check = 1;
+    wait_slot_done(s);
+  endtask
+
+  // An abort that rises in the cycle in which every manager takes its waiting AR and falls
+  // again while the PRBs still have reads to issue and both streams are held. No head has
+  // left, so every PRB must leave aborted, and none of its reads may be issued after the rise.
+  task automatic run_abort_release(input int s);
+    longint unsigned sbase, ebase, cbase;
+    int bank = s % 2;
+    int count = (PRBS < PRBS_PER_SLOT) ? PRBS : PRBS_PER_SLOT;
+    int prb = $urandom_range(0, PRBS - count);
+    int index;
+    program_bank(s, sbase, ebase, cbase);
+    smp_hold = 1;
+    est_hold = 1;
+    ar_hold <= 1'b1;
+    for (int k = 0; k < count; k++) begin
+      send_command(s, prb + k, 14'h3FFB, 2'b11, k == 0, k == count - 1, sbase, ebase, cbase,
+                   index);
+      cmds[index].abort_slot = 1;
+      cmds[index].abort_expect = 1;
+    end
+    repeat (300) @(posedge clk);
+    ar_hold <= 1'b0;
+    ctl_abort[bank] <= 1'b1;
+    repeat ($urandom_range(20, 60)) @(posedge clk);
+    ctl_abort[bank] <= 1'b0;
+    repeat (300) @(posedge clk);
+    smp_hold = 0;
+    repeat ($urandom_range(100, 400)) @(posedge clk);
+    est_hold = 0;
+    wait_slot_done(s);
   endtask
 
   real rate;
@@ -953,6 +1171,41 @@ module fetch_bench #(
     foreach (cmds[i])
       if (cmds[i].slot == SLOTS + 6 && !cmds[i].err && !cmds[i].hdr[CM_HDR_ERASE])
         fail("PRB under the short timeout not erased");
+
+    // last beats aimed at the timeout, so that some meet the scan of their entry
+    faults_on = 0;
+    rd_timeout = 16'd600;
+    edge_mode = 1;
+    for (int s = SLOTS + 7; s < SLOTS + 10; s++) begin
+      run_slot(s, 0, -1, -1);
+      wait_slot_done(s);
+    end
+    wait (!drd_busy);
+    edge_mode = 0;
+    wait_quiet();
+    rd_timeout = TIMEOUT[15:0];
+    $display("last beats aimed at the timeout: %0d before, %0d in the scan window, %0d after",
+             edge_clean, edge_window, edge_late);
+    if (edge_window == 0) fail("no last beat landed in the scan window of its entry");
+
+    // clip flags that depend on the last beat to land
+    clip_thresh = 2;
+    ready_full = 1;
+    ar_ready_pct = 100;
+    r_gap_pct = 0;
+    clip_mode = 1;
+    for (int s = SLOTS + 10; s < SLOTS + 14; s++) run_clip_case(s);
+    clip_mode = 0;
+    quiet_region = 0;
+    clip_words.delete();
+    ready_full = 0;
+
+    // abort raised and dropped again before any PRB of the slot has left
+    run_abort_release(SLOTS + 14);
+    wait_quiet();
+    faults_on = 1;
+    ar_ready_pct = 70;
+    r_gap_pct = 15;
 
     // FIGURES AND COVERAGE OF THE CHECKS
     $display("commands %0d, PRBs clean %0d, erased %0d (aborted %0d)", cmds.size(), prb_clean,
