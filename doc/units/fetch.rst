@@ -76,7 +76,9 @@ Timeout rule
 A scan checks one tracker entry per cycle. An entry whose burst has been outstanding for
 at least ``ctl_cfg_rd_timeout`` cycles, counted from the cycle it entered the AR register,
 is marked timed out, so a hung burst is detected at most 32 cycles after its deadline. A timeout of zero
-disables the scan. A timed-out entry counts as finished for its PRB at once, and the PRB
+disables the scan. When the last beat of a burst reaches the tracker in the cycle in which
+the scan would expire its entry, the last beat wins and the burst does not count as timed
+out. A timed-out entry counts as finished for its PRB at once, and the PRB
 is erased with ``CM_HDR_RDERR``. The entry and its ID stay busy until the last beat
 arrives, and every late beat is dropped before the ring. SLVERR or DECERR on any beat
 erases the PRB in the same way, and the beat still lands.
@@ -117,7 +119,9 @@ While ``ctl_abort`` is high for a PRB's bank, no further burst of that PRB is is
 burst still waiting for an ID is dropped), its returning beats are dropped before the
 ring, the PRB's flags get ``CM_HDR_ABORT``, and it
 leaves as erased once its outstanding bursts have finished or timed out. A PRB whose head
-has already been sent is not changed. Under ``ctl_quiesce`` no new AR is presented, every
+has already been sent is not changed. The abort of a PRB holds once it is set: if
+``ctl_abort`` falls before the PRB has left, the PRB still issues no burst, drops its
+beats and leaves aborted. Under ``ctl_quiesce`` no new AR is presented, every
 R beat is still accepted, and ``fet_idle`` rises when no tracker entry is busy.
 ``ctl_clear`` returns all state to reset.
 
@@ -147,6 +151,29 @@ streams, the heads and their flags, the clip masks, the manager of every PRB-sym
 splits, ID reuse, reads under abort or erase, descriptor reads, quiesce to idle and a
 clear in mid-traffic. The checker ``dv/sva/cm_fetch_sva.sv`` is bound in both benches.
 
+After the random traffic, three directed phases drive cases that random traffic seldom
+meets:
+
+* Timeout edge. With a timeout of 600 cycles, the last beat of every PRB burst is held
+  until 8 cycles before to 40 cycles after the burst's deadline. A last beat that lands
+  at least 32 cycles after the deadline erases its PRB, one that lands before it does
+  not, and in between either outcome is accepted. Some of these last beats meet the scan
+  of their own entry. If both the beat and the expiry were taken, the PRB's outstanding
+  count would drop twice and the unit would stall, which the bench's progress watchdog
+  reports.
+* Clip count of the last beat. A PRB with one data symbol is read from a region in which
+  no sample is at full scale except the last sample beat, whose burst returns after every
+  other beat of the PRB. The clip threshold is 2, so only that beat sets the clip flags,
+  and the estimate head must carry them.
+* Abort released early. Both streams and every ``arready`` are held while a full slot of
+  commands is taken. The abort rises in the cycle in which the managers take their
+  waiting ARs and falls 20 to 60 cycles later, before any PRB has left. Every PRB of the
+  slot must leave aborted, and none of its ARs may be first presented after the cycle in
+  which the abort rose.
+
+A read is counted as issued under an abort when its AR is first presented in any cycle
+after the one in which ``ctl_abort`` rose.
+
 .. list-table:: Results
    :header-rows: 1
 
@@ -174,6 +201,25 @@ gives about 72,000 cells (21,000 registers) and meets 2,500 ps at the slow corne
 14 ps to spare by the layout estimate. The worst paths are the timeout scan and the
 tracker read of ``cm_fetch_rdm``.
 
-Faults that the bench cannot reach on purpose, and so leave unchecked, are a last beat and
-a timeout expiry of the same tracker entry in the same cycle (the last beat wins) and an
-abort that is dropped before the PRB's reads have finished.
+Four faults, each applied to a copy of the RTL, show that the directed phases reach what
+the random traffic did not. Each is caught at small seeds 1 and 2 (seed 2 from a random
+start state):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Caught by
+   * - the expiry of an entry no longer gives way to its last beat
+       (``cm_fetch_rdm``)
+     - timeout edge, progress watchdog
+   * - the estimate head goes without waiting for the clip counts (``cm_fetch_est_out``)
+     - clip count of the last beat, clip mask check
+   * - the skip condition of a context loses its held abort (``cm_fetch``)
+     - abort released early, reads after the abort rose
+   * - the skip condition loses the live ``ctl_abort`` term (``cm_fetch``)
+     - abort released early, reads under abort
+
+A shorter wait of one or two cycles before the estimate head is no fault. The counts of
+a beat that arrives on the tracker output in cycle T are final in cycle T + 2 and their
+flags in T + 3, and the head with a wait of one cycle takes them in T + 3.
