@@ -16,10 +16,15 @@ Structure
    * - Module
      - Job
    * - ``cm_fetch``
-     - PRB contexts, per-PRB completion counts, erase and abort flags, wiring
+     - wiring of the modules below
+   * - ``cm_fetch_ctx``
+     - PRB contexts, per-PRB completion counts, erase and abort flags
    * - ``cm_fetch_plan``
      - walks the accepted PRBs in order and computes one job per PRB-symbol (to A or B)
        and one per used update (to C)
+   * - ``cm_fetch_mgr``
+     - one per manager; a splitter, a read port and a ring, with the descriptor bursts
+       ahead of the job bursts on manager C
    * - ``cm_fetch_split``
      - one per manager; reserves ring space for a job and cuts it into bursts
    * - ``cm_fetch_rdm``

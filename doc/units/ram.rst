@@ -66,13 +66,13 @@ two-port.
      - Macro
      - Tiles per instance (rows x columns)
      - Macro area per instance (um2)
-   * - Sample reorder rings (``u_fetch.u_ring_a``, ``u_ring_b``)
+   * - Sample reorder rings (``u_fetch.u_mgr_a.u_ring``, ``u_mgr_b.u_ring``)
      - 2
      - 1280 x 512
      - ``fakeregfile_128x64``
      - 10 x 8
      - 22,015
-   * - Estimate reorder ring (``u_fetch.u_ring_c``)
+   * - Estimate reorder ring (``u_fetch.u_mgr_c.u_ring``)
      - 1
      - 512 x 512
      - ``fakeregfile_128x64``

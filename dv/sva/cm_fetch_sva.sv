@@ -138,17 +138,19 @@ module cm_fetch_sva #(
   // RING OWNERSHIP
   // A write lands only in the reserved, unread window of its ring, and a reservation
   // never exceeds the free space.
-  `define CM_FETCH_RING_CHECKS(R, DEPTH) \
-    ring_window_``R : assert property (@(posedge clk) disable iff (!rst_n) \
-        !R.we || in_window(int'(R.waddr), int'(R.read_ptr_q), int'(R.free_q), DEPTH)); \
-    ring_reserve_``R : assert property (@(posedge clk) disable iff (!rst_n) \
-        !R.resv_valid || (int'(R.resv_beats) <= int'(R.free_q))); \
-    ring_read_``R : assert property (@(posedge clk) disable iff (!rst_n) \
-        !R.re || (int'(R.free_q) < DEPTH));
+  `define CM_FETCH_RING_CHECKS(M, DEPTH) \
+    ring_window_``M : assert property (@(posedge clk) disable iff (!rst_n) \
+        !u_mgr_``M.u_ring.we || in_window(int'(u_mgr_``M.u_ring.waddr), \
+        int'(u_mgr_``M.u_ring.read_ptr_q), int'(u_mgr_``M.u_ring.free_q), DEPTH)); \
+    ring_reserve_``M : assert property (@(posedge clk) disable iff (!rst_n) \
+        !u_mgr_``M.u_ring.resv_valid || \
+        (int'(u_mgr_``M.u_ring.resv_beats) <= int'(u_mgr_``M.u_ring.free_q))); \
+    ring_read_``M : assert property (@(posedge clk) disable iff (!rst_n) \
+        !u_mgr_``M.u_ring.re || (int'(u_mgr_``M.u_ring.free_q) < DEPTH));
 
-  `CM_FETCH_RING_CHECKS(u_ring_a, CM_FET_SRING_DEPTH)
-  `CM_FETCH_RING_CHECKS(u_ring_b, CM_FET_SRING_DEPTH)
-  `CM_FETCH_RING_CHECKS(u_ring_c, CM_FET_ERING_DEPTH)
+  `CM_FETCH_RING_CHECKS(a, CM_FET_SRING_DEPTH)
+  `CM_FETCH_RING_CHECKS(b, CM_FET_SRING_DEPTH)
+  `CM_FETCH_RING_CHECKS(c, CM_FET_ERING_DEPTH)
   `undef CM_FETCH_RING_CHECKS
 
   // STREAM HANDSHAKES

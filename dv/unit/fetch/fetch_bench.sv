@@ -745,12 +745,13 @@ module fetch_bench #(
                STALL_LIMIT, smp_i, smp_item, est_i, est_item, cmds.size());
       $display("  commands taken at the port %0d, sample heads %0d", port_cmds, port_smp_heads);
       $display("  live %b complete %b smp ptr %0d est ptr %0d quiesce %b abort %b",
-               dut.live_q, dut.ctx_complete, dut.smp_ptr, dut.est_ptr, ctl_quiesce, ctl_abort);
+               dut.u_ctx.live_q, dut.ctx_complete, dut.smp_ptr, dut.est_ptr, ctl_quiesce, ctl_abort);
       for (int c = 0; c < 8; c++)
-        $display("  context %0d: jobs %0d out %0d %0d %0d", c, dut.jobs_q[c], dut.out_a_q[c],
-                 dut.out_b_q[c], dut.out_c_q[c]);
+        $display("  context %0d: jobs %0d out %0d %0d %0d", c, dut.u_ctx.jobs_q[c],
+                 dut.u_ctx.out_a_q[c], dut.u_ctx.out_b_q[c], dut.u_ctx.out_c_q[c]);
       $display("  responder queues %0d %0d %0d, ring free %0d %0d %0d", outq[0].size(),
-               outq[1].size(), outq[2].size(), dut.ring_a_free, dut.ring_b_free, dut.ring_c_free);
+               outq[1].size(), outq[2].size(), dut.u_mgr_a.ring_free, dut.u_mgr_b.ring_free,
+               dut.u_mgr_c.ring_free);
       $fatal(1, "stall");
     end
   end
