@@ -16,9 +16,10 @@ PNR_UNITS ?= cm_gram cm_comb cm_fetch cm_demap cm_ctl cm_chol cm_cond cm_solve c
 
 # SIZES
 # The small size is LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24. A unit past 40,000 cells there
-# runs at 2 layers, the least even count. ANTENNAS is at its minimum of 8 already, and the
-# tables are sized by the 24-allocation maximum, so ALLOCS saves nothing. cm_fetch stays
-# at the small size, because 2 layers take only 72 cells off it.
+# runs at 2 layers, the least even count. ANTENNAS is at its minimum of 8 already. ALLOCS
+# sizes the tables of cm_ctl and the table lookups of cm_cond, cm_comb and cm_demap, but
+# these units are laid out at 24. cm_fetch stays at the small size, because 2 layers take
+# only 72 cells off it.
 PNR_SIZE_cm_ctl ?= LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24
 PNR_SIZE_cm_fetch ?= LAYERS=4 ANTENNAS=8 PRBS=6
 PNR_SIZE_cm_cond ?= LAYERS=2 ANTENNAS=8
