@@ -378,8 +378,8 @@ A descriptor is a ring entry of 1,024 bytes, of which the block reads the first
      - reserved, ignored
 
 Allocation record ``i`` is eight words at byte ``64 + 32 i``. The layouts do not change
-with ``ALLOCS``: the allocation-count field keeps its eight bits in every build, and so do
-the allocation index of a report and the allocation count of a completion entry.
+with ``ALLOCS``. The allocation-count field of the header, the allocation index of a
+report and the allocation count of a completion entry keep their widths in every build.
 
 .. list-table::
    :header-rows: 1
