@@ -162,8 +162,10 @@ meets:
 * Timeout edge. With a timeout of 600 cycles, the last beat of every PRB burst is held
   until 8 cycles before to 40 cycles after the burst's deadline. A last beat that lands
   at least 32 cycles after the deadline erases its PRB, one that lands before it does
-  not, and in between either outcome is accepted. Some of these last beats meet the scan
-  of their own entry. If both the beat and the expiry were taken, the PRB's outstanding
+  not, and in between either outcome is accepted. The bench does not steer a beat onto
+  the cycle in which the scan visits its entry. It relies on numbers instead: at small
+  seeds 1 to 40 each run puts 56 to 89 last beats into the 32-cycle window, so a few of
+  them meet the scan. If both the beat and the expiry were taken, the PRB's outstanding
   count would drop twice and the unit would stall, which the bench's progress watchdog
   reports.
 * Clip count of the last beat. A PRB with one data symbol is read from a region in which
