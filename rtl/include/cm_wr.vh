@@ -38,23 +38,27 @@ localparam integer WR_TAG_SRC_LO = 7;
 localparam integer WR_TAG_END = 10;
 localparam integer WR_TAG_W = 11;
 
-// PER-ALLOCATION ACCUMULATORS
-localparam integer WR_ACC_FZ_LO = 0;  // LLRs forced to zero, 24 bits
-localparam integer WR_ACC_PB_LO = 24;  // power bursts, 12 bits
-localparam integer WR_ACC_DB_LO = 36;  // distance bursts, 12 bits
-localparam integer WR_ACC_ER_LO = 48;  // erased PRBs, 9 bits
-localparam integer WR_ACC_WE_LO = 57;  // write errors, 12 bits
-localparam integer WR_ACC_NSET_LO = 69;  // W sets used, 10 bits
-localparam integer WR_ACC_DROP_LO = 79;  // dropped layers, 4 bits
-localparam integer WR_ACC_SAT_LO = 83;  // 4 x 20 bits
-localparam integer WR_ACC_LZ_LO = 163;  // 4 x 20 bits
-localparam integer WR_ACC_SINR_LO = 243;  // 4 x 42 bits
-localparam integer WR_ACC_MU_LO = 411;  // 4 x 26 bits
-localparam integer WR_ACC_CLIP_LO = 515;  // 64 bits
-localparam integer WR_ACC_DEAD_LO = 579;  // 64 bits
-localparam integer WR_ACC_NF_LO = 643;  // 64 bits
-localparam integer WR_ACC_W = 707;
+// PER-ALLOCATION COUNTERS, IN FLOPS
+// The forced-zero total of a report is the sum of the four layer counts.
+localparam integer WR_ACC_PB_LO = 0;  // power bursts, 12 bits
+localparam integer WR_ACC_DB_LO = 12;  // distance bursts, 12 bits
+localparam integer WR_ACC_ER_LO = 24;  // erased PRBs, 9 bits
+localparam integer WR_ACC_WE_LO = 33;  // write errors, 12 bits
+localparam integer WR_ACC_SAT_LO = 45;  // 4 x 20 bits
+localparam integer WR_ACC_LZ_LO = 125;  // 4 x 20 bits
+localparam integer WR_ACC_W = 205;
 localparam integer WR_CNT_W = 20;
+
+// PER-ALLOCATION REPORT SUMS, IN THE SUMS RAM
+// 546 sets of 32 bits fit 42 bits, since 2 x 273 < 2^10.
+localparam integer WR_SUM_SINR_LO = 0;  // 4 x 42 bits
+localparam integer WR_SUM_MU_LO = 168;  // 4 x 26 bits
+localparam integer WR_SUM_NSET_LO = 272;  // W sets used, 10 bits
+localparam integer WR_SUM_DROP_LO = 282;  // dropped layers, 4 bits
+localparam integer WR_SUM_CLIP_LO = 286;  // 64 bits
+localparam integer WR_SUM_DEAD_LO = 350;  // 64 bits
+localparam integer WR_SUM_NF_LO = 414;  // 64 bits
+localparam integer WR_SUM_W = 478;
 localparam integer WR_SINR_SUM_W = 42;
 localparam integer WR_MU_SUM_W = 26;
 localparam integer WR_NSET_W = 10;

@@ -168,9 +168,7 @@ module cm_wr #(
   input wire [63:0] cond_rpt_nfloor;
 
   localparam integer BEAT = ANTENNAS;
-  localparam integer BEAT_W = $clog2(BEAT);
   localparam integer DW = 8 * ANTENNAS;
-  localparam integer CQE_BEATS = (CM_CQE_BYTES + BEAT + BEAT - 1) / BEAT;
 
   // STAGING
   wire                    rd_buf;
@@ -214,6 +212,15 @@ module cm_wr #(
   wire [         WR_CTX*ALLOCS-1:0] ctx_rpt_ready;
   wire [WR_CTX*ALLOCS*WR_ACC_W-1:0] ctx_acc;
   wire                              ctx_busy;
+  wire [         WR_CTX*ALLOCS-1:0] sol_hits;
+  wire [         WR_CTX*ALLOCS-1:0] cond_hits;
+  wire                              sum_start_valid;
+  wire [              WR_CTX_W-1:0] sum_start_ctx;
+  wire [                WR_CTX-1:0] sum_drop;
+  wire [                WR_CTX-1:0] sum_busy;
+  wire                              sum_req;
+  wire                              sum_grant;
+  wire [              WR_SUM_W-1:0] sum_data;
 
   wire                              ev_chunk_valid;
   wire [              WR_CTX_W-1:0] ev_chunk_ctx;
@@ -397,6 +404,9 @@ module cm_wr #(
       .ctx_sr       (ctx_sr),
       .ctx_aborted  (ctx_aborted),
       .ctx_rpt_ready(ctx_rpt_ready),
+      .sum_req      (sum_req),
+      .sum_grant    (sum_grant),
+      .sum_data     (sum_data),
       .ev_done_valid(ev_rpd_valid),
       .ev_done_ctx  (ev_rpd_ctx),
       .ev_done_alloc(ev_rpd_alloc),
@@ -411,85 +421,65 @@ module cm_wr #(
   );
 
   // COMPLETION ENTRY SOURCE
-  reg  [CQE_BEATS*DW-1:0] cqe_img_q;
-  reg                     cqe_busy_q;
-  reg                     cqe_done_q;
-  reg                     cqe_err_q;
-  reg                     run_q;
-  wire                    cqe_idle;
-  wire [            15:0] cqe_idx;
-  wire                    cqe_req_last;
-  wire                    cqe_beat_valid;
-  wire                    cqe_beat_end;
-
-  assign ctl_cqe_ready = run_q && !cqe_busy_q;
-  wire cqe_hs = ctl_cqe_valid && ctl_cqe_ready;
-  wire [CQE_BEATS*DW-1:0] cqe_wide = {{(CQE_BEATS * DW - 256) {1'b0}}, ctl_cqe_data};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_q <= 1'b0;
-      cqe_busy_q <= 1'b0;
-      cqe_done_q <= 1'b0;
-      cqe_err_q <= 1'b0;
-    end else if (ctl_clear) begin
-      run_q <= 1'b1;
-      cqe_busy_q <= 1'b0;
-      cqe_done_q <= 1'b0;
-      cqe_err_q <= 1'b0;
-    end else begin
-      run_q <= 1'b1;
-      if (cqe_hs) begin
-        cqe_busy_q <= 1'b1;
-      end else if (cqe_busy_q && cqe_idle) begin
-        cqe_busy_q <= 1'b0;
-      end
-      cqe_done_q <= resp_valid && (resp_tag[WR_TAG_SRC_LO+:3] == WR_SRC_CQE[2:0]);
-      cqe_err_q  <= resp_valid && (resp_tag[WR_TAG_SRC_LO+:3] == WR_SRC_CQE[2:0]) && resp_err;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cqe_hs) begin
-      cqe_img_q <= cqe_wide << {ctl_cqe_addr[BEAT_W-1:0], 3'b000};
-    end
-  end
-
-  cm_wr_burst #(
-      .BEAT   (BEAT),
-      .MAXLEN (WR_CQE_MAX_BEATS),
-      .BYTES_W(6),
-      .IDX_W  (16)
+  cm_wr_cqe #(
+      .ANTENNAS(ANTENNAS)
   ) u_cqe (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (ctl_clear),
-      .load      (cqe_hs),
-      .load_addr (ctl_cqe_addr),
-      .load_bytes(CM_CQE_BYTES[5:0]),
-      .grant     (src_grant[WR_SRC_CQE]),
-      .take      (src_take[WR_SRC_CQE]),
-      .idle      (cqe_idle),
-      .req_valid (src_req_valid[WR_SRC_CQE]),
-      .req_addr  (src_req_addr[WR_SRC_CQE*40+:40]),
-      .req_len   (src_req_len[WR_SRC_CQE*9+:9]),
-      .req_last  (cqe_req_last),
-      .beat_valid(cqe_beat_valid),
-      .beat_idx  (cqe_idx),
-      .beat_strb (src_beat_strb[WR_SRC_CQE*BEAT+:BEAT]),
-      .beat_end  (cqe_beat_end)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctl_clear    (ctl_clear),
+      .ctl_cqe_valid(ctl_cqe_valid),
+      .ctl_cqe_ready(ctl_cqe_ready),
+      .ctl_cqe_addr (ctl_cqe_addr),
+      .ctl_cqe_data (ctl_cqe_data),
+      .wr_cqe_done  (wr_cqe_done),
+      .wr_cqe_err   (wr_cqe_err),
+      .resp_valid   (resp_valid),
+      .resp_tag     (resp_tag),
+      .resp_err     (resp_err),
+      .req_valid    (src_req_valid[WR_SRC_CQE]),
+      .req_addr     (src_req_addr[WR_SRC_CQE*40+:40]),
+      .req_len      (src_req_len[WR_SRC_CQE*9+:9]),
+      .req_tag      (src_req_tag[WR_SRC_CQE*WR_TAG_W+:WR_TAG_W]),
+      .grant        (src_grant[WR_SRC_CQE]),
+      .take         (src_take[WR_SRC_CQE]),
+      .beat_data    (src_beat_data[WR_SRC_CQE*DW+:DW]),
+      .beat_strb    (src_beat_strb[WR_SRC_CQE*BEAT+:BEAT])
   );
 
-  assign src_req_tag[WR_SRC_CQE*WR_TAG_W+:WR_TAG_W] = {
-    1'b0, WR_SRC_CQE[2:0], {WR_CTX_W{1'b0}}, 5'd0
-  };
-  assign src_beat_data[WR_SRC_CQE*DW+:DW] = cqe_img_q[cqe_idx*DW+:DW];
-  assign wr_cqe_done = cqe_done_q;
-  assign wr_cqe_err = cqe_err_q;
+  // REPORT SUMS
+  cm_wr_sum #(
+      .LAYERS(LAYERS),
+      .ALLOCS(ALLOCS)
+  ) u_sum (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl_clear      (ctl_clear),
+      .start_valid    (sum_start_valid),
+      .start_ctx      (sum_start_ctx),
+      .ctx_ar         (ctx_ar),
+      .sol_rpt_valid  (sol_rpt_valid),
+      .sol_rpt_ready  (sol_rpt_ready),
+      .sol_rpt_sinr   (sol_rpt_sinr),
+      .sol_rpt_mu     (sol_rpt_mu),
+      .sol_rpt_drop   (sol_rpt_drop),
+      .sol_hits       (sol_hits),
+      .cond_rpt_valid (cond_rpt_valid),
+      .cond_rpt_ready (cond_rpt_ready),
+      .cond_rpt_clip  (cond_rpt_clip),
+      .cond_rpt_dead  (cond_rpt_dead),
+      .cond_rpt_nfloor(cond_rpt_nfloor),
+      .cond_hits      (cond_hits),
+      .rd_req         (sum_req),
+      .rd_ctx         (ev_rpd_ctx),
+      .rd_alloc       (ev_rpd_alloc),
+      .rd_grant       (sum_grant),
+      .rd_data        (sum_data),
+      .ctx_drop       (sum_drop),
+      .ctx_busy       (sum_busy)
+  );
 
   // SLOT CONTEXTS
   cm_wr_ctx #(
-      .LAYERS(LAYERS),
       .ALLOCS(ALLOCS)
   ) u_ctx (
       .clk            (clk),
@@ -544,18 +534,14 @@ module cm_wr #(
       .ev_rpd_valid   (ev_rpd_valid),
       .ev_rpd_ctx     (ev_rpd_ctx),
       .ev_rpd_alloc   (ev_rpd_alloc),
-      .sol_rpt_valid  (sol_rpt_valid),
-      .sol_rpt_ready  (sol_rpt_ready),
       .sol_rpt_info   (sol_rpt_info),
-      .sol_rpt_sinr   (sol_rpt_sinr),
-      .sol_rpt_mu     (sol_rpt_mu),
-      .sol_rpt_drop   (sol_rpt_drop),
-      .cond_rpt_valid (cond_rpt_valid),
-      .cond_rpt_ready (cond_rpt_ready),
+      .sol_hits       (sol_hits),
       .cond_rpt_hdr   (cond_rpt_hdr),
-      .cond_rpt_clip  (cond_rpt_clip),
-      .cond_rpt_dead  (cond_rpt_dead),
-      .cond_rpt_nfloor(cond_rpt_nfloor),
+      .cond_hits      (cond_hits),
+      .start_valid    (sum_start_valid),
+      .start_ctx      (sum_start_ctx),
+      .sum_drop       (sum_drop),
+      .sum_busy       (sum_busy),
       .ctx_ar         (ctx_ar),
       .ctx_sr         (ctx_sr),
       .ctx_aborted    (ctx_aborted),
@@ -621,7 +607,6 @@ module cm_wr #(
   assign wr_idle = axi_idle;
 
   // The layer-valid mask and the PRB count follow from the table bank.
-  wire unused = ^{dm_llr_lvalid, grant_last, cqe_req_last, cqe_beat_valid, cqe_beat_end,
-      ctx_busy, chunk_busy, tp_busy, PRBS[0]};
+  wire unused = ^{dm_llr_lvalid, grant_last, ctx_busy, chunk_busy, tp_busy, PRBS[0]};
 
 endmodule

@@ -53,7 +53,10 @@ module cm_wr_chunk #(
   input wire rst_n;
   input wire ctl_clear;
 
+  // The slot records and any records past ALLOCS are not read here.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [2*CM_BANK_W-1:0] ctl_tab;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [1:0] ctl_abort;
   input wire [1:0] bank_ctx_valid;
   input wire [2*WR_CTX_W-1:0] bank_ctx;
@@ -104,52 +107,40 @@ module cm_wr_chunk #(
   localparam integer IMG_PTR_W = $clog2(NIMG);
 
   // JOB FIELDS
-  wire                 job_bank = rd_job[WR_JOB_BANK];
-  wire [          8:0] job_prb = rd_job[WR_JOB_PRB_LO+:9];
-  wire [         23:0] job_amap = rd_job[WR_JOB_AMAP_LO+:24];
-  wire                 job_erase = rd_job[WR_JOB_ERASE];
-  wire                 job_lastprb = rd_job[WR_JOB_LASTPRB];
-  wire                 job_lastsym = rd_job[WR_JOB_LASTSYM];
-  wire                 job_first = rd_job[WR_JOB_FIRST];
-  wire [          3:0] job_sym = rd_job[WR_JOB_SYM_LO+:4];
-  wire [          7:0] job_flags = rd_job[WR_JOB_FLAGS_LO+:8];
-  wire [ LAYERS*8-1:0] job_sat = rd_job[WR_JOB_SAT_LO+:LAYERS*8];
-  wire [ LAYERS*8-1:0] job_zero = rd_job[WR_JOB_SAT_LO+LAYERS*8+:LAYERS*8];
+  wire job_bank = rd_job[WR_JOB_BANK];
+  wire [8:0] job_prb = rd_job[WR_JOB_PRB_LO+:9];
+  wire [23:0] job_amap = rd_job[WR_JOB_AMAP_LO+:24];
+  wire job_erase = rd_job[WR_JOB_ERASE];
+  wire job_lastprb = rd_job[WR_JOB_LASTPRB];
+  wire job_lastsym = rd_job[WR_JOB_LASTSYM];
+  wire job_first = rd_job[WR_JOB_FIRST];
+  wire [3:0] job_sym = rd_job[WR_JOB_SYM_LO+:4];
+  wire [7:0] job_flags = rd_job[WR_JOB_FLAGS_LO+:8];
+  wire [LAYERS*8-1:0] job_sat = rd_job[WR_JOB_SAT_LO+:LAYERS*8];
+  wire [LAYERS*8-1:0] job_zero = rd_job[WR_JOB_SAT_LO+LAYERS*8+:LAYERS*8];
 
-  wire [CM_BANK_W-1:0] bank_tab = job_bank ? ctl_tab[CM_BANK_W+:CM_BANK_W] : ctl_tab[0+:CM_BANK_W];
-  wire                 job_live = bank_ctx_valid[job_bank] && !ctl_abort[job_bank];
-  wire [ WR_CTX_W-1:0] job_ctx = bank_ctx[job_bank*WR_CTX_W+:WR_CTX_W];
+  wire [ALLOCS*CM_AR_W-1:0] bank_recs = job_bank ? ctl_tab[CM_BANK_W+CM_SR_W+:ALLOCS*CM_AR_W]
+      : ctl_tab[CM_SR_W+:ALLOCS*CM_AR_W];
+  wire job_live = bank_ctx_valid[job_bank] && !ctl_abort[job_bank];
+  wire [WR_CTX_W-1:0] job_ctx = bank_ctx[job_bank*WR_CTX_W+:WR_CTX_W];
 
   // CANDIDATE ALLOCATIONS
-  wire [         23:0] cand;
+  // A transform-precoded allocation is walked on the first data symbol of an erased PRB
+  // and where the power or the distance check fired, so that its report counts them. It
+  // gets no chunk.
+  wire [13:0] sym_below = (14'd1 << job_sym) - 14'd1;
+  wire [ALLOCS-1:0] cand;
+  wire [ALLOCS-1:0] tp_cand;
   genvar ga;
   generate
-    for (ga = 0; ga < 24; ga = ga + 1) begin : g_cand
-      if (ga < ALLOCS) begin : g_on
-        wire [CM_AR_W-1:0] rec = bank_tab[CM_SR_W+ga*CM_AR_W+:CM_AR_W];
-        wire [13:0] bitmap = rec[CM_AR_BITMAP_LO+:14];
-        assign cand[ga] = job_amap[ga] && rec[CM_AR_ACTIVE] && !rec[CM_AR_TP] && bitmap[job_sym];
-      end else begin : g_off
-        assign cand[ga] = 1'b0;
-      end
-    end
-  endgenerate
-
-  // DFT-S-OFDM PRB-SYMBOLS TO COUNT
-  // A transform-precoded allocation is walked on the first data symbol of an erased PRB
-  // and where the distance check fired, so that its report counts them. It gets no chunk.
-  wire [13:0] sym_below = (14'd1 << job_sym) - 14'd1;
-  wire [23:0] tp_cand;
-  generate
-    for (ga = 0; ga < 24; ga = ga + 1) begin : g_tp_cand
-      if (ga < ALLOCS) begin : g_on
-        wire [CM_AR_W-1:0] rec = bank_tab[CM_SR_W+ga*CM_AR_W+:CM_AR_W];
-        wire [13:0] bitmap = rec[CM_AR_BITMAP_LO+:14];
-        assign tp_cand[ga] = job_amap[ga] && rec[CM_AR_ACTIVE] && rec[CM_AR_TP] && bitmap[job_sym]
-            && ((job_erase && ((bitmap & sym_below) == 14'd0)) || job_flags[CM_FL_DIST_BURST]);
-      end else begin : g_off
-        assign tp_cand[ga] = 1'b0;
-      end
+    for (ga = 0; ga < ALLOCS; ga = ga + 1) begin : g_cand
+      wire [CM_AR_W-1:0] rec = bank_recs[ga*CM_AR_W+:CM_AR_W];
+      wire [13:0] bitmap = rec[CM_AR_BITMAP_LO+:14];
+      wire on_symbol = job_amap[ga] && rec[CM_AR_ACTIVE] && bitmap[job_sym];
+      assign cand[ga] = on_symbol && !rec[CM_AR_TP];
+      assign tp_cand[ga] = on_symbol && rec[CM_AR_TP]
+          && ((job_erase && ((bitmap & sym_below) == 14'd0)) || job_flags[CM_FL_DIST_BURST]
+          || job_flags[CM_FL_POWER_BURST]);
     end
   endgenerate
 
@@ -158,37 +149,37 @@ module cm_wr_chunk #(
   localparam [1:0] ST_RUN = 2'd1;
   localparam [1:0] ST_DRAIN = 2'd2;
 
-  reg     [ 1:0] state_q;
-  reg            buf_q;
-  reg     [23:0] todo_q;
-  reg            s1_v_q;
-  reg            s2_v_q;
-  reg            s3_v_q;
-  reg            s4_v_q;
-  wire           stall;
-  wire           adv = !stall;
+  reg     [       1:0] state_q;
+  reg                  buf_q;
+  reg     [ALLOCS-1:0] todo_q;
+  reg                  s1_v_q;
+  reg                  s2_v_q;
+  reg                  s3_v_q;
+  reg                  s4_v_q;
+  wire                 stall;
+  wire                 adv = !stall;
 
-  wire           start = (state_q == ST_IDLE) && rd_full;
-  wire    [23:0] todo_now = todo_q;
-  wire           pipe_empty = !s1_v_q && !s2_v_q && !s3_v_q && !s4_v_q;
-  wire           finish = (state_q == ST_DRAIN) && pipe_empty;
+  wire                 start = (state_q == ST_IDLE) && rd_full;
+  wire    [ALLOCS-1:0] todo_now = todo_q;
+  wire                 pipe_empty = !s1_v_q && !s2_v_q && !s3_v_q && !s4_v_q;
+  wire                 finish = (state_q == ST_DRAIN) && pipe_empty;
 
   // lowest pending allocation
-  reg     [ 4:0] pick;
-  integer        k;
+  reg     [       4:0] pick;
+  integer              k;
   always @* begin
     pick = 5'd0;
-    for (k = 23; k >= 0; k = k - 1) begin
+    for (k = ALLOCS - 1; k >= 0; k = k - 1) begin
       if (todo_now[k]) begin
         pick = k[4:0];
       end
     end
   end
 
-  wire issue = (state_q == ST_RUN) && adv && (todo_now != 24'd0) && job_live;
+  wire issue = (state_q == ST_RUN) && adv && (todo_now != {ALLOCS{1'b0}}) && job_live;
   // Only some fields of the record are used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CM_AR_W-1:0] prec = bank_tab[CM_SR_W+pick*CM_AR_W+:CM_AR_W];
+  wire [CM_AR_W-1:0] prec = bank_recs[pick*CM_AR_W+:CM_AR_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire p_tp = prec[CM_AR_TP];
 
@@ -196,22 +187,22 @@ module cm_wr_chunk #(
     if (!rst_n) begin
       state_q <= ST_IDLE;
       buf_q   <= 1'b0;
-      todo_q  <= 24'd0;
+      todo_q  <= {ALLOCS{1'b0}};
     end else if (ctl_clear) begin
       state_q <= ST_IDLE;
       buf_q   <= 1'b0;
-      todo_q  <= 24'd0;
+      todo_q  <= {ALLOCS{1'b0}};
     end else begin
       case (state_q)
         ST_IDLE: begin
           if (rd_full) begin
-            todo_q  <= job_live ? ((cand | tp_cand) & job_amap) : 24'd0;
+            todo_q  <= job_live ? (cand | tp_cand) : {ALLOCS{1'b0}};
             state_q <= ST_RUN;
           end
         end
         ST_RUN: begin
-          if (!job_live || todo_now == 24'd0) begin
-            todo_q  <= 24'd0;
+          if (!job_live || todo_now == {ALLOCS{1'b0}}) begin
+            todo_q  <= {ALLOCS{1'b0}};
             state_q <= ST_DRAIN;
           end else if (issue) begin
             todo_q[pick] <= 1'b0;
@@ -483,6 +474,6 @@ module cm_wr_chunk #(
   assign beat_strb = pl_beat_strb[rd_sel*BEAT+:BEAT];
   assign busy = (state_q != ST_IDLE) || (img_full_q != {NIMG{1'b0}}) || rd_full;
 
-  wire unused = ^{pl_idle, pl_beat_valid};
+  wire unused = ^{pl_idle, pl_beat_valid, job_amap};
 
 endmodule

@@ -1,6 +1,5 @@
 // Slot contexts: table copies, issue progress, report accumulators, abort capture and completion.
 module cm_wr_ctx #(
-    parameter integer LAYERS = 16,
     parameter integer ALLOCS = 24
 ) (
     clk,
@@ -55,18 +54,14 @@ module cm_wr_ctx #(
     ev_rpd_valid,
     ev_rpd_ctx,
     ev_rpd_alloc,
-    sol_rpt_valid,
-    sol_rpt_ready,
     sol_rpt_info,
-    sol_rpt_sinr,
-    sol_rpt_mu,
-    sol_rpt_drop,
-    cond_rpt_valid,
-    cond_rpt_ready,
+    sol_hits,
     cond_rpt_hdr,
-    cond_rpt_clip,
-    cond_rpt_dead,
-    cond_rpt_nfloor,
+    cond_hits,
+    start_valid,
+    start_ctx,
+    sum_drop,
+    sum_busy,
     ctx_ar,
     ctx_sr,
     ctx_aborted,
@@ -156,19 +151,15 @@ module cm_wr_ctx #(
   input wire [WR_CTX_W-1:0] ev_rpd_ctx;
   input wire [4:0] ev_rpd_alloc;
 
-  // W SET AND ANTENNA REPORTS
-  input wire sol_rpt_valid;
-  output wire sol_rpt_ready;
+  // REPORT SUMS
   input wire [CM_INFO_W-1:0] sol_rpt_info;
-  input wire [LAYERS*CM_SINR_W-1:0] sol_rpt_sinr;
-  input wire [LAYERS*CM_MU_W-1:0] sol_rpt_mu;
-  input wire [LAYERS-1:0] sol_rpt_drop;
-  input wire cond_rpt_valid;
-  output wire cond_rpt_ready;
+  output wire [WR_CTX*ALLOCS-1:0] sol_hits;  // allocations that use the offered W set
   input wire [CM_HDR_W-1:0] cond_rpt_hdr;
-  input wire [63:0] cond_rpt_clip;
-  input wire [63:0] cond_rpt_dead;
-  input wire [63:0] cond_rpt_nfloor;
+  output wire [WR_CTX*ALLOCS-1:0] cond_hits;  // allocations on the offered PRB
+  output wire start_valid;
+  output wire [WR_CTX_W-1:0] start_ctx;
+  input wire [WR_CTX-1:0] sum_drop;
+  input wire [WR_CTX-1:0] sum_busy;
 
   // CONTEXT STATE
   output wire [WR_CTX*ALLOCS*CM_AR_W-1:0] ctx_ar;
@@ -200,9 +191,6 @@ module cm_wr_ctx #(
       run_q <= 1'b1;
     end
   end
-
-  assign sol_rpt_ready  = run_q;
-  assign cond_rpt_ready = run_q;
 
   // SLOT START
   wire [WR_CTX-1:0] live;
@@ -236,6 +224,8 @@ module cm_wr_ctx #(
   assign ctl_slot_ready = run_q && free_any;
   wire slot_hs = ctl_slot_valid && ctl_slot_ready;
   wire done_hs = wr_done_valid && wr_done_ready;
+  assign start_valid = slot_hs;
+  assign start_ctx   = free_pick;
   wire [CM_BANK_W-1:0] start_tab = ctl_slot_bank ? ctl_tab[CM_BANK_W+:CM_BANK_W] : ctl_tab[0+:CM_BANK_W];
 
   // BANK MAP
@@ -281,8 +271,14 @@ module cm_wr_ctx #(
   assign wr_abort_ack = ack_q;
 
   // REPORT STREAM FIELDS
-  // The set index and chunk-end bit of these records are not needed here.
-  wire unused = ^{sol_rpt_info[CM_INFO_IDX_LO+:3], resp_tag[WR_TAG_END]};
+  // The set index of a W set record, the chunk-end bit of a response tag, the byte count of
+  // a zero-fill range and the power flag of a DFT-s-OFDM chunk are not needed here.
+  wire unused = ^{
+    sol_rpt_info[CM_INFO_IDX_LO+:3],
+    resp_tag[WR_TAG_END],
+    ev_zfa_bytes,
+    ev_tps_flags[CM_FL_POWER_BURST]
+  };
   wire [CM_TAG_W-1:0] sol_tag = sol_rpt_info[CM_INFO_TAG_LO+:CM_TAG_W];
   wire sol_bank = sol_tag[CM_TAG_BANK];
   wire sol_erase = sol_tag[CM_TAG_ERASE];
@@ -290,11 +286,9 @@ module cm_wr_ctx #(
   wire [7:0] sol_slot = sol_tag[CM_TAG_SLOT_LO+:8];
   wire [15:0] sol_lmask = sol_rpt_info[CM_INFO_LMASK_LO+:16];
   wire [79:0] sol_owner = sol_rpt_info[CM_INFO_OWNER_LO+:80];
-  wire sol_take = sol_rpt_valid && sol_rpt_ready && !sol_erase;
   wire cond_bank = cond_rpt_hdr[CM_HDR_BANK];
   wire [7:0] cond_slot = cond_rpt_hdr[CM_HDR_SLOT_LO+:8];
   wire [23:0] cond_amap = cond_rpt_hdr[CM_HDR_AMAP_LO+:24];
-  wire cond_take = cond_rpt_valid && cond_rpt_ready;
 
   wire grant_ctx_ev = grant_valid && (grant_tag[WR_TAG_SRC_LO+:3] != WR_SRC_CQE[2:0]);
   wire grant_chunk_end = grant_valid && grant_tag[WR_TAG_END]
@@ -334,15 +328,13 @@ module cm_wr_ctx #(
       wire [1:0] nupd = sr_q[CM_SR_NUPD_LO+:2];
       wire [4:0] usym_sum = {1'b0, sr_q[CM_SR_USYM0_LO+:4]} + {1'b0, sr_q[CM_SR_USYM1_LO+:4]};
       wire [7:0] slotnum = sr_q[CM_SR_SLOTNUM_LO+:8];
-      wire sol_hit = sol_take && live_q && !aborted_q && (sol_bank == bank_q) && (sol_slot == slotnum);
-      wire cond_hit = cond_take && live_q && !aborted_q && (cond_bank == bank_q)
-          && (cond_slot == slotnum);
+      wire sol_hit = !sol_erase && live_q && !aborted_q && (sol_bank == bank_q) && (sol_slot == slotnum);
+      wire cond_hit = live_q && !aborted_q && (cond_bank == bank_q) && (cond_slot == slotnum);
 
       wire [ALLOCS-1:0] rpt_done;
       wire [ALLOCS-1:0] zf_pend;
       wire [ALLOCS-1:0] is_zfill;
       wire [ALLOCS-1:0] is_bad;
-      wire [ALLOCS-1:0] has_drop;
 
       // A CP-OFDM chunk and a DFT-s-OFDM head can both be taken in one cycle.
       wire [1:0] pend_up = {1'b0, ev_chunk_valid && ev_chunk_ctx == gc}
@@ -355,7 +347,7 @@ module cm_wr_ctx #(
 
       assign capture[gc] = live_q && !aborted_q && ctl_abort[bank_q];
       assign done_ok[gc] = live_q && (empty_q || last_q || aborted_q) && (&rpt_done)
-          && !(|zf_pend) && (pend_q == 6'd0) && (outst_q == 7'd0);
+          && !(|zf_pend) && (pend_q == 6'd0) && (outst_q == 7'd0) && !sum_busy[gc];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -425,7 +417,7 @@ module cm_wr_ctx #(
       assign wrerr_flat[gc*16+:16] = wrerr_q;
       assign erased_flat[gc*16+:16] = erased_q;
       assign flags_flat[gc*8+:8] = {
-        2'b00, |is_bad, |is_zfill, |has_drop, wrerr_q != 16'd0, erased_q != 16'd0, aborted_q
+        2'b00, |is_bad, |is_zfill, sum_drop[gc], wrerr_q != 16'd0, erased_q != 16'd0, aborted_q
       };
       assign busy_flat[gc] = live_q;
 
@@ -450,7 +442,6 @@ module cm_wr_ctx #(
         wire [3:0] n_sym = ar_q[CM_AR_NSYM_LO+:4];
         wire [2:0] nu = ar_q[CM_AR_NLAY_LO+:3];
         wire [3:0] qm = ar_q[CM_AR_QM_LO+:4];
-        wire [15:0] layers = ar_q[CM_AR_LAYERS_LO+:16];
         wire [13:0] bitmap = ar_q[CM_AR_BITMAP_LO+:14];
         wire in_slot = (AIDX < nalloc);
         wire [6:0] re_bytes = {qm, 3'b000} + {1'b0, qm, 2'b00};
@@ -472,7 +463,7 @@ module cm_wr_ctx #(
           end
         end
 
-        wire [3:0] lead = layers[3:0];
+        wire [3:0] lead = ar_q[CM_AR_LAYERS_LO+:4];
         wire uses_set = sol_lmask[lead] && (sol_owner[lead*5+:5] == AIDX)
             && (sol_upd ? use1 : use0);
 
@@ -490,8 +481,6 @@ module cm_wr_ctx #(
         wire hit_tps = ev_tps_valid && ev_tps_ctx == gc && ev_tps_alloc == AIDX;
         wire hit_tp_prb = ev_tp_prb_valid && ev_chunk_ctx == gc && ev_chunk_alloc == AIDX;
         wire hit_resp = outst_down && resp_err && (resp_alloc == AIDX);
-        wire hit_sol = sol_hit && uses_set;
-        wire hit_cond = cond_hit && cond_amap[ga];
         wire hit_zfa = ev_zfa_valid && ev_zfa_ctx == gc && ev_zfa_alloc == AIDX;
         wire hit_zfd = ev_zfd_valid && ev_zfd_ctx == gc && ev_zfd_alloc == AIDX;
         wire hit_rpd = ev_rpd_valid && ev_rpd_ctx == gc && ev_rpd_alloc == AIDX;
@@ -507,26 +496,16 @@ module cm_wr_ctx #(
             && !(tps_dist && (ev_tps_j == ev_chunk_j));
         wire [11:0] tp_db_inc = (tps_dist ? {3'd0, n_prb - chunk_seen} : 12'd0) + {11'd0, prb_dist};
 
-        // ACCUMULATOR UPDATE
+        // COUNTER UPDATE
         reg [WR_ACC_W-1:0] acc_next;
         reg [WR_CNT_W-1:0] sat_inc;
         reg [WR_CNT_W-1:0] lz_inc;
-        reg [23:0] fz_inc;
-        reg [3:0] lk;
-        reg [CM_SINR_W-1:0] sel_sinr;
-        reg [CM_MU_W-1:0] sel_mu;
-        reg sel_drop;
-        integer i, m;
+        integer i;
         always @* begin
           acc_next = acc_q;
-          fz_inc   = 24'd0;
           for (i = 0; i < 4; i = i + 1) begin
-            lk = layers[i*4+:4];
-            sel_sinr = {CM_SINR_W{1'b0}};
-            sel_mu = {CM_MU_W{1'b0}};
-            sel_drop = 1'b0;
             sat_inc = {WR_CNT_W{1'b0}};
-            lz_inc = {WR_CNT_W{1'b0}};
+            lz_inc  = {WR_CNT_W{1'b0}};
             if (i < nu) begin
               if (hit_chunk) begin
                 sat_inc = sat_inc + {12'd0, ev_chunk_sat[i*8+:8]};
@@ -539,53 +518,21 @@ module cm_wr_ctx #(
               if (hit_zfa) begin
                 lz_inc = lz_inc + ev_zfa_layer;
               end
-              if (hit_sol) begin
-                sel_sinr = {CM_SINR_W{1'b0}};
-                sel_mu   = {CM_MU_W{1'b0}};
-                sel_drop = 1'b0;
-                for (m = 0; m < LAYERS; m = m + 1) begin
-                  if (lk == m[3:0]) begin
-                    sel_sinr = sol_rpt_sinr[m*CM_SINR_W+:CM_SINR_W];
-                    sel_mu   = sol_rpt_mu[m*CM_MU_W+:CM_MU_W];
-                    sel_drop = sol_rpt_drop[m];
-                  end
-                end
-                acc_next[WR_ACC_SINR_LO+i*WR_SINR_SUM_W+:WR_SINR_SUM_W] =
-                    acc_q[WR_ACC_SINR_LO+i*WR_SINR_SUM_W+:WR_SINR_SUM_W]
-                    + {{(WR_SINR_SUM_W - CM_SINR_W) {1'b0}}, sel_sinr};
-                acc_next[WR_ACC_MU_LO+i*WR_MU_SUM_W+:WR_MU_SUM_W] =
-                    acc_q[WR_ACC_MU_LO+i*WR_MU_SUM_W+:WR_MU_SUM_W]
-                    + {{(WR_MU_SUM_W - CM_MU_W) {1'b0}}, sel_mu};
-                acc_next[WR_ACC_DROP_LO+i] = acc_q[WR_ACC_DROP_LO+i] | sel_drop;
-              end
             end
             acc_next[WR_ACC_SAT_LO+i*WR_CNT_W+:WR_CNT_W] =
                 acc_q[WR_ACC_SAT_LO+i*WR_CNT_W+:WR_CNT_W] + sat_inc;
             acc_next[WR_ACC_LZ_LO+i*WR_CNT_W+:WR_CNT_W] =
                 acc_q[WR_ACC_LZ_LO+i*WR_CNT_W+:WR_CNT_W] + lz_inc;
-            if (!hit_zfa) begin
-              fz_inc = fz_inc + {4'd0, lz_inc};
-            end
           end
-          if (hit_zfa) begin
-            fz_inc = fz_inc + ev_zfa_bytes;
-          end
-          acc_next[WR_ACC_FZ_LO+:24] = acc_q[WR_ACC_FZ_LO+:24] + fz_inc;
+          // Both kinds count PRB-symbols flagged by the power check, so a DFT-s-OFDM
+          // allocation counts its walks and not its chunks.
           acc_next[WR_ACC_PB_LO+:12] = acc_q[WR_ACC_PB_LO+:12]
-              + {11'd0, (hit_chunk && ev_chunk_flags[CM_FL_POWER_BURST])
-              || (hit_tps && ev_tps_flags[CM_FL_POWER_BURST])};
+              + {11'd0, (hit_chunk || hit_tp_prb) && ev_chunk_flags[CM_FL_POWER_BURST]};
           acc_next[WR_ACC_DB_LO+:12] = acc_q[WR_ACC_DB_LO+:12]
               + {11'd0, hit_chunk && ev_chunk_flags[CM_FL_DIST_BURST]} + tp_db_inc;
           acc_next[WR_ACC_ER_LO+:9] = acc_q[WR_ACC_ER_LO+:9]
               + {8'd0, (hit_chunk || hit_tp_prb) && ev_chunk_erase && (ev_chunk_j == 4'd0)};
           acc_next[WR_ACC_WE_LO+:12] = acc_q[WR_ACC_WE_LO+:12] + {11'd0, hit_resp};
-          acc_next[WR_ACC_NSET_LO+:WR_NSET_W] = acc_q[WR_ACC_NSET_LO+:WR_NSET_W]
-              + {{(WR_NSET_W - 1) {1'b0}}, hit_sol};
-          if (hit_cond) begin
-            acc_next[WR_ACC_CLIP_LO+:64] = acc_q[WR_ACC_CLIP_LO+:64] | cond_rpt_clip;
-            acc_next[WR_ACC_DEAD_LO+:64] = acc_q[WR_ACC_DEAD_LO+:64] | cond_rpt_dead;
-            acc_next[WR_ACC_NF_LO+:64]   = acc_q[WR_ACC_NF_LO+:64] | cond_rpt_nfloor;
-          end
         end
 
         wire [CM_AR_W-1:0] start_rec = start_tab[CM_SR_W+ga*CM_AR_W+:CM_AR_W];
@@ -653,7 +600,8 @@ module cm_wr_ctx #(
         assign zf_pend[ga] = zf_pend_q;
         assign is_zfill[ga] = in_slot && zfill;
         assign is_bad[ga] = in_slot && !zfill && !active;
-        assign has_drop[ga] = in_slot && (acc_q[WR_ACC_DROP_LO+:4] != 4'd0);
+        assign sol_hits[IDX] = sol_hit && in_slot && uses_set;
+        assign cond_hits[IDX] = cond_hit && in_slot && cond_amap[ga];
 
         assign ctx_ar[IDX*CM_AR_W+:CM_AR_W] = ar_q;
         assign ctx_ndone[IDX*9+:9] = ndone_q;

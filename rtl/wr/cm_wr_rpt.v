@@ -11,6 +11,9 @@ module cm_wr_rpt #(
     ctx_sr,
     ctx_aborted,
     ctx_rpt_ready,
+    sum_req,
+    sum_grant,
+    sum_data,
     ev_done_valid,
     ev_done_ctx,
     ev_done_alloc,
@@ -41,6 +44,11 @@ module cm_wr_rpt #(
   input wire [WR_CTX-1:0] ctx_aborted;
   input wire [WR_CTX*ALLOCS-1:0] ctx_rpt_ready;
 
+  // REPORT SUMS, READ BY CONTEXT AND ALLOCATION OF THIS REPORT
+  output wire sum_req;
+  input wire sum_grant;
+  input wire [WR_SUM_W-1:0] sum_data;
+
   output wire ev_done_valid;
   output wire [WR_CTX_W-1:0] ev_done_ctx;
   output wire [4:0] ev_done_alloc;
@@ -68,12 +76,15 @@ module cm_wr_rpt #(
   localparam [2:0] ST_LOAD = 3'd3;
   localparam [2:0] ST_RUN = 3'd4;
   localparam [2:0] ST_DONE = 3'd5;
+  localparam [2:0] ST_READ = 3'd6;
+  localparam [2:0] ST_SUMS = 3'd7;
 
   reg [2:0] state_q;
   reg [WR_CTX_W-1:0] ctx_q;
   reg [4:0] alloc_q;
   reg [CM_AR_W-1:0] rec_q;
   reg [WR_ACC_W-1:0] acc_q;
+  reg [WR_SUM_W-1:0] sum_q;
   // Only some fields of the record are used here.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [CM_SR_W-1:0] sr_q;
@@ -106,7 +117,7 @@ module cm_wr_rpt #(
   end
 
   wire [6:0] pick_slot = {5'd0, pick_ctx} * ALLOCS[6:0] + {2'd0, pick_alloc};
-  wire [WR_NSET_W-1:0] nset = acc_q[WR_ACC_NSET_LO+:WR_NSET_W];
+  wire [WR_NSET_W-1:0] nset = sum_q[WR_SUM_NSET_LO+:WR_NSET_W];
   wire planner_idle;
 
   // SERIAL DIVIDER, EIGHT QUOTIENTS IN PARALLEL
@@ -136,15 +147,17 @@ module cm_wr_rpt #(
   wire rec_active = rec_q[CM_AR_ACTIVE];
   wire rec_zfill = rec_q[CM_AR_ZFILL];
   wire [7:0] reason = (aborted_q && rec_active) ? CM_RS_ABORTED : rec_q[CM_AR_REASON_LO+:8];
-  wire [23:0] fz = acc_q[WR_ACC_FZ_LO+:24];
+  wire [23:0] fz = {4'd0, acc_q[WR_ACC_LZ_LO+:WR_CNT_W]} + {4'd0, acc_q[WR_ACC_LZ_LO+WR_CNT_W+:WR_CNT_W]}
+      + {4'd0, acc_q[WR_ACC_LZ_LO+2*WR_CNT_W+:WR_CNT_W]}
+      + {4'd0, acc_q[WR_ACC_LZ_LO+3*WR_CNT_W+:WR_CNT_W]};
   wire [11:0] pb = acc_q[WR_ACC_PB_LO+:12];
   wire [11:0] db = acc_q[WR_ACC_DB_LO+:12];
   wire [8:0] er = acc_q[WR_ACC_ER_LO+:9];
   wire [11:0] we = acc_q[WR_ACC_WE_LO+:12];
-  wire [3:0] drop = acc_q[WR_ACC_DROP_LO+:4];
-  wire [63:0] clip = acc_q[WR_ACC_CLIP_LO+:64];
-  wire [63:0] dead = acc_q[WR_ACC_DEAD_LO+:64];
-  wire [63:0] nflr = acc_q[WR_ACC_NF_LO+:64];
+  wire [3:0] drop = sum_q[WR_SUM_DROP_LO+:4];
+  wire [63:0] clip = sum_q[WR_SUM_CLIP_LO+:64];
+  wire [63:0] dead = sum_q[WR_SUM_DEAD_LO+:64];
+  wire [63:0] nflr = sum_q[WR_SUM_NF_LO+:64];
   wire [31:0] flags = {
     20'd0,
     db != 12'd0,
@@ -197,9 +210,17 @@ module cm_wr_rpt #(
       case (state_q)
         ST_IDLE: begin
           if (pick_valid) begin
-            state_q <= ST_DIV;
-            step_q  <= 6'd0;
+            state_q <= ST_READ;
           end
+        end
+        ST_READ: begin
+          if (sum_grant) begin
+            state_q <= ST_SUMS;
+          end
+        end
+        ST_SUMS: begin
+          state_q <= ST_DIV;
+          step_q  <= 6'd0;
         end
         ST_DIV: begin
           step_q <= step_q + 6'd1;
@@ -230,6 +251,9 @@ module cm_wr_rpt #(
       sr_q <= ctx_sr[pick_ctx*CM_SR_W+:CM_SR_W];
       aborted_q <= ctx_aborted[pick_ctx];
     end
+    if (state_q == ST_SUMS) begin
+      sum_q <= sum_data;
+    end
     if (state_q == ST_IDLE || state_q == ST_DONE) begin
       quo_q <= {(8 * QUO_W) {1'b0}};
       rem_q <= {(8 * (WR_NSET_W + 1)) {1'b0}};
@@ -237,9 +261,9 @@ module cm_wr_rpt #(
     if (state_q == ST_DIV) begin
       if (step_q == 6'd0) begin
         for (f = 0; f < 4; f = f + 1) begin
-          num_q[f*QUO_W+:QUO_W] <= acc_q[WR_ACC_SINR_LO+f*WR_SINR_SUM_W+:WR_SINR_SUM_W];
+          num_q[f*QUO_W+:QUO_W] <= sum_q[WR_SUM_SINR_LO+f*WR_SINR_SUM_W+:WR_SINR_SUM_W];
           num_q[(4+f)*QUO_W+:QUO_W] <= {
-            {(QUO_W - WR_MU_SUM_W) {1'b0}}, acc_q[WR_ACC_MU_LO+f*WR_MU_SUM_W+:WR_MU_SUM_W]
+            {(QUO_W - WR_MU_SUM_W) {1'b0}}, sum_q[WR_SUM_MU_LO+f*WR_MU_SUM_W+:WR_MU_SUM_W]
           };
         end
       end else begin
@@ -283,6 +307,7 @@ module cm_wr_rpt #(
       .beat_end  (pl_beat_end)
   );
 
+  assign sum_req = (state_q == ST_READ);
   assign req_tag = {1'b0, WR_SRC_RPT[2:0], ctx_q, alloc_q};
   assign beat_data = img_q[pl_idx*DW+:DW];
 

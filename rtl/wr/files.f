@@ -6,5 +6,7 @@ cm_wr_chunk.v
 cm_wr_tp.v
 cm_wr_zf.v
 cm_wr_rpt.v
+cm_wr_sum.v
+cm_wr_cqe.v
 cm_wr_ctx.v
 cm_wr.v

@@ -1,0 +1,335 @@
+// Report sums: SINR, gain, W set and antenna flag accumulators of every context in one RAM.
+module cm_wr_sum #(
+    parameter integer LAYERS = 16,
+    parameter integer ALLOCS = 24
+) (
+    clk,
+    rst_n,
+    ctl_clear,
+    start_valid,
+    start_ctx,
+    ctx_ar,
+    sol_rpt_valid,
+    sol_rpt_ready,
+    sol_rpt_sinr,
+    sol_rpt_mu,
+    sol_rpt_drop,
+    sol_hits,
+    cond_rpt_valid,
+    cond_rpt_ready,
+    cond_rpt_clip,
+    cond_rpt_dead,
+    cond_rpt_nfloor,
+    cond_hits,
+    rd_req,
+    rd_ctx,
+    rd_alloc,
+    rd_grant,
+    rd_data,
+    ctx_drop,
+    ctx_busy
+);
+
+  // Shared constant tables: most names are unused in any one module.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  `include "cm_tab.vh"
+  `include "cm_wr.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer ENTRIES = WR_CTX * ALLOCS;
+  localparam integer ENTRY_W = $clog2(ENTRIES);
+  localparam integer ALLOC_W = (ALLOCS > 1) ? $clog2(ALLOCS) : 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire ctl_clear;
+
+  input wire start_valid;
+  input wire [WR_CTX_W-1:0] start_ctx;
+  input wire [ENTRIES*CM_AR_W-1:0] ctx_ar;
+
+  // W SET AND ANTENNA REPORTS
+  input wire sol_rpt_valid;
+  output wire sol_rpt_ready;
+  input wire [LAYERS*CM_SINR_W-1:0] sol_rpt_sinr;
+  input wire [LAYERS*CM_MU_W-1:0] sol_rpt_mu;
+  input wire [LAYERS-1:0] sol_rpt_drop;
+  input wire [ENTRIES-1:0] sol_hits;  // allocations that use the offered set
+  input wire cond_rpt_valid;
+  output wire cond_rpt_ready;
+  input wire [63:0] cond_rpt_clip;
+  input wire [63:0] cond_rpt_dead;
+  input wire [63:0] cond_rpt_nfloor;
+  input wire [ENTRIES-1:0] cond_hits;  // allocations on the offered PRB
+
+  // REPORT READ
+  input wire rd_req;
+  input wire [WR_CTX_W-1:0] rd_ctx;
+  input wire [4:0] rd_alloc;
+  output wire rd_grant;
+  output wire [WR_SUM_W-1:0] rd_data;  // the cycle after the grant
+
+  output wire [WR_CTX-1:0] ctx_drop;
+  output wire [WR_CTX-1:0] ctx_busy;
+
+  reg run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // RECORD INTAKE
+  // One record at a time: its allocations are walked one per cycle. Intake waits for the
+  // walk and the update stage to empty and yields to a report read, and sol and cond
+  // records take turns when both wait.
+  reg [ALLOCS-1:0] walk_q;
+  reg [WR_CTX_W-1:0] walk_ctx_q;
+  reg walk_sol_q;
+  reg cond_turn_q;
+  reg upd_valid_q;
+
+  wire intake_free = run_q && (walk_q == {ALLOCS{1'b0}}) && !upd_valid_q && !rd_req;
+  assign sol_rpt_ready  = intake_free && !(cond_turn_q && cond_rpt_valid);
+  assign cond_rpt_ready = intake_free && !(!cond_turn_q && sol_rpt_valid);
+  wire sol_take = sol_rpt_valid && sol_rpt_ready;
+  wire cond_take = cond_rpt_valid && cond_rpt_ready;
+
+  // context and allocations hit by the record taken
+  reg [ALLOCS-1:0] take_mask;
+  reg [WR_CTX_W-1:0] take_ctx;
+  integer c;
+  always @* begin
+    take_mask = {ALLOCS{1'b0}};
+    take_ctx  = {WR_CTX_W{1'b0}};
+    for (c = 0; c < WR_CTX; c = c + 1) begin
+      if (sol_take && (sol_hits[c*ALLOCS+:ALLOCS] != {ALLOCS{1'b0}})) begin
+        take_mask = sol_hits[c*ALLOCS+:ALLOCS];
+        take_ctx  = c[WR_CTX_W-1:0];
+      end
+      if (cond_take && (cond_hits[c*ALLOCS+:ALLOCS] != {ALLOCS{1'b0}})) begin
+        take_mask = cond_hits[c*ALLOCS+:ALLOCS];
+        take_ctx  = c[WR_CTX_W-1:0];
+      end
+    end
+  end
+
+  reg [LAYERS*CM_SINR_W-1:0] sinr_q;
+  reg [LAYERS*CM_MU_W-1:0] mu_q;
+  reg [LAYERS-1:0] drop_q;
+  reg [191:0] flags_q;  // clip, dead and noise floor
+
+  always @(posedge clk) begin
+    if (sol_take) begin
+      sinr_q <= sol_rpt_sinr;
+      mu_q   <= sol_rpt_mu;
+      drop_q <= sol_rpt_drop;
+    end
+    if (cond_take) begin
+      flags_q <= {cond_rpt_nfloor, cond_rpt_dead, cond_rpt_clip};
+    end
+  end
+
+  // WALK
+  reg [ALLOC_W-1:0] pick;
+  integer a;
+  always @* begin
+    pick = {ALLOC_W{1'b0}};
+    for (a = ALLOCS - 1; a >= 0; a = a - 1) begin
+      if (walk_q[a]) begin
+        pick = a[ALLOC_W-1:0];
+      end
+    end
+  end
+
+  wire issue = (walk_q != {ALLOCS{1'b0}});
+  wire [ENTRY_W-1:0] issue_entry = walk_ctx_q * ALLOCS[ENTRY_W-1:0] + {{(ENTRY_W - ALLOC_W) {1'b0}}, pick};
+  // Only the layer list and count of the record are used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CM_AR_W-1:0] issue_rec = ctx_ar[issue_entry*CM_AR_W+:CM_AR_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [15:0] issue_layers = issue_rec[CM_AR_LAYERS_LO+:16];
+  wire [2:0] issue_nu = issue_rec[CM_AR_NLAY_LO+:3];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_q <= {ALLOCS{1'b0}};
+      walk_ctx_q <= {WR_CTX_W{1'b0}};
+      walk_sol_q <= 1'b0;
+      cond_turn_q <= 1'b0;
+    end else if (ctl_clear) begin
+      walk_q <= {ALLOCS{1'b0}};
+      walk_ctx_q <= {WR_CTX_W{1'b0}};
+      walk_sol_q <= 1'b0;
+      cond_turn_q <= 1'b0;
+    end else if (sol_take || cond_take) begin
+      walk_q <= take_mask;
+      walk_ctx_q <= take_ctx;
+      walk_sol_q <= sol_take;
+      cond_turn_q <= sol_take;
+    end else if (issue) begin
+      walk_q[pick] <= 1'b0;
+    end
+  end
+
+  // SET SCALARS IN LIST ORDER
+  reg [4*CM_SINR_W-1:0] sel_sinr;
+  reg [4*CM_MU_W-1:0] sel_mu;
+  reg [3:0] sel_drop;
+  reg [3:0] lk;
+  integer i, m;
+  always @* begin
+    sel_sinr = {(4 * CM_SINR_W) {1'b0}};
+    sel_mu   = {(4 * CM_MU_W) {1'b0}};
+    sel_drop = 4'd0;
+    for (i = 0; i < 4; i = i + 1) begin
+      lk = issue_layers[i*4+:4];
+      for (m = 0; m < LAYERS; m = m + 1) begin
+        if (i < issue_nu && lk == m[3:0]) begin
+          sel_sinr[i*CM_SINR_W+:CM_SINR_W] = sinr_q[m*CM_SINR_W+:CM_SINR_W];
+          sel_mu[i*CM_MU_W+:CM_MU_W] = mu_q[m*CM_MU_W+:CM_MU_W];
+          sel_drop[i] = drop_q[m];
+        end
+      end
+    end
+  end
+
+  // READ STAGE
+  reg upd_sol_q;
+  reg [ENTRY_W-1:0] upd_entry_q;
+  reg [WR_CTX_W-1:0] upd_ctx_q;
+  reg [4*CM_SINR_W-1:0] upd_sinr_q;
+  reg [4*CM_MU_W-1:0] upd_mu_q;
+  reg [3:0] upd_drop_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_valid_q <= 1'b0;
+    end else if (ctl_clear) begin
+      upd_valid_q <= 1'b0;
+    end else begin
+      upd_valid_q <= issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      upd_sol_q <= walk_sol_q;
+      upd_entry_q <= issue_entry;
+      upd_ctx_q <= walk_ctx_q;
+      upd_sinr_q <= sel_sinr;
+      upd_mu_q <= sel_mu;
+      upd_drop_q <= sel_drop;
+    end
+  end
+
+  // UPDATE STAGE
+  // The RAM returns the old word when the previous update wrote the same entry in the cycle
+  // of this read, so that update's result is forwarded. An entry not written since its slot
+  // started reads as zero.
+  reg [ENTRIES-1:0] fresh_q;
+  reg fwd_valid_q;
+  reg [ENTRY_W-1:0] fwd_entry_q;
+  reg [WR_SUM_W-1:0] fwd_data_q;
+  wire [WR_SUM_W-1:0] ram_rdata;
+
+  wire [WR_SUM_W-1:0] old_sum = (fwd_valid_q && (fwd_entry_q == upd_entry_q)) ? fwd_data_q
+      : fresh_q[upd_entry_q] ? {WR_SUM_W{1'b0}} : ram_rdata;
+
+  reg [WR_SUM_W-1:0] new_sum;
+  integer f;
+  always @* begin
+    new_sum = old_sum;
+    if (upd_sol_q) begin
+      for (f = 0; f < 4; f = f + 1) begin
+        new_sum[WR_SUM_SINR_LO+f*WR_SINR_SUM_W+:WR_SINR_SUM_W] =
+            old_sum[WR_SUM_SINR_LO+f*WR_SINR_SUM_W+:WR_SINR_SUM_W]
+            + {{(WR_SINR_SUM_W - CM_SINR_W) {1'b0}}, upd_sinr_q[f*CM_SINR_W+:CM_SINR_W]};
+        new_sum[WR_SUM_MU_LO+f*WR_MU_SUM_W+:WR_MU_SUM_W] =
+            old_sum[WR_SUM_MU_LO+f*WR_MU_SUM_W+:WR_MU_SUM_W]
+            + {{(WR_MU_SUM_W - CM_MU_W) {1'b0}}, upd_mu_q[f*CM_MU_W+:CM_MU_W]};
+      end
+      new_sum[WR_SUM_NSET_LO+:WR_NSET_W] = old_sum[WR_SUM_NSET_LO+:WR_NSET_W]
+          + {{(WR_NSET_W - 1) {1'b0}}, 1'b1};
+      new_sum[WR_SUM_DROP_LO+:4] = old_sum[WR_SUM_DROP_LO+:4] | upd_drop_q;
+    end else begin
+      new_sum[WR_SUM_CLIP_LO+:192] = old_sum[WR_SUM_CLIP_LO+:192] | flags_q;
+    end
+  end
+
+  // REPORT READ PORT
+  wire [ENTRY_W-1:0] rd_entry = rd_ctx * ALLOCS[ENTRY_W-1:0]
+      + {{(ENTRY_W - ALLOC_W) {1'b0}}, rd_alloc[ALLOC_W-1:0]};
+  reg rd_fresh_q;
+
+  assign rd_grant = rd_req && !issue && !upd_valid_q;
+
+  cm_ram_2p #(
+      .WIDTH(WR_SUM_W),
+      .DEPTH(ENTRIES)
+  ) u_ram (
+      .clk  (clk),
+      .we   (upd_valid_q),
+      .waddr(upd_entry_q),
+      .wdata(new_sum),
+      .re   (issue || rd_grant),
+      .raddr(rd_grant ? rd_entry : issue_entry),
+      .rdata(ram_rdata)
+  );
+
+  assign rd_data = rd_fresh_q ? {WR_SUM_W{1'b0}} : ram_rdata;
+
+  // ENTRY AND CONTEXT FLAGS
+  reg [WR_CTX-1:0] drop_any_q;
+  integer e;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= {ENTRIES{1'b1}};
+      fwd_valid_q <= 1'b0;
+      drop_any_q <= {WR_CTX{1'b0}};
+      rd_fresh_q <= 1'b0;
+    end else if (ctl_clear) begin
+      fresh_q <= {ENTRIES{1'b1}};
+      fwd_valid_q <= 1'b0;
+      drop_any_q <= {WR_CTX{1'b0}};
+      rd_fresh_q <= 1'b0;
+    end else begin
+      fwd_valid_q <= upd_valid_q;
+      if (rd_grant) begin
+        rd_fresh_q <= fresh_q[rd_entry];
+      end
+      if (upd_valid_q) begin
+        fresh_q[upd_entry_q] <= 1'b0;
+        if (upd_sol_q && (upd_drop_q != 4'd0)) begin
+          drop_any_q[upd_ctx_q] <= 1'b1;
+        end
+      end
+      if (start_valid) begin
+        drop_any_q[start_ctx] <= 1'b0;
+        for (e = 0; e < ALLOCS; e = e + 1) begin
+          fresh_q[start_ctx*ALLOCS+e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    fwd_entry_q <= upd_entry_q;
+    fwd_data_q  <= new_sum;
+  end
+
+  genvar gc;
+  generate
+    for (gc = 0; gc < WR_CTX; gc = gc + 1) begin : g_busy
+      assign ctx_busy[gc] = (issue && (walk_ctx_q == gc)) || (upd_valid_q && (upd_ctx_q == gc));
+    end
+  endgenerate
+
+  assign ctx_drop = drop_any_q;
+
+endmodule
