@@ -15,3 +15,12 @@ module tb_wr_prod;
       .ALLOCS  (24)
   ) u_bench ();
 endmodule
+
+module tb_wr_allocs4;
+  wr_bench #(
+      .LAYERS  (4),
+      .ANTENNAS(8),
+      .PRBS    (6),
+      .ALLOCS  (4)
+  ) u_bench ();
+endmodule

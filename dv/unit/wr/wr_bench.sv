@@ -11,7 +11,7 @@ module wr_bench #(
   localparam integer BEAT = ANTENNAS;
   localparam integer DW = 8 * ANTENNAS;
   localparam integer TAB_W = 2 * CM_BANK_W;
-  localparam integer NSLOT = 10;
+  localparam integer NSLOT = 12;
   localparam integer MAXA = 24;
   localparam longint WATCHDOG = 4_000_000;
   localparam longint LLR_REGION = 64'h10_0000_0000 >> 4;
@@ -211,6 +211,7 @@ module wr_bench #(
   int s_erase_pct[NSLOT];
   int s_reset_at[NSLOT];  // PRB at which a soft (0) or hard (1) reset hits the slot
   int s_reset_kind[NSLOT];
+  bit s_abort_settled[NSLOT];  // abort only after every PRB sent so far has retired
   bit [63:0] s_health[NSLOT];
   string s_name[NSLOT];
   alloc_kind_e a_kind[NSLOT][MAXA];
@@ -261,8 +262,14 @@ module wr_bench #(
   int c_erase[NSLOT][MAXA][14][64];
   int c_abort[NSLOT][MAXA][14][64];
   int t_flags[NSLOT][MAXA][14];
-  int tp_cp[NSLOT][MAXA][14];  // DFT-s-OFDM PRB-symbols with the CP-OFDM distance flag
-  int tp_er[NSLOT][MAXA];  // DFT-s-OFDM PRBs erased on their first data symbol
+  // DFT-s-OFDM PRB-symbols sent before any abort: distance flag, power flag, and erasure on
+  // the first data symbol, per [slot][alloc][j][PRB - p0]
+  bit w_dist[NSLOT][MAXA][14][64];
+  bit w_pow[NSLOT][MAXA][14][64];
+  bit w_er[NSLOT][MAXA][64];
+  // PRBs that certainly count (retired before the abort) and that may count (sent before it)
+  bit s_prb_lo[NSLOT][64];
+  bit s_prb_hi[NSLOT][64];
   int t_sat[NSLOT][MAXA][14];
   int t_zero[NSLOT][MAXA][14];
 
@@ -356,6 +363,8 @@ module wr_bench #(
                                     int l2, int l3, int mod_code, int tp, bit [13:0] map,
                                     int reason);
     int a = s_nalloc[s];
+    // a build with fewer allocations runs each slot's first ALLOCS
+    if (a >= ALLOCS) return;
     a_kind[s][a] = kind;
     a_p0[s][a] = p0;
     a_n[s][a] = n;
@@ -388,6 +397,7 @@ module wr_bench #(
     s_empty[s] = empty;
     s_reset_at[s] = -1;
     s_reset_kind[s] = 0;
+    s_abort_settled[s] = 0;
     s_health[s] = {$urandom, $urandom};
     return s;
   endfunction
@@ -437,6 +447,11 @@ module wr_bench #(
       s = new_slot("after the hard reset", -1, 10, 0, 0);
       add_alloc(s, AK_ACTIVE, 1, 5, 3, 2, 0, 3, 0, 1, 0, late, 0);
       add_alloc(s, AK_ZFILL, 0, 2, 1, 1, 0, 0, 0, 2, 0, all, CM_RS_BPSK_LAYERS);
+      s = new_slot("abort after its PRBs retire", 3, 0, 50, 0);
+      s_abort_settled[s] = 1;
+      add_alloc(s, AK_ACTIVE, 0, 4, 1, 0, 0, 0, 0, 2, 1, all, 0);
+      add_alloc(s, AK_ACTIVE, 0, 6, 2, 1, 3, 0, 0, 1, 0, all, 0);
+      add_alloc(s, AK_ACTIVE, 4, 2, 1, 0, 0, 0, 0, 3, 1, half, 0);
     end else begin
       s = new_slot("16 layers of 256QAM", -1, 0, 0, 0);
       for (int a = 0; a < 4; a++)
@@ -465,6 +480,11 @@ module wr_bench #(
       s = new_slot("after the soft reset", -1, 0, 0, 0);
       add_alloc(s, AK_ACTIVE, 0, 4, 2, 3, 1, 0, 0, 2, 0, all, 0);
       add_alloc(s, AK_ZFILL, 2, 30, 4, 4, 5, 6, 7, 4, 0, all, CM_RS_LAYER_CONFLICT);
+      s = new_slot("abort after its PRBs retire", 5, 0, 30, 0);
+      s_abort_settled[s] = 1;
+      add_alloc(s, AK_ACTIVE, 0, 8, 1, 0, 0, 0, 0, 3, 1, all, 0);
+      add_alloc(s, AK_ACTIVE, 0, 12, 4, 4, 5, 6, 7, 4, 0, all, 0);
+      add_alloc(s, AK_ACTIVE, 3, 9, 1, 1, 0, 0, 0, 1, 1, half, 0);
     end
   endtask
 
@@ -799,10 +819,11 @@ module wr_bench #(
           flags[CM_FL_ERASED] = erase;
           flags[CM_FL_ABORTED] = aborted;
           for (int a = 0; a < s_nalloc[s]; a++) begin
-            if (amap[a] && a_tp[s][a] && a_map[s][a][l]) begin
+            if (amap[a] && a_tp[s][a] && a_map[s][a][l] && !aborted) begin
               int j = j_of(s, a, l);
-              tp_cp[s][a][j] += flags[CM_FL_DIST_BURST];
-              tp_er[s][a] += (j == 0) && erase;
+              w_dist[s][a][j][p-a_p0[s][a]] = flags[CM_FL_DIST_BURST];
+              w_pow[s][a][j][p-a_p0[s][a]] = flags[CM_FL_POWER_BURST];
+              if (j == 0) w_er[s][a][p-a_p0[s][a]] = erase;
             end
             if (amap[a] && !a_tp[s][a] && a_map[s][a][l]) begin
               int j = j_of(s, a, l);
@@ -876,6 +897,7 @@ module wr_bench #(
   task automatic run_slot(int s);
     int sched[$];
     int b = s_bank[s];
+    int heads_at_start;
     if (s_reset_at[s] >= 0) begin
       for (int x = 0; x < s; x++) while (!s_done[x]) @(negedge clk);
     end
@@ -902,6 +924,7 @@ module wr_bench #(
     end
     t_first[s] = cycle;
     w_first[s] = w_beats;
+    heads_at_start = e_heads[b];
     if (s_abort_at[s] >= 0) send_tp(s, 1);
     for (int n = 0; n < sched.size(); n++) begin
       bit [13:0] syms = '0;
@@ -910,7 +933,10 @@ module wr_bench #(
         return;
       end
       if (n == s_abort_at[s]) begin
-        int ack_before = acks[b];
+        int ack_before;
+        if (s_abort_settled[s]) while (retires[b] - heads_at_start != n) @(negedge clk);
+        for (int k = 0; k < retires[b] - heads_at_start; k++) s_prb_lo[s][sched[k]] = 1'b1;
+        ack_before = acks[b];
         // the write port stalls across the deadline
         stall_until = cycle + 400;
         ctl_abort[b] = 1'b1;
@@ -928,6 +954,8 @@ module wr_bench #(
       if (a_kind[s][a] == AK_ACTIVE && sched[n] >= a_p0[s][a] && sched[n] < a_p0[s][a] + a_n[s][a])
         syms |= a_map[s][a];
       n_prbsym[s] += nsym_of(syms);
+      s_prb_hi[s][sched[n]] = 1'b1;
+      if (s_abort_at[s] < 0) s_prb_lo[s][sched[n]] = 1'b1;
       send_prb(s, sched[n], n == 0, n == sched.size() - 1,
                ($urandom_range(0, 99) < s_erase_pct[s]), 1'b0);
     end
@@ -1051,6 +1079,17 @@ module wr_bench #(
     end
   endtask
 
+  // A count that lies between what certainly and what possibly reached the writer
+  task automatic expect_range(int s, int a, string what, int got, int lo, int hi);
+    if (lo != hi) begin
+      $display("slot %0d alloc %0d report %s: %0d, between %0d and %0d", s, a, what, got, lo, hi);
+      if (got < lo || got > hi) begin
+        $error("slot %0d alloc %0d report %s: %0d, expected %0d to %0d", s, a, what, got, lo, hi);
+        errors++;
+      end
+    end
+  endtask
+
   task automatic check_slot(int s);
     bit aborted = (s_abort_at[s] >= 0);
     for (int a = 0; a < s_nalloc[s]; a++) begin
@@ -1120,9 +1159,25 @@ module wr_bench #(
         end
         for (int i = 0; i < nu; i++) fz += lz[i];
       end else if (a_kind[s][a] == AK_ACTIVE) begin
+        // Counts of PRB-symbols that certainly reached the writer before any abort, and of
+        // those that may have. The two agree unless an abort overtook staged PRBs.
+        int pb_hi = 0, db_hi = 0, er_hi = 0;
+        for (int p = 0; p < a_n[s][a]; p++) begin
+          er += w_er[s][a][p] && s_prb_lo[s][a_p0[s][a]+p];
+          er_hi += w_er[s][a][p] && s_prb_hi[s][a_p0[s][a]+p];
+        end
         for (int j = 0; j < S; j++) begin
           longint c0 = a_base[s][a] + longint'(j) * ch;
           int n_ok = 0, n_zero = 0;
+          int walk_lo = 0, walk_hi = 0;
+          for (int p = 0; p < a_n[s][a]; p++) begin
+            bit lo = s_prb_lo[s][a_p0[s][a]+p];
+            bit hi = s_prb_hi[s][a_p0[s][a]+p];
+            walk_lo += w_dist[s][a][j][p] && lo;
+            walk_hi += w_dist[s][a][j][p] && hi;
+            pb += w_pow[s][a][j][p] && lo;
+            pb_hi += w_pow[s][a][j][p] && hi;
+          end
           for (int t = 0; t < 12 * a_n[s][a]; t++)
           for (int b = 0; b < qm; b++) begin
             if (mem[c0+t*qm+b] == llr_value(s, a, j, 0, t, 0, b)) n_ok++;
@@ -1131,23 +1186,30 @@ module wr_bench #(
           if (j < tp_sent[s][a] && n_ok == ch) begin
             sat[0] += t_sat[s][a][j];
             lz[0] += t_zero[s][a][j];
-            pb += (t_flags[s][a][j] >> CM_FL_POWER_BURST) & 1;
-            db += ((t_flags[s][a][j] >> CM_FL_DIST_BURST) & 1) ? a_n[s][a] : tp_cp[s][a][j];
+            // a chunk whose own check fired counts every PRB-symbol of its data symbol
+            if ((t_flags[s][a][j] >> CM_FL_DIST_BURST) & 1) begin
+              walk_lo = a_n[s][a];
+              walk_hi = a_n[s][a];
+            end
           end else if (aborted && j >= tp_sent[s][a] && n_zero == ch) begin
             lz[0] += ch;
           end else begin
             $error("slot %0d TP alloc %0d chunk %0d: %0d of %0d bytes right", s, a, j, n_ok, ch);
             errors++;
           end
+          db += walk_lo;
+          db_hi += walk_hi;
         end
         fz = lz[0];
-        er = tp_er[s][a];
-        // PRB-symbols dropped after an abort leave no trace in memory, so the counts of an
-        // aborted transform-precoded allocation are not predicted.
-        if (aborted) begin
-          er = (rd32(r + 20) <= tp_er[s][a]) ? rd32(r + 20) : -1;
-          db = rd32(r + 28);
-        end
+        expect_range(s, a, "power bursts", rd32(r + 16), pb, pb_hi);
+        expect_range(s, a, "erased", rd32(r + 20), er, er_hi);
+        expect_range(s, a, "distance bursts", rd32(r + 28), db, db_hi);
+        if (aborted)
+          $display("slot %0d TP alloc %0d after the abort: power %0d to %0d, erased %0d to %0d, distance %0d to %0d",
+                   s, a, pb, pb_hi, er, er_hi, db, db_hi);
+        if (pb != pb_hi) pb = rd32(r + 16);
+        if (er != er_hi) er = rd32(r + 20);
+        if (db != db_hi) db = rd32(r + 28);
       end
 
       // report
