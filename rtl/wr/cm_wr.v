@@ -212,12 +212,6 @@ module cm_wr #(
   wire [         WR_CTX*ALLOCS-1:0] ctx_rpt_ready;
   wire [WR_CTX*ALLOCS*WR_ACC_W-1:0] ctx_acc;
   wire                              ctx_busy;
-  wire [         WR_CTX*ALLOCS-1:0] sol_hits;
-  wire [         WR_CTX*ALLOCS-1:0] cond_hits;
-  wire                              sum_start_valid;
-  wire [              WR_CTX_W-1:0] sum_start_ctx;
-  wire [                WR_CTX-1:0] sum_drop;
-  wire [                WR_CTX-1:0] sum_busy;
   wire                              sum_req;
   wire                              sum_grant;
   wire [              WR_SUM_W-1:0] sum_data;
@@ -446,40 +440,9 @@ module cm_wr #(
       .beat_strb    (src_beat_strb[WR_SRC_CQE*BEAT+:BEAT])
   );
 
-  // REPORT SUMS
-  cm_wr_sum #(
-      .LAYERS(LAYERS),
-      .ALLOCS(ALLOCS)
-  ) u_sum (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ctl_clear      (ctl_clear),
-      .start_valid    (sum_start_valid),
-      .start_ctx      (sum_start_ctx),
-      .ctx_ar         (ctx_ar),
-      .sol_rpt_valid  (sol_rpt_valid),
-      .sol_rpt_ready  (sol_rpt_ready),
-      .sol_rpt_sinr   (sol_rpt_sinr),
-      .sol_rpt_mu     (sol_rpt_mu),
-      .sol_rpt_drop   (sol_rpt_drop),
-      .sol_hits       (sol_hits),
-      .cond_rpt_valid (cond_rpt_valid),
-      .cond_rpt_ready (cond_rpt_ready),
-      .cond_rpt_clip  (cond_rpt_clip),
-      .cond_rpt_dead  (cond_rpt_dead),
-      .cond_rpt_nfloor(cond_rpt_nfloor),
-      .cond_hits      (cond_hits),
-      .rd_req         (sum_req),
-      .rd_ctx         (ev_rpd_ctx),
-      .rd_alloc       (ev_rpd_alloc),
-      .rd_grant       (sum_grant),
-      .rd_data        (sum_data),
-      .ctx_drop       (sum_drop),
-      .ctx_busy       (sum_busy)
-  );
-
   // SLOT CONTEXTS
   cm_wr_ctx #(
+      .LAYERS(LAYERS),
       .ALLOCS(ALLOCS)
   ) u_ctx (
       .clk            (clk),
@@ -534,14 +497,21 @@ module cm_wr #(
       .ev_rpd_valid   (ev_rpd_valid),
       .ev_rpd_ctx     (ev_rpd_ctx),
       .ev_rpd_alloc   (ev_rpd_alloc),
+      .sol_rpt_valid  (sol_rpt_valid),
+      .sol_rpt_ready  (sol_rpt_ready),
       .sol_rpt_info   (sol_rpt_info),
-      .sol_hits       (sol_hits),
+      .sol_rpt_sinr   (sol_rpt_sinr),
+      .sol_rpt_mu     (sol_rpt_mu),
+      .sol_rpt_drop   (sol_rpt_drop),
+      .cond_rpt_valid (cond_rpt_valid),
+      .cond_rpt_ready (cond_rpt_ready),
       .cond_rpt_hdr   (cond_rpt_hdr),
-      .cond_hits      (cond_hits),
-      .start_valid    (sum_start_valid),
-      .start_ctx      (sum_start_ctx),
-      .sum_drop       (sum_drop),
-      .sum_busy       (sum_busy),
+      .cond_rpt_clip  (cond_rpt_clip),
+      .cond_rpt_dead  (cond_rpt_dead),
+      .cond_rpt_nfloor(cond_rpt_nfloor),
+      .sum_req        (sum_req),
+      .sum_grant      (sum_grant),
+      .sum_data       (sum_data),
       .ctx_ar         (ctx_ar),
       .ctx_sr         (ctx_sr),
       .ctx_aborted    (ctx_aborted),

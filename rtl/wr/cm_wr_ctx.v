@@ -1,5 +1,6 @@
 // Slot contexts: table copies, issue progress, report accumulators, abort capture and completion.
 module cm_wr_ctx #(
+    parameter integer LAYERS = 16,
     parameter integer ALLOCS = 24
 ) (
     clk,
@@ -54,14 +55,21 @@ module cm_wr_ctx #(
     ev_rpd_valid,
     ev_rpd_ctx,
     ev_rpd_alloc,
+    sol_rpt_valid,
+    sol_rpt_ready,
     sol_rpt_info,
-    sol_hits,
+    sol_rpt_sinr,
+    sol_rpt_mu,
+    sol_rpt_drop,
+    cond_rpt_valid,
+    cond_rpt_ready,
     cond_rpt_hdr,
-    cond_hits,
-    start_valid,
-    start_ctx,
-    sum_drop,
-    sum_busy,
+    cond_rpt_clip,
+    cond_rpt_dead,
+    cond_rpt_nfloor,
+    sum_req,
+    sum_grant,
+    sum_data,
     ctx_ar,
     ctx_sr,
     ctx_aborted,
@@ -151,15 +159,24 @@ module cm_wr_ctx #(
   input wire [WR_CTX_W-1:0] ev_rpd_ctx;
   input wire [4:0] ev_rpd_alloc;
 
-  // REPORT SUMS
+  // W SET AND ANTENNA REPORTS
+  input wire sol_rpt_valid;
+  output wire sol_rpt_ready;
   input wire [CM_INFO_W-1:0] sol_rpt_info;
-  output wire [WR_CTX*ALLOCS-1:0] sol_hits;  // allocations that use the offered W set
+  input wire [LAYERS*CM_SINR_W-1:0] sol_rpt_sinr;
+  input wire [LAYERS*CM_MU_W-1:0] sol_rpt_mu;
+  input wire [LAYERS-1:0] sol_rpt_drop;
+  input wire cond_rpt_valid;
+  output wire cond_rpt_ready;
   input wire [CM_HDR_W-1:0] cond_rpt_hdr;
-  output wire [WR_CTX*ALLOCS-1:0] cond_hits;  // allocations on the offered PRB
-  output wire start_valid;
-  output wire [WR_CTX_W-1:0] start_ctx;
-  input wire [WR_CTX-1:0] sum_drop;
-  input wire [WR_CTX-1:0] sum_busy;
+  input wire [63:0] cond_rpt_clip;
+  input wire [63:0] cond_rpt_dead;
+  input wire [63:0] cond_rpt_nfloor;
+
+  // REPORT SUMS OF THE REPORT BEING BUILT
+  input wire sum_req;
+  output wire sum_grant;
+  output wire [WR_SUM_W-1:0] sum_data;
 
   // CONTEXT STATE
   output wire [WR_CTX*ALLOCS*CM_AR_W-1:0] ctx_ar;
@@ -224,8 +241,6 @@ module cm_wr_ctx #(
   assign ctl_slot_ready = run_q && free_any;
   wire slot_hs = ctl_slot_valid && ctl_slot_ready;
   wire done_hs = wr_done_valid && wr_done_ready;
-  assign start_valid = slot_hs;
-  assign start_ctx   = free_pick;
   wire [CM_BANK_W-1:0] start_tab = ctl_slot_bank ? ctl_tab[CM_BANK_W+:CM_BANK_W] : ctl_tab[0+:CM_BANK_W];
 
   // BANK MAP
@@ -302,6 +317,10 @@ module cm_wr_ctx #(
   wire [4:0] resp_alloc = resp_tag[WR_TAG_ALLOC_LO+:5];
 
   // PER-CONTEXT STATE
+  wire [WR_CTX*ALLOCS-1:0] sol_hits;  // allocations that use the offered W set
+  wire [WR_CTX*ALLOCS-1:0] cond_hits;  // allocations on the offered PRB
+  wire [WR_CTX-1:0] sum_drop;
+  wire [WR_CTX-1:0] sum_busy;
   wire [WR_CTX*8-1:0] slotnum_flat;
   wire [WR_CTX*16-1:0] wrerr_flat;
   wire [WR_CTX*16-1:0] erased_flat;
@@ -422,197 +441,115 @@ module cm_wr_ctx #(
       assign busy_flat[gc] = live_q;
 
       // PER-ALLOCATION STATE
+      wire llr_quiet = (pend_q == 6'd0) && (outst_llr_q == 7'd0);
+
       for (ga = 0; ga < ALLOCS; ga = ga + 1) begin : g_alloc
         localparam integer IDX = gc * ALLOCS + ga;
-        localparam [4:0] AIDX = ga;
 
-        reg [CM_AR_W-1:0] ar_q;
-        reg [8:0] ndone_q;
-        reg [3:0] jdone_q;
-        reg [12:0] tpmask_q;
-        reg zf_pend_q;
-        reg rpt_done_q;
-        reg [WR_ACC_W-1:0] acc_q;
-        reg [13*9-1:0] tpdist_q;  // DFT-s-OFDM PRB-symbols counted per data symbol
+        cm_wr_alloc #(
+            .CTX  (gc),
+            .INDEX(ga)
+        ) u_alloc (
+            .clk            (clk),
+            .rst_n          (rst_n),
+            .ctl_clear      (ctl_clear),
+            .start          (start_c),
+            .start_rec      (start_tab[CM_SR_W+ga*CM_AR_W+:CM_AR_W]),
+            .start_nalloc   (start_tab[CM_SR_NALLOC_LO+:5]),
+            .nalloc         (nalloc),
+            .nupd           (nupd),
+            .usym_sum       (usym_sum),
+            .live           (live_q),
+            .aborted        (aborted_q),
+            .capture        (capture[gc]),
+            .llr_quiet      (llr_quiet),
+            .ev_chunk_valid (ev_chunk_valid),
+            .ev_chunk_ctx   (ev_chunk_ctx),
+            .ev_chunk_alloc (ev_chunk_alloc),
+            .ev_chunk_j     (ev_chunk_j),
+            .ev_chunk_erase (ev_chunk_erase),
+            .ev_chunk_flags (ev_chunk_flags),
+            .ev_chunk_sat   (ev_chunk_sat),
+            .ev_chunk_zero  (ev_chunk_zero),
+            .ev_tp_prb_valid(ev_tp_prb_valid),
+            .ev_tph_valid   (ev_tph_valid),
+            .ev_tph_ctx     (ev_tph_ctx),
+            .ev_tph_alloc   (ev_tph_alloc),
+            .ev_tph_j       (ev_tph_j),
+            .ev_tps_valid   (ev_tps_valid),
+            .ev_tps_ctx     (ev_tps_ctx),
+            .ev_tps_alloc   (ev_tps_alloc),
+            .ev_tps_j       (ev_tps_j),
+            .ev_tps_sat     (ev_tps_sat),
+            .ev_tps_zero    (ev_tps_zero),
+            .ev_tps_dist    (ev_tps_flags[CM_FL_DIST_BURST]),
+            .resp_err       (outst_down && resp_err),
+            .resp_alloc     (resp_alloc),
+            .ev_zfa_valid   (ev_zfa_valid),
+            .ev_zfa_ctx     (ev_zfa_ctx),
+            .ev_zfa_alloc   (ev_zfa_alloc),
+            .ev_zfa_layer   (ev_zfa_layer),
+            .ev_zfd_valid   (ev_zfd_valid),
+            .ev_zfd_ctx     (ev_zfd_ctx),
+            .ev_zfd_alloc   (ev_zfd_alloc),
+            .ev_rpd_valid   (ev_rpd_valid),
+            .ev_rpd_ctx     (ev_rpd_ctx),
+            .ev_rpd_alloc   (ev_rpd_alloc),
+            .sol_hit        (sol_hit),
+            .sol_upd        (sol_upd),
+            .sol_lmask      (sol_lmask),
+            .sol_owner      (sol_owner),
+            .cond_hit       (cond_hit && cond_amap[ga]),
+            .ar             (ctx_ar[IDX*CM_AR_W+:CM_AR_W]),
+            .ndone          (ctx_ndone[IDX*9+:9]),
+            .jdone          (ctx_jdone[IDX*4+:4]),
+            .tpmask         (ctx_tpmask[IDX*13+:13]),
+            .zf_pend        (zf_pend[ga]),
+            .rpt_done       (rpt_done[ga]),
+            .rpt_ready      (ctx_rpt_ready[IDX]),
+            .acc            (ctx_acc[IDX*WR_ACC_W+:WR_ACC_W]),
+            .is_zfill       (is_zfill[ga]),
+            .is_bad         (is_bad[ga]),
+            .sol_use        (sol_hits[IDX]),
+            .cond_use       (cond_hits[IDX])
+        );
 
-        wire active = ar_q[CM_AR_ACTIVE];
-        wire zfill = ar_q[CM_AR_ZFILL];
-        wire tp = ar_q[CM_AR_TP];
-        wire [8:0] n_prb = ar_q[CM_AR_NPRB_LO+:9];
-        wire [3:0] n_sym = ar_q[CM_AR_NSYM_LO+:4];
-        wire [2:0] nu = ar_q[CM_AR_NLAY_LO+:3];
-        wire [3:0] qm = ar_q[CM_AR_QM_LO+:4];
-        wire [13:0] bitmap = ar_q[CM_AR_BITMAP_LO+:14];
-        wire in_slot = (AIDX < nalloc);
-        wire [6:0] re_bytes = {qm, 3'b000} + {1'b0, qm, 2'b00};
-
-        // channel updates that this allocation's data symbols select
-        reg use0, use1;
-        integer l;
-        always @* begin
-          use0 = 1'b0;
-          use1 = 1'b0;
-          for (l = 0; l < 14; l = l + 1) begin
-            if (bitmap[l]) begin
-              if (nupd != 2'd2 || ({1'b0, l[3:0]} << 1) <= {1'b0, usym_sum}) begin
-                use0 = 1'b1;
-              end else begin
-                use1 = 1'b1;
-              end
-            end
-          end
-        end
-
-        wire [3:0] lead = ar_q[CM_AR_LAYERS_LO+:4];
-        wire uses_set = sol_lmask[lead] && (sol_owner[lead*5+:5] == AIDX)
-            && (sol_upd ? use1 : use0);
-
-        wire tp_full = ((tpmask_q | ~((13'd1 << n_sym) - 13'd1)) == 13'h1fff);
-        wire complete = tp ? tp_full : (ndone_q == n_prb);
-        // Reports wait for the B responses of the context's LLR writes, so the error count is final.
-        wire llr_quiet = (pend_q == 6'd0) && (outst_llr_q == 7'd0);
-        wire ready_now = !active && !zfill ? 1'b1
-            : zfill ? (!zf_pend_q && llr_quiet)
-            : aborted_q ? (!zf_pend_q && llr_quiet)
-            : (complete && llr_quiet);
-
-        wire hit_chunk = ev_chunk_valid && ev_chunk_ctx == gc && ev_chunk_alloc == AIDX;
-        wire hit_tph = ev_tph_valid && ev_tph_ctx == gc && ev_tph_alloc == AIDX;
-        wire hit_tps = ev_tps_valid && ev_tps_ctx == gc && ev_tps_alloc == AIDX;
-        wire hit_tp_prb = ev_tp_prb_valid && ev_chunk_ctx == gc && ev_chunk_alloc == AIDX;
-        wire hit_resp = outst_down && resp_err && (resp_alloc == AIDX);
-        wire hit_zfa = ev_zfa_valid && ev_zfa_ctx == gc && ev_zfa_alloc == AIDX;
-        wire hit_zfd = ev_zfd_valid && ev_zfd_ctx == gc && ev_zfd_alloc == AIDX;
-        wire hit_rpd = ev_rpd_valid && ev_rpd_ctx == gc && ev_rpd_alloc == AIDX;
-
-        // DFT-S-OFDM DISTANCE COUNT
-        // A chunk whose own check fired counts all its PRB-symbols, so the PRB-symbols of
-        // that data symbol counted before are topped up to the PRB count and later ones are
-        // ignored. The two arrive in either order.
-        wire [8:0] prb_seen = tpdist_q[ev_chunk_j*9+:9];
-        wire [8:0] chunk_seen = tpdist_q[ev_tps_j*9+:9];
-        wire tps_dist = hit_tps && ev_tps_flags[CM_FL_DIST_BURST];
-        wire prb_dist = hit_tp_prb && ev_chunk_flags[CM_FL_DIST_BURST] && (prb_seen != n_prb)
-            && !(tps_dist && (ev_tps_j == ev_chunk_j));
-        wire [11:0] tp_db_inc = (tps_dist ? {3'd0, n_prb - chunk_seen} : 12'd0) + {11'd0, prb_dist};
-
-        // COUNTER UPDATE
-        reg [WR_ACC_W-1:0] acc_next;
-        reg [WR_CNT_W-1:0] sat_inc;
-        reg [WR_CNT_W-1:0] lz_inc;
-        integer i;
-        always @* begin
-          acc_next = acc_q;
-          for (i = 0; i < 4; i = i + 1) begin
-            sat_inc = {WR_CNT_W{1'b0}};
-            lz_inc  = {WR_CNT_W{1'b0}};
-            if (i < nu) begin
-              if (hit_chunk) begin
-                sat_inc = sat_inc + {12'd0, ev_chunk_sat[i*8+:8]};
-                lz_inc = lz_inc + (ev_chunk_erase ? {13'd0, re_bytes} : {12'd0, ev_chunk_zero[i*8+:8]});
-              end
-              if (hit_tps && i == 0) begin
-                sat_inc = sat_inc + {4'd0, ev_tps_sat};
-                lz_inc  = lz_inc + {4'd0, ev_tps_zero};
-              end
-              if (hit_zfa) begin
-                lz_inc = lz_inc + ev_zfa_layer;
-              end
-            end
-            acc_next[WR_ACC_SAT_LO+i*WR_CNT_W+:WR_CNT_W] =
-                acc_q[WR_ACC_SAT_LO+i*WR_CNT_W+:WR_CNT_W] + sat_inc;
-            acc_next[WR_ACC_LZ_LO+i*WR_CNT_W+:WR_CNT_W] =
-                acc_q[WR_ACC_LZ_LO+i*WR_CNT_W+:WR_CNT_W] + lz_inc;
-          end
-          // Both kinds count PRB-symbols flagged by the power check, so a DFT-s-OFDM
-          // allocation counts its walks and not its chunks.
-          acc_next[WR_ACC_PB_LO+:12] = acc_q[WR_ACC_PB_LO+:12]
-              + {11'd0, (hit_chunk || hit_tp_prb) && ev_chunk_flags[CM_FL_POWER_BURST]};
-          acc_next[WR_ACC_DB_LO+:12] = acc_q[WR_ACC_DB_LO+:12]
-              + {11'd0, hit_chunk && ev_chunk_flags[CM_FL_DIST_BURST]} + tp_db_inc;
-          acc_next[WR_ACC_ER_LO+:9] = acc_q[WR_ACC_ER_LO+:9]
-              + {8'd0, (hit_chunk || hit_tp_prb) && ev_chunk_erase && (ev_chunk_j == 4'd0)};
-          acc_next[WR_ACC_WE_LO+:12] = acc_q[WR_ACC_WE_LO+:12] + {11'd0, hit_resp};
-        end
-
-        wire [CM_AR_W-1:0] start_rec = start_tab[CM_SR_W+ga*CM_AR_W+:CM_AR_W];
-        wire [4:0] start_nalloc = start_tab[CM_SR_NALLOC_LO+:5];
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            ar_q <= {CM_AR_W{1'b0}};
-            ndone_q <= 9'd0;
-            jdone_q <= 4'd0;
-            tpmask_q <= 13'd0;
-            zf_pend_q <= 1'b0;
-            rpt_done_q <= 1'b1;
-            acc_q <= {WR_ACC_W{1'b0}};
-            tpdist_q <= {(13 * 9) {1'b0}};
-          end else if (ctl_clear) begin
-            ar_q <= {CM_AR_W{1'b0}};
-            ndone_q <= 9'd0;
-            jdone_q <= 4'd0;
-            tpmask_q <= 13'd0;
-            zf_pend_q <= 1'b0;
-            rpt_done_q <= 1'b1;
-            acc_q <= {WR_ACC_W{1'b0}};
-            tpdist_q <= {(13 * 9) {1'b0}};
-          end else if (start_c) begin
-            ar_q <= start_rec;
-            ndone_q <= 9'd0;
-            jdone_q <= 4'd0;
-            tpmask_q <= 13'd0;
-            zf_pend_q <= start_rec[CM_AR_ZFILL] && (AIDX < start_nalloc);
-            rpt_done_q <= !(AIDX < start_nalloc);
-            acc_q <= {WR_ACC_W{1'b0}};
-            tpdist_q <= {(13 * 9) {1'b0}};
-          end else begin
-            acc_q <= acc_next;
-            if (hit_chunk) begin
-              if (ev_chunk_j + 4'd1 >= n_sym) begin
-                ndone_q <= ndone_q + 9'd1;
-                jdone_q <= 4'd0;
-              end else begin
-                jdone_q <= ev_chunk_j + 4'd1;
-              end
-            end
-            if (hit_tph) begin
-              tpmask_q[ev_tph_j] <= 1'b1;
-            end
-            if (tps_dist) begin
-              tpdist_q[ev_tps_j*9+:9] <= n_prb;
-            end
-            if (prb_dist) begin
-              tpdist_q[ev_chunk_j*9+:9] <= prb_seen + 9'd1;
-            end
-            if (capture[gc] && active && in_slot && !rpt_done_q) begin
-              zf_pend_q <= 1'b1;
-            end else if (hit_zfd) begin
-              zf_pend_q <= 1'b0;
-            end
-            if (hit_rpd) begin
-              rpt_done_q <= 1'b1;
-            end
-          end
-        end
-
-        assign rpt_done[ga] = rpt_done_q;
-        assign zf_pend[ga] = zf_pend_q;
-        assign is_zfill[ga] = in_slot && zfill;
-        assign is_bad[ga] = in_slot && !zfill && !active;
-        assign sol_hits[IDX] = sol_hit && in_slot && uses_set;
-        assign cond_hits[IDX] = cond_hit && in_slot && cond_amap[ga];
-
-        assign ctx_ar[IDX*CM_AR_W+:CM_AR_W] = ar_q;
-        assign ctx_ndone[IDX*9+:9] = ndone_q;
-        assign ctx_jdone[IDX*4+:4] = jdone_q;
-        assign ctx_tpmask[IDX*13+:13] = tpmask_q;
-        assign ctx_zf_pend[IDX] = zf_pend_q;
-        assign ctx_rpt_ready[IDX] = live_q && in_slot && !rpt_done_q && ready_now;
-        assign ctx_acc[IDX*WR_ACC_W+:WR_ACC_W] = acc_q;
+        assign ctx_zf_pend[IDX] = zf_pend[ga];
       end
     end
   endgenerate
+
+  // REPORT SUMS
+  cm_wr_sum #(
+      .LAYERS(LAYERS),
+      .ALLOCS(ALLOCS)
+  ) u_sum (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl_clear      (ctl_clear),
+      .start_valid    (slot_hs),
+      .start_ctx      (free_pick),
+      .ctx_ar         (ctx_ar),
+      .sol_rpt_valid  (sol_rpt_valid),
+      .sol_rpt_ready  (sol_rpt_ready),
+      .sol_rpt_sinr   (sol_rpt_sinr),
+      .sol_rpt_mu     (sol_rpt_mu),
+      .sol_rpt_drop   (sol_rpt_drop),
+      .sol_hits       (sol_hits),
+      .cond_rpt_valid (cond_rpt_valid),
+      .cond_rpt_ready (cond_rpt_ready),
+      .cond_rpt_clip  (cond_rpt_clip),
+      .cond_rpt_dead  (cond_rpt_dead),
+      .cond_rpt_nfloor(cond_rpt_nfloor),
+      .cond_hits      (cond_hits),
+      .rd_req         (sum_req),
+      .rd_ctx         (ev_rpd_ctx),
+      .rd_alloc       (ev_rpd_alloc),
+      .rd_grant       (sum_grant),
+      .rd_data        (sum_data),
+      .ctx_drop       (sum_drop),
+      .ctx_busy       (sum_busy)
+  );
 
   // COMPLETION
   assign wr_done_valid = done_any;

@@ -8,5 +8,6 @@ cm_wr_zf.v
 cm_wr_rpt.v
 cm_wr_sum.v
 cm_wr_cqe.v
+cm_wr_alloc.v
 cm_wr_ctx.v
 cm_wr.v
