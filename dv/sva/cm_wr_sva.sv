@@ -58,7 +58,18 @@ module cm_wr_sva #(
     input logic [1:0] ev_tph_ctx,
     input logic grant_chunk_end,
     input logic [1:0] grant_ctx,
-    input logic [3*6-1:0] ctx_pend
+    input logic [3*6-1:0] ctx_pend,
+    // report sums intake and RAM read port
+    input logic sol_rpt_valid,
+    input logic sol_rpt_ready,
+    input logic cond_rpt_valid,
+    input logic cond_rpt_ready,
+    input logic [3*ALLOCS-1:0] sol_hits,
+    input logic [3*ALLOCS-1:0] cond_hits,
+    input logic sum_issue,
+    input logic sum_update,
+    input logic sum_rd_req,
+    input logic sum_rd_grant
 );
 
   localparam integer BEAT = ANTENNAS;
@@ -250,6 +261,30 @@ module cm_wr_sva #(
     end
   end
 
+  // REPORT SUMS
+  // A taken record hits allocations of one context only, the walk and the report never
+  // share the RAM's read port, and a report read waits at most for one record's walk.
+  function automatic int contexts_hit(logic [3*ALLOCS-1:0] hits);
+    int n = 0;
+    for (int c = 0; c < 3; c++) n += (hits[c*ALLOCS+:ALLOCS] != '0);
+    return n;
+  endfunction
+
+  a_sol_one_ctx :
+  assert property (sol_rpt_valid && sol_rpt_ready |-> contexts_hit(sol_hits) <= 1);
+  a_cond_one_ctx :
+  assert property (cond_rpt_valid && cond_rpt_ready |-> contexts_hit(cond_hits) <= 1);
+  a_sum_one_reader :
+  assert property (sum_rd_grant |-> !sum_issue);
+  a_sum_intake_idle :
+  assert property ((sol_rpt_ready || cond_rpt_ready) |-> !sum_issue && !sum_update && !sum_rd_req);
+  a_sum_read_bound :
+  assert property (sum_rd_req |-> ##[0:ALLOCS+2] sum_rd_grant);
+  a_sol_hold :
+  assert property (sol_rpt_valid && !sol_rpt_ready |=> sol_rpt_valid);
+  a_cond_hold :
+  assert property (cond_rpt_valid && !cond_rpt_ready |=> cond_rpt_valid);
+
   // ZERO-FILL SHARE
   // Zero-fill waits for at most a few bursts of other traffic.
   int unsigned zf_wait;
@@ -341,5 +376,15 @@ bind cm_wr cm_wr_sva #(
     .ev_tph_ctx      (ev_tph_ctx),
     .grant_chunk_end (u_ctx.grant_chunk_end),
     .grant_ctx       (u_ctx.grant_ctx),
-    .ctx_pend        ({u_ctx.g_ctx[2].pend_q, u_ctx.g_ctx[1].pend_q, u_ctx.g_ctx[0].pend_q})
+    .ctx_pend        ({u_ctx.g_ctx[2].pend_q, u_ctx.g_ctx[1].pend_q, u_ctx.g_ctx[0].pend_q}),
+    .sol_rpt_valid   (sol_rpt_valid),
+    .sol_rpt_ready   (sol_rpt_ready),
+    .cond_rpt_valid  (cond_rpt_valid),
+    .cond_rpt_ready  (cond_rpt_ready),
+    .sol_hits        (u_ctx.sol_hits),
+    .cond_hits       (u_ctx.cond_hits),
+    .sum_issue       (u_ctx.u_sum.issue),
+    .sum_update      (u_ctx.u_sum.upd_valid_q),
+    .sum_rd_req      (u_ctx.u_sum.rd_req),
+    .sum_rd_grant    (u_ctx.u_sum.rd_grant)
 );
