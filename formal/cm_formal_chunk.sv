@@ -96,7 +96,7 @@ module cm_formal_chunk (
   // REFERENCE OF THE RUNNING JOB
   // Chunks of the staged symbol: admitted, not transform precoded, data on the symbol.
   // Walks: transform precoded, data on the symbol, and either the first data symbol of an
-  // erased PRB or a distance flag.
+  // erased PRB, a power flag or a distance flag.
   wire job_bank = rd_job[WR_JOB_BANK];
   wire job_erase = rd_job[WR_JOB_ERASE];
   wire [7:0] job_flags = rd_job[WR_JOB_FLAGS_LO+:8];
@@ -116,7 +116,8 @@ module cm_formal_chunk (
           && !bank_tab[CM_SR_W+a*CM_AR_W+CM_AR_TP] && bitmap[job_sym];
       walk[a] = job_amap[a] && bank_tab[CM_SR_W+a*CM_AR_W+CM_AR_ACTIVE]
           && bank_tab[CM_SR_W+a*CM_AR_W+CM_AR_TP] && bitmap[job_sym]
-          && ((job_erase && ((bitmap & sym_below) == 14'd0)) || job_flags[CM_FL_DIST_BURST]);
+          && ((job_erase && ((bitmap & sym_below) == 14'd0)) || job_flags[CM_FL_DIST_BURST]
+          || job_flags[CM_FL_POWER_BURST]);
     end
   end
 
