@@ -419,7 +419,34 @@ RAMs
    * - LLR staging
      - 2 x 12 x ``NL`` x 8 bytes
      - demap write, chunk read
+   * - Writer report sums
+     - 3 x ``ALLOCS`` x 478 bits
+     - update write, update or report read
 
 Every RAM sits behind ``cm_ram_1p`` or ``cm_ram_2p``. The platform's macros are single
 port without write masks, so arrays that need a read and a write in one cycle are banked
 or mapped to the two-port register file.
+
+Writer contexts
+---------------
+
+``cm_wr`` keeps three slot contexts (two live banks and one aborted slot that is still
+zero-filling), each with a record per allocation, all sized by ``ALLOCS``. A context
+copies the table records at the slot start, because after an abort the bank is released
+while the zero-fill and the reports still need them.
+
+We split the per-allocation state by who updates it:
+
+* Issue progress and the report counters (saturated and forced-zero LLRs per layer,
+  power and distance bursts, erased PRBs, write errors) stay in flops. The chunk
+  scheduler, the DFT-s-OFDM packer, the zero-fill engine and the write responses can
+  hit one allocation in the same cycle, and none of them can be held back.
+* The report sums (SINR and gain sums, W set count, dropped layers and the three antenna
+  flag ORs) are updated only by ``sol_rpt`` and ``cond_rpt``, which have ready signals.
+  They sit in the report sums RAM, one word per context and allocation, on the two-port
+  register file, so a read-modify-write step can read one word while it writes the
+  previous one. The writer takes one record at a time and updates its allocations one per
+  cycle, with the previous result forwarded when it hits the same word.
+
+The W set and antenna reports are registered where they enter the writer, so the sums no
+longer sit behind the input budget of ``sol_rpt``.

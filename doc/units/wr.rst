@@ -29,8 +29,15 @@ arbiter, so every source offers whole bursts and the arbiter never waits for dat
      - burst planner and beat sequencer used by every source
    * - ``cm_wr_axi``
      - arbiter, AW register, W FIFO and the response tracker
+   * - ``cm_wr_cqe``
+     - completion entry source
    * - ``cm_wr_ctx``
-     - three slot contexts: table copies, progress, accumulators, abort capture, completion
+     - three slot contexts: start, bank map, abort capture, chunk and response tallies,
+       completion
+   * - ``cm_wr_alloc``
+     - one allocation of a context: table copy, issue progress, report counters
+   * - ``cm_wr_sum``
+     - report sums of every context in one two-port RAM, with its record intake
 
 Normal operation
 ----------------
@@ -80,25 +87,53 @@ three or more the next grant goes to zero-fill. Zero-fill bursts are at most 16 
 Slot contexts and reports
 -------------------------
 
-``ctl_slot`` takes a free context and copies the whole table bank into it, so nothing
-after the start reads a bank that may be released. ``ctl_slot_ready`` is low while all
-three contexts are in use. Each context keeps, per allocation:
+``ctl_slot`` takes a free context and copies the slot record and every allocation record
+into it, so nothing after the start reads a bank that may be released. The zero-fill
+engine and the report builder need the records after an abort releases the bank.
+``ctl_slot_ready`` is low while all three contexts are in use. Each context keeps, per
+allocation, in flops:
 
+* the allocation record (synthesis keeps only the fields that are read),
 * issue progress: PRBs fully issued and data symbols issued of the next PRB (CP-OFDM),
   and a mask of issued data symbols (DFT-s-OFDM),
-* accumulators for forced zeros, saturation, bursts, erased PRBs, write errors, W set
-  count, SINR and mu sums, dropped layers and the antenna flag ORs,
+* counters of saturated and forced-zero LLRs per layer, power and distance bursts, erased
+  PRBs and write errors, and the DFT-s-OFDM distance tally per data symbol,
 * a zero-fill pending bit and a report done bit.
+
+These counters stay in flops because the chunk scheduler, the DFT-s-OFDM packer, the
+zero-fill engine and the response tracker can all update one allocation in the same
+cycle, and none of them can wait. The forced-zero total of a report is the sum of the
+four layer counts.
+
+The report sums (four SINR and four gain sums, the W set count, the dropped-layer flags
+and the clip, dead-energy and noise-floor ORs, 478 bits) are updated only by ``sol_rpt``
+and ``cond_rpt``, which can wait. They sit in one ``cm_ram_2p`` of ``3 x ALLOCS`` words,
+one per context and allocation. A record is registered where it enters, together with the
+mask of allocations that it hits, and the mask is walked one allocation per cycle. Each
+step reads the word, and in the next cycle adds the set's scalars in list order (or ORs
+the flags) and writes it back. The RAM returns the old word when the previous step wrote
+the same entry in the cycle of the read, so that step's result is forwarded. A bit per
+word marks it as not written since its slot started, and such a word reads as zero. A new
+record is taken only when the walk and the update stage are empty, and sol and cond
+records take turns. The OR of the dropped-layer flags of each context is kept in a flop
+for the completion flags.
 
 A report is built when the allocation is complete (or malformed), no chunk of the
 context is between the scheduler and the arbiter, and every LLR and zero-fill burst of
 the context has its B response. The last condition makes the write error count final.
 The count of chunks in flight takes a CP-OFDM chunk and a DFT-s-OFDM head of the same
-context in one cycle as two. The builder runs eight restoring dividers in parallel for
-43 cycles, assembles the 128 bytes and writes them as one or two bursts.
+context in one cycle as two. The builder reads the allocation's sums word when no record
+is being walked (record intake waits for that read), runs eight restoring dividers in
+parallel for 43 cycles, assembles the 128 bytes and writes them as one or two bursts.
+The sums of a set are written one cycle per allocation hit, plus a few cycles, after
+the records ahead of it. The report relies on ordering here, as it did with the sums in flops: the allocation's
+chunks on the set's PRB are combined only after the set's commit, then demapped, staged,
+written and answered, which takes far longer, so the report starts after its sets are
+summed. No check enforces this ordering.
 
 The context presents ``wr_done`` when its last PRB is retired (or the slot is empty or
-aborted), every report is written, no zero-fill is pending and every B response is in.
+aborted), every report is written, no zero-fill is pending, no record of the context is
+being walked and every B response is in.
 Completion entries are written as their own source with top priority, and
 ``wr_cqe_done`` pulses one cycle after the entry's B response.
 
@@ -143,8 +178,14 @@ Rules where the shared documents are silent
   of admitted allocations only. A report written before the abort is not rewritten.
 * ``wr_done_flags`` bit 3 is the OR of the dropped-layer flags, bit 4 is set when the
   slot has a rejected (zero-filled) allocation and bit 5 when it has a malformed one.
-* ``sol_rpt`` and ``cond_rpt`` are always accepted and matched to a context by bank and
-  slot number. Items of aborted or unknown slots are dropped.
+* ``sol_rpt`` and ``cond_rpt`` are taken one record at a time and matched to a context
+  by bank and slot number when they are taken. ``sol_rpt_ready`` and ``cond_rpt_ready``
+  are low while the allocations of the previous record are updated (one cycle per
+  allocation hit, plus two) and while the report builder reads a sums word. Items of aborted or unknown
+  slots are dropped.
+* A DFT-s-OFDM allocation counts PRB-symbols flagged by the power check (0x10) from the
+  CP-OFDM demapper's side items, as a CP-OFDM allocation does. The scheduler walks it on
+  each staged symbol with the power flag, and the power flag of its chunks is not used.
 
 Verification
 ------------
@@ -166,6 +207,14 @@ running beside the zero-fill, a second abort while the first zero-fill runs (pro
 size), DFT-s-OFDM chunks (odd and even PRB counts), erased PRBs, write errors, and a soft
 and a hard reset in mid-slot, each followed by a slot that starts in the first cycle
 after the reset. A watchdog bounds the run.
+
+The power, erased and distance counts of a DFT-s-OFDM allocation are predicted from the
+flags of the PRB-symbols that the bench sent before the abort, and from the chunks it
+sent. Where the abort overtakes PRBs that are still staged, the bench can't know which of
+them the scheduler saw, so the count must lie between the PRBs retired before the abort
+and those sent before it. A further aborted slot at each size raises the abort only once
+every PRB sent has retired, so its counts are checked exactly. ``tb_wr_allocs4`` builds the
+unit with ``ALLOCS`` = 4 and runs the first four allocations of each small slot.
 
 The bound checker ``cm_wr_sva`` holds the AXI handshake rules, burst shape, 4 KB
 boundaries, beat counts against ``awlen``, write data behind its address, the
