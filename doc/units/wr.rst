@@ -219,8 +219,10 @@ unit with ``ALLOCS`` = 4 and runs the first four allocations of each small slot.
 The bound checker ``cm_wr_sva`` holds the AXI handshake rules, burst shape, 4 KB
 boundaries, beat counts against ``awlen``, write data behind its address, the
 ``dm_llr`` framing, one retire per PRB head, the abort acknowledge, issue-once of every
-chunk, each context's count of chunks in flight against its own tally, and the
-zero-fill share.
+chunk, each context's count of chunks in flight against its own tally, the zero-fill
+share, and the report sums intake (a record hits one context, the walk and a report
+never read the sums RAM in the same cycle, and a report read is granted within
+``ALLOCS + 2`` cycles).
 
 .. list-table:: Measured at the production size (seed 1, both AXI ready signals 90%)
    :header-rows: 1
