@@ -11,7 +11,7 @@ module wr_bench #(
   localparam integer BEAT = ANTENNAS;
   localparam integer DW = 8 * ANTENNAS;
   localparam integer TAB_W = 2 * CM_BANK_W;
-  localparam integer NSLOT = 12;
+  localparam integer NSLOT = 14;
   localparam integer MAXA = 24;
   localparam longint WATCHDOG = 4_000_000;
   localparam longint LLR_REGION = 64'h10_0000_0000 >> 4;
@@ -407,12 +407,20 @@ module wr_bench #(
     bit [13:0] all = 14'h3ff7;  // symbol 3 carries DMRS
     bit [13:0] half = 14'h007e;
     bit [13:0] late = 14'h3f80;
+    bit [13:0] one = 14'h0010;
     if (LAYERS == 4) begin
       s = new_slot("layers and modulations", -1, 0, 10, 0);
       add_alloc(s, AK_ACTIVE, 0, 3, 1, 0, 0, 0, 0, 1, 0, all, 0);
       add_alloc(s, AK_ACTIVE, 0, 6, 2, 2, 1, 0, 0, 2, 0, half, 0);
       add_alloc(s, AK_ACTIVE, 3, 3, 1, 0, 0, 0, 0, 4, 0, late, 0);
       add_alloc(s, AK_ACTIVE, 1, 2, 1, 3, 0, 0, 0, 3, 0, all, 0);
+      // One data symbol a PRB and every layer its own allocation, so the records of this
+      // slot are walked for much of its time while the reports of the slot before read
+      // the sums RAM.
+      for (int k = 0; k < 2; k++) begin
+        s = new_slot("reports beside record walks", -1, 0, 0, 0);
+        for (int a = 0; a < 4; a++) add_alloc(s, AK_ACTIVE, 0, 6, 1, a, 0, 0, 0, a % 5, 0, one, 0);
+      end
       s = new_slot("mixes, zero-fill and malformed", -1, 0, 0, 0);
       add_alloc(s, AK_ACTIVE, 0, 3, 3, 3, 0, 2, 0, 4, 0, all, 0);
       add_alloc(s, AK_ACTIVE, 0, 3, 1, 1, 0, 0, 0, 0, 0, half, 0);
@@ -459,6 +467,8 @@ module wr_bench #(
       s = new_slot("16 single-layer allocations", -1, 0, 0, 0);
       for (int a = 0; a < 16; a++)
       add_alloc(s, AK_ACTIVE, 0, 8, 1, a, 0, 0, 0, a % 5, 0, 14'h3ffe, 0);
+      s = new_slot("reports beside record walks", -1, 0, 0, 0);
+      for (int a = 0; a < 16; a++) add_alloc(s, AK_ACTIVE, 0, 12, 1, a, 0, 0, 0, a % 5, 0, one, 0);
       s = new_slot("abort in mid-slot", 4, 0, 0, 0);
       add_alloc(s, AK_ACTIVE, 0, 10, 4, 5, 1, 9, 2, 4, 0, all, 0);
       add_alloc(s, AK_ACTIVE, 3, 9, 3, 0, 12, 7, 0, 3, 0, half, 0);
@@ -509,6 +519,12 @@ module wr_bench #(
   longint two_zf_cycles = 0;
   always @(posedge clk) begin
     if (rst_n && $countones(u_dut.u_ctx.live & u_dut.u_ctx.aborted) >= 2) two_zf_cycles++;
+  end
+
+  // Cycles in which a report waits for the sums RAM while a record is walked
+  longint rpt_wait_cycles = 0;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_ctx.u_sum.rd_req && u_dut.u_ctx.u_sum.issue) rpt_wait_cycles++;
   end
 
   // Share of write beats taken by zero-fill while it has work
@@ -1317,6 +1333,11 @@ module wr_bench #(
     $display("two aborted slots zero-filling at once for %0d cycles", two_zf_cycles);
     if (LAYERS == 16 && two_zf_cycles == 0) begin
       $error("the second abort did not overlap the first zero-fill");
+      errors++;
+    end
+    $display("reports waited for a record walk in %0d cycles", rpt_wait_cycles);
+    if (ALLOCS >= 6 && rpt_wait_cycles == 0) begin
+      $error("no report read met a record walk");
       errors++;
     end
     $display("zero-fill took %0d of %0d write beats while it had work (%0.2f)", zf_beats,
