@@ -216,6 +216,11 @@ and those sent before it. A further aborted slot at each size raises the abort o
 every PRB sent has retired, so its counts are checked exactly. ``tb_wr_allocs4`` builds the
 unit with ``ALLOCS`` = 4 and runs the first four allocations of each small slot.
 
+Slots with one data symbol per PRB and one allocation per layer follow slots whose
+reports are still being built, so that report reads of the sums RAM wait on record walks.
+The bench counts the cycles in which a report read waits and fails if there are none
+(with ``ALLOCS`` of 6 or more).
+
 The bound checker ``cm_wr_sva`` holds the AXI handshake rules, burst shape, 4 KB
 boundaries, beat counts against ``awlen``, write data behind its address, the
 ``dm_llr`` framing, one retire per PRB head, the abort acknowledge, issue-once of every
