@@ -498,7 +498,7 @@ address, written after its last LLR write has been issued.
      - PRB-symbols with data of this allocation on which the distance check fired on any
        layer
    * - 0x20 + 4i
-     - layer ``i`` (list order) mean SINR, UQ16.16 linear
+     - layer ``i`` (list order) mean SINR, UQ20.12 linear
    * - 0x30 + 4i
      - layer ``i`` mean gain mu, UQ0.16 in [15:0]
    * - 0x40 + 4i

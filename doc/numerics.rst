@@ -53,12 +53,15 @@ Formats at unit boundaries
      - ``cm_solve``
      - int16 I and Q, Q1.15, per layer and antenna; signed 8-bit row exponent
        ``wexp_k``; ``W[k][a] = m 2^wexp_k`` applied to whitened samples
-   * - mu, error variance v
+   * - mu
      - ``cm_solve``
-     - UQ0.16, v = mu^2 / SINR
+     - UQ0.16
+   * - Error variance v
+     - ``cm_solve``
+     - UQ0.24, v = mu^2 / SINR, saturated
    * - SINR
      - ``cm_solve``
-     - UQ16.16 linear, saturated
+     - UQ20.12 linear, saturated at 60.2 dB
    * - Unbias factor
      - ``cm_solve``
      - integer ``unb`` below 2^15 and shift ``uexp``, with ``unb 2^(uexp - 15)``

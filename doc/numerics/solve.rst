@@ -42,6 +42,15 @@ Formats
    * - W mantissa
      - int16 I and Q, Q1.15
      - per layer row exponent ``wexp_k``
+   * - ``mu_k``
+     - uint16, UQ0.16
+     - at most ``65535``
+   * - ``SINR_k``
+     - uint32, UQ20.12 linear
+     - saturates at ``2^20 - 2^-12`` (60.2 dB)
+   * - ``v_k``
+     - uint24, UQ0.24
+     - saturates at ``1 - 2^-24``
 
 Columns
 -------
@@ -131,12 +140,12 @@ The integer steps, for each layer ``k`` (``j`` runs over all layers unless state
 #. ``I_k = usat48(rhu(usat52(sum over j != k of rhu(omg_j tp_kj, 16)) kap_k, 16))``, F24.
 #. ``den_k = usat48(rhu(m24_k alpha_k, 24) + I_k)``, F24.
 #. ``num_k = rhu(rhu(m24_k^2, 24) lam_k, 16)``, F24, at most 41 bits.
-#. SINR, UQ16.16: zero when ``num_k = 0``; ``2^32 - 1`` when ``den_k = 0`` and
+#. SINR, UQ20.12: zero when ``num_k = 0``; ``2^32 - 1`` when ``den_k = 0`` and
    ``num_k > 0``; otherwise ``(y, e) = recip(den_k)`` with ``IN_W = 48`` and
-   ``SINR_k = usat32(rhu(num_k y, 1 + e))``.
-#. Error variance, UQ0.16: ``65535`` when ``lam_k = 0``; otherwise
+   ``SINR_k = usat32(rhu(num_k y, 5 + e))``.
+#. Error variance, UQ0.24: ``2^24 - 1`` when ``lam_k = 0``; otherwise
    ``(y, e) = recip(lam_k)`` with ``IN_W = 32`` and
-   ``v_k = min(rhu(den_k y, 9 + e), 65535)``.
+   ``v_k = min(rhu(den_k y, 1 + e), 2^24 - 1)``.
 #. Unbias: when ``mu_k = 0`` both fields are zero. Otherwise
    ``(y, e) = recip(mu_k)`` with ``IN_W = 16``, ``u = rhu(y, 2)``, and
    ``unb_k = u, uexp_k = 16 - e`` when ``u < 2^15``, or ``unb_k = 2^14,
@@ -152,7 +161,8 @@ scalars, so an erased set reports zeros.
 LLR multiplier
 --------------
 
-The target is ``llr_mult 2^-llr_shift ~ 4 SINR / norm 2^-11 = SINR / (512 norm)``.
+The target is ``llr_mult 2^-llr_shift ~ 4 SINR / norm 2^-11 = SINR / (512 norm)``,
+with ``SINR = S 2^-12`` the linear value of the UQ20.12 field ``S``.
 The modulation of layer ``k`` is ``CM_AR_MOD`` of allocation ``owner_k`` in the set's
 table bank (bank from the tag, owner from ``info``). The constant ``1/norm`` is
 ``cn 2^-(16 + sn)``:
@@ -185,11 +195,16 @@ With ``S = SINR_k``:
 
 #. ``S = 0`` gives ``llr_mult = 0`` and ``llr_shift = 31``.
 #. ``e = msb(S)``, ``sh = floor(S 2^(15 - e))`` (in ``[2^15, 2^16)``), ``P = sh cn``.
-#. When ``P >= 2^31``: ``m = rhu(P, 16)`` and ``z = 40 + sn - e``. Otherwise
-   ``m = rhu(P, 15)`` and ``z = 41 + sn - e``.
+#. When ``P >= 2^31``: ``m = rhu(P, 16)`` and ``z = 36 + sn - e``. Otherwise
+   ``m = rhu(P, 15)`` and ``z = 37 + sn - e``.
 #. When ``m = 2^16``: ``m = 2^15`` and ``z = z - 1``.
 #. When ``z > 31``: ``m = rhu(m, z - 31)`` and ``z = 31``.
-#. ``llr_mult = m``, ``llr_shift = z``. ``z`` is at least 9.
+#. ``llr_mult = m``, ``llr_shift = z``.
+
+``z`` is at least 6. With ``sn = 0`` the product stays below ``2^31`` and ``m`` below
+``2^16``, so ``z = 37 - e >= 6``, and with ``sn >= 3`` it is at least ``36 + 3 - 31 - 1
+= 7``. The demapper takes any shift from 0 to 31, so the full SINR range keeps its
+meaning there.
 
 Transform-precoded layers get the same fields.
 
@@ -205,8 +220,11 @@ saturate, never wrap.
 
 The accuracy of ``mu_k`` is set by ``M_kk``. ``Re M_kk`` is ``alpha_k 2^(16 + c_k)`` in
 LSBs up to a factor of two, so at 40 dB post-equalization SINR and ``c_k = 5`` it still
-holds about 200 LSBs, and ``alpha_k`` is within 0.5 % (0.02 dB). The reciprocal cells add
-``2^-16`` relative.
+holds about 200 LSBs, and ``alpha_k`` is within 0.5 % (0.02 dB). At 48 dB, which one
+layer reaches at 30 dB input SNR over 64 antennas, it holds about 32 LSBs, and the half-LSB
+rounding is 1.6 % (0.07 dB). Above that the resolution of ``M_kk``, not the SINR field,
+limits the reported SINR, which keeps rising up to its saturation at 60.2 dB. The
+reciprocal cells add ``2^-16`` relative.
 
 The double-precision model computes MMSE for the same whitened channel and compares
 ``SINR_k`` in dB. We require a difference below 0.3 dB for input SNR from -5 to 30 dB

@@ -196,7 +196,7 @@ struct cm_report {
     uint32_t erased_prbs;
     uint32_t write_errors;
     uint32_t distance_bursts;   /* PRB-symbols flagged by the distance check */
-    uint32_t sinr[4];           /* UQ16.16 linear, list order */
+    uint32_t sinr[4];           /* UQ20.12 linear, list order */
     uint32_t gain[4];           /* UQ0.16 in [15:0] */
     uint32_t saturated[4];
     uint32_t layer_zero[4];
