@@ -73,7 +73,6 @@ module cm_chol #(
   wire clear = ctl_clear;
 
   // ENTRY STORE
-  reg [63:0] ent_a[0:CH_ENTRIES*NL*NL-1];
   reg [CM_INFO_W-1:0] ent_info[0:CH_ENTRIES-1];
   reg [NL*CM_DEXP_W-1:0] ent_dexp[0:CH_ENTRIES-1];
   reg [31:0] ent_load0[0:CH_ENTRIES*NL-1];
@@ -107,11 +106,9 @@ module cm_chol #(
   wire rx_head = rx_fire && !rx_busy && (gram_a_kind == CM_KIND_HEAD);
   wire rx_row_fire = rx_fire && rx_busy;
   wire rx_last_row = rx_row_fire && (rx_row == NL_ROW - 1'b1);
-  wire [31:0] rx_row_n = {{(32 - ROW_W) {1'b0}}, rx_row};
 
   // RECEIVE
   integer k;
-  integer j;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,11 +146,6 @@ module cm_chol #(
       end
     end
     if (rx_row_fire) begin
-      for (j = 0; j < NL; j = j + 1) begin
-        if (j <= rx_row_n) begin
-          ent_a[(rx_ent*NL+rx_row_n)*NL+j] <= gram_a_data[64*j+:64];
-        end
-      end
       ent_trace[rx_ent] <= ent_trace[rx_ent] + {{(TRACE_W - 32) {rx_diag[31]}}, rx_diag};
     end
   end
@@ -165,7 +157,6 @@ module cm_chol #(
   reg [CH_IDX_W-1:0] iss_i;
   reg [CH_IDX_W-1:0] iss_j;
   reg cur_gen;
-  reg [63:0] shift_q[0:2*CH_PAIRS-1];
   reg [CH_P_W-1:0] iss_pair;
 
   wire [CH_ENT_W-1:0] start_ent = issue_ptr[CH_ENT_W-1:0];
@@ -187,46 +178,49 @@ module cm_chol #(
   );
   wire iss_last = (iss_cnt == LAST_PAIR);
 
-  // Element p of the column-major lower triangle, with the pass loading on the diagonal
-  function automatic [63:0] start_value;
-    input integer row;
-    input integer col;
-    reg signed [33:0] sum;
-    begin
-      if (ent_erase[start_ent]) begin
-        start_value = 64'd0;
-      end else if (row == col) begin
-        sum = $signed({{2{ent_a[(start_ent*NL+row)*NL+col][31]}}, ent_a[(start_ent*NL+row)*NL+col][
-                       31:0]}) + $signed({2'b00, ent_load[start_ent*NL+row]}) -
-            $signed({2'b00, ent_load0[start_ent*NL+row]});
-        if (sum > 34'sh07fffffff) start_value = {32'd0, 32'h7fffffff};
-        else if (sum < -34'sh080000000) start_value = {32'd0, 32'h80000000};
-        else start_value = {32'd0, sum[31:0]};
-      end else begin
-        start_value = ent_a[(start_ent*NL+row)*NL+col];
-      end
-    end
-  endfunction
+  // The store is read one pair ahead of the pair being issued, so that a pair leaves the
+  // issuer in the same cycle as it would from a preloaded shift register.
+  wire rd_fire = pipe_en && !rerun && (iss_start || (iss_busy && !iss_last));
+  wire [CH_ENT_W-1:0] rd_ent = iss_start ? start_ent : iss_ent;
+  wire [2*CH_IDX_W-1:0] rd_ij0 = iss_start ? {2 * CH_IDX_W{1'b0}} : next_ij;
+  wire [2*CH_IDX_W-1:0] rd_ij1 = next_element(rd_ij0[CH_IDX_W-1:0], rd_ij0[2*CH_IDX_W-1:CH_IDX_W]);
+  wire [CH_PAIR_CNT_W-1:0] rd_cnt = iss_start ? {CH_PAIR_CNT_W{1'b0}} : iss_cnt + 1'b1;
+  wire rd_ev1 = !((rd_cnt == LAST_PAIR) && ODD_ELEMS);
+  wire [31:0] rd_i0_n = {{(32 - CH_IDX_W) {1'b0}}, rd_ij0[CH_IDX_W-1:0]};
+  wire [31:0] rd_i1_n = {{(32 - CH_IDX_W) {1'b0}}, rd_ij1[CH_IDX_W-1:0]};
+  wire [31:0] rd_ent_n = {{(32 - CH_ENT_W) {1'b0}}, rd_ent};
+  wire signed [32:0] rd_delta0 = $signed(
+      {1'b0, ent_load[rd_ent_n*NL+rd_i0_n]}
+  ) - $signed(
+      {1'b0, ent_load0[rd_ent_n*NL+rd_i0_n]}
+  );
+  wire signed [32:0] rd_delta1 = $signed(
+      {1'b0, ent_load[rd_ent_n*NL+rd_i1_n]}
+  ) - $signed(
+      {1'b0, ent_load0[rd_ent_n*NL+rd_i1_n]}
+  );
+  wire [127:0] iss_data;
 
-  integer col;
-  integer row;
-
-  always @(posedge clk) begin
-    if (iss_start) begin
-      for (col = 0; col < NL; col = col + 1) begin
-        for (row = col; row < NL; row = row + 1) begin
-          shift_q[ch_col_start(NL, col)+row-col] <= start_value(row, col);
-        end
-      end
-      if (ODD_ELEMS) shift_q[2*CH_PAIRS-1] <= 64'd0;
-    end else if (pipe_en && iss_busy) begin
-      for (row = 0; row < 2 * CH_PAIRS - 2; row = row + 1) begin
-        shift_q[row] <= shift_q[row+2];
-      end
-      shift_q[2*CH_PAIRS-2] <= 64'd0;
-      shift_q[2*CH_PAIRS-1] <= 64'd0;
-    end
-  end
+  cm_chol_entry #(
+      .LAYERS(NL)
+  ) u_entry (
+      .clk      (clk),
+      .wr_en    (rx_row_fire),
+      .wr_ent   (rx_ent),
+      .wr_row   (rx_row[CH_IDX_W-1:0]),
+      .wr_data  (gram_a_data),
+      .rd_en    (rd_fire),
+      .rd_ent   (rd_ent),
+      .rd_i0    (rd_ij0[CH_IDX_W-1:0]),
+      .rd_j0    (rd_ij0[2*CH_IDX_W-1:CH_IDX_W]),
+      .rd_i1    (rd_ij1[CH_IDX_W-1:0]),
+      .rd_j1    (rd_ij1[2*CH_IDX_W-1:CH_IDX_W]),
+      .rd_ev1   (rd_ev1),
+      .rd_erase (ent_erase[rd_ent]),
+      .rd_delta0(rd_delta0),
+      .rd_delta1(rd_delta1),
+      .out_data (iss_data)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,7 +263,7 @@ module cm_chol #(
         iss_pair[CH_P_J0_LO+:CH_IDX_W] <= iss_j;
         iss_pair[CH_P_I1_LO+:CH_IDX_W] <= slot1_ij[CH_IDX_W-1:0];
         iss_pair[CH_P_J1_LO+:CH_IDX_W] <= slot1_ij[2*CH_IDX_W-1:CH_IDX_W];
-        iss_pair[CH_P_DATA_LO+:128] <= {shift_q[1], shift_q[0]};
+        iss_pair[CH_P_DATA_LO+:128] <= iss_data;
         iss_cnt <= iss_cnt + 1'b1;
         iss_i <= next_ij[CH_IDX_W-1:0];
         iss_j <= next_ij[2*CH_IDX_W-1:CH_IDX_W];
@@ -330,9 +324,7 @@ module cm_chol #(
   wire [CH_IDX_W-1:0] wr_i1 = wr_pair[CH_P_I1_LO+:CH_IDX_W];
   wire [CH_IDX_W-1:0] wr_j1 = wr_pair[CH_P_J1_LO+:CH_IDX_W];
   wire [31:0] wr_i0_n = {{(32 - CH_IDX_W) {1'b0}}, wr_i0};
-  wire [31:0] wr_j0_n = {{(32 - CH_IDX_W) {1'b0}}, wr_j0};
   wire [31:0] wr_i1_n = {{(32 - CH_IDX_W) {1'b0}}, wr_i1};
-  wire [31:0] wr_j1_n = {{(32 - CH_IDX_W) {1'b0}}, wr_j1};
   wire wr_ev0 = wr_valid && wr_pair[CH_P_EV0];
   wire wr_ev1 = wr_valid && wr_pair[CH_P_EV1];
   wire wr_last = wr_valid && wr_pair[CH_P_LAST];
@@ -436,16 +428,6 @@ module cm_chol #(
     end
   end
 
-  // FACTOR BUFFER
-  reg [63:0] lbuf[0:NL*NL-1];
-
-  always @(posedge clk) begin
-    if (pipe_en) begin
-      if (wr_ev0) lbuf[wr_i0_n*NL+wr_j0_n] <= wr_pair[CH_P_DATA_LO+:64];
-      if (wr_ev1) lbuf[wr_i1_n*NL+wr_j1_n] <= wr_pair[CH_P_DATA_LO+64+:64];
-    end
-  end
-
   // EMISSION
   reg emit_busy;
   reg [ROW_W-1:0] emit_idx;
@@ -494,16 +476,27 @@ module cm_chol #(
   assign pipe_stall = emit_busy && ((wr_ev0 && (wr_row0 + 1'b1 >= emit_idx)) ||
                                     (wr_ev1 && (wr_row1 + 1'b1 >= emit_idx)) || wr_last);
 
-  wire [ROW_W-1:0] out_row = emit_idx - 1'b1;
-  wire [31:0] out_row_n = {{(32 - ROW_W) {1'b0}}, out_row};
-  reg [NL*64-1:0] row_data;
+  // FACTOR BUFFER
+  // The row shown on the output is read when the item before it is taken, so the
+  // buffer's read register holds it for as long as the output waits.
+  wire [NL*64-1:0] row_data;
 
-  always @(*) begin
-    row_data = {NL * 64{1'b0}};
-    for (j = 0; j < NL; j = j + 1) begin
-      if ((j <= out_row_n) && !out_erase) row_data[64*j+:64] = lbuf[out_row_n*NL+j];
-    end
-  end
+  cm_chol_factor #(
+      .LAYERS(NL)
+  ) u_factor (
+      .clk     (clk),
+      .wr_en0  (pipe_en && wr_ev0),
+      .wr_i0   (wr_i0),
+      .wr_j0   (wr_j0),
+      .wr_data0(wr_pair[CH_P_DATA_LO+:64]),
+      .wr_en1  (pipe_en && wr_ev1),
+      .wr_i1   (wr_i1),
+      .wr_j1   (wr_j1),
+      .wr_data1(wr_pair[CH_P_DATA_LO+64+:64]),
+      .rd_en   (out_fire && (emit_idx != NL_ROW)),
+      .rd_row  (emit_idx[CH_IDX_W-1:0]),
+      .out_row (row_data)
+  );
 
   assign chol_l_valid = emit_busy;
   assign chol_l_kind  = (emit_idx == {ROW_W{1'b0}}) ? CM_KIND_HEAD : CM_KIND_DATA;
@@ -511,6 +504,6 @@ module cm_chol #(
   assign chol_l_dexp  = out_dexp;
   assign chol_l_load  = out_load;
   assign chol_l_drop  = out_drop;
-  assign chol_l_data  = (emit_idx == {ROW_W{1'b0}}) ? {NL * 64{1'b0}} : row_data;
+  assign chol_l_data  = ((emit_idx == {ROW_W{1'b0}}) || out_erase) ? {NL * 64{1'b0}} : row_data;
 
 endmodule
