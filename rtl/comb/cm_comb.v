@@ -65,7 +65,8 @@ module cm_comb #(
   localparam integer ACC_IDX = LEVELS + 3;  // token index where an RE sum is final
   localparam integer END_IDX = ACC_IDX + 3;  // token index of the output push
   localparam integer X_W = 2 + CM_HDR_W + CM_SYM_W + LAYERS + 32 * LAYERS + LAYERS * CM_SC_W + 8;
-  localparam integer T_W = 2 + CM_HDR_W + CM_SYM_W + LAYERS + 32 * LAYERS + 2 * LAYERS * CM_MU_W + 8;
+  localparam integer T_W = 2 + CM_HDR_W + CM_SYM_W + LAYERS + 32 * LAYERS + LAYERS * CM_MU_W +
+      LAYERS * CM_VAR_W + 8;
   localparam integer BEAT_CNT_W = 6;
   localparam integer LAST_BEAT_INT = CM_BEATS_PER_PRB_SYMBOL - 1;
   localparam [BEAT_CNT_W-1:0] LAST_BEAT = LAST_BEAT_INT[BEAT_CNT_W-1:0];
@@ -110,7 +111,7 @@ module cm_comb #(
   output wire [LAYERS-1:0] comb_t_lvalid;
   output wire [LAYERS*32-1:0] comb_t_data;
   output wire [LAYERS*CM_MU_W-1:0] comb_t_mu;
-  output wire [LAYERS*CM_MU_W-1:0] comb_t_var;
+  output wire [LAYERS*CM_VAR_W-1:0] comb_t_var;
   output wire [7:0] comb_t_flags;
 
   integer k;
@@ -591,7 +592,7 @@ module cm_comb #(
   reg [LAYERS*32-1:0] data_x;
   reg [LAYERS*32-1:0] data_t;
   reg [LAYERS*CM_MU_W-1:0] side_mu;
-  reg [LAYERS*CM_MU_W-1:0] side_var;
+  reg [LAYERS*CM_VAR_W-1:0] side_var;
   reg [7:0] side_flags;
 
   always @(*) begin
@@ -599,7 +600,7 @@ module cm_comb #(
       data_x[32*k+:32] = (end_lvalid_x[k] && !end_erased) ? x[32*k+:32] : 32'd0;
       data_t[32*k+:32] = (end_lvalid_t[k] && !end_erased) ? x[32*k+:32] : 32'd0;
       side_mu[CM_MU_W*k+:CM_MU_W]  = end_erased ? {CM_MU_W{1'b0}} : out_scal[CM_SC_W*k+CM_SC_MU+:CM_MU_W];
-      side_var[CM_MU_W*k+:CM_MU_W] = end_erased ? {CM_MU_W{1'b0}} : out_scal[CM_SC_W*k+CM_SC_VAR+:CM_MU_W];
+      side_var[CM_VAR_W*k+:CM_VAR_W] = end_erased ? {CM_VAR_W{1'b0}} : out_scal[CM_SC_W*k+CM_SC_VAR+:CM_VAR_W];
     end
     side_flags = 8'd0;
     side_flags[CM_FL_POWER_BURST] = burst_q[end_par];
@@ -631,7 +632,7 @@ module cm_comb #(
       end_head ? {LAYERS{1'b0}} : end_lvalid_t,
       end_re ? data_t : {(32 * LAYERS) {1'b0}},
       end_side ? side_mu : {(LAYERS * CM_MU_W) {1'b0}},
-      end_side ? side_var : {(LAYERS * CM_MU_W) {1'b0}},
+      end_side ? side_var : {(LAYERS * CM_VAR_W) {1'b0}},
       end_side ? side_flags : 8'd0
     };
   end

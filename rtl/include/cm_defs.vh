@@ -70,7 +70,7 @@ localparam integer CM_W_W = 16;  // W mantissa per component, Q1.15
 localparam integer CM_A_W = 32;  // Gram and Cholesky entries per component
 localparam integer CM_X_W = 16;  // equalized symbols per component, Q4.11
 localparam integer CM_X_FRAC = 11;
-localparam integer CM_MU_W = 16;  // gain and error variance, Q0.16
+localparam integer CM_MU_W = 16;  // gain, UQ0.16
 localparam integer CM_SINR_W = 32;  // linear SINR, UQ20.12
 localparam integer CM_SINR_FRAC = 12;
 localparam integer CM_VAR_W = 24;  // error variance v = mu^2 / SINR, UQ0.24
@@ -85,7 +85,7 @@ localparam integer CM_POW_W = 32;  // power sums, Q24.8 noise units
 localparam integer CM_SC_WEXP = 0;
 localparam integer CM_SC_MU = CM_SC_WEXP + CM_DEXP_W;
 localparam integer CM_SC_VAR = CM_SC_MU + CM_MU_W;
-localparam integer CM_SC_SINR = CM_SC_VAR + CM_MU_W;
+localparam integer CM_SC_SINR = CM_SC_VAR + CM_VAR_W;
 localparam integer CM_SC_UNB = CM_SC_SINR + CM_SINR_W;
 localparam integer CM_SC_UEXP = CM_SC_UNB + CM_UNB_W;
 localparam integer CM_SC_LLRM = CM_SC_UEXP + CM_UEXP_W;

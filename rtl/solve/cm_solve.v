@@ -629,7 +629,7 @@ module cm_solve #(
   wire scal_valid;
   wire [SV_IDX_W-1:0] scal_out_layer;
   wire [15:0] scal_mu;
-  wire [15:0] scal_var;
+  wire [CM_VAR_W-1:0] scal_var;
   wire [31:0] scal_sinr;
   wire [15:0] scal_unb;
   wire [5:0] scal_uexp;

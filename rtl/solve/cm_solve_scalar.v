@@ -18,7 +18,7 @@ module cm_solve_scalar #(
     output wire                        out_valid,
     output wire [           IDX_W-1:0] out_layer,
     output wire [                15:0] out_mu,
-    output wire [                15:0] out_var,
+    output wire [                23:0] out_var,
     output wire [                31:0] out_sinr,
     output wire [                15:0] out_unb,
     output wire [                 5:0] out_uexp,
@@ -515,10 +515,10 @@ module cm_solve_scalar #(
   end
 
   // Q26 SINR AND VARIANCE
-  wire [60:0] sinr_wide = (({1'b0, q25_sprod} >> den_e_q[25]) + 61'd1) >> 1;
-  wire [66:0] var_wide = (({1'b0, q25_vprod} >> (lambda_e_q[25] + 6'd8)) + 67'd1) >> 1;
+  wire [60:0] sinr_wide = (({1'b0, q25_sprod} >> (den_e_q[25] + 6'd4)) + 61'd1) >> 1;
+  wire [66:0] var_wide = (({1'b0, q25_vprod} >> lambda_e_q[25]) + 67'd1) >> 1;
   reg [31:0] sinr_q[26:30];
-  reg [15:0] var_q[26:30];
+  reg [23:0] var_q[26:30];
 
   always @(posedge clk) begin
     if (en) begin
@@ -526,8 +526,8 @@ module cm_solve_scalar #(
       else if (den_zero_q[25]) sinr_q[26] <= 32'hffffffff;
       else if (sinr_wide > 61'hffffffff) sinr_q[26] <= 32'hffffffff;
       else sinr_q[26] <= sinr_wide[31:0];
-      if (lambda_zero_q[25] || (var_wide > 67'hffff)) var_q[26] <= 16'hffff;
-      else var_q[26] <= var_wide[15:0];
+      if (lambda_zero_q[25] || (var_wide > 67'hffffff)) var_q[26] <= 24'hffffff;
+      else var_q[26] <= var_wide[23:0];
       for (p = 27; p <= 30; p = p + 1) begin
         sinr_q[p] <= sinr_q[p-1];
         var_q[p]  <= var_q[p-1];
@@ -604,7 +604,7 @@ module cm_solve_scalar #(
   wire [32:0] m_lo = ({1'b0, q28_prod} + 33'd16384) >> 15;
   // verilator lint_on UNUSEDSIGNAL
   wire [16:0] m_pick = q28_prod[31] ? m_hi[16:0] : m_lo[16:0];
-  wire [ 6:0] z_pick = (q28_prod[31] ? 7'd40 : 7'd41) + {4'd0, q28_sn} - {1'b0, q28_e};
+  wire [ 6:0] z_pick = (q28_prod[31] ? 7'd36 : 7'd37) + {4'd0, q28_sn} - {1'b0, q28_e};
 
   always @(posedge clk) begin
     if (en) begin
