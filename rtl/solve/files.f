@@ -1,3 +1,6 @@
 cm_solve_stage.v
+cm_solve_scalar_gain.v
+cm_solve_scalar_ratio.v
+cm_solve_scalar_llr.v
 cm_solve_scalar.v
 cm_solve.v
