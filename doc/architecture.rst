@@ -419,7 +419,29 @@ RAMs
    * - LLR staging
      - 2 x 12 x ``NL`` x 8 bytes
      - demap write, chunk read
+   * - Cholesky entry store
+     - 4 matrices x ``NL (NL + 1) / 2`` x 64 bits, in ``2 NL`` banks
+     - row write, pair read
+   * - Cholesky factor buffer
+     - ``NL (NL + 1) / 2`` x 64 bits, in ``2 NL`` banks
+     - pair write, row read
 
 Every RAM sits behind ``cm_ram_1p`` or ``cm_ram_2p``. The platform's macros are single
 port without write masks, so arrays that need a read and a write in one cycle are banked
 or mapped to the two-port register file.
+
+``cm_chol`` writes its held matrices a row at a time and reads them two elements at a
+time in column-major order, and it does the opposite with the factor. We therefore bank
+both arrays by column and by row parity. Each lower-triangle element ``(i, j)`` lives in
+bank ``(j, i mod 2)``, at word ``i/2 - j/2`` (integer halves) of its matrix. A row
+touches each column bank once, and the two elements of a pair are either adjacent rows of
+one column or sit in two columns, so every bank sees at most one write and one read per
+cycle. Each bank is a ``cm_ram_2p`` of 64-bit words, at most 2,048 bits in the entry store
+and 512 bits in the factor buffer at 16 layers, so the wrapper builds every bank from flops
+with a registered read, and no array of the unit reaches the 4,096-bit memory limit. At 16
+layers the store holds 36,864 bits and the buffer 9,216.
+
+The store is read one pair ahead of the issue, and the pass loading is added to the
+diagonal on the registered read data, so pairs enter the first pivot stage in the same
+cycle as before. The factor buffer reads the next row when the output takes the current
+item, so its read register holds the row shown on ``chol_l`` while the output waits.

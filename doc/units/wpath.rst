@@ -26,13 +26,14 @@ reaches its interval with a pass latency of about two intervals.
   by the difference. Every stage is then a fixed delay of 8 to 10 cycles, which keeps the
   control to a valid bit per pair.
 * After the last stage a collector takes the reciprocal square root of each diagonal
-  element with ``cm_rsqrt``, scales its column, and writes the factor into a buffer of
-  ``NL x NL`` entries. The collector compares each pivot with its floor on the way.
+  element with ``cm_rsqrt``, scales its column, and writes the factor into the factor
+  buffer. The collector compares each pivot with its floor on the way.
 
 Matrices are held in four entries from arrival until their factor has been sent. An
-issuer copies the oldest unissued entry, with the pass loading added to its diagonal,
-into a shift register and sends it as pairs on consecutive cycles. One pass occupies the
-issuer for 69 cycles.
+issuer reads the oldest unissued entry as pairs on consecutive cycles, one pair ahead,
+and adds the pass loading to each diagonal element as it leaves the store. One pass
+occupies the issuer for 69 cycles. The entry store and the factor buffer are banked by
+column and row parity (see the RAM section of the architecture).
 
 .. list-table:: Cholesky timing at 16 layers (bring-up bench)
    :header-rows: 1
@@ -58,8 +59,8 @@ avoid overwriting a row that has not been sent, the issuer, the stages and the c
 hold when the collector is about to write a row at or after the next unsent one. The next
 pass writes column 0, which touches every row, in its first pairs, so the hold costs about
 9 cycles per set at 16 layers. That is the difference between the 69 cycles of a pass and
-the 78 of the measured interval; a second factor buffer would remove it at the cost of
-8,704 flops.
+the 78 of the measured interval. A second factor buffer would remove it at the cost of
+9,216 flops.
 
 Enables
 ~~~~~~~
