@@ -106,7 +106,8 @@ module cm_chol_entry #(
         localparam integer DEPTH = CH_ENTRIES * ROWS;
         localparam integer ADDR_W = $clog2(DEPTH);
         localparam [CH_IDX_W-1:0] COL = gj;
-        localparam [CH_IDX_W-1:0] COL_HALF = gj / 2;
+        localparam [31:0] COL_HALF32 = gj / 2;
+        localparam [CH_IDX_W-1:0] COL_HALF = COL_HALF32[CH_IDX_W-1:0];
         localparam [31:0] ROWS32 = ROWS;
 
         wire wr_hit = wr_en && on_or_below(wr_row, gj) && (wr_row[0] == gp);

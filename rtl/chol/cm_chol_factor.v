@@ -72,7 +72,8 @@ module cm_chol_factor #(
         localparam integer DEPTH = (bank_rows(gj) > 1) ? bank_rows(gj) : 2;
         localparam integer ADDR_W = $clog2(DEPTH);
         localparam [CH_IDX_W-1:0] COL = gj;
-        localparam [CH_IDX_W-1:0] COL_HALF = gj / 2;
+        localparam [31:0] COL_HALF32 = gj / 2;
+        localparam [CH_IDX_W-1:0] COL_HALF = COL_HALF32[CH_IDX_W-1:0];
 
         wire wr_hit0 = wr_en0 && (wr_j0 == COL) && (wr_i0[0] == gp);
         wire wr_hit1 = wr_en1 && (wr_j1 == COL) && (wr_i1[0] == gp);
