@@ -160,7 +160,7 @@ bind cm_solve cm_solve_sva #(
     .sol_rpt_mu        (sol_rpt_mu),
     .sol_rpt_drop      (sol_rpt_drop),
     .recip_valid       (u_scalar.valid_q[17]),
-    .recip_den         (u_scalar.q17_den_x),
-    .recip_lambda      (u_scalar.q17_lambda_x),
-    .recip_mu          (u_scalar.q17_mu_x)
+    .recip_den         (u_scalar.u_ratio.q17_den_x),
+    .recip_lambda      (u_scalar.u_ratio.q17_lambda_x),
+    .recip_mu          (u_scalar.u_ratio.q17_mu_x)
 );
