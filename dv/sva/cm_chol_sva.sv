@@ -118,6 +118,25 @@ module cm_chol_stage_sva (
 
 endmodule
 
+// The two elements of a pair always fall in different banks of the entry store and the
+// factor buffer, which is what lets each bank be a one-read, one-write RAM.
+module cm_chol_bank_sva #(
+    parameter integer IDX_W = 4
+) (
+    input wire clk,
+    input wire en0,
+    input wire en1,
+    input wire [IDX_W-1:0] i0,
+    input wire [IDX_W-1:0] j0,
+    input wire [IDX_W-1:0] i1,
+    input wire [IDX_W-1:0] j1
+);
+
+  a_pair_banks_differ :
+  assert property (@(posedge clk) en0 && en1 |-> {j0, i0[0]} != {j1, i1[0]});
+
+endmodule
+
 bind cm_chol cm_chol_sva #(
     .LAYERS(LAYERS)
 ) u_chol_sva (
@@ -144,4 +163,28 @@ bind cm_chol_stage cm_chol_stage_sva u_stage_sva (
     .en     (en),
     .pivot  (pivot0 || pivot1),
     .recip_x(recip_x_q)
+);
+
+bind cm_chol_entry cm_chol_bank_sva #(
+    .IDX_W(CH_IDX_W)
+) u_entry_sva (
+    .clk(clk),
+    .en0(rd_en),
+    .en1(rd_en && rd_ev1),
+    .i0 (rd_i0),
+    .j0 (rd_j0),
+    .i1 (rd_i1),
+    .j1 (rd_j1)
+);
+
+bind cm_chol_factor cm_chol_bank_sva #(
+    .IDX_W(CH_IDX_W)
+) u_factor_sva (
+    .clk(clk),
+    .en0(wr_en0),
+    .en1(wr_en1),
+    .i0 (wr_i0),
+    .j0 (wr_j0),
+    .i1 (wr_i1),
+    .j1 (wr_j1)
 );
