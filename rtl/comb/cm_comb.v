@@ -65,8 +65,7 @@ module cm_comb #(
   localparam integer ACC_IDX = LEVELS + 3;  // token index where an RE sum is final
   localparam integer END_IDX = ACC_IDX + 3;  // token index of the output push
   localparam integer X_W = 2 + CM_HDR_W + CM_SYM_W + LAYERS + 32 * LAYERS + LAYERS * CM_SC_W + 8;
-  localparam integer T_W = 2 + CM_HDR_W + CM_SYM_W + LAYERS + 32 * LAYERS + LAYERS * CM_MU_W +
-      LAYERS * CM_VAR_W + 8;
+  localparam integer T_W = 2 + CM_HDR_W + CM_SYM_W + LAYERS + 32 * LAYERS + LAYERS * (CM_MU_W + CM_VAR_W) + 8;
   localparam integer BEAT_CNT_W = 6;
   localparam integer LAST_BEAT_INT = CM_BEATS_PER_PRB_SYMBOL - 1;
   localparam [BEAT_CNT_W-1:0] LAST_BEAT = LAST_BEAT_INT[BEAT_CNT_W-1:0];
