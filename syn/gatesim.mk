@@ -54,8 +54,8 @@ gatesim:
 	exit $$status
 
 # SYNTHESIS
-# The arrays of cm_chol and cm_solve that sit outside the RAM wrappers need the memory
-# limit raised, as at full size.
+# The arrays of cm_solve that sit outside the RAM wrappers need the memory limit raised,
+# as at full size.
 gatesim-synth: SYN_PARAMS = $(GATE_PARAMS)
 gatesim-synth: SYN_THREADS = $(GATE_THREADS)
 gatesim-synth: SYN_MEMORY_MAX_BITS = 100000000
