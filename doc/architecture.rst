@@ -442,6 +442,6 @@ with a registered read, and no array of the unit reaches the 4,096-bit memory li
 layers the store holds 36,864 bits and the buffer 9,216.
 
 The store is read one pair ahead of the issue, and the pass loading is added to the
-diagonal on the registered read data, so pairs enter the first pivot stage in the same
-cycle as before. The factor buffer reads the next row when the output takes the current
-item, so its read register holds the row shown on ``chol_l`` while the output waits.
+diagonal on the registered read data, so the read adds no cycle to a pass. The factor
+buffer reads the next row when the output takes the current item, so its read register
+holds the row shown on ``chol_l`` while the output waits.
