@@ -5,7 +5,7 @@ localparam integer SV_SLOTS = 4;  // factors held from reception to commit
 localparam integer SV_SLOT_W = 2;
 localparam integer SV_IDX_W = (LAYERS > 1) ? $clog2(LAYERS) : 1;
 localparam integer SV_COL_W = 8;  // column number inside a set
-localparam integer SV_STAGE_DEPTH = 5;  // registers of one substitution stage
+localparam integer SV_STAGE_DEPTH = 6;  // registers of one substitution stage
 localparam integer SV_SCALAR_DEPTH = 30;  // registers of the per-layer scalar pipeline
 
 // COLUMN TAG

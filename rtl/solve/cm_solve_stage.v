@@ -26,18 +26,20 @@ module cm_solve_stage #(
   `include "cm_solve.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam signed [31:0] MAX32 = 32'sh7fffffff;
-  localparam signed [31:0] MIN32 = 32'sh80000000;
+  localparam [31:0] MAX32 = 32'h7fffffff;
+  localparam [31:0] MIN32 = 32'h80000000;
+  localparam integer DIFF_W = 44;  // entry minus the rounded 43-bit product
 
+  // The difference below fits 44 bits, so bits 43 to 31 decide the saturation.
   function automatic [31:0] sat32;
-    input signed [63:0] value;
+    input [DIFF_W-1:0] value;
     begin
-      if (value > $signed({{32{1'b0}}, MAX32})) sat32 = MAX32;
-      else if (value < $signed({{32{1'b1}}, MIN32})) sat32 = MIN32;
-      else sat32 = value[31:0];
+      if (value[DIFF_W-1:31] == {(DIFF_W - 31) {1'b0}}) sat32 = value[31:0];
+      else if (value[DIFF_W-1:31] == {(DIFF_W - 31) {1'b1}}) sat32 = value[31:0];
+      else if (value[DIFF_W-1]) sat32 = MIN32;
+      else sat32 = MAX32;
     end
   endfunction
-
 
   // Entries updated by this step: below K going forward, above K going back
   function automatic updated;
@@ -110,10 +112,12 @@ module cm_solve_stage #(
   wire [SV_SLOT_W-1:0] c1_slot = c1_tag[SV_T_SLOT_LO+:SV_SLOT_W];
   wire [SLOTS*LAYERS*64-1:0] l_all = in_l;
   // verilator lint_on UNUSEDSIGNAL
-  reg [LAYERS*64-1:0] c5_vec;
-  wire [LAYERS*64-1:0] c4_new;
+  reg [TAG_W-1:0] c5_tag;
+  wire [LAYERS*64-1:0] c6_new;
 
   // UPDATE THE OTHER ENTRIES
+  // The subtraction and the saturation take a cycle each, because together they miss the
+  // clock at the slow corner. Entries that are not updated wait one cycle beside them.
   genvar gi;
   generate
     for (gi = 0; gi < LAYERS; gi = gi + 1) begin : g_entry
@@ -158,24 +162,37 @@ module cm_solve_stage #(
             .p  (c4_p_q)
         );
 
+        // The rounded product keeps bits 64 to 22, and bits above 42 repeat its sign.
         // verilator lint_off UNUSEDSIGNAL
-        wire signed [64:0] round_i = $signed(c4_p_i) >>> 22;
-        wire signed [64:0] round_q = $signed(c4_p_q) >>> 22;
+        wire [64:0] round_i = $signed(c4_p_i) >>> 22;
+        wire [64:0] round_q = $signed(c4_p_q) >>> 22;
         // verilator lint_on UNUSEDSIGNAL
-        wire signed [63:0] diff_i = $signed(
-            {{32{c4_vec[64*gi+31]}}, c4_vec[64*gi+:32]}
-        ) - round_i[63:0];
-        wire signed [63:0] diff_q = $signed(
-            {{32{c4_vec[64*gi+63]}}, c4_vec[64*gi+32+:32]}
-        ) - round_q[63:0];
-        assign c4_new[64*gi+:64] = {sat32(diff_q), sat32(diff_i)};
-      end else if (gi == K) begin : g_pivot
-        assign c4_new[64*gi+:64] = c4_y;
-      end else begin : g_keep
-        assign c4_new[64*gi+:64] = c4_vec[64*gi+:64];
+        reg [DIFF_W-1:0] c5_diff_i;
+        reg [DIFF_W-1:0] c5_diff_q;
+
+        always @(posedge clk) begin
+          if (en) begin
+            c5_diff_i <= {{(DIFF_W - 32) {c4_vec[64*gi+31]}}, c4_vec[64*gi+:32]} -
+                round_i[DIFF_W-1:0];
+            c5_diff_q <= {{(DIFF_W - 32) {c4_vec[64*gi+63]}}, c4_vec[64*gi+32+:32]} -
+                round_q[DIFF_W-1:0];
+          end
+        end
+
+        assign c6_new[64*gi+:64] = {sat32(c5_diff_q), sat32(c5_diff_i)};
+      end else begin : g_pass
+        reg [63:0] c5_entry;
+
+        always @(posedge clk) begin
+          if (en) c5_entry <= (gi == K) ? c4_y : c4_vec[64*gi+:64];
+        end
+
+        assign c6_new[64*gi+:64] = c5_entry;
       end
     end
   endgenerate
+
+  reg [LAYERS*64-1:0] c6_vec;
 
   always @(posedge clk) begin
     if (en) begin
@@ -185,12 +202,12 @@ module cm_solve_stage #(
       c3_vec <= c2_vec;
       c4_y   <= c3_y;
       c4_vec <= c3_vec;
-      c5_vec <= c4_new;
+      c6_vec <= c6_new;
     end
   end
 
   // TAGS
-  reg [TAG_W-1:0] c5_tag;
+  reg [TAG_W-1:0] c6_tag;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,23 +216,26 @@ module cm_solve_stage #(
       c3_tag <= {TAG_W{1'b0}};
       c4_tag <= {TAG_W{1'b0}};
       c5_tag <= {TAG_W{1'b0}};
+      c6_tag <= {TAG_W{1'b0}};
     end else if (clear) begin
       c1_tag <= {TAG_W{1'b0}};
       c2_tag <= {TAG_W{1'b0}};
       c3_tag <= {TAG_W{1'b0}};
       c4_tag <= {TAG_W{1'b0}};
       c5_tag <= {TAG_W{1'b0}};
+      c6_tag <= {TAG_W{1'b0}};
     end else if (en) begin
       c1_tag <= in_tag;
       c2_tag <= c1_tag;
       c3_tag <= c2_tag;
       c4_tag <= c3_tag;
       c5_tag <= c4_tag;
+      c6_tag <= c5_tag;
     end
   end
 
-  assign out_tag = c5_tag;
-  assign out_next_slot = c4_tag[SV_T_SLOT_LO+:SV_SLOT_W];
-  assign out_vec = c5_vec;
+  assign out_tag = c6_tag;
+  assign out_next_slot = c5_tag[SV_T_SLOT_LO+:SV_SLOT_W];
+  assign out_vec = c6_vec;
 
 endmodule
