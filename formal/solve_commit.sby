@@ -14,8 +14,8 @@ prove: smtbmc yices
 columns: abc bmc3
 
 [script]
-prove: read_slang -I . cm_fifo.v cm_recip.v cm_chol_mul.v cm_chol_dot.v cm_solve_stage.v cm_solve_scalar.v cm_solve.v cm_formal_solve.sv --top cm_formal_solve
-columns: read_slang -I . -D COLUMN_CHECK cm_fifo.v cm_recip.v cm_chol_mul.v cm_chol_dot.v cm_solve_stage.v cm_solve_scalar.v cm_solve.v cm_formal_solve.sv --top cm_formal_solve
+prove: read_slang -I . cm_fifo.v cm_recip.v cm_chol_mul.v cm_chol_dot.v cm_solve_stage.v cm_solve_scalar.v cm_solve_store.v cm_solve_source.v cm_solve_inverse.v cm_solve.v cm_formal_solve.sv --top cm_formal_solve
+columns: read_slang -I . -D COLUMN_CHECK cm_fifo.v cm_recip.v cm_chol_mul.v cm_chol_dot.v cm_solve_stage.v cm_solve_scalar.v cm_solve_store.v cm_solve_source.v cm_solve_inverse.v cm_solve.v cm_formal_solve.sv --top cm_formal_solve
 prep -top cm_formal_solve
 cutpoint cm_solve_scalar cm_chol_mul cm_chol_dot cm_recip
 flatten
@@ -33,5 +33,8 @@ opt_clean
 ../rtl/chol/cm_chol_dot.v
 ../rtl/solve/cm_solve_stage.v
 ../rtl/solve/cm_solve_scalar.v
+../rtl/solve/cm_solve_store.v
+../rtl/solve/cm_solve_source.v
+../rtl/solve/cm_solve_inverse.v
 ../rtl/solve/cm_solve.v
 cm_formal_solve.sv

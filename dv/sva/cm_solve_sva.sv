@@ -1,4 +1,4 @@
-// Bound checks of cm_solve: W commit protocol, write order, freeze, report handshake, cell ranges.
+// Bound checks of cm_solve: W commit protocol, write order, freeze, report handshake, inverse rows, cell ranges.
 /* verilator lint_off SYNCASYNCNET */
 module cm_solve_sva #(
     parameter integer LAYERS = 16,
@@ -25,6 +25,8 @@ module cm_solve_sva #(
     input wire [LAYERS*32-1:0] sol_rpt_sinr,
     input wire [LAYERS*16-1:0] sol_rpt_mu,
     input wire [LAYERS-1:0] sol_rpt_drop,
+    input wire inverse_we,
+    input wire inverse_read,
     input wire recip_valid,
     input wire [47:0] recip_den,
     input wire [31:0] recip_lambda,
@@ -124,6 +126,12 @@ module cm_solve_sva #(
       sol_rpt_drop
   ));
 
+  // INVERSE ROWS
+  // The scalar pipeline reads M a row per cycle after the last unit column, and the next
+  // set's unit columns come after its antenna columns, so a write never meets a read.
+  a_inverse_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !(inverse_we && inverse_read));
+
   // CELL INPUT RANGES
   a_recip_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -159,6 +167,8 @@ bind cm_solve cm_solve_sva #(
     .sol_rpt_sinr      (sol_rpt_sinr),
     .sol_rpt_mu        (sol_rpt_mu),
     .sol_rpt_drop      (sol_rpt_drop),
+    .inverse_we        (u_inverse.unit_we),
+    .inverse_read      (scal_run),
     .recip_valid       (u_scalar.valid_q[17]),
     .recip_den         (u_scalar.q17_den_x),
     .recip_lambda      (u_scalar.q17_lambda_x),

@@ -1,6 +1,6 @@
 // Forward and back substitution from the Cholesky factor to W, the inverse and the per-layer scalars.
 module cm_solve #(
-    parameter integer LAYERS = 16,
+    parameter integer LAYERS   = 16,
     parameter integer ANTENNAS = 64
 ) (
     clk,
@@ -89,317 +89,136 @@ module cm_solve #(
   output wire [NL-1:0] sol_rpt_drop;
 
   localparam integer S = SV_SLOTS;
-  localparam integer PTR_W = SV_SLOT_W + 1;
-  localparam integer ROW_W = $clog2(NL + 1);
   localparam integer RPT_W = CM_INFO_W + NL * (CM_SINR_W + CM_MU_W + 1);
   localparam [31:0] NL32 = NL;
-  localparam [31:0] GAP32 = SV_GAP;
-  localparam [31:0] NA32 = NA;
-  localparam [SV_COL_W-1:0] FIRST_ANT = NL32[SV_COL_W-1:0] + GAP32[SV_COL_W-1:0];
-  localparam [SV_COL_W-1:0] LAST_COL = FIRST_ANT + NA32[SV_COL_W-1:0] - 1'b1;
   localparam [SV_COL_W-1:0] LAST_UNIT = NL32[SV_COL_W-1:0] - 1'b1;
-  localparam [ROW_W-1:0] LAST_ROW = NL32[ROW_W-1:0] - 1'b1;
-  localparam [31:0] S32 = S;
-  localparam [PTR_W-1:0] SLOT_COUNT = S32[PTR_W-1:0];
+  localparam [SV_IDX_W-1:0] LAST_LAYER = NL32[SV_IDX_W-1:0] - 1'b1;
+
+  // Scalar field widths, from the field offsets of the shared constants
+  localparam integer SC_MU_W = CM_SC_VAR - CM_SC_MU;
+  localparam integer SC_VAR_W = CM_SC_SINR - CM_SC_VAR;
+  localparam integer SC_SINR_W = CM_SC_UNB - CM_SC_SINR;
+  localparam integer SC_UNB_W = CM_SC_UEXP - CM_SC_UNB;
+  localparam integer SC_UEXP_W = CM_SC_LLRM - CM_SC_UEXP;
+  localparam integer SC_LLRM_W = CM_SC_LLRS - CM_SC_LLRM;
+  localparam integer SC_LLRS_W = CM_SC_DROP - CM_SC_LLRS;
 
   // ENABLE
   wire adv;
   wire clear = ctl_clear;
+  wire commit;
 
-  // SLOT STORE
-  reg [63:0] lmat[0:S*NL*NL-1];
-  reg [31:0] rinv[0:S*NL-1];
-  reg [CM_INFO_W-1:0] slot_info[0:S-1];
-  reg [NL*CM_DEXP_W-1:0] slot_dexp[0:S-1];
-  reg [NL-1:0] slot_drop[0:S-1];
-  reg [S-1:0] slot_erase;
-  reg [NL*4-1:0] slot_shift[0:S-1];
-  reg [NL*27-1:0] slot_kappa[0:S-1];
-  reg [NL*32-1:0] slot_lambda[0:S-1];
-  reg [NL*32-1:0] slot_omega[0:S-1];
-  reg [NL*3-1:0] slot_mod[0:S-1];
+  // FACTOR STORE
+  wire [SV_PTR_W-1:0] fill_ptr;
+  wire [S*CM_INFO_W-1:0] slot_info;
+  wire [S*NL*CM_DEXP_W-1:0] slot_dexp;
+  wire [S*NL-1:0] slot_drop;
+  wire [S-1:0] slot_erase;
+  wire [S*NL*SV_SHIFT_W-1:0] slot_shift;
+  wire [S*NL*SV_KAPPA_W-1:0] slot_kappa;
+  wire [S*NL*SV_LAMBDA_W-1:0] slot_lambda;
+  wire [S*NL*SV_LAMBDA_W-1:0] slot_omega;
+  wire [S*NL*SV_MOD_W-1:0] slot_mod;
+  wire [NL*S*SV_RINV_W-1:0] stage_r;
+  wire [NL*S*NL*SV_L_W-1:0] fwd_l;
+  wire [NL*S*NL*SV_L_W-1:0] bwd_l;
 
-  reg [PTR_W-1:0] fill_ptr;
-  reg [PTR_W-1:0] start_ptr;
-  reg [PTR_W-1:0] retire_ptr;
-  reg rx_busy;
-  reg [ROW_W-1:0] rx_row;
-
-  wire [PTR_W-1:0] used = fill_ptr - retire_ptr;
-  wire slot_free = used < SLOT_COUNT;
-  wire [SV_SLOT_W-1:0] rx_slot = fill_ptr[SV_SLOT_W-1:0];
-
-  // No transfer is taken while the unit is in reset or in its first cycle after it.
-  reg live_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) live_q <= 1'b0;
-    else live_q <= 1'b1;
-  end
-
-  assign chol_l_ready = live_q && adv && (rx_busy || slot_free);
-
-  wire rx_fire = chol_l_valid && chol_l_ready;
-  wire rx_head = rx_fire && !rx_busy && (chol_l_kind == CM_KIND_HEAD);
-  wire rx_row_fire = rx_fire && rx_busy;
-  wire [31:0] rx_row_n = {{(32 - ROW_W) {1'b0}}, rx_row};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_ptr <= {PTR_W{1'b0}};
-      rx_busy  <= 1'b0;
-      rx_row   <= {ROW_W{1'b0}};
-    end else if (clear) begin
-      fill_ptr <= {PTR_W{1'b0}};
-      rx_busy  <= 1'b0;
-      rx_row   <= {ROW_W{1'b0}};
-    end else if (rx_head) begin
-      rx_busy <= 1'b1;
-      rx_row  <= {ROW_W{1'b0}};
-    end else if (rx_row_fire) begin
-      rx_row <= rx_row + 1'b1;
-      if (rx_row == LAST_ROW) begin
-        rx_busy  <= 1'b0;
-        fill_ptr <= fill_ptr + 1'b1;
-      end
-    end
-  end
-
-  // Per-layer constants of the scalars, formed from the head
-  function automatic [5:0] msb_load;
-    input [31:0] value;
-    integer b;
-    begin
-      msb_load = 6'd0;
-      for (b = 0; b < 32; b = b + 1) if (value[b]) msb_load = b[5:0];
-    end
-  endfunction
-
-  // Values past the clamps below are never kept.
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic [3:0] unit_shift;
-    input [31:0] load;
-    reg [5:0] top;
-    reg [5:0] half;
-    begin
-      half = (6'd22 - msb_load(load)) >> 1;
-      top  = msb_load(load);
-      if (load == 32'd0) unit_shift = 4'd10;
-      else if (top >= 6'd22) unit_shift = 4'd0;
-      else if (top <= 6'd2) unit_shift = 4'd10;
-      else unit_shift = half[3:0];
-    end
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  // The shifted load fits 27 bits for every c that unit_shift gives.
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic [26:0] kappa_of;
-    input [31:0] load;
-    input [3:0] shift;
-    reg [ 5:0] twice;
-    reg [63:0] wide;
-    begin
-      twice = {1'b0, shift, 1'b0};
-      if (twice >= 6'd6) wide = {32'd0, load} << (twice - 6'd6);
-      else wide = (({32'd0, load} >> (6'd5 - twice)) + 64'd1) >> 1;
-      kappa_of = wide[26:0];
-    end
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  function automatic [31:0] lambda_of;
-    input [31:0] load;
-    input [7:0] dexp;
-    reg signed [10:0] amount;
-    reg [63:0] wide;
-    begin
-      amount = {{2{dexp[7]}}, dexp, 1'b0} - 11'sd6;
-      if (load == 32'd0) begin
-        lambda_of = 32'd0;
-      end else if (amount >= 11'sd32) begin
-        lambda_of = 32'hffffffff;
-      end else if (amount >= 11'sd0) begin
-        wide = {32'd0, load} << amount[4:0];
-        lambda_of = (wide[63:32] != 32'd0) ? 32'hffffffff : wide[31:0];
-      end else if (amount < -11'sd32) begin
-        lambda_of = 32'd0;
-      end else begin
-        wide = (({32'd0, load} >> (-amount - 11'sd1)) + 64'd1) >> 1;
-        lambda_of = wide[31:0];
-      end
-    end
-  endfunction
-
-  wire [CM_TAG_W-1:0] rx_tag = chol_l_info[CM_INFO_TAG_LO+:CM_TAG_W];
-  wire rx_bank = rx_tag[CM_TAG_BANK];
-  reg [NL*4-1:0] rx_shift;
-  reg [NL*27-1:0] rx_kappa;
-  reg [NL*32-1:0] rx_lambda;
-  reg [NL*32-1:0] rx_omega;
-  reg [NL*3-1:0] rx_mod;
-  reg [4:0] rx_owner;
-  integer k;
-  integer j;
-
-  always @(*) begin
-    for (k = 0; k < NL; k = k + 1) begin
-      rx_shift[4*k+:4] = unit_shift(chol_l_load[32*k+:32]);
-      rx_kappa[27*k+:27] = kappa_of(chol_l_load[32*k+:32], rx_shift[4*k+:4]);
-      rx_lambda[32*k+:32] = lambda_of(chol_l_load[32*k+:32], chol_l_dexp[8*k+:8]);
-      rx_omega[32*k+:32] = (rx_lambda[32*k+:32] > 32'd65536) ? rx_lambda[32*k+:32] - 32'd65536 :
-          32'd0;
-      rx_owner = chol_l_info[CM_INFO_OWNER_LO+5*k+:5];
-      if (rx_owner > 5'd23) rx_owner = 5'd0;
-      rx_mod[3*k+:3] = ctl_tab[rx_bank*CM_BANK_W+CM_SR_W+rx_owner*CM_AR_W+CM_AR_MOD_LO+:3];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rx_head) begin
-      slot_info[rx_slot]   <= chol_l_info;
-      slot_dexp[rx_slot]   <= chol_l_dexp;
-      slot_drop[rx_slot]   <= chol_l_drop;
-      slot_erase[rx_slot]  <= rx_tag[CM_TAG_ERASE];
-      slot_shift[rx_slot]  <= rx_shift;
-      slot_kappa[rx_slot]  <= rx_kappa;
-      slot_lambda[rx_slot] <= rx_lambda;
-      slot_omega[rx_slot]  <= rx_omega;
-      slot_mod[rx_slot]    <= rx_mod;
-    end
-    if (rx_row_fire) begin
-      for (j = 0; j < NL; j = j + 1) begin
-        if (j < rx_row_n) lmat[(rx_slot*NL+rx_row_n)*NL+j] <= chol_l_data[64*j+:64];
-      end
-      rinv[rx_slot*NL+rx_row_n] <= chol_l_data[64*rx_row_n+32+:32];
-    end
-  end
+  cm_solve_store #(
+      .LAYERS  (NL),
+      .ANTENNAS(NA)
+  ) u_store (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .adv         (adv),
+      .ctl_tab     (ctl_tab),
+      .chol_l_valid(chol_l_valid),
+      .chol_l_ready(chol_l_ready),
+      .chol_l_kind (chol_l_kind),
+      .chol_l_info (chol_l_info),
+      .chol_l_dexp (chol_l_dexp),
+      .chol_l_load (chol_l_load),
+      .chol_l_drop (chol_l_drop),
+      .chol_l_data (chol_l_data),
+      .retire      (commit),
+      .fill_ptr    (fill_ptr),
+      .slot_info   (slot_info),
+      .slot_dexp   (slot_dexp),
+      .slot_drop   (slot_drop),
+      .slot_erase  (slot_erase),
+      .slot_shift  (slot_shift),
+      .slot_kappa  (slot_kappa),
+      .slot_lambda (slot_lambda),
+      .slot_omega  (slot_omega),
+      .slot_mod    (slot_mod),
+      .stage_r     (stage_r),
+      .fwd_l       (fwd_l),
+      .bwd_l       (bwd_l)
+  );
 
   // COLUMN SOURCE
-  reg src_busy;
-  reg [SV_SLOT_W-1:0] src_slot;
-  reg [SV_COL_W-1:0] src_col;
-  reg [SV_T_W-1:0] d1_tag;
-  reg [SV_T_W-1:0] d2_tag;
-  reg [NL*64-1:0] d2_vec;
+  wire [SV_T_W-1:0] src_tag;
+  wire [SV_SLOT_W-1:0] src_next_slot;
+  wire [NL*SV_L_W-1:0] src_vec;
 
-  wire src_erase = slot_erase[src_slot];
-  wire src_start = !src_busy && (start_ptr != fill_ptr);
-  wire src_is_ant = (src_col >= FIRST_ANT) && !src_erase;
-  wire src_is_gap = (src_col > LAST_UNIT) && (src_col < FIRST_ANT) && !src_erase;
-  wire src_last = src_erase || (src_col == LAST_COL);
-  wire [SV_COL_W-1:0] src_ant = src_col - FIRST_ANT;
+  cm_solve_source #(
+      .LAYERS  (NL),
+      .ANTENNAS(NA)
+  ) u_source (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .adv              (adv),
+      .fill_ptr         (fill_ptr),
+      .slot_info        (slot_info),
+      .slot_erase       (slot_erase),
+      .slot_shift       (slot_shift),
+      .sol_hrd_en       (sol_hrd_en),
+      .sol_hrd_set      (sol_hrd_set),
+      .sol_hrd_ant      (sol_hrd_ant),
+      .cond_hrd2_data   (cond_hrd2_data),
+      .sol_hset_free    (sol_hset_free),
+      .sol_hset_free_idx(sol_hset_free_idx),
+      .col_tag          (src_tag),
+      .col_next_slot    (src_next_slot),
+      .col_vec          (src_vec)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      src_busy  <= 1'b0;
-      src_slot  <= {SV_SLOT_W{1'b0}};
-      src_col   <= {SV_COL_W{1'b0}};
-      start_ptr <= {PTR_W{1'b0}};
-      d1_tag    <= {SV_T_W{1'b0}};
-    end else if (clear) begin
-      src_busy  <= 1'b0;
-      src_slot  <= {SV_SLOT_W{1'b0}};
-      src_col   <= {SV_COL_W{1'b0}};
-      start_ptr <= {PTR_W{1'b0}};
-      d1_tag    <= {SV_T_W{1'b0}};
-    end else if (adv) begin
-      d1_tag <= {SV_T_W{1'b0}};
-      if (src_start) begin
-        src_busy  <= 1'b1;
-        src_slot  <= start_ptr[SV_SLOT_W-1:0];
-        src_col   <= {SV_COL_W{1'b0}};
-        start_ptr <= start_ptr + 1'b1;
-      end else if (src_busy) begin
-        d1_tag[SV_T_VALID] <= !src_is_gap;
-        d1_tag[SV_T_LAST] <= src_last;
-        d1_tag[SV_T_ERASE] <= src_erase;
-        d1_tag[SV_T_UNIT] <= (src_col <= LAST_UNIT) && !src_erase;
-        d1_tag[SV_T_SLOT_LO+:SV_SLOT_W] <= src_slot;
-        d1_tag[SV_T_COL_LO+:SV_COL_W] <= src_is_ant ? src_ant : src_col;
-        src_col <= src_col + 1'b1;
-        if (src_last) src_busy <= 1'b0;
-      end
-    end
-  end
+  // Records as arrays, so that every slot select is a plain multiplexer
+  wire [CM_INFO_W-1:0] record_info[0:S-1];
+  wire [NL*CM_DEXP_W-1:0] record_dexp[0:S-1];
+  wire [NL-1:0] record_drop[0:S-1];
+  wire [NL*SV_SHIFT_W-1:0] record_shift[0:S-1];
+  wire [NL*SV_KAPPA_W-1:0] record_kappa[0:S-1];
+  wire [NL*SV_LAMBDA_W-1:0] record_lambda[0:S-1];
+  wire [NL*SV_LAMBDA_W-1:0] record_omega[0:S-1];
+  wire [NL*SV_MOD_W-1:0] record_mod[0:S-1];
 
-  // H~ rows: the address of a cycle belongs to the column that d1 holds in the next cycle.
-  wire d1_valid = d1_tag[SV_T_VALID];
-  wire [SV_SLOT_W-1:0] d1_slot = d1_tag[SV_T_SLOT_LO+:SV_SLOT_W];
-  wire d1_is_ant = d1_valid && !d1_tag[SV_T_UNIT] && !d1_tag[SV_T_ERASE];
-  wire [SV_COL_W-1:0] d1_col = d1_tag[SV_T_COL_LO+:SV_COL_W];
-  wire [2:0] src_hidx = slot_info[src_slot][CM_INFO_IDX_LO+:3];
-  wire [2:0] d1_hidx = slot_info[d1_slot][CM_INFO_IDX_LO+:3];
-
-  assign sol_hrd_en = adv ? (src_busy && src_is_ant) : d1_is_ant;
-  assign sol_hrd_set = adv ? src_hidx : d1_hidx;
-  assign sol_hrd_ant = adv ? src_ant[ANT_W-1:0] : d1_col[ANT_W-1:0];
-  assign sol_hset_free = adv && d1_valid && d1_tag[SV_T_LAST];
-  assign sol_hset_free_idx = d1_hidx;
-
-  // Unit column j holds 2^-c_j in F20; antenna column a holds conj(m_a) in F20
-  wire [ NL*4-1:0] d1_shift = slot_shift[d1_slot];
-  reg  [NL*64-1:0] d1_vec;
-
-  always @(*) begin
-    for (k = 0; k < NL; k = k + 1) begin
-      if (d1_tag[SV_T_ERASE]) begin
-        d1_vec[64*k+:64] = 64'd0;
-      end else if (d1_tag[SV_T_UNIT]) begin
-        d1_vec[64*k+:64] = (d1_col == k[SV_COL_W-1:0]) ? {32'd0, 32'd1 << (5'd20 - {1'b0, d1_shift[4*k+:4]})} :
-            64'd0;
-      end else begin
-        d1_vec[64*k+:64] = {
-          -({{11{cond_hrd2_data[32*k+31]}}, cond_hrd2_data[32*k+16+:16], 5'd0}),
-          {{11{cond_hrd2_data[32*k+15]}}, cond_hrd2_data[32*k+:16], 5'd0}
-        };
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      d2_tag <= {SV_T_W{1'b0}};
-    end else if (clear) begin
-      d2_tag <= {SV_T_W{1'b0}};
-    end else if (adv) begin
-      d2_tag <= d1_tag;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (adv) d2_vec <= d1_vec;
-  end
-
-  // L OPERANDS OF EVERY STAGE
-  wire [S*32-1:0] stage_r[0:NL-1];
-  wire [S*NL*64-1:0] fwd_l[0:NL-1];
-  wire [S*NL*64-1:0] bwd_l[0:NL-1];
-
-  genvar gk;
   genvar gs;
-  genvar gi;
   generate
-    for (gk = 0; gk < NL; gk = gk + 1) begin : g_operand
-      for (gs = 0; gs < S; gs = gs + 1) begin : g_slot
-        assign stage_r[gk][32*gs+:32] = rinv[gs*NL+gk];
-        for (gi = 0; gi < NL; gi = gi + 1) begin : g_entry
-          assign fwd_l[gk][(gs*NL+gi)*64+:64] = lmat[(gs*NL+gi)*NL+gk];
-          assign bwd_l[gk][(gs*NL+gi)*64+:64] = lmat[(gs*NL+gk)*NL+gi];
-        end
-      end
+    for (gs = 0; gs < S; gs = gs + 1) begin : g_record
+      assign record_info[gs]   = slot_info[gs*CM_INFO_W+:CM_INFO_W];
+      assign record_dexp[gs]   = slot_dexp[gs*NL*CM_DEXP_W+:NL*CM_DEXP_W];
+      assign record_drop[gs]   = slot_drop[gs*NL+:NL];
+      assign record_shift[gs]  = slot_shift[gs*NL*SV_SHIFT_W+:NL*SV_SHIFT_W];
+      assign record_kappa[gs]  = slot_kappa[gs*NL*SV_KAPPA_W+:NL*SV_KAPPA_W];
+      assign record_lambda[gs] = slot_lambda[gs*NL*SV_LAMBDA_W+:NL*SV_LAMBDA_W];
+      assign record_omega[gs]  = slot_omega[gs*NL*SV_LAMBDA_W+:NL*SV_LAMBDA_W];
+      assign record_mod[gs]    = slot_mod[gs*NL*SV_MOD_W+:NL*SV_MOD_W];
     end
   endgenerate
+
+  genvar gk;
+  integer k;
 
   // FORWARD SUBSTITUTION
   wire [SV_T_W-1:0] fwd_tag[0:NL];
   wire [NL*64-1:0] fwd_vec[0:NL];
   wire [SV_SLOT_W-1:0] fwd_next[0:NL];
 
-  assign fwd_next[0] = d1_tag[SV_T_SLOT_LO+:SV_SLOT_W];
-
-  assign fwd_tag[0]  = d2_tag;
-  assign fwd_vec[0]  = d2_vec;
+  assign fwd_next[0] = src_next_slot;
+  assign fwd_tag[0]  = src_tag;
+  assign fwd_vec[0]  = src_vec;
 
   generate
     for (gk = 0; gk < NL; gk = gk + 1) begin : g_fwd
@@ -419,8 +238,8 @@ module cm_solve #(
           .in_tag       (fwd_tag[gk]),
           .in_next_slot (fwd_next[gk]),
           .in_vec       (fwd_vec[gk]),
-          .in_r         (stage_r[gk]),
-          .in_l         (fwd_l[gk]),
+          .in_r         (stage_r[gk*S*SV_RINV_W+:S*SV_RINV_W]),
+          .in_l         (fwd_l[gk*S*NL*SV_L_W+:S*NL*SV_L_W]),
           .out_tag      (fwd_tag[gk+1]),
           .out_next_slot(fwd_next[gk+1]),
           .out_vec      (fwd_vec[gk+1])
@@ -487,8 +306,8 @@ module cm_solve #(
           .in_tag       (bwd_tag[gk]),
           .in_next_slot (bwd_next[gk]),
           .in_vec       (bwd_vec[gk]),
-          .in_r         (stage_r[NL-1-gk]),
-          .in_l         (bwd_l[NL-1-gk]),
+          .in_r         (stage_r[(NL-1-gk)*S*SV_RINV_W+:S*SV_RINV_W]),
+          .in_l         (bwd_l[(NL-1-gk)*S*NL*SV_L_W+:S*NL*SV_L_W]),
           .out_tag      (bwd_tag[gk+1]),
           .out_next_slot(bwd_next[gk+1]),
           .out_vec      (bwd_vec[gk+1])
@@ -504,35 +323,36 @@ module cm_solve #(
   wire o0_ant = o0_valid && !o0_tag[SV_T_UNIT] && !o0_tag[SV_T_ERASE];
   wire [SV_SLOT_W-1:0] o0_slot = o0_tag[SV_T_SLOT_LO+:SV_SLOT_W];
   wire [SV_COL_W-1:0] o0_col = o0_tag[SV_T_COL_LO+:SV_COL_W];
-  wire [31:0] o0_col_n = {{(32 - SV_COL_W) {1'b0}}, o0_col};
 
+  wire [SV_IDX_W-1:0] o0_layer = o0_col[SV_IDX_W-1:0];
+  wire [NL*SV_L_W*NL-1:0] inverse;
+  wire [NL*SV_ROW_SHIFT_W-1:0] row_shift;
+  wire [NL*CM_DEXP_W-1:0] wexp;
+  wire [CM_DEXP_W-1:0] layer_wexp[0:NL-1];
   reg [SV_SLOT_W-1:0] out_slot;
-  reg [63:0] inverse_q[0:NL*NL-1];
-  reg signed [5:0] row_shift_q[0:NL-1];
-  reg [7:0] wexp_q[0:NL-1];
 
-  wire [NL*4-1:0] out_c = slot_shift[o0_slot];
-  wire [NL*8-1:0] out_dexp = slot_dexp[o0_slot];
-  wire [31:0] o0_diag = o0_vec[64*o0_col_n+:32];
-  wire [31:0] o0_diag_pos = ($signed(o0_diag) < 32'sd1) ? 32'd1 : o0_diag;
-  wire [3:0] o0_c = out_c[4*o0_col_n+:4];
-  // The halving drops bit 0, and the shift range needs six signed bits.
-  // verilator lint_off UNUSEDSIGNAL
-  wire [6:0] o0_sum = {1'b0, msb_load(o0_diag_pos)} + 7'd2 + {3'd0, o0_c};
-  wire signed [6:0] o0_row_shift7 = $signed({1'b0, o0_sum[6:1]}) - 7'sd7;
-  // verilator lint_on UNUSEDSIGNAL
-  wire signed [5:0] o0_row_shift = o0_row_shift7[5:0];
-  wire signed [9:0] o0_wexp = {{4{o0_row_shift[5]}}, o0_row_shift} - 10'sd1 -
-      {{2{out_dexp[8*o0_col_n+7]}}, out_dexp[8*o0_col_n+:8]};
+  cm_solve_inverse #(
+      .LAYERS  (NL),
+      .ANTENNAS(NA)
+  ) u_inverse (
+      .clk       (clk),
+      .unit_we   (adv && o0_unit),
+      .unit_col  (o0_layer),
+      .unit_vec  (o0_vec),
+      .unit_shift(record_shift[o0_slot]),
+      .unit_dexp (record_dexp[o0_slot]),
+      .inverse   (inverse),
+      .row_shift (row_shift),
+      .wexp      (wexp)
+  );
+
+  generate
+    for (gk = 0; gk < NL; gk = gk + 1) begin : g_wexp
+      assign layer_wexp[gk] = wexp[CM_DEXP_W*gk+:CM_DEXP_W];
+    end
+  endgenerate
 
   always @(posedge clk) begin
-    if (adv && o0_unit) begin
-      for (k = 0; k < NL; k = k + 1) inverse_q[k*NL+o0_col_n] <= o0_vec[64*k+:64];
-      row_shift_q[o0_col_n] <= o0_row_shift;
-      if (o0_wexp > 10'sd127) wexp_q[o0_col_n] <= 8'd127;
-      else if (o0_wexp < -10'sd128) wexp_q[o0_col_n] <= 8'h80;
-      else wexp_q[o0_col_n] <= o0_wexp[7:0];
-    end
     if (adv && o0_unit && (o0_col == 0)) out_slot <= o0_slot;
   end
 
@@ -567,7 +387,7 @@ module cm_solve #(
 
   // A slot keeps its record until its set commits, so the copies below stay current.
   wire o0_erase = slot_erase[o0_slot];
-  wire [NL-1:0] o0_drop = o0_erase ? {NL{1'b0}} : slot_drop[o0_slot];
+  wire [NL-1:0] o0_drop = o0_erase ? {NL{1'b0}} : record_drop[o0_slot];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -587,12 +407,13 @@ module cm_solve #(
 
   always @(posedge clk) begin
     if (adv) begin
-      o1_ant   <= o0_col[ANT_W-1:0];
-      o1_info  <= slot_info[o0_slot];
-      o1_drop  <= o0_drop;
+      o1_ant  <= o0_col[ANT_W-1:0];
+      o1_info <= record_info[o0_slot];
+      o1_drop <= o0_drop;
       for (k = 0; k < NL; k = k + 1) begin
         o1_data[32*k+:32] <= {
-          mantissa(o0_vec[64*k+32+:32], row_shift_q[k]), mantissa(o0_vec[64*k+:32], row_shift_q[k])
+          mantissa(o0_vec[64*k+32+:32], row_shift[SV_ROW_SHIFT_W*k+:SV_ROW_SHIFT_W]),
+          mantissa(o0_vec[64*k+:32], row_shift[SV_ROW_SHIFT_W*k+:SV_ROW_SHIFT_W])
         };
       end
     end
@@ -601,12 +422,7 @@ module cm_solve #(
   // PER-LAYER SCALARS
   reg scal_run;
   reg [SV_IDX_W-1:0] scal_layer;
-  reg [NL*64*NL-1:0] inverse_flat;
   wire scal_start = adv && o0_unit && (o0_col == LAST_UNIT);
-
-  always @(*) begin
-    for (k = 0; k < NL * NL; k = k + 1) inverse_flat[64*k+:64] = inverse_q[k];
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -621,20 +437,20 @@ module cm_solve #(
         scal_layer <= {SV_IDX_W{1'b0}};
       end else if (scal_run) begin
         scal_layer <= scal_layer + 1'b1;
-        if (scal_layer == LAST_ROW[SV_IDX_W-1:0]) scal_run <= 1'b0;
+        if (scal_layer == LAST_LAYER) scal_run <= 1'b0;
       end
     end
   end
 
   wire scal_valid;
   wire [SV_IDX_W-1:0] scal_out_layer;
-  wire [15:0] scal_mu;
-  wire [15:0] scal_var;
-  wire [31:0] scal_sinr;
-  wire [15:0] scal_unb;
-  wire [5:0] scal_uexp;
-  wire [15:0] scal_llrm;
-  wire [4:0] scal_llrs;
+  wire [SC_MU_W-1:0] scal_mu;
+  wire [SC_VAR_W-1:0] scal_var;
+  wire [SC_SINR_W-1:0] scal_sinr;
+  wire [SC_UNB_W-1:0] scal_unb;
+  wire [SC_UEXP_W-1:0] scal_uexp;
+  wire [SC_LLRM_W-1:0] scal_llrm;
+  wire [SC_LLRS_W-1:0] scal_llrs;
 
   cm_solve_scalar #(
       .LAYERS(NL),
@@ -646,12 +462,12 @@ module cm_solve #(
       .en        (adv),
       .in_valid  (scal_run),
       .in_layer  (scal_layer),
-      .in_inverse(inverse_flat),
-      .in_shift  (slot_shift[out_slot]),
-      .in_kappa  (slot_kappa[out_slot]),
-      .in_lambda (slot_lambda[out_slot]),
-      .in_omega  (slot_omega[out_slot]),
-      .in_mod    (slot_mod[out_slot]),
+      .in_inverse(inverse),
+      .in_shift  (record_shift[out_slot]),
+      .in_kappa  (record_kappa[out_slot]),
+      .in_lambda (record_lambda[out_slot]),
+      .in_omega  (record_omega[out_slot]),
+      .in_mod    (record_mod[out_slot]),
       .out_valid (scal_valid),
       .out_layer (scal_out_layer),
       .out_mu    (scal_mu),
@@ -664,9 +480,19 @@ module cm_solve #(
   );
 
   reg [CM_SC_W-1:0] scal_q[0:NL-1];
-  wire [CM_SC_W-1:0] scal_word = {
-    1'b0, scal_llrs, scal_llrm, scal_uexp, scal_unb, scal_sinr, scal_var, scal_mu, wexp_q[scal_out_layer]
-  };
+  reg [CM_SC_W-1:0] scal_word;
+
+  always @(*) begin
+    scal_word = {CM_SC_W{1'b0}};
+    scal_word[CM_SC_WEXP+:CM_DEXP_W] = layer_wexp[scal_out_layer];
+    scal_word[CM_SC_MU+:SC_MU_W] = scal_mu;
+    scal_word[CM_SC_VAR+:SC_VAR_W] = scal_var;
+    scal_word[CM_SC_SINR+:SC_SINR_W] = scal_sinr;
+    scal_word[CM_SC_UNB+:SC_UNB_W] = scal_unb;
+    scal_word[CM_SC_UEXP+:SC_UEXP_W] = scal_uexp;
+    scal_word[CM_SC_LLRM+:SC_LLRM_W] = scal_llrm;
+    scal_word[CM_SC_LLRS+:SC_LLRS_W] = scal_llrs;
+  end
 
   always @(posedge clk) begin
     if (adv && scal_valid) begin
@@ -684,10 +510,11 @@ module cm_solve #(
       if (o0_erase) begin
         sc_next[CM_SC_W*k+:CM_SC_W] = {CM_SC_W{1'b0}};
       end else if (scal_valid && (scal_out_layer == k[SV_IDX_W-1:0])) begin
-        sc_next[CM_SC_W*k+:CM_SC_W] = {o0_drop[k], scal_word[CM_SC_W-2:0]};
+        sc_next[CM_SC_W*k+:CM_SC_W] = scal_word;
       end else begin
-        sc_next[CM_SC_W*k+:CM_SC_W] = {o0_drop[k], scal_q[k][CM_SC_W-2:0]};
+        sc_next[CM_SC_W*k+:CM_SC_W] = scal_q[k];
       end
+      if (!o0_erase) sc_next[CM_SC_W*k+CM_SC_DROP] = o0_drop[k];
     end
   end
 
@@ -703,27 +530,24 @@ module cm_solve #(
 
   assign adv = !(o1_valid && !set_free) && !(o1_last && !rpt_in_ready);
 
-  wire commit = adv && o1_last;
+  assign commit = adv && o1_last;
   reg [NL*CM_SINR_W-1:0] rpt_sinr;
-  reg [NL*CM_MU_W-1:0] rpt_mu;
+  reg [  NL*CM_MU_W-1:0] rpt_mu;
 
   always @(*) begin
     for (k = 0; k < NL; k = k + 1) begin
-      rpt_sinr[32*k+:32] = sc_data_q[CM_SC_W*k+CM_SC_SINR+:32];
-      rpt_mu[16*k+:16]   = sc_data_q[CM_SC_W*k+CM_SC_MU+:16];
+      rpt_sinr[CM_SINR_W*k+:CM_SINR_W] = sc_data_q[CM_SC_W*k+CM_SC_SINR+:CM_SINR_W];
+      rpt_mu[CM_MU_W*k+:CM_MU_W] = sc_data_q[CM_SC_W*k+CM_SC_MU+:CM_MU_W];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      commit_q   <= {CM_SEQ_W{1'b0}};
-      retire_ptr <= {PTR_W{1'b0}};
+      commit_q <= {CM_SEQ_W{1'b0}};
     end else if (clear) begin
-      commit_q   <= {CM_SEQ_W{1'b0}};
-      retire_ptr <= {PTR_W{1'b0}};
+      commit_q <= {CM_SEQ_W{1'b0}};
     end else if (commit) begin
-      commit_q   <= commit_q + 1'b1;
-      retire_ptr <= retire_ptr + 1'b1;
+      commit_q <= commit_q + 1'b1;
     end
   end
 
@@ -777,7 +601,7 @@ module cm_solve #(
   assign sol_rpt_valid = rpt_valid_q;
   assign sol_rpt_info = rpt_out[CM_INFO_W-1:0];
   assign sol_rpt_sinr = rpt_out[CM_INFO_W+:NL*CM_SINR_W];
-  assign sol_rpt_mu   = rpt_out[CM_INFO_W+NL*CM_SINR_W+:NL*CM_MU_W];
+  assign sol_rpt_mu = rpt_out[CM_INFO_W+NL*CM_SINR_W+:NL*CM_MU_W];
   assign sol_rpt_drop = rpt_out[RPT_W-1-:NL];
 
 endmodule

@@ -1,3 +1,6 @@
 cm_solve_stage.v
 cm_solve_scalar.v
+cm_solve_store.v
+cm_solve_source.v
+cm_solve_inverse.v
 cm_solve.v
