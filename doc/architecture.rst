@@ -423,3 +423,17 @@ RAMs
 Every RAM sits behind ``cm_ram_1p`` or ``cm_ram_2p``. The platform's macros are single
 port without write masks, so arrays that need a read and a write in one cycle are banked
 or mapped to the two-port register file.
+
+``cm_solve`` holds no RAM. Its factor store (``L`` and ``1/l_kk`` of four factors, 32,768
+bits) and the inverse ``M`` (16,384 bits) are read far wider than a macro port:
+
+* every substitution stage reads its own column or row of ``L`` in every cycle, 240
+  entries in all, each from the slot of the column that the stage holds;
+* a unit column writes one entry of every row of ``M``, and the scalar pipeline then
+  reads one whole row per cycle.
+
+Both are kept in flops, in banks of one row each (at most 1,024 bits), so no array
+reaches the memory limit of synthesis. Every stage registers its slot select before its
+multipliers, and the scalar pipeline registers the row it selects. Banked single-port
+macros would need skewed writes and a rotation on both sides for arrays this small. The
+Storage section of the Cholesky and solve notes has the details.

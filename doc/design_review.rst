@@ -96,7 +96,7 @@ First review
      - critical
      - Pass latency at most 224 cycles with interleaved matrices for a 128-cycle interval,
        W latency at most 640, an 8-set H~ buffer and 1,280-beat rings.
-     - ``wpath_unit_small`` and ``wpath_unit_prod`` (interval 85 and latency 560 cycles
+     - ``wpath_unit_small`` and ``wpath_unit_prod`` (interval 85 and latency 592 cycles
        at full size); ``top_full_load``; ``make synth`` (``cm_chol`` misses by 15 ps, see
        :doc:`known_issues`)
    * - B2

@@ -119,10 +119,12 @@ columns read from the H~ buffer. The gap is four cycles in production and 30 in 
 last W column.
 
 * The forward array has ``NL`` stages and the back array ``NL`` more. A stage holds the
-  whole column vector and does one step of the substitution in 5 cycles: scale the pivot
-  entry by ``1/l_kk`` (2 cycles), then update the other entries with the new value (3
-  cycles). Each stage picks its ``L`` operands from the slot named in the column tag, so
-  columns of several factors can be in the arrays at once.
+  whole column vector and does one step of the substitution in 6 cycles: scale the pivot
+  entry by ``1/l_kk`` (2 cycles), form the products of the other entries with the new
+  value (2 cycles), subtract them (1 cycle) and saturate the differences to 32 bits (1
+  cycle). The subtraction and the saturation shared one cycle before and missed the clock
+  at the slow corner. Each stage picks its ``L`` operands from the slot named in the
+  column tag, so columns of several factors can be in the arrays at once.
 * A one-cycle stage between the arrays rounds the vector from F20 to F16.
 * The unit columns come out of the back array first. Each one is stored as a column of
   ``M`` (the equilibrated inverse) and fixes the row exponent of its layer. After the last
@@ -131,22 +133,51 @@ last W column.
   the combiner. The last column of a set also writes the scalars and the tag, and
   commits.
 
-.. list-table:: Solve timing at 16 layers and 64 antennas (bring-up bench)
+.. list-table:: Solve timing at 16 layers and 64 antennas
    :header-rows: 1
 
    * - Figure
      - Value
+     - Measured by
    * - Columns per set
      - 16 unit, 4 idle, 64 antenna (84 cycles)
-   * - Factor head accepted to commit
-     - 265 cycles
+     - construction
    * - Sets committed back to back
      - one every 85 cycles (bound 128)
+     - ``make test`` (``wpath_unit_prod``)
+   * - H~ set complete to commit, empty pipeline
+     - 592 cycles (bound 640)
+     - ``make test`` (``wpath_unit_prod``)
+   * - Factor head accepted to commit
+     - 298 cycles
+     - timestamps added to a copy of the ``wpath_unit_prod`` bench
    * - Gram head accepted by ``cm_chol`` to commit, both units together
-     - 479 cycles, one set every 85 cycles back to back
+     - 522 cycles
+     - the same copy
 
-With ``cm_gram`` taking about 70 cycles from a complete H~ set to its head, the W latency
-is about 560 cycles against the bound of 640.
+The two-cycle entry update added one cycle to each of the 32 stages, so every latency
+above is 32 cycles longer than before it, and the interval is unchanged.
+
+Storage
+~~~~~~~
+
+``cm_solve`` holds no RAM. Both of its large arrays are read too widely for a one-port
+macro, so they are kept in flops, split into banks of at most 1,024 bits, and no array
+reaches the flow's memory limit of 4,096 bits.
+
+* ``L`` of each slot is one bank per row (the entries left of the diagonal and
+  ``1/l_kk``), written whole when the row arrives from ``cm_chol``. In every cycle each of
+  the 32 stages reads its own column (forward) or row (back) of ``L``, up to 15 entries,
+  from the slot of the column it holds, 240 entries in all. Each stage registers its
+  four-way slot select before its multipliers, so no bank read shares a cycle with
+  arithmetic.
+* ``M`` is one bank per row. A unit column leaving the back array writes one entry of
+  every row, and after the last unit column the scalar pipeline reads one whole row per
+  cycle and registers it. The next set's unit columns arrive only after its antenna
+  columns, so writes and reads never meet (``a_inverse_quiet``). Banked single-port
+  macros would need the writes skewed across banks and a rotation on both sides, for
+  arrays that fit in flops anyway.
+* The slot records, the row shifts and the scalars are under 2,000 bits each.
 
 H~ reads
 ~~~~~~~~
