@@ -34,8 +34,7 @@ module cm_solve_stage #(
   function automatic [31:0] sat32;
     input [DIFF_W-1:0] value;
     begin
-      if (value[DIFF_W-1:31] == {(DIFF_W - 31) {1'b0}}) sat32 = value[31:0];
-      else if (value[DIFF_W-1:31] == {(DIFF_W - 31) {1'b1}}) sat32 = value[31:0];
+      if (value[DIFF_W-1:31] == {(DIFF_W - 31) {value[DIFF_W-1]}}) sat32 = value[31:0];
       else if (value[DIFF_W-1]) sat32 = MIN32;
       else sat32 = MAX32;
     end
