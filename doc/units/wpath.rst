@@ -241,11 +241,11 @@ for the two largest modules, so the figures need a placed run before sign-off.
      - 2,814
      - 1,027 ps
      - met
-   * - ``cm_solve_stage`` (forward, pivot 0)
-     - 159,693
-     - 15,312
-     - met with 4 ps
-     - -363 ps (a 17 x 17 partial product behind a 48-load register)
+   * - ``cm_solve_stage`` (back, pivot 15)
+     - 159,850
+     - 16,710
+     - met with 3 ps
+     - -267 ps (a 17 x 17 partial product behind the scaled pivot, which loads 60 inputs)
    * - ``cm_solve_scalar``
      - 242,864
      - 18,363
@@ -259,6 +259,11 @@ for the two largest modules, so the figures need a placed run before sign-off.
 
 At medium effort the final adders of the partial products are built as ripple chains and
 the pivot stage misses by 264 ps, so the synthesis script must ask for speed.
+
+The ``cm_solve_stage`` row is of the six-cycle stage, from ``make synth
+SYN_UNITS=cm_solve_stage SYN_PARAMS="LAYERS=16 ANTENNAS=64 K=15 BACK=1"`` at the default
+medium effort and with the unit constraints of ``syn/cm_top.sdc``. Synthesis spends the
+spare time of a path on area, so the estimate of a path that meets is close to zero.
 
 Design decisions
 ----------------
