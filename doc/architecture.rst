@@ -478,3 +478,20 @@ The store is read one pair ahead of the issue, and the pass loading is added to 
 diagonal on the registered read data, so the read adds no cycle to a pass. The factor
 buffer reads the next row when the output takes the current item, so its read register
 holds the row shown on ``chol_l`` while the output waits.
+
+Substitution storage
+--------------------
+
+``cm_solve`` holds no RAM. Its factor store (``L`` and ``1/l_kk`` of four factors, 32,768
+bits) and the inverse ``M`` (16,384 bits) are read far wider than a macro port:
+
+* every substitution stage reads its own column or row of ``L`` in every cycle, 240
+  entries in all, each from the slot of the column that the stage holds;
+* a unit column writes one entry of every row of ``M``, and the scalar pipeline then
+  reads one whole row per cycle.
+
+Both are kept in flops, in banks of one row each (at most 1,024 bits), so no array
+reaches the memory limit of synthesis. Every stage registers its slot select before its
+multipliers, and the scalar pipeline registers the row it selects. Banked single-port
+macros would need skewed writes and a rotation on both sides for arrays this small. The
+Storage section of the Cholesky and solve notes has the details.
