@@ -195,12 +195,14 @@ Gain and noise averages
 A data symbol uses update 0 when the slot has one update or ``2 l <= s0 + s1`` for its
 OFDM symbol ``l``, and update 1 otherwise. For every allocation and used update ``u`` the
 unit sums over the allocation's ``N`` PRBs the side-item scalars of the allocation's
-first data symbol that uses ``u``:
+first data symbol that uses ``u``. The gain ``mu`` arrives as UQ0.16 and the error
+variance ``v`` as UQ0.24, so ``v 2^8`` and ``mu^2`` are both on the UQ0.32 scale and the
+sum is exact:
 
 .. code-block:: text
 
    Sm = sum of mu                        (UQ0.16 sum, below 2^25)
-   Sq = sum of (v 2^16 + mu^2)           (UQ0.32 sum, below 2^42)
+   Sq = sum of (v 2^8 + mu^2)            (UQ0.32 sum, below 2^42)
 
 An erased PRB arrives with ``mu = v = 0`` and counts as such. All symbols of a PRB that use
 one update carry the same scalars, so any one of them gives the update's value.
@@ -239,17 +241,24 @@ exactly from the sums:
    num = Sm^2                      (below 2^50)
    den = N Sq - Sm^2               (>= 0 by Cauchy-Schwarz, below 2^50)
 
+``den`` is below ``2^50`` because ``N <= 270`` and each of ``N sum (v 2^8)`` and
+``N sum mu^2 - Sm^2`` is below ``N^2 2^32``. The SINR is UQ20.12, as in the substitution
+numerics, and saturates at ``2^20 - 2^-12`` (60.2 dB):
+
 #. ``num = 0`` gives ``SINR = 0``.
 #. ``den = 0`` and ``num > 0`` give ``SINR = 2^32 - 1``.
 #. Otherwise ``(y, e) = recip(den)`` with ``IN_W = 50`` and
-   ``SINR = usat32(rhu(num y, 1 + e))``, UQ16.16.
+   ``SINR = usat32(rhu(num y, 5 + e))``.
 
-With equal loading on every PRB (``v = mu (1 - mu)``) this is ``mu_avg / (1 - mu_avg)``.
-A raised loading on some PRB raises its ``v`` and lowers the SINR.
+The shift is ``5 + e`` because ``recip`` returns ``2^-(17 + e) y`` for ``1 / den`` and the
+field keeps 12 fraction bits. With equal loading on every PRB (``v = mu (1 - mu)``) this
+is ``mu_avg / (1 - mu_avg)``. A raised loading on some PRB raises its ``v`` and lowers
+the SINR.
 
-``llr_mult`` and ``llr_shift`` (``CM_CHK_LLRM``, ``CM_CHK_LLRS``) follow from ``SINR`` and
-the allocation's modulation by the steps of the LLR multiplier in the substitution
-numerics, unchanged. The scalars of data symbol ``j`` are those of its update.
+``llr_mult`` and ``llr_shift`` (``CM_CHK_LLRM``, ``CM_CHK_LLRS``) follow from the UQ20.12
+``SINR`` and the allocation's modulation by the steps of the LLR multiplier in the
+substitution numerics, the same steps that ``cm_solve`` applies to the SINR of a CP-OFDM
+layer. The scalars of data symbol ``j`` are those of its update.
 
 Chunk flags
 -----------
