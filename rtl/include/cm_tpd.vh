@@ -13,7 +13,9 @@ localparam integer CM_TPD_Z_W = 24;  // stored component, signed
 localparam integer CM_TPD_U_W = 30;  // butterfly output with two guard bits
 localparam integer CM_TPD_TW_W = 18;  // twiddle component, 2^16 is one
 localparam integer CM_TPD_J_W = 4;
-localparam integer CM_TPD_LEGS = 5;  // legs of the widest butterfly
+localparam integer CM_TPD_LEGS = 6;  // legs of a radix-5 butterfly or of a radix-3 pair
+localparam integer CM_TPD_TWIDDLES = 4;  // outputs with a twiddle product
+localparam integer CM_TPD_OUTS = 6;  // output slots: shift, four twiddled, second shift
 
 // PLAN WORD FROM cm_tpd_plan_rom
 localparam integer CM_TPD_PASSES = 7;

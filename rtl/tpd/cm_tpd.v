@@ -132,26 +132,26 @@ module cm_tpd #(
   wire store_fenced;
 
   cm_tpd_addr u_addr (
-      .clk     (clk),
-      .rst_n   (rst_n),
+      .clk      (clk),
+      .rst_n    (rst_n),
       .ctl_clear(ctl_clear),
-      .re_valid(re_valid),
-      .re_ready(re_ready),
-      .re_tab  (re_tab),
-      .re_lane (re_lane),
-      .re_addr (re_addr),
-      .re_nprb (re_nprb),
-      .re_off  (re_off),
-      .re_data (re_data),
-      .fence   (store_fence),
-      .fenced  (store_fenced),
-      .in_req  (in_req),
-      .in_lane (in_lane),
-      .in_bank (in_bank),
-      .in_row  (in_row),
-      .in_data (in_data),
-      .in_ack  (in_ack),
-      .busy    (store_busy)
+      .re_valid (re_valid),
+      .re_ready (re_ready),
+      .re_tab   (re_tab),
+      .re_lane  (re_lane),
+      .re_addr  (re_addr),
+      .re_nprb  (re_nprb),
+      .re_off   (re_off),
+      .re_data  (re_data),
+      .fence    (store_fence),
+      .fenced   (store_fenced),
+      .in_req   (in_req),
+      .in_lane  (in_lane),
+      .in_bank  (in_bank),
+      .in_row   (in_row),
+      .in_data  (in_data),
+      .in_ack   (in_ack),
+      .busy     (store_busy)
   );
 
   // SEQUENCER
@@ -161,7 +161,7 @@ module cm_tpd #(
   wire [NB-1:0] rd_en;
   wire [NB*CM_TPD_ROW_W-1:0] rd_row;
   wire [CM_TPD_LEGS*BW-1:0] leg_bank;
-  wire [(CM_TPD_LEGS-1)*2*TW-1:0] tw;
+  wire [CM_TPD_TWIDDLES*2*TW-1:0] tw;
   wire [NB-1:0] wr_en;
   wire [NB*CM_TPD_ROW_W-1:0] wr_row;
   wire [NB*3-1:0] wr_leg;

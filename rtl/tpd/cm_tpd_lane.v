@@ -29,6 +29,8 @@ module cm_tpd_lane (
   localparam integer NB = CM_TPD_BANKS;
   localparam integer BW = CM_TPD_BANK_W;
   localparam integer NL = CM_TPD_LEGS;
+  localparam integer NT = CM_TPD_TWIDDLES;
+  localparam integer NO = CM_TPD_OUTS;
   localparam integer PW = 27;  // butterfly sums
   localparam integer MW = PW + 18;  // constant products
   localparam integer XW = UW + TW;  // twiddle products
@@ -40,7 +42,7 @@ module cm_tpd_lane (
   input wire [NB*RW-1:0] rd_row;
   output wire [NB*2*ZW-1:0] rd_data;
   input wire [NL*BW-1:0] leg_bank;
-  input wire [(NL-1)*2*TW-1:0] tw;
+  input wire [NT*2*TW-1:0] tw;
   input wire [NB-1:0] wr_en;
   input wire [NB*RW-1:0] wr_row;
   input wire [NB*3-1:0] wr_leg;
@@ -49,10 +51,21 @@ module cm_tpd_lane (
   input wire [RW-1:0] in_row;
   input wire [2*ZW-1:0] in_data;
 
+  // PASS CONTROLS
+  // The radix and the scaling shift hold for a whole pass, and a pass starts with the
+  // pipeline empty, so each lane keeps its own copy to spare the fan-out from the sequencer.
+  reg [1:0] radix_q;
+  reg [1:0] shift_q;
+
+  always @(posedge clk) begin
+    radix_q <= radix;
+    shift_q <= shift;
+  end
+
   // SYMBOL MEMORY
   // A butterfly reads and writes each of its legs in its own bank, and a store write takes a
   // bank that the butterflies leave free in that cycle.
-  reg [2*ZW-1:0] wr_data[0:NL-1];
+  reg [2*ZW-1:0] wr_data[0:NO-1];
 
   genvar b;
   generate
@@ -67,6 +80,7 @@ module cm_tpd_lane (
           3'd2: leg_data = wr_data[2];
           3'd3: leg_data = wr_data[3];
           3'd4: leg_data = wr_data[4];
+          3'd5: leg_data = wr_data[5];
           default: leg_data = wr_data[0];
         endcase
       end
@@ -88,8 +102,8 @@ module cm_tpd_lane (
   endgenerate
 
   // STAGE A: BUTTERFLY INPUTS
-  reg signed [ZW-1:0] a_i[0:4];
-  reg signed [ZW-1:0] a_q[0:4];
+  reg signed [ZW-1:0] a_i[0:NL-1];
+  reg signed [ZW-1:0] a_q[0:NL-1];
   integer m;
 
   always @(posedge clk) begin
@@ -100,8 +114,8 @@ module cm_tpd_lane (
   end
 
   // STAGE B: FIRST SUMS
-  reg signed [PW-1:0] p_i[0:4];
-  reg signed [PW-1:0] p_q[0:4];
+  reg signed [PW-1:0] p_i[0:NL-1];
+  reg signed [PW-1:0] p_q[0:NL-1];
 
   function automatic signed [PW-1:0] ext;
     input signed [ZW-1:0] value;
@@ -110,28 +124,35 @@ module cm_tpd_lane (
     end
   endfunction
 
-  function automatic [5*PW-1:0] first_sums;
+  // Radix 2 and 3 also form the twin butterfly of legs r to 2 r - 1, which a paired pass
+  // writes back and an unpaired one drops.
+  function automatic [NL*PW-1:0] first_sums;
     input [1:0] r;
     input signed [ZW-1:0] x0;
     input signed [ZW-1:0] x1;
     input signed [ZW-1:0] x2;
     input signed [ZW-1:0] x3;
     input signed [ZW-1:0] x4;
+    input signed [ZW-1:0] x5;
     reg signed [PW-1:0] y0;
     reg signed [PW-1:0] y1;
     reg signed [PW-1:0] y2;
     reg signed [PW-1:0] y3;
     reg signed [PW-1:0] y4;
+    reg signed [PW-1:0] y5;
     begin
       y0 = ext(x0);
       y1 = {PW{1'b0}};
       y2 = {PW{1'b0}};
       y3 = {PW{1'b0}};
       y4 = {PW{1'b0}};
+      y5 = {PW{1'b0}};
       case (r)
         CM_TPD_R2: begin
           y0 = ext(x0) + ext(x1);
           y1 = ext(x0) - ext(x1);
+          y2 = ext(x2) + ext(x3);
+          y3 = ext(x2) - ext(x3);
         end
         CM_TPD_R4: begin
           y0 = ext(x0) + ext(x2);
@@ -142,6 +163,9 @@ module cm_tpd_lane (
         CM_TPD_R3: begin
           y1 = ext(x1) + ext(x2);
           y2 = ext(x1) - ext(x2);
+          y3 = ext(x3);
+          y4 = ext(x4) + ext(x5);
+          y5 = ext(x4) - ext(x5);
         end
         default: begin
           y1 = ext(x1) + ext(x4);
@@ -150,15 +174,15 @@ module cm_tpd_lane (
           y4 = ext(x2) - ext(x3);
         end
       endcase
-      first_sums = {y4, y3, y2, y1, y0};
+      first_sums = {y5, y4, y3, y2, y1, y0};
     end
   endfunction
 
-  wire [5*PW-1:0] sums_i = first_sums(radix, a_i[0], a_i[1], a_i[2], a_i[3], a_i[4]);
-  wire [5*PW-1:0] sums_q = first_sums(radix, a_q[0], a_q[1], a_q[2], a_q[3], a_q[4]);
+  wire [NL*PW-1:0] sums_i = first_sums(radix_q, a_i[0], a_i[1], a_i[2], a_i[3], a_i[4], a_i[5]);
+  wire [NL*PW-1:0] sums_q = first_sums(radix_q, a_q[0], a_q[1], a_q[2], a_q[3], a_q[4], a_q[5]);
 
   always @(posedge clk) begin
-    for (m = 0; m < 5; m = m + 1) begin
+    for (m = 0; m < NL; m = m + 1) begin
       p_i[m] <= sums_i[m*PW+:PW];
       p_q[m] <= sums_q[m*PW+:PW];
     end
@@ -166,16 +190,16 @@ module cm_tpd_lane (
 
   // STAGE C: CONSTANT PRODUCTS AND EXACT OUTPUTS
   // Products k = 0 .. 7 are Kc1 S1, Kc2 S2, Kc2 S1, Kc1 S2, Ks1 D1, Ks2 D2, Ks2 D1, Ks1 D2;
-  // radix 3 uses only k = 4, as K3 D.
+  // radix 3 uses k = 4 as K3 D and k = 6 as K3 D of the twin.
   reg signed [MW-1:0] c_i[0:7];
   reg signed [MW-1:0] c_q[0:7];
   reg signed [UW-1:0] h_i[0:3];
   reg signed [UW-1:0] h_q[0:3];
 
-  wire r5 = (radix == CM_TPD_R5);
-  wire r3 = (radix == CM_TPD_R3);
-  wire r4 = (radix == CM_TPD_R4);
-  wire r2 = (radix == CM_TPD_R2);
+  wire r5 = (radix_q == CM_TPD_R5);
+  wire r3 = (radix_q == CM_TPD_R3);
+  wire r4 = (radix_q == CM_TPD_R4);
+  wire r2 = (radix_q == CM_TPD_R2);
 
   function automatic signed [MW-1:0] cmul;
     input signed [17:0] k;
@@ -205,37 +229,50 @@ module cm_tpd_lane (
     c_q[4] <= r5 ? cmul(CM_TPD_KS1, p_q[3]) : (r3 ? cmul(CM_TPD_K3, p_q[2]) : {MW{1'b0}});
     c_i[5] <= r5 ? cmul(CM_TPD_KS2, p_i[4]) : {MW{1'b0}};
     c_q[5] <= r5 ? cmul(CM_TPD_KS2, p_q[4]) : {MW{1'b0}};
-    c_i[6] <= r5 ? cmul(CM_TPD_KS2, p_i[3]) : {MW{1'b0}};
-    c_q[6] <= r5 ? cmul(CM_TPD_KS2, p_q[3]) : {MW{1'b0}};
+    c_i[6] <= r5 ? cmul(CM_TPD_KS2, p_i[3]) : (r3 ? cmul(CM_TPD_K3, p_i[5]) : {MW{1'b0}});
+    c_q[6] <= r5 ? cmul(CM_TPD_KS2, p_q[3]) : (r3 ? cmul(CM_TPD_K3, p_q[5]) : {MW{1'b0}});
     c_i[7] <= r5 ? cmul(CM_TPD_KS1, p_i[4]) : {MW{1'b0}};
     c_q[7] <= r5 ? cmul(CM_TPD_KS1, p_q[4]) : {MW{1'b0}};
 
-    // h0 is u0 on every radix, h1 is u1 (radix 2, 4), T (radix 3) or 4 a0 (radix 5)
+    // h0 is u0 on every radix, h1 is u1 (radix 2, 4), T (radix 3) or 4 a0 (radix 5), and
+    // h2, h3 are the twin's u0 and u1 (radix 2) or u0 and T (radix 3)
     if (r2) begin
       h_i[0] <= wide(p_i[0]) <<< 2;
       h_q[0] <= wide(p_q[0]) <<< 2;
       h_i[1] <= wide(p_i[1]) <<< 2;
       h_q[1] <= wide(p_q[1]) <<< 2;
+      h_i[2] <= wide(p_i[2]) <<< 2;
+      h_q[2] <= wide(p_q[2]) <<< 2;
+      h_i[3] <= wide(p_i[3]) <<< 2;
+      h_q[3] <= wide(p_q[3]) <<< 2;
     end else if (r4) begin
       h_i[0] <= (wide(p_i[0]) + wide(p_i[2])) <<< 2;
       h_q[0] <= (wide(p_q[0]) + wide(p_q[2])) <<< 2;
       h_i[1] <= (wide(p_i[1]) - wide(p_q[3])) <<< 2;
       h_q[1] <= (wide(p_q[1]) + wide(p_i[3])) <<< 2;
+      h_i[2] <= (wide(p_i[0]) - wide(p_i[2])) <<< 2;
+      h_q[2] <= (wide(p_q[0]) - wide(p_q[2])) <<< 2;
+      h_i[3] <= (wide(p_i[1]) + wide(p_q[3])) <<< 2;
+      h_q[3] <= (wide(p_q[1]) - wide(p_i[3])) <<< 2;
     end else if (r3) begin
       h_i[0] <= (wide(p_i[0]) + wide(p_i[1])) <<< 2;
       h_q[0] <= (wide(p_q[0]) + wide(p_q[1])) <<< 2;
       h_i[1] <= (wide(p_i[0]) <<< 2) - (wide(p_i[1]) <<< 1);
       h_q[1] <= (wide(p_q[0]) <<< 2) - (wide(p_q[1]) <<< 1);
+      h_i[2] <= (wide(p_i[3]) + wide(p_i[4])) <<< 2;
+      h_q[2] <= (wide(p_q[3]) + wide(p_q[4])) <<< 2;
+      h_i[3] <= (wide(p_i[3]) <<< 2) - (wide(p_i[4]) <<< 1);
+      h_q[3] <= (wide(p_q[3]) <<< 2) - (wide(p_q[4]) <<< 1);
     end else begin
       h_i[0] <= (wide(p_i[0]) + wide(p_i[1]) + wide(p_i[2])) <<< 2;
       h_q[0] <= (wide(p_q[0]) + wide(p_q[1]) + wide(p_q[2])) <<< 2;
       h_i[1] <= wide(p_i[0]) <<< 2;
       h_q[1] <= wide(p_q[0]) <<< 2;
+      h_i[2] <= {UW{1'b0}};
+      h_q[2] <= {UW{1'b0}};
+      h_i[3] <= {UW{1'b0}};
+      h_q[3] <= {UW{1'b0}};
     end
-    h_i[2] <= (wide(p_i[0]) - wide(p_i[2])) <<< 2;
-    h_q[2] <= (wide(p_q[0]) - wide(p_q[2])) <<< 2;
-    h_i[3] <= (wide(p_i[1]) + wide(p_q[3])) <<< 2;
-    h_q[3] <= (wide(p_q[1]) - wide(p_i[3])) <<< 2;
   end
 
   // STAGE D: ROUNDED PRODUCT SUMS
@@ -274,8 +311,9 @@ module cm_tpd_lane (
   end
 
   // STAGE E: BUTTERFLY OUTPUTS
-  reg signed [UW-1:0] u_i[0:4];
-  reg signed [UW-1:0] u_q[0:4];
+  // Slot 0 and slot 5 take no twiddle, slots 1 to 4 take twiddles 1 to 4.
+  reg signed [UW-1:0] u_i[0:NO-1];
+  reg signed [UW-1:0] u_q[0:NO-1];
 
   wire signed [UW-1:0] plus1_i = g_i[1] + d_i[0] - d_q[2];
   wire signed [UW-1:0] plus1_q = g_q[1] + d_q[0] + d_i[2];
@@ -285,20 +323,36 @@ module cm_tpd_lane (
   wire signed [UW-1:0] plus2_q = g_q[1] + d_q[1] + d_i[3];
   wire signed [UW-1:0] minus2_i = g_i[1] + d_i[1] + d_q[3];
   wire signed [UW-1:0] minus2_q = g_q[1] + d_q[1] - d_i[3];
+  wire signed [UW-1:0] twin_plus_i = g_i[3] - d_q[3];
+  wire signed [UW-1:0] twin_plus_q = g_q[3] + d_i[3];
+  wire signed [UW-1:0] twin_minus_i = g_i[3] + d_q[3];
+  wire signed [UW-1:0] twin_minus_q = g_q[3] - d_i[3];
 
   always @(posedge clk) begin
     u_i[0] <= g_i[0];
     u_q[0] <= g_q[0];
-    u_i[4] <= minus1_i;
-    u_q[4] <= minus1_q;
-    case (radix)
+    u_i[5] <= g_i[2];
+    u_q[5] <= g_q[2];
+    case (radix_q)
+      CM_TPD_R2: begin
+        u_i[1] <= g_i[1];
+        u_q[1] <= g_q[1];
+        u_i[2] <= g_i[3];
+        u_q[2] <= g_q[3];
+        u_i[3] <= g_i[3];
+        u_q[3] <= g_q[3];
+        u_i[4] <= g_i[3];
+        u_q[4] <= g_q[3];
+      end
       CM_TPD_R3: begin
         u_i[1] <= plus1_i;
         u_q[1] <= plus1_q;
         u_i[2] <= minus1_i;
         u_q[2] <= minus1_q;
-        u_i[3] <= minus1_i;
-        u_q[3] <= minus1_q;
+        u_i[3] <= twin_plus_i;
+        u_q[3] <= twin_plus_q;
+        u_i[4] <= twin_minus_i;
+        u_q[4] <= twin_minus_q;
       end
       CM_TPD_R5: begin
         u_i[1] <= plus1_i;
@@ -307,6 +361,8 @@ module cm_tpd_lane (
         u_q[2] <= plus2_q;
         u_i[3] <= minus2_i;
         u_q[3] <= minus2_q;
+        u_i[4] <= minus1_i;
+        u_q[4] <= minus1_q;
       end
       default: begin
         u_i[1] <= g_i[1];
@@ -315,21 +371,25 @@ module cm_tpd_lane (
         u_q[2] <= g_q[2];
         u_i[3] <= g_i[3];
         u_q[3] <= g_q[3];
+        u_i[4] <= g_i[3];
+        u_q[4] <= g_q[3];
       end
     endcase
   end
 
   // TWIDDLE PRODUCTS
-  // Output 0 has the twiddle 2^16 exactly, so its product is a shift.
-  reg signed [XW-1:0] x_ii[1:4];
-  reg signed [XW-1:0] x_qq[1:4];
-  reg signed [XW-1:0] x_iq[1:4];
-  reg signed [XW-1:0] x_qi[1:4];
+  // Slots 0 and 5 have the twiddle 2^16 exactly, so their products are shifts.
+  reg signed [XW-1:0] x_ii[1:NT];
+  reg signed [XW-1:0] x_qq[1:NT];
+  reg signed [XW-1:0] x_iq[1:NT];
+  reg signed [XW-1:0] x_qi[1:NT];
   reg signed [UW-1:0] zero_i;
   reg signed [UW-1:0] zero_q;
+  reg signed [UW-1:0] twin_i;
+  reg signed [UW-1:0] twin_q;
 
   always @(posedge clk) begin
-    for (n = 1; n < NL; n = n + 1) begin
+    for (n = 1; n <= NT; n = n + 1) begin
       x_ii[n] <= u_i[n] * $signed(tw[(n-1)*2*TW+:TW]);
       x_qq[n] <= u_q[n] * $signed(tw[(n-1)*2*TW+TW+:TW]);
       x_iq[n] <= u_i[n] * $signed(tw[(n-1)*2*TW+TW+:TW]);
@@ -337,6 +397,8 @@ module cm_tpd_lane (
     end
     zero_i <= u_i[0];
     zero_q <= u_q[0];
+    twin_i <= u_i[5];
+    twin_q <= u_q[5];
   end
 
   // SCALE, ROUND AND SATURATE
@@ -378,10 +440,13 @@ module cm_tpd_lane (
   endfunction
 
   always @(posedge clk) begin
-    wr_data[0] <= {scale_one(zero_q, shift), scale_one(zero_i, shift)};
-    for (n = 1; n < NL; n = n + 1) begin
-      wr_data[n] <= {scale(x_iq[n], x_qi[n], 1'b0, shift), scale(x_ii[n], x_qq[n], 1'b1, shift)};
+    wr_data[0] <= {scale_one(zero_q, shift_q), scale_one(zero_i, shift_q)};
+    for (n = 1; n <= NT; n = n + 1) begin
+      wr_data[n] <= {
+        scale(x_iq[n], x_qi[n], 1'b0, shift_q), scale(x_ii[n], x_qq[n], 1'b1, shift_q)
+      };
     end
+    wr_data[5] <= {scale_one(twin_q, shift_q), scale_one(twin_i, shift_q)};
   end
 
 endmodule

@@ -13,6 +13,7 @@ module cm_tpd_legs (
     offsets,
     first_pass,
     radix,
+    pair,
     flip,
     wrap,
     last_u,
@@ -40,6 +41,7 @@ module cm_tpd_legs (
   localparam integer NB = CM_TPD_BANKS;
   localparam integer BW = CM_TPD_BANK_W;
   localparam integer NL = CM_TPD_LEGS;
+  localparam integer NT = CM_TPD_TWIDDLES;
   localparam integer NP = CM_TPD_PASSES;
   localparam integer TD = CM_TPD_WR_LAT - 1;  // token stages before the write registers
 
@@ -48,14 +50,15 @@ module cm_tpd_legs (
   input wire ctl_clear;
   input wire issue;
   input wire [NP*3-1:0] digits;
-  input wire [(NL-1)*10-1:0] t2;
-  input wire [(NL-1)*10-1:0] t3;
-  input wire [(NL-1)*7-1:0] t5;
+  input wire [NT*10-1:0] t2;
+  input wire [NT*10-1:0] t3;
+  input wire [NT*7-1:0] t5;
   input wire [(NP-1)*UW-1:0] weights;
   input wire [(NP-1)*UW-1:0] weights3;
   input wire [NL*UW-1:0] offsets;
   input wire first_pass;
   input wire [1:0] radix;
+  input wire pair;
   input wire flip;
   input wire wrap;
   input wire [UW-1:0] last_u;
@@ -65,7 +68,7 @@ module cm_tpd_legs (
   output reg [NB-1:0] iss_en;
   output reg [NB*RW-1:0] iss_row;
   output wire [NL*BW-1:0] leg_bank;
-  output wire [(NL-1)*2*TW-1:0] tw;
+  output wire [NT*2*TW-1:0] tw;
   output reg [NB-1:0] wr_en;
   output reg [NB*RW-1:0] wr_row;
   output reg [NB*3-1:0] wr_leg;
@@ -89,44 +92,64 @@ module cm_tpd_legs (
   // ADDRESS STAGE 1: DIGIT SNAPSHOT
   reg x1_valid;
   reg [2:0] x1_dig[0:NP-1];
-  reg [9:0] x1_t2[1:NL-1];
-  reg [9:0] x1_t3[1:NL-1];
-  reg [6:0] x1_t5[1:NL-1];
+  reg [9:0] x1_t2[1:NT];
+  reg [9:0] x1_t3[1:NT];
+  reg [6:0] x1_t5[1:NT];
 
   // ADDRESS STAGE 2: PARTIAL SUMS OF u, L AND B
   reg x2_valid;
   reg [UW-1:0] x2_part[0:2];
   reg [1:0] x2_low;
   reg x2_high;
-  reg [9:0] x2_t2[1:NL-1];
-  reg [9:0] x2_t3[1:NL-1];
-  reg [6:0] x2_t5[1:NL-1];
+  reg [9:0] x2_t2[1:NT];
+  reg [9:0] x2_t3[1:NT];
+  reg [6:0] x2_t5[1:NT];
 
   // ADDRESS STAGE 3: BANK AND ROW OF EVERY LEG
   reg x3_valid;
   reg [UW-1:0] x3_u;
   reg [1:0] x3_low;
   reg x3_high;
-  reg [9:0] x3_t2[1:NL-1];
-  reg [9:0] x3_t3[1:NL-1];
-  reg [6:0] x3_t5[1:NL-1];
+  reg [9:0] x3_t2[1:NT];
+  reg [9:0] x3_t3[1:NT];
+  reg [6:0] x3_t5[1:NT];
 
   reg x4_valid;
   reg [BW-1:0] x4_bank[0:NL-1];
   reg [RW-1:0] x4_row[0:NL-1];
-  reg [9:0] x4_t2[1:NL-1];
-  reg [9:0] x4_t3[1:NL-1];
-  reg [6:0] x4_t5[1:NL-1];
+  reg [9:0] x4_t2[1:NT];
+  reg [9:0] x4_t3[1:NT];
+  reg [6:0] x4_t5[1:NT];
 
   // ISSUE: PER-BANK READS
   reg [NL*BW-1:0] iss_bank;
   reg [NL*RW-1:0] iss_leg_row;
-  reg [9:0] iss_t2[1:NL-1];
-  reg [9:0] iss_t3[1:NL-1];
-  reg [6:0] iss_t5[1:NL-1];
+  reg [9:0] iss_t2[1:NT];
+  reg [9:0] iss_t3[1:NT];
+  reg [6:0] iss_t5[1:NT];
 
-  wire [2:0] legs = {1'b0, radix} + 3'd2;
+  // A paired pass runs the butterfly of q1 + 2 beside that of q1 on legs r to 2 r - 1.
+  wire [2:0] legs_one = {1'b0, radix} + 3'd2;
+  wire [2:0] legs = pair ? {legs_one[1:0], 1'b0} : legs_one;
+  reg [2:0] leg_digit[0:NL-1];
+  reg leg_twin[0:NL-1];
+  reg [2:0] leg_slot[0:NL-1];
   integer li;
+
+  // pass digit, twin flag and output slot of every leg
+  always @* begin
+    for (li = 0; li < NL; li = li + 1) begin
+      leg_twin[li]  = pair && (li >= {29'd0, legs_one});
+      leg_digit[li] = leg_twin[li] ? li[2:0] - legs_one : li[2:0];
+      if (!leg_twin[li]) begin
+        leg_slot[li] = li[2:0];
+      end else if (leg_digit[li] == 3'd0) begin
+        leg_slot[li] = 3'd5;
+      end else begin
+        leg_slot[li] = li[2:0] - 3'd1;
+      end
+    end
+  end
   integer bi;
 
   always @(posedge clk or negedge rst_n) begin
@@ -177,8 +200,8 @@ module cm_tpd_legs (
         low_leg[li]  = x3_low + li[1:0];
         high_leg[li] = x3_high;
       end else begin
-        low_leg[li]  = x3_low + li[2:1];
-        high_leg[li] = x3_high ^ li[0];
+        low_leg[li]  = x3_low + leg_digit[li][2:1] + {leg_twin[li], 1'b0};
+        high_leg[li] = x3_high ^ leg_digit[li][0];
       end
     end
   end
@@ -187,7 +210,7 @@ module cm_tpd_legs (
     for (li = 0; li < NP; li = li + 1) begin
       x1_dig[li] <= digits[li*3+:3];
     end
-    for (li = 1; li < NL; li = li + 1) begin
+    for (li = 1; li <= NT; li = li + 1) begin
       x1_t2[li]  <= t2[(li-1)*10+:10];
       x1_t3[li]  <= t3[(li-1)*10+:10];
       x1_t5[li]  <= t5[(li-1)*7+:7];
@@ -217,8 +240,7 @@ module cm_tpd_legs (
 
     for (li = 0; li < NL; li = li + 1) begin
       x4_bank[li] <= {high_leg[li], low_leg[li]};
-      x4_row[li]  <= (wrap && (u_leg[li] == last_u)) ? row_lo :
-          row_hi + u_leg[li][UW-1:1];
+      x4_row[li]  <= (wrap && (u_leg[li] == last_u)) ? row_lo : row_hi + u_leg[li][UW-1:1];
     end
 
     for (bi = 0; bi < NB; bi = bi + 1) begin
@@ -232,7 +254,7 @@ module cm_tpd_legs (
       end
     end
     for (li = 0; li < NL; li = li + 1) begin
-      iss_bank[li*BW+:BW]   <= x4_bank[li];
+      iss_bank[li*BW+:BW] <= x4_bank[li];
       iss_leg_row[li*RW+:RW] <= x4_row[li];
     end
   end
@@ -276,7 +298,7 @@ module cm_tpd_legs (
       for (li = 0; li < NL; li = li + 1) begin
         if ((li < {29'd0, legs}) && (tok_bank[TD][li*BW+:BW] == bi[BW-1:0])) begin
           wr_row[bi*RW+:RW] <= tok_row[TD][li*RW+:RW];
-          wr_leg[bi*3+:3]   <= li[2:0];
+          wr_leg[bi*3+:3]   <= leg_slot[li];
         end
       end
     end
@@ -290,7 +312,7 @@ module cm_tpd_legs (
   // TWIDDLES OF OUTPUTS 1 TO 4
   genvar q;
   generate
-    for (q = 1; q < NL; q = q + 1) begin : g_twiddle
+    for (q = 1; q <= NT; q = q + 1) begin : g_twiddle
       cm_tpd_twiddle u_twiddle (
           .clk(clk),
           .t2 (iss_t2[q]),

@@ -57,6 +57,7 @@ module cm_tpd_seq (
   localparam integer NB = CM_TPD_BANKS;
   localparam integer BW = CM_TPD_BANK_W;
   localparam integer NL = CM_TPD_LEGS;
+  localparam integer NT = CM_TPD_TWIDDLES;
   localparam integer NP = CM_TPD_PASSES;
   localparam integer PSW = CM_TPD_PASS_W;
 
@@ -98,7 +99,7 @@ module cm_tpd_seq (
   output wire [NB-1:0] rd_en;
   output wire [NB*RW-1:0] rd_row;
   output wire [NL*BW-1:0] leg_bank;
-  output wire [(NL-1)*2*TW-1:0] tw;
+  output wire [NT*2*TW-1:0] tw;
   output wire [NB-1:0] wr_en;
   output wire [NB*RW-1:0] wr_row;
   output wire [NB*3-1:0] wr_leg;
@@ -126,6 +127,7 @@ module cm_tpd_seq (
   reg [2:0] wait_q;
   reg bubble_q;
   reg [1:0] stall_q;
+  reg pair;  // two butterflies a cycle in this pass
 
   wire eng_abort = ctl_abort[eng_bank_q];
 
@@ -289,7 +291,7 @@ module cm_tpd_seq (
 
   // Weight of digit k in u, the product of the radices of digits 1 .. k-1. The chain settles
   // within NP cycles of the plan load, which S_WEIGHTS waits for.
-  reg [UW-1:0] weight_q[1:NP-1];
+  reg [UW-1:0] weight_q [1:NP-1];
   reg [UW-1:0] weight3_q[1:NP-1];
 
   always @(posedge clk) begin
@@ -320,22 +322,36 @@ module cm_tpd_seq (
   // PASS COUNTERS
   reg [AW-1:0] len_q;
   reg [AW-1:0] sub_q;
-  reg [9:0] d2_q[1:NL-1];
-  reg [9:0] d3_q[1:NL-1];
-  reg [6:0] d5_q[1:NL-1];
+  reg [9:0] d2_q[1:NT];
+  reg [9:0] d3_q[1:NT];
+  reg [6:0] d5_q[1:NT];
   reg [AW-1:0] i0_q;
   reg [AW-1:0] blk_q;
-  reg [9:0] t2_q[1:NL-1];
-  reg [9:0] t3_q[1:NL-1];
-  reg [6:0] t5_q[1:NL-1];
+  reg [9:0] t2_q[1:NT];
+  reg [9:0] t3_q[1:NT];
+  reg [6:0] t5_q[1:NT];
   reg [2:0] dig_q[0:NP-1];
   reg [UW-1:0] leg_u_q[0:NL-1];
   reg first_pass_q;
 
   wire [2:0] pass_digit = (pass_q == 3'd0) ? 3'd1 : pass_q;  // first pass has no weight
+
+  // Radix 2 and 3 after the first pass run two butterflies a cycle, q1 and q1 + 2.
+  wire [1:0] pass_code = pass_word[CM_TPD_PS_RADIX+:2];
+  wire pass_pair = (pass_q != 3'd0) && ((pass_code == CM_TPD_R2) || (pass_code == CM_TPD_R3));
+  reg [2:0] pass_leg_digit[0:NL-1];
+
+  always @* begin
+    for (ci = 0; ci < NL; ci = ci + 1) begin
+      pass_leg_digit[ci] = (pass_pair && (ci >= radix_of(pass_code))) ?
+          ci[2:0] - radix_of(pass_code) : ci[2:0];
+    end
+  end
   wire i0_end = (i0_q == sub_q - {{(AW - 1) {1'b0}}, 1'b1});
   wire [AW:0] blk_next = {1'b0, blk_q} + {1'b0, len_q};
-  wire pass_end = i0_end && (blk_next == {1'b0, plan_m});
+  // A paired pass ends after the blocks of q1 = 0 and 1, the first half of the store.
+  wire [AW:0] pass_blocks = pair ? {2'b00, plan_m[AW-1:1]} : {1'b0, plan_m};
+  wire pass_end = i0_end && (blk_next == pass_blocks);
 
   function automatic [9:0] add_mod729;
     input [9:0] x;
@@ -366,7 +382,8 @@ module cm_tpd_seq (
   always @* begin
     carry = 1'b1;
     for (ci = NP - 1; ci >= 0; ci = ci - 1) begin
-      digit_full[ci] = !used[ci] || (ci == {29'd0, pass_q}) || (dig_q[ci] == radix_of(code[ci]) - 3'd1);
+      digit_full[ci] = !used[ci] || (ci == {29'd0, pass_q}) ||
+          (dig_q[ci] == ((pair && (ci == 0)) ? 3'd1 : radix_of(code[ci]) - 3'd1));
       digit_step[ci] = carry && used[ci] && (ci != {29'd0, pass_q});
       if (digit_step[ci] && !digit_full[ci]) begin
         carry = 1'b0;
@@ -381,9 +398,9 @@ module cm_tpd_seq (
 
   // LEG ADDRESSES, TWIDDLES AND WRITES
   wire [NP*3-1:0] digits;
-  wire [(NL-1)*10-1:0] steps2;
-  wire [(NL-1)*10-1:0] steps3;
-  wire [(NL-1)*7-1:0] steps5;
+  wire [NT*10-1:0] steps2;
+  wire [NT*10-1:0] steps3;
+  wire [NT*7-1:0] steps5;
   wire [(NP-1)*UW-1:0] weights;
   wire [(NP-1)*UW-1:0] weights3;
   wire [NL*UW-1:0] leg_offsets;
@@ -397,7 +414,7 @@ module cm_tpd_seq (
     for (g = 0; g < NP; g = g + 1) begin : g_digits
       assign digits[g*3+:3] = dig_q[g];
     end
-    for (g = 1; g < NL; g = g + 1) begin : g_steps
+    for (g = 1; g <= NT; g = g + 1) begin : g_steps
       assign steps2[(g-1)*10+:10] = t2_q[g];
       assign steps3[(g-1)*10+:10] = t3_q[g];
       assign steps5[(g-1)*7+:7]   = t5_q[g];
@@ -425,6 +442,7 @@ module cm_tpd_seq (
       .offsets   (leg_offsets),
       .first_pass(first_pass_q),
       .radix     (radix),
+      .pair      (pair),
       .flip      (flip_q),
       .wrap      (wrap_q),
       .last_u    (last_u_q),
@@ -564,6 +582,7 @@ module cm_tpd_seq (
       bubble_q     <= 1'b0;
       sc_have_q    <= 2'b00;
       radix        <= 2'd0;
+      pair         <= 1'b0;
       shift        <= 2'd0;
       first_pass_q <= 1'b0;
       len_q        <= {AW{1'b0}};
@@ -591,7 +610,7 @@ module cm_tpd_seq (
       for (ci = 0; ci < NL; ci = ci + 1) begin
         leg_u_q[ci] <= {UW{1'b0}};
       end
-      for (ci = 1; ci < NL; ci = ci + 1) begin
+      for (ci = 1; ci <= NT; ci = ci + 1) begin
         d2_q[ci] <= 10'd0;
         d3_q[ci] <= 10'd0;
         d5_q[ci] <= 7'd0;
@@ -670,6 +689,7 @@ module cm_tpd_seq (
 
         S_PASS_INIT: begin
           radix        <= pass_word[CM_TPD_PS_RADIX+:2];
+          pair         <= pass_pair;
           shift        <= pass_word[CM_TPD_PS_SHIFT+:2];
           first_pass_q <= (pass_q == 3'd0);
           len_q        <= pass_word[CM_TPD_PS_LEN+:AW];
@@ -682,7 +702,7 @@ module cm_tpd_seq (
           for (ci = 0; ci < NP; ci = ci + 1) begin
             dig_q[ci] <= 3'd0;
           end
-          for (ci = 1; ci < NL; ci = ci + 1) begin
+          for (ci = 1; ci <= NT; ci = ci + 1) begin
             t2_q[ci] <= 10'd0;
             t3_q[ci] <= 10'd0;
             t5_q[ci] <= 7'd0;
@@ -690,23 +710,40 @@ module cm_tpd_seq (
           leg_u_q[0] <= {UW{1'b0}};
           for (ci = 1; ci < NL; ci = ci + 1) begin
             leg_u_q[ci] <= (pass_q == 3'd0) ? {UW{1'b0}} :
-                digit_times(ci[2:0], weight_q[pass_digit], weight3_q[pass_digit]);
+                digit_times(pass_leg_digit[ci], weight_q[pass_digit], weight3_q[pass_digit]);
           end
           st_q <= eng_abort ? S_FINISH : S_PASS_STEPS;
         end
 
         // twiddle steps of outputs 2, 3 and 4
         S_PASS_STEPS: begin
-          d2_q[2] <= d2_q[1] << 1;
-          d3_q[2] <= add_mod729(d3_q[1], d3_q[1]);
-          d5_q[2] <= add_mod125(d5_q[1], d5_q[1]);
-          d2_q[3] <= d2_q[1] + (d2_q[1] << 1);
-          d3_q[3] <= add_mod729(add_mod729(d3_q[1], d3_q[1]), d3_q[1]);
-          d5_q[3] <= add_mod125(add_mod125(d5_q[1], d5_q[1]), d5_q[1]);
-          d2_q[4] <= d2_q[1] << 2;
-          d3_q[4] <= add_mod729(add_mod729(d3_q[1], d3_q[1]), add_mod729(d3_q[1], d3_q[1]));
-          d5_q[4] <= add_mod125(add_mod125(d5_q[1], d5_q[1]), add_mod125(d5_q[1], d5_q[1]));
-          st_q    <= eng_abort ? S_FINISH : S_PASS;
+          // a paired radix 2 takes output 1 again on slot 2, a paired radix 3 outputs 1
+          // and 2 on slots 3 and 4
+          if (pair && (radix == CM_TPD_R2)) begin
+            d2_q[2] <= d2_q[1];
+            d3_q[2] <= d3_q[1];
+            d5_q[2] <= d5_q[1];
+          end else begin
+            d2_q[2] <= d2_q[1] << 1;
+            d3_q[2] <= add_mod729(d3_q[1], d3_q[1]);
+            d5_q[2] <= add_mod125(d5_q[1], d5_q[1]);
+          end
+          if (pair) begin
+            d2_q[3] <= d2_q[1];
+            d3_q[3] <= d3_q[1];
+            d5_q[3] <= d5_q[1];
+            d2_q[4] <= d2_q[1] << 1;
+            d3_q[4] <= add_mod729(d3_q[1], d3_q[1]);
+            d5_q[4] <= add_mod125(d5_q[1], d5_q[1]);
+          end else begin
+            d2_q[3] <= d2_q[1] + (d2_q[1] << 1);
+            d3_q[3] <= add_mod729(add_mod729(d3_q[1], d3_q[1]), d3_q[1]);
+            d5_q[3] <= add_mod125(add_mod125(d5_q[1], d5_q[1]), d5_q[1]);
+            d2_q[4] <= d2_q[1] << 2;
+            d3_q[4] <= add_mod729(add_mod729(d3_q[1], d3_q[1]), add_mod729(d3_q[1], d3_q[1]));
+            d5_q[4] <= add_mod125(add_mod125(d5_q[1], d5_q[1]), add_mod125(d5_q[1], d5_q[1]));
+          end
+          st_q <= eng_abort ? S_FINISH : S_PASS;
         end
 
         S_PASS: begin
@@ -720,7 +757,7 @@ module cm_tpd_seq (
             end
             if (!i0_end) begin
               i0_q <= i0_q + {{(AW - 1) {1'b0}}, 1'b1};
-              for (ci = 1; ci < NL; ci = ci + 1) begin
+              for (ci = 1; ci <= NT; ci = ci + 1) begin
                 t2_q[ci] <= t2_q[ci] + d2_q[ci];
                 t3_q[ci] <= add_mod729(t3_q[ci], d3_q[ci]);
                 t5_q[ci] <= add_mod125(t5_q[ci], d5_q[ci]);
@@ -728,7 +765,7 @@ module cm_tpd_seq (
             end else begin
               i0_q  <= {AW{1'b0}};
               blk_q <= blk_next[AW-1:0];
-              for (ci = 1; ci < NL; ci = ci + 1) begin
+              for (ci = 1; ci <= NT; ci = ci + 1) begin
                 t2_q[ci] <= 10'd0;
                 t3_q[ci] <= 10'd0;
                 t5_q[ci] <= 7'd0;
@@ -775,9 +812,9 @@ module cm_tpd_seq (
         // a chunk once started is finished so the stream stays framed
         S_RO_DATA: begin
           if (ro_issue_data) begin
-            ro_half   <= (grp_u1 == nprb_three[UW-1:0]);
-            ro_swap   <= ro_high0;
-            ro_rot    <= {ro_low1, ro_low0};
+            ro_half <= (grp_u1 == nprb_three[UW-1:0]);
+            ro_swap <= ro_high0;
+            ro_rot  <= {ro_low1, ro_low0};
             for (bi = 0; bi < NB; bi = bi + 1) begin
               ro_rows_q[bi*RW+:RW] <= ((bi >= NB / 2) == ro_high0) ? ro_row0 : ro_row1;
             end
@@ -812,7 +849,7 @@ module cm_tpd_seq (
   // LANE READ PORTS
   wire ro_read = ro_valid && !ro_head;
 
-  assign rd_en  = iss_valid ? iss_en : {NB{ro_read}};
+  assign rd_en = iss_valid ? iss_en : {NB{ro_read}};
   assign rd_row = iss_valid ? iss_row : ro_rows_q;
 
   // STORE FENCE
