@@ -7,6 +7,8 @@ module tb_tpd;
   parameter integer LAYERS = 4;
   localparam integer MAXM = 3240;
   localparam integer WATCHDOG = 6000000;
+  localparam integer TAIL_BUDGET = 16000;
+  localparam integer FILLER_PRBS = 3;
 
   // CLOCK AND RESET
   reg clk = 1'b0;
@@ -123,7 +125,8 @@ module tb_tpd;
       for (t = 0; t < 12 * n; t++) code = $fscanf(fd, "%f %f", ref_i[j][t], ref_q[j][t]);
       for (t = 0; t < 12 * n; t++) code = $fscanf(fd, "%d %d", exact_i[0][j][t], exact_q[0][j][t]);
       if (mode == 4 || mode == 6)
-        for (t = 0; t < 12 * n; t++) code = $fscanf(fd, "%d %d", exact_i[1][j][t], exact_q[1][j][t]);
+        for (t = 0; t < 12 * n; t++)
+        code = $fscanf(fd, "%d %d", exact_i[1][j][t], exact_q[1][j][t]);
       if (code != 2) begin
         fail("vector file ends early");
         $finish;
@@ -255,6 +258,56 @@ module tb_tpd;
     end
   endtask
 
+  // ERASED ALLOCATION BEHIND THE CASE
+  // Mode 7 stores it in the same bank while the case transforms: PRBs after the case's, store
+  // offset 0, zero data, gain and variance zero and every PRB erased.
+  task automatic write_filler(input int bank, input int alloc, input int layer);
+    logic [CM_AR_W-1:0] rec;
+    rec = '0;
+    rec[CM_AR_ACTIVE] = 1'b1;
+    rec[CM_AR_PRB0_LO+:9] = prb0 + n;
+    rec[CM_AR_NPRB_LO+:9] = FILLER_PRBS;
+    rec[CM_AR_LAYERS_LO+:4] = layer;
+    rec[CM_AR_NLAY_LO+:3] = 1;
+    rec[CM_AR_MOD_LO+:3] = modc;
+    rec[CM_AR_TP] = 1'b1;
+    rec[CM_AR_BITMAP_LO+:14] = bitmap;
+    rec[CM_AR_NSYM_LO+:4] = nsym;
+    rec[CM_AR_STOREOFF_LO+:12] = 0;
+    ctl_tab[bank*CM_BANK_W+CM_SR_W+alloc*CM_AR_W+:CM_AR_W] = rec;
+    ctl_tab[bank*CM_BANK_W+CM_SR_NALLOC_LO+:5] = alloc + 1;
+  endtask
+
+  task automatic drive_filler(input int bank, input int alloc, input int layer, input int slot);
+    int p, j, s;
+    for (p = 0; p < FILLER_PRBS; p++) begin
+      comb_t_hdr = '0;
+      comb_t_hdr[CM_HDR_BANK] = bank;
+      comb_t_hdr[CM_HDR_LAST] = (p == FILLER_PRBS - 1);
+      comb_t_hdr[CM_HDR_PRB_LO+:9] = prb0 + n + p;
+      comb_t_hdr[CM_HDR_SYM_LO+:14] = bitmap;
+      comb_t_hdr[CM_HDR_LMASK_LO+layer] = 1'b1;
+      comb_t_hdr[CM_HDR_AMAP_LO+alloc] = 1'b1;
+      comb_t_hdr[CM_HDR_SLOT_LO+:8] = slot;
+      comb_t_hdr[CM_HDR_OWNER_LO+5*layer+:5] = alloc;
+      put(CM_KIND_HEAD);
+      for (j = 0; j < nsym; j++) begin
+        for (s = 0; s < 12; s++) begin
+          comb_t_sym = syms[j];
+          comb_t_lvalid = '0;
+          comb_t_lvalid[layer] = 1'b1;
+          put(CM_KIND_DATA);
+        end
+        comb_t_sym = syms[j];
+        comb_t_lvalid = '0;
+        comb_t_lvalid[layer] = 1'b1;
+        comb_t_flags = '0;
+        comb_t_flags[CM_FL_ERASED] = 1'b1;
+        put(CM_KIND_EXP);
+      end
+    end
+  endtask
+
   // OUTPUT CHECKER
   real worst_ratio = 0.0;
   real worst_rms_ratio = 0.0;
@@ -328,10 +381,13 @@ module tb_tpd;
             if (data[32*r+:32] != 32'd0)
               fail($sformatf("%s: lane past the chunk end not zero", name));
           end else begin
-            gi  = $itor($signed(data[32*r+:16]));
-            gq  = $itor($signed(data[32*r+16+:16]));
-            if ($signed(data[32*r+:16]) != exact_i[neg][j][t] ||
-                $signed(data[32*r+16+:16]) != exact_q[neg][j][t])
+            gi = $itor($signed(data[32*r+:16]));
+            gq = $itor($signed(data[32*r+16+:16]));
+            if ($signed(
+                    data[32*r+:16]
+                ) != exact_i[neg][j][t] || $signed(
+                    data[32*r+16+:16]
+                ) != exact_q[neg][j][t])
               fail($sformatf(
                    "%s: N=%0d chunk %0d t=%0d is %0.0f %0.0f, model %0d %0d",
                    name,
@@ -385,6 +441,29 @@ module tb_tpd;
         fail($sformatf("%s: N=%0d chunk %0d RMS error %0.3f above %0.3f", name, n, j, rms, e_rms[j]
              ));
       if (rms / e_rms[j] > worst_rms_ratio) worst_rms_ratio = rms / e_rms[j];
+    end
+  endtask
+
+  // A chunk of the erased allocation has SINR zero, so LLR scale 0 and 31, and zero REs.
+  task automatic check_filler(input int bank, input int alloc, input int slot, input string name);
+    int j, it;
+    logic [1:0] kind;
+    logic [CM_CHK_W-1:0] chk;
+    logic [CM_TP_LANES*32-1:0] data;
+    for (j = 0; j < nsym; j++) begin
+      get_item(kind, chk, data);
+      if (kind != CM_KIND_HEAD || chk[CM_CHK_BANK] !== bank[0] || chk[CM_CHK_ALLOC_LO+:5] != alloc ||
+          chk[CM_CHK_J_LO+:4] != j || chk[CM_CHK_SYM_LO+:4] != syms[j] ||
+          chk[CM_CHK_MOD_LO+:3] != modc || chk[CM_CHK_NPRB_LO+:9] != FILLER_PRBS ||
+          chk[CM_CHK_SLOT_LO+:8] != slot || chk[CM_CHK_LLRM_LO+:16] != 0 ||
+          chk[CM_CHK_LLRS_LO+:5] != 31 || chk[CM_CHK_FLAGS_LO+:8] != 8'd2)
+        fail($sformatf("%s: erased chunk %0d head %h", name, j, chk));
+      for (it = 0; it < (12 * FILLER_PRBS + 7) / 8; it++) begin
+        get_item(kind, chk, data);
+        if (kind != CM_KIND_DATA || data != '0)
+          fail($sformatf("%s: erased chunk %0d item %0d kind %0d data %h", name, j, it, kind, data
+               ));
+      end
     end
   endtask
 
@@ -491,7 +570,7 @@ module tb_tpd;
 
     for (c = 0; c < ncases; c++) begin
       read_case();
-      prb0  = (c * 37) % (274 - n);
+      prb0  = (mode == 7) ? 0 : (c * 37) % (274 - n);
       bank  = c % 2;
       alloc = (c * 7) % 23;
       layer = c % (LAYERS - 1);
@@ -539,6 +618,30 @@ module tb_tpd;
                  ));
           checks++;
         end
+        7: begin
+          write_filler(bank, alloc + 1, layer + 1);
+          fork
+            begin
+              drive_case(bank, alloc, layer, c % 256, 0);
+              drive_filler(bank, alloc + 1, layer + 1, c % 256);
+            end
+            begin
+              check_case(bank, alloc, c % 256, $sformatf("case %0d", c), 1.0);
+              check_filler(bank, alloc + 1, c % 256, $sformatf("case %0d erased", c));
+            end
+          join
+          $display(
+              "MEASURE tpd_tail_cycles_stored %0d (3240-point, 13 symbols, then %0d PRBs stored during the transform, last store write to last output item)",
+              last_out_cycle - last_in_cycle, FILLER_PRBS);
+          if (last_out_cycle - last_in_cycle > TAIL_BUDGET)
+            fail($sformatf(
+                 "case %0d: tail %0d cycles with store writes, budget %0d",
+                 c,
+                 last_out_cycle - last_in_cycle,
+                 TAIL_BUDGET
+                 ));
+          checks++;
+        end
         default: begin
           fork
             drive_case(bank, alloc, layer, c % 256, 0);
@@ -546,14 +649,22 @@ module tb_tpd;
           join
         end
       endcase
-      if (n == 270 && nsym == 13) begin
+      if (n == 270 && nsym == 13 && mode == 0) begin
         $display(
             "MEASURE tpd_tail_cycles %0d (3240-point, 13 symbols, last store write to last output item)",
             last_out_cycle - last_in_cycle);
         $display(
             "MEASURE tpd_transform_cycles %0d (3240-point, 13 symbols, last store write to first head)",
             first_head_cycle - last_in_cycle);
-        $display("MEASURE tpd_tail_budget 16000");
+        $display("MEASURE tpd_tail_budget %0d", TAIL_BUDGET);
+        if (last_out_cycle - last_in_cycle > TAIL_BUDGET)
+          fail($sformatf(
+               "case %0d: tail %0d cycles, budget %0d",
+               c,
+               last_out_cycle - last_in_cycle,
+               TAIL_BUDGET
+               ));
+        checks++;
       end
       start = cycle;
       while (tpd_bank_busy[bank] && cycle - start < 100) @(posedge clk);

@@ -150,10 +150,13 @@ def main():
     cases.append(make_case(rng, 4, 3, "erased", 1))
     # modes: 1 abort in the transform, 2 abort in the readout, 3 clear, 4 two allocations
     # sharing the PRBs on two layers, the second with negated data, 5 reset in the transform,
-    # 6 the same allocation again in the other bank with negated data, driven at once
+    # 6 the same allocation again in the other bank with negated data, driven at once,
+    # 7 a second allocation of the same bank stored while this one transforms
     for n, nsym, mode in ((270, 3, 1), (8, 2, 0), (48, 3, 2), (12, 1, 0), (100, 2, 3), (5, 2, 0),
                           (10, 4, 4), (1, 13, 4), (135, 1, 4), (3, 2, 0), (20, 3, 5), (2, 2, 0), (60, 3, 6), (270, 2, 6), (9, 1, 0)):
         cases.append(make_case(rng, n, nsym, "random", int(rng.integers(0, 5)), mode))
+    # mode 7: the bench stores an erased 3-PRB allocation behind this one while it transforms
+    cases.append(make_case(rng, 270, 13, "random", int(rng.integers(0, 5)), 7))
     worst = 0.0
     with open(args.out, "w", encoding="ascii") as f:
         f.write(f"{len(cases)}\n")
