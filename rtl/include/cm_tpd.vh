@@ -2,12 +2,12 @@
 
 // STORE
 localparam integer CM_TPD_LANES = 13;  // one symbol memory and radix lane per data symbol
-localparam integer CM_TPD_DEPTH = 3276;  // REs per symbol memory
+localparam integer CM_TPD_STORE_PRBS = 273;  // store capacity that validation admits
+localparam integer CM_TPD_MAX_PRBS = 270;  // PRBs of the longest transform, 3,240 points
 localparam integer CM_TPD_ADDR_W = 12;
 localparam integer CM_TPD_BANKS = 8;  // one butterfly or one output item a cycle without conflict
 localparam integer CM_TPD_BANK_W = 3;
-localparam integer CM_TPD_ROWS = 410;
-localparam integer CM_TPD_ROW_W = 9;
+localparam integer CM_TPD_ROW_W = 9;  // rows of a full-size bank, 410
 localparam integer CM_TPD_U_IDX_W = 10;  // t / 4 of an RE, below 3 N
 localparam integer CM_TPD_Z_W = 24;  // stored component, signed
 localparam integer CM_TPD_U_W = 30;  // butterfly output with two guard bits

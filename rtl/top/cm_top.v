@@ -626,7 +626,9 @@ module cm_top #(
   );
 
   cm_tpd #(
-      .LAYERS(LAYERS)
+      .LAYERS(LAYERS),
+      .PRBS  (PRBS),
+      .ALLOCS(ALLOCS)
   ) u_tpd (
       .clk          (clk),
       .rst_n        (rst_sync_n),

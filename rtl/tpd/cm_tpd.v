@@ -1,6 +1,8 @@
 // DFT-s-OFDM deprecoder: symbol store, thirteen lockstep radix lanes and chunk readout.
 module cm_tpd #(
-    parameter integer LAYERS = 16
+    parameter integer LAYERS = 16,
+    parameter integer PRBS   = 273,
+    parameter integer ALLOCS = 24
 ) (
     clk,
     rst_n,
@@ -29,6 +31,7 @@ module cm_tpd #(
   /* verilator lint_off UNUSEDPARAM */
   `include "cm_defs.vh"
   `include "cm_tab.vh"
+  `include "cm_ctl.vh"
   `include "cm_tpd.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -54,12 +57,23 @@ module cm_tpd #(
   output wire [CM_CHK_W-1:0] tpd_x_chk;
   output wire [CM_TP_LANES*32-1:0] tpd_x_data;
 
-  localparam integer NALLOC = CM_MAX_ALLOCS;
   localparam integer NJ = CM_TPD_LANES;
   localparam integer ZW = CM_TPD_Z_W;
   localparam integer TW = CM_TPD_TW_W;
   localparam integer NB = CM_TPD_BANKS;
   localparam integer BW = CM_TPD_BANK_W;
+  localparam integer NALLOC = ALLOCS;
+
+  // STORE SIZE
+  // Validation admits transform-precoded allocations up to its store capacity in PRBs. Each
+  // is one layer wide and no two share a layer on a PRB, so a build with fewer layers,
+  // PRBs or allocations never stores more than their products.
+  localparam integer LAYER_PRBS = LAYERS * PRBS;
+  localparam integer ALLOC_PRBS = ALLOCS * PRBS;
+  localparam integer SMALLER_PRBS = (LAYER_PRBS < ALLOC_PRBS) ? LAYER_PRBS : ALLOC_PRBS;
+  localparam integer STORE_PRBS = (SMALLER_PRBS < CM_CTL_TP_STORE_PRBS) ? SMALLER_PRBS :
+      CM_CTL_TP_STORE_PRBS;
+  localparam integer ROWS = (12 * STORE_PRBS + NB - 1) / NB;
 
   // INPUT
   wire engine_held;
@@ -83,7 +97,8 @@ module cm_tpd #(
   wire [NALLOC*NJ-1:0] sym_erased;
 
   cm_tpd_in #(
-      .LAYERS(LAYERS)
+      .LAYERS(LAYERS),
+      .ALLOCS(ALLOCS)
   ) u_in (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -131,7 +146,9 @@ module cm_tpd #(
   wire store_fence;
   wire store_fenced;
 
-  cm_tpd_addr u_addr (
+  cm_tpd_addr #(
+      .PRBS(PRBS)
+  ) u_addr (
       .clk      (clk),
       .rst_n    (rst_n),
       .ctl_clear(ctl_clear),
@@ -177,7 +194,10 @@ module cm_tpd #(
   wire out_room;
   wire out_idle;
 
-  cm_tpd_seq u_seq (
+  cm_tpd_seq #(
+      .PRBS  (PRBS),
+      .ALLOCS(ALLOCS)
+  ) u_seq (
       .clk         (clk),
       .rst_n       (rst_n),
       .ctl_clear   (ctl_clear),
@@ -225,7 +245,9 @@ module cm_tpd #(
   genvar j;
   generate
     for (j = 0; j < NJ; j = j + 1) begin : g_lane
-      cm_tpd_lane u_lane (
+      cm_tpd_lane #(
+          .ROWS(ROWS)
+      ) u_lane (
           .clk     (clk),
           .radix   (radix),
           .shift   (shift),

@@ -1,5 +1,7 @@
 // Store address of a combiner RE: digits of its frequency index, then its bank and row.
-module cm_tpd_addr (
+module cm_tpd_addr #(
+    parameter integer PRBS = 273
+) (
     clk,
     rst_n,
     ctl_clear,
@@ -93,7 +95,9 @@ module cm_tpd_addr (
   wire [CM_TPD_PLAN_W-1:0] plan;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  cm_tpd_plan_rom u_plan (
+  cm_tpd_plan_rom #(
+      .PRBS(PRBS)
+  ) u_plan (
       .clk (clk),
       .en  (advance),
       .nprb(re_nprb),
@@ -101,7 +105,7 @@ module cm_tpd_addr (
   );
 
   reg [STAGES-1:1] v_q;
-  reg [STAGES:1] tab_q;
+  reg [  STAGES:1] tab_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,11 +134,11 @@ module cm_tpd_addr (
 
   always @(posedge clk) begin
     if (advance) begin
-      a1_q       <= re_addr;
-      nprb1_q    <= re_nprb;
-      off1_q     <= re_off;
-      lane_q[1]  <= re_lane;
-      data_q[1]  <= re_data;
+      a1_q      <= re_addr;
+      nprb1_q   <= re_nprb;
+      off1_q    <= re_off;
+      lane_q[1] <= re_lane;
+      data_q[1] <= re_data;
     end
   end
 
@@ -208,8 +212,9 @@ module cm_tpd_addr (
       wire [AW-1:0] quotient = active ? product[PRODUCT_W-1:14] : x_q[g-1];
       wire [AW-1:0] remainder = x_q[g-1] - times_radix(quotient, code);
       wire [2:0] digit = active ? remainder[2:0] : 3'd0;
-      wire [AW-1:0] h_next = times_radix({{(AW - UW) {1'b0}}, h_q[g-1]}, code) +
-          {{(AW - 3) {1'b0}}, digit};
+      wire [AW-1:0] h_next = times_radix(
+          {{(AW - UW) {1'b0}}, h_q[g-1]}, code
+      ) + {{(AW - 3) {1'b0}}, digit};
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin

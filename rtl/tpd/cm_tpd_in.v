@@ -1,6 +1,7 @@
 // Deprecoder input: takes the combiner's transform-precoded estimates and sums the scalars.
 module cm_tpd_in #(
-    parameter integer LAYERS = 16
+    parameter integer LAYERS = 16,
+    parameter integer ALLOCS = 24
 ) (
     clk,
     rst_n,
@@ -45,7 +46,7 @@ module cm_tpd_in #(
   `include "cm_tpd.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer NALLOC = CM_MAX_ALLOCS;
+  localparam integer NALLOC = ALLOCS;
   localparam integer NJ = CM_TPD_LANES;
   localparam integer AW = CM_TPD_ADDR_W;
   localparam integer ZW = CM_TPD_Z_W;
@@ -278,11 +279,11 @@ module cm_tpd_in #(
       it_var_q  <= comb_t_var;
     end
     if (step_data) begin
-      re_tab  <= cur_bank_q;
+      re_tab <= cur_bank_q;
       re_lane <= sym_j;
       re_addr <= rel_re;
       re_nprb <= rec_nprb;
-      re_off  <= rec_off;
+      re_off <= rec_off;
       re_data <= {
         {(ZW - 16) {pick_data[31]}}, pick_data[31:16], {(ZW - 16) {pick_data[15]}}, pick_data[15:0]
       };

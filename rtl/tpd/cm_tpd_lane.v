@@ -1,5 +1,7 @@
 // One radix lane of the deprecoder: a banked symbol memory and its butterfly pipeline.
-module cm_tpd_lane (
+module cm_tpd_lane #(
+    parameter integer ROWS = 410
+) (
     clk,
     radix,
     shift,
@@ -25,6 +27,7 @@ module cm_tpd_lane (
   localparam integer ZW = CM_TPD_Z_W;
   localparam integer UW = CM_TPD_U_W;
   localparam integer RW = CM_TPD_ROW_W;
+  localparam integer RAM_AW = $clog2(ROWS);
   localparam integer TW = CM_TPD_TW_W;
   localparam integer NB = CM_TPD_BANKS;
   localparam integer BW = CM_TPD_BANK_W;
@@ -39,16 +42,21 @@ module cm_tpd_lane (
   input wire [1:0] radix;
   input wire [1:0] shift;
   input wire [NB-1:0] rd_en;
+  // Rows past the store size never occur, so a small build uses the low row bits only.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [NB*RW-1:0] rd_row;
   output wire [NB*2*ZW-1:0] rd_data;
   input wire [NL*BW-1:0] leg_bank;
   input wire [NT*2*TW-1:0] tw;
   input wire [NB-1:0] wr_en;
   input wire [NB*RW-1:0] wr_row;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [NB*3-1:0] wr_leg;
   input wire in_we;
   input wire [BW-1:0] in_bank;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [RW-1:0] in_row;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [2*ZW-1:0] in_data;
 
   // PASS CONTROLS
@@ -87,15 +95,15 @@ module cm_tpd_lane (
 
       cm_ram_2p #(
           .WIDTH (2 * ZW),
-          .DEPTH (CM_TPD_ROWS),
-          .ADDR_W(RW)
+          .DEPTH (ROWS),
+          .ADDR_W(RAM_AW)
       ) u_store (
           .clk  (clk),
           .we   (wr_en[b] || store_here),
-          .waddr(wr_en[b] ? wr_row[b*RW+:RW] : in_row),
+          .waddr(wr_en[b] ? wr_row[b*RW+:RAM_AW] : in_row[RAM_AW-1:0]),
           .wdata(wr_en[b] ? leg_data : in_data),
           .re   (rd_en[b]),
-          .raddr(rd_row[b*RW+:RW]),
+          .raddr(rd_row[b*RW+:RAM_AW]),
           .rdata(rd_data[b*2*ZW+:2*ZW])
       );
     end

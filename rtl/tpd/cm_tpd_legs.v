@@ -1,5 +1,7 @@
 // Leg addresses of the deprecoder butterflies: banks, rows, twiddles and the write token line.
-module cm_tpd_legs (
+module cm_tpd_legs #(
+    parameter integer PRBS = 273
+) (
     clk,
     rst_n,
     ctl_clear,
@@ -313,7 +315,9 @@ module cm_tpd_legs (
   genvar q;
   generate
     for (q = 1; q <= NT; q = q + 1) begin : g_twiddle
-      cm_tpd_twiddle u_twiddle (
+      cm_tpd_twiddle #(
+          .PRBS(PRBS)
+      ) u_twiddle (
           .clk(clk),
           .t2 (iss_t2[q]),
           .t3 (iss_t3[q]),

@@ -1,5 +1,8 @@
 // Deprecoder sequencer: allocation queue, pass plan, twiddles and addresses of the lanes, readout.
-module cm_tpd_seq (
+module cm_tpd_seq #(
+    parameter integer PRBS   = 273,
+    parameter integer ALLOCS = 24
+) (
     clk,
     rst_n,
     ctl_clear,
@@ -48,7 +51,7 @@ module cm_tpd_seq (
   `include "cm_tpd.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer NALLOC = CM_MAX_ALLOCS;
+  localparam integer NALLOC = ALLOCS;
   localparam integer NJ = CM_TPD_LANES;
   localparam integer AW = CM_TPD_ADDR_W;
   localparam integer RW = CM_TPD_ROW_W;
@@ -168,7 +171,9 @@ module cm_tpd_seq (
   // PLAN
   wire [CM_TPD_PLAN_W-1:0] plan_rom;
 
-  cm_tpd_plan_rom u_plan (
+  cm_tpd_plan_rom #(
+      .PRBS(PRBS)
+  ) u_plan (
       .clk (clk),
       .en  (st_q == S_PLAN),
       .nprb(rec_nprb),
@@ -428,7 +433,9 @@ module cm_tpd_seq (
     end
   endgenerate
 
-  cm_tpd_legs u_legs (
+  cm_tpd_legs #(
+      .PRBS(PRBS)
+  ) u_legs (
       .clk       (clk),
       .rst_n     (rst_n),
       .ctl_clear (ctl_clear),

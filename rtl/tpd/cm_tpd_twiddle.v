@@ -1,5 +1,7 @@
 // Twiddle factor of one butterfly output from the three table indices, five cycles after them.
-module cm_tpd_twiddle (
+module cm_tpd_twiddle #(
+    parameter integer PRBS = 273
+) (
     clk,
     t2,
     t3,
@@ -13,6 +15,26 @@ module cm_tpd_twiddle (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer TW = CM_TPD_TW_W;
+
+  // TABLE STEPS
+  // The longest transform is 12 N for the largest N up to PRBS, so the index of each table
+  // is a multiple of the table size over the largest power of its radix in such a length.
+  localparam integer MAX_N = (PRBS < CM_TPD_MAX_PRBS) ? PRBS : CM_TPD_MAX_PRBS;
+
+  function integer largest_power;
+    input integer base;
+    input integer limit;
+    begin
+      largest_power = 1;
+      while (largest_power * base <= limit) begin
+        largest_power = largest_power * base;
+      end
+    end
+  endfunction
+
+  localparam integer STEP_1024 = 1024 / (4 * largest_power(2, MAX_N));
+  localparam integer STEP_729 = 729 / (3 * largest_power(3, MAX_N));
+  localparam integer STEP_125 = 125 / largest_power(5, MAX_N);
 
   input wire clk;
   input wire [9:0] t2;
@@ -37,7 +59,11 @@ module cm_tpd_twiddle (
   wire [35:0] rom_t3;
   wire [35:0] rom_t5;
 
-  cm_tpd_twiddle_rom u_rom (
+  cm_tpd_twiddle_rom #(
+      .STEP_1024(STEP_1024),
+      .STEP_729 (STEP_729),
+      .STEP_125 (STEP_125)
+  ) u_rom (
       .clk (clk),
       .en  (1'b1),
       .t2  (t2),
