@@ -551,7 +551,9 @@ def scenario_dfts_sizes_prod(case, rng, short_tp=True):
 
 
 def scenario_dfts_long_prod(case, rng):
-    # the same slot with PRB 0 on CP-OFDM, so the 270-PRB allocation is the only transform
+    # the same slot with PRB 0 on CP-OFDM, so the 270-PRB allocation is the only transform,
+    # held to the full-load slot target
+    case.expect.append(f"E CYCLES {SLOT_TARGET}")
     scenario_dfts_sizes_prod(case, rng, short_tp=False)
 
 
