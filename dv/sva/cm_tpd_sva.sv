@@ -162,7 +162,7 @@ bind cm_tpd cm_tpd_sva u_cm_tpd_sva (
     .wr_en         (wr_en),
     .rd_en         (rd_en),
     .issue_banks   (u_seq.iss_en),
-    .legs          (u_seq.u_legs.legs),
+    .legs          (u_seq.u_pass.u_legs.legs),
     .re_valid      (re_valid),
     .re_ready      (re_ready),
     .re_addr       (re_addr),
