@@ -255,7 +255,7 @@ module cm_top #(
   wire [                LAYERS-1:0] comb_t_lvalid;
   wire [             LAYERS*32-1:0] comb_t_data;
   wire [        LAYERS*CM_MU_W-1:0] comb_t_mu;
-  wire [        LAYERS*CM_MU_W-1:0] comb_t_var;
+  wire [       LAYERS*CM_VAR_W-1:0] comb_t_var;
   wire [                       7:0] comb_t_flags;
 
   // DEPRECODING

@@ -49,7 +49,7 @@ module cm_tpd #(
   input wire [LAYERS-1:0] comb_t_lvalid;
   input wire [LAYERS*32-1:0] comb_t_data;
   input wire [LAYERS*CM_MU_W-1:0] comb_t_mu;
-  input wire [LAYERS*CM_MU_W-1:0] comb_t_var;
+  input wire [LAYERS*CM_VAR_W-1:0] comb_t_var;
   input wire [7:0] comb_t_flags;
   output wire tpd_x_valid;
   input wire tpd_x_ready;

@@ -66,7 +66,7 @@ module cm_tpd_in #(
   input wire [LAYERS-1:0] comb_t_lvalid;
   input wire [LAYERS*32-1:0] comb_t_data;
   input wire [LAYERS*CM_MU_W-1:0] comb_t_mu;
-  input wire [LAYERS*CM_MU_W-1:0] comb_t_var;
+  input wire [LAYERS*CM_VAR_W-1:0] comb_t_var;
   input wire [7:0] comb_t_flags;
   input wire engine_held;
   input wire [1:0] store_busy;
@@ -138,7 +138,7 @@ module cm_tpd_in #(
   reg [LAYERS-1:0] it_mask_q;
   reg [LAYERS*32-1:0] it_data_q;
   reg [LAYERS*CM_MU_W-1:0] it_mu_q;
-  reg [LAYERS*CM_MU_W-1:0] it_var_q;
+  reg [LAYERS*CM_VAR_W-1:0] it_var_q;
   reg [7:0] it_flags_q;
   reg [3:0] sc_q;  // subcarrier of the next data item
   reg [3:0] it_sc_q;
@@ -300,7 +300,7 @@ module cm_tpd_in #(
   reg s1_init;
   reg s1_last;
   reg [CM_MU_W-1:0] s1_mu;
-  reg [CM_MU_W-1:0] s1_var;
+  reg [CM_VAR_W-1:0] s1_var;
   reg s1_burst;
   reg s1_erased;
   reg s2_valid;
@@ -311,7 +311,7 @@ module cm_tpd_in #(
   reg s2_init;
   reg s2_last;
   reg [CM_MU_W-1:0] s2_mu;
-  reg [CM_MU_W-1:0] s2_var;
+  reg [CM_VAR_W-1:0] s2_var;
   reg [2*CM_MU_W-1:0] s2_mu2;
   reg s2_burst;
   reg s2_erased;
@@ -343,7 +343,7 @@ module cm_tpd_in #(
       s1_last   <= ({1'b0, cur_prb_q} == {1'b0, rec_prb0} + {1'b0, rec_nprb} - 10'd1) &&
           (sym_j == rec_nsym - 4'd1);
       s1_mu <= it_mu_q[CM_MU_W*pick+:CM_MU_W];
-      s1_var <= it_var_q[CM_MU_W*pick+:CM_MU_W];
+      s1_var <= it_var_q[CM_VAR_W*pick+:CM_VAR_W];
       s1_burst <= it_flags_q[CM_FL_POWER_BURST];
       s1_erased <= it_flags_q[CM_FL_ERASED];
     end
@@ -376,7 +376,7 @@ module cm_tpd_in #(
       acc_mu_q[acc_index] <= (s2_init ? {CM_TPD_SM_W{1'b0}} : acc_mu_q[acc_index]) +
           {{(CM_TPD_SM_W - CM_MU_W) {1'b0}}, s2_mu};
       acc_sq_q[acc_index] <= (s2_init ? {CM_TPD_SQ_W{1'b0}} : acc_sq_q[acc_index]) +
-          {{(CM_TPD_SQ_W - 32) {1'b0}}, s2_var, 16'd0} + {{(CM_TPD_SQ_W - 32) {1'b0}}, s2_mu2};
+          {{(CM_TPD_SQ_W - 32) {1'b0}}, s2_var, 8'd0} + {{(CM_TPD_SQ_W - 32) {1'b0}}, s2_mu2};
     end
   end
 

@@ -218,10 +218,10 @@ module cm_tpd_scal (
     s11_mod      <= s10_mod;
   end
 
-  // S12: SINR, UQ16.16
+  // S12: SINR, UQ20.12
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [68:0] np_round = {1'b0, s11_np} + ({68'd0, 1'b1} << s11_de);
-  wire [68:0] np_shift = np_round >> (s11_de + 6'd1);
+  wire [68:0] np_round = {1'b0, s11_np} + ({68'd0, 1'b1} << (s11_de + 6'd4));
+  wire [68:0] np_shift = np_round >> (s11_de + 6'd5);
   /* verilator lint_on UNUSEDSIGNAL */
   wire [31:0] sinr_value = (|np_shift[68:32]) ? 32'hFFFF_FFFF : np_shift[31:0];
 
@@ -312,7 +312,7 @@ module cm_tpd_scal (
   /* verilator lint_on UNUSEDSIGNAL */
   wire p_high = s14_p[31];
   wire [16:0] m_raw = p_high ? p_round16[32:16] : p_round15[31:15];
-  wire [6:0] z_raw = (p_high ? 7'd40 : 7'd41) + {4'd0, s14_sn} - {2'd0, s14_e};
+  wire [6:0] z_raw = (p_high ? 7'd36 : 7'd37) + {4'd0, s14_sn} - {2'd0, s14_e};
 
   reg [16:0] s15_m;
   reg [6:0] s15_z;

@@ -27,7 +27,7 @@ module tb_tpd;
   reg [LAYERS-1:0] comb_t_lvalid;
   reg [LAYERS*32-1:0] comb_t_data;
   reg [LAYERS*CM_MU_W-1:0] comb_t_mu;
-  reg [LAYERS*CM_MU_W-1:0] comb_t_var;
+  reg [LAYERS*CM_VAR_W-1:0] comb_t_var;
   reg [7:0] comb_t_flags;
   wire tpd_x_valid;
   reg tpd_x_ready;
@@ -244,11 +244,11 @@ module tb_tpd;
         comb_t_mu = '0;
         comb_t_var = '0;
         comb_t_mu[16*layer+:16] = mu[u][p];
-        comb_t_var[16*layer+:16] = vr[u][p];
+        comb_t_var[CM_VAR_W*layer+:CM_VAR_W] = vr[u][p];
         if (pair) begin
           comb_t_lvalid[layer+1] = 1'b1;
           comb_t_mu[16*(layer+1)+:16] = mu[u][p];
-          comb_t_var[16*(layer+1)+:16] = vr[u][p];
+          comb_t_var[CM_VAR_W*(layer+1)+:CM_VAR_W] = vr[u][p];
         end
         comb_t_flags = '0;
         comb_t_flags[CM_FL_POWER_BURST] = burst[j][p];

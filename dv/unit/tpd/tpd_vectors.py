@@ -53,8 +53,9 @@ def make_case(rng, n, nsym, kind, mod, mode=0):
     usym = sorted(rng.choice(14, 2, replace=False).tolist())
     upd_of = [1 if (nupd == 2 and 2 * s > usym[0] + usym[1]) else 0 for s in syms]
     mu = rng.integers(20000, 65000, (2, n))
-    var = np.array([[int(x * (65536 - x) / 65536 * rng.uniform(1.0, 1.5)) for x in row] for row in mu])
-    var = np.minimum(var, 65535)
+    # error variance in UQ0.24, from mu (1 - mu) with a raised loading on some PRBs
+    var = np.array([[int(x * (65536 - x) / 256 * rng.uniform(1.0, 1.5)) for x in row] for row in mu])
+    var = np.minimum(var, (1 << 24) - 1)
     erased = np.zeros((2, n), bool)
     burst = np.zeros((nsym, n), bool)
     if kind == "random":
@@ -96,7 +97,7 @@ def expect(case):
     for j, _ in enumerate(case["syms"]):
         u = case["upd_of"][j]
         sm = int(case["mu"][u].sum())
-        sq = int((case["var"][u].astype(np.int64) * 65536 + case["mu"][u].astype(np.int64) ** 2).sum())
+        sq = int((case["var"][u].astype(np.int64) * 256 + case["mu"][u].astype(np.int64) ** 2).sum())
         sc = tpd.scalars(sm, sq, n, case["mod"])
         mu_avg, llrm, llrs = sc.mu_avg, sc.llr_mult, sc.llr_shift
         xi, xq = case["data"][j]
