@@ -57,7 +57,8 @@ Units
      - W double buffer, 16 x 16 complex MAC array, exponent application, unbiasing,
        power check
    * - ``cm_tpd``
-     - DFT-s-OFDM store and mixed-radix IDFT
+     - DFT-s-OFDM store and mixed-radix IDFT, two butterflies a cycle in radix-2 and
+       radix-3 passes
    * - ``cm_demap``
      - max-log LLRs, requantization, de-weighting, saturation, erasure, distance check
    * - ``cm_wr``
@@ -373,6 +374,48 @@ count. ``cm_demap`` adds a second check on the mean squared distance to the near
 constellation points, which finds bursts that the power check cannot separate at high
 SNR.
 
+Deprecoding
+-----------
+
+A transform-precoded allocation can be transformed only when its last PRB has been
+combined, because every output sample of a data symbol depends on every subcarrier. When
+such an allocation holds the slot's last PRB, the deprecoder's work after the last store
+write adds to the combiner's time, so this tail sets the slot time. The full-load slot
+leaves about 11,000 cycles between the end of combining and the 190,000-cycle target, and
+we budget 16,000 cycles from the last store write to the last LLR write. The unit bench
+checks the budget up to the deprecoder's last output item.
+
+``cm_tpd`` keeps one symbol memory per data symbol, eight banks each, and runs the 13
+transforms in lockstep, one butterfly issue per cycle on every lane. The tail of a
+3,240-point allocation with 13 symbols is the seven passes and the readout of 13 chunks
+at eight REs a cycle (5,265 cycles). To shorten the passes, a radix-2 or radix-3 pass
+after the first issues two butterflies a cycle:
+
+* The twin of a butterfly has the first digit ``q1`` two higher and every other digit
+  equal. It reads the same rows and takes the same twiddles, and its legs lie in banks
+  whose ``L`` is two higher, so a pair of radix-3 butterflies reads six different banks
+  and a pair of radix-2 butterflies four.
+* The first pass is radix 4 on ``q1`` itself and cannot pair. Radix-4 and radix-5 passes
+  would need more than eight banks or a second set of twiddle multipliers, and run one
+  butterfly a cycle.
+* The lane forms the twin in the same stages as the butterfly. Its output 0 is written
+  through a second shift-only output, and its other outputs use the twiddle multipliers
+  that a radix-3 or radix-2 butterfly leaves free.
+
+This takes the passes of 3,240 points from 7,398 to 4,428 butterfly cycles, with the
+same arithmetic, so every output is bit-exact as before. Two other ways were weighed by
+estimate only, not built. A readout of 16 REs a cycle would save
+about 2,300 cycles in a 16QAM slot, because the write port then limits it, but it widens
+the chunk demapper and the writer's packer. Issuing the PRBs of transform-precoded
+allocations first helps only where other PRBs remain to be combined, three in the
+270-PRB case, and changes the scheduler's PRB order.
+
+The store is sized by the build. Validation admits transform-precoded allocations of up
+to 273 PRBs in total, each one layer wide, and no two share a layer on a PRB, so a build
+never stores more than the smallest of 273, ``LAYERS x PRBS`` and ``ALLOCS x PRBS`` PRBs.
+The plan and twiddle tables keep the rows that the longest length of ``PRBS`` PRBs can
+address.
+
 Errors, abort and reset
 -----------------------
 
@@ -411,7 +454,7 @@ RAMs
      - 8 sets x ``NA`` rows x ``NL`` complex
      - one write, two reads
    * - TPD store
-     - 13 x 3,276 complex
+     - 13 x 3,276 complex at full size, 13 x 288 at the small size
      - combiner write, lane read and write
    * - Demapper symbol buffer
      - 2 x 12 x ``NL`` x 48 bits

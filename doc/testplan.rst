@@ -307,8 +307,9 @@ included.
    * - ``top_dfts_long_prod``
      - ``dfts_long_prod``
      - production size, a 270-PRB 16QAM transform-precoded allocation beside 16-layer
-       MU-MIMO on all 273 PRBs, exact LLRs and reports
-     - Targets (DFT-s-OFDM tail), corner case "270 PRBs"
+       MU-MIMO on all 273 PRBs, exact LLRs and reports, completion within 190,000 cycles
+       of the doorbell
+     - Targets (full-load slot, DFT-s-OFDM tail), corner case "270 PRBs"
    * - ``top_dfts_sizes_prod``
      - ``dfts_sizes_prod``
      - production size, a 1-PRB pi/2-BPSK and a 270-PRB 16QAM transform-precoded

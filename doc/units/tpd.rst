@@ -20,16 +20,21 @@ the same control words.
    * - ``cm_tpd_addr``
      - store address of an input RE: its pass digits, bank and row, in nine stages
    * - ``cm_tpd_seq``
-     - pending allocations, pass plan, digit counter, twiddle indices, the readout order
-       and the chunk heads
+     - pending allocations, pass plan, store layout of the allocation, scalars of both
+       updates, chunk heads and the state machine
+   * - ``cm_tpd_pass``
+     - digit counter, twiddle indices and leg offsets of every butterfly, and whether the
+       pass runs in pairs
    * - ``cm_tpd_legs``
      - bank and row of every butterfly leg, the per-bank read and write controls and the
        token line that times them
+   * - ``cm_tpd_rdout``
+     - store rows and bank order of every output item of a chunk
    * - ``cm_tpd_twiddle``
      - one twiddle from the three tables, four instances for outputs 1 to 4
    * - ``cm_tpd_lane``
-     - one symbol memory (eight banks of 410 x 48 bits behind ``cm_ram_2p``) and its
-       butterfly pipeline, 13 instances in lockstep
+     - one symbol memory (eight banks of 48-bit words behind ``cm_ram_2p``, 410 rows at
+       full size) and its butterfly pipeline, 13 instances in lockstep
    * - ``cm_tpd_scal``
      - ``mu_avg``, the output factor, the SINR and the LLR multiplier and shift of each
        update
@@ -44,12 +49,41 @@ Operation
 An allocation is processed when the side item of its last data symbol on its last PRB
 has been summed. The sequencer reads its pass plan, starts the scalars of both updates,
 waits for the store writes already taken to land, and runs the passes. Each pass issues
-one whole butterfly per cycle to all 13 lanes. A lane reads the ``r`` legs from ``r``
-different banks, computes the butterfly in five stages, multiplies outputs 1 to ``r - 1``
-by their twiddles in parallel (output 0 has the twiddle ``2^16`` and is only shifted) and
-writes every output back to the bank and row it was read from, eight cycles after the read.
-The next pass starts when the token line is empty. The readout then sends, for every data
-symbol ``j``, the head and the ``M`` REs of lane ``j`` in time order, eight per cycle.
+one butterfly per cycle to all 13 lanes, or a pair of them in a radix-2 or radix-3 pass
+after the first. A lane reads the legs from as many different banks, computes the
+butterfly in five stages, multiplies the outputs other than output 0 by their twiddles in
+parallel (output 0 has the twiddle ``2^16`` and is only shifted) and writes every output
+back to the bank and row it was read from, eight cycles after the read. The next pass
+starts when the token line is empty. The readout then sends, for every data symbol
+``j``, the head and the ``M`` REs of lane ``j`` in time order, eight per cycle.
+
+A pair is the butterfly of first digit ``q1`` (0 or 1) and its twin of ``q1 + 2``, on legs
+0 to ``r - 1`` and ``r`` to ``2 r - 1``. The lane has six output slots: slot 0 and slot 5
+are shift-only and take output 0 of the butterfly and of the twin, and slots 1 to 4 take
+a twiddle each. The sequencer gives the twin's outputs the twiddles of the butterfly's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Legs
+     - Slots of legs 0 to ``2 r - 1``
+     - Twiddles of slots 1 to 4
+   * - radix 2, paired
+     - 4
+     - 0, 1, 5, 2
+     - ``w(1)``, ``w(1)``, unused, unused
+   * - radix 3, paired
+     - 6
+     - 0, 1, 2, 5, 3, 4
+     - ``w(1)``, ``w(2)``, ``w(1)``, ``w(2)``
+   * - radix 4 or 5, and the first pass
+     - ``r``
+     - 0 to ``r - 1``
+     - ``w(1)`` to ``w(4)``
+
+A paired pass ends after the blocks of ``q1 = 0`` and ``1``, which are the first half of
+the allocation, so it takes half the butterfly cycles.
 
 Store layout
 ------------
@@ -65,7 +99,8 @@ q_P``) and its time index after the last pass as ``t = q_1 + 4 u`` with ``u = q_
 
 at row ``floor(t / 8)`` of the allocation. The legs of a butterfly differ in one digit
 only, and the values ``0 .. r - 1`` of that digit give ``r`` different banks for every
-radix. The eight samples of an output item are ``u = 2g`` and ``u = 2g + 1``, whose ``B``
+radix. The twin of a pair has ``L`` two higher and the same rows, so the ``2 r`` legs of a
+radix-2 or radix-3 pair lie in different banks too. The eight samples of an output item are ``u = 2g`` and ``u = 2g + 1``, whose ``B``
 differ, so an item reads one row of all eight banks. The checker asserts the first property
 on every butterfly of the unit testbench, which runs all 53 lengths.
 
@@ -74,25 +109,32 @@ four REs of each of two neighbours when the offset is an odd multiple of 4. Such
 starts at row ``ceil(store_off / 8)`` and keeps its last ``u`` group (four REs) in the half
 row below, with ``B`` inverted when needed so that this group lies in banks 4 to 7. The
 last half row of an allocation always lies in banks 0 to 3, so neighbours never meet and
-the 13 memories need 410 rows. The input computes the digits of each frequency index by
+each bank needs ``ceil(12 S / 8)`` rows for a store of ``S`` PRBs. ``S`` is the smallest of
+273 (what validation admits), ``LAYERS x PRBS`` and ``ALLOCS x PRBS``, because
+transform-precoded allocations are one layer wide and never share a layer on a PRB: 410
+rows at full size and 36 at the small size. The input computes the digits of each frequency index by
 multiplying with ``2^14 / r`` for the radices from the last pass down, and ``u`` by
 Horner's rule on the way.
 
 .. list-table:: Latency of a 3,240-point, 13-symbol allocation, measured in the unit
-   testbench with ``tpd_x_ready`` high
+   testbench (``tpd_unit_prod``) with ``tpd_x_ready`` high
    :header-rows: 1
 
    * - Figure
      - Cycles
    * - last store write to the first head (seven passes)
-     - 7,534
+     - 4,564
    * - last store write to last output item
-     - 12,811
-   * - budget (last store write to last LLR write)
+     - 9,841
+   * - the same, with an erased 3-PRB allocation stored while the transform runs, from
+       its last store write
+     - 8,966
+   * - budget (last store write to last LLR write), asserted on both cases up to the
+       last output item
      - 16,000
 
-The seven passes take 7,398 butterfly cycles and about 20 cycles of drain each. The
-readout is 13 chunks of 405 items.
+The seven passes take 4,428 butterfly cycles (810, 810 paired, four times 540 paired and
+648) and about 20 cycles of drain each. The readout is 13 chunks of 405 items.
 
 Store ownership
 ---------------
@@ -142,7 +184,9 @@ gain and noise, an occasional erased PRB or power burst), impulse, constant and
 full-scale inputs, an all-erased symbol, aborts in the transform and in the readout, a
 clear and a reset in the transform, two allocations sharing their PRBs on two layers, and
 an allocation of the other bank that arrives while the first is still read out (its first
-store write must follow the first allocation's last item). Expected REs come from
+store write must follow the first allocation's last item), and a 270-PRB allocation
+followed by an erased 3-PRB allocation of the same bank whose store writes arrive while the
+first transforms (every erased chunk must have the LLR scale of a zero SINR and zero REs). Expected REs come from
 NumPy's IFFT with the bound of the numerics, and the LLR scale and flags from an integer
 model of the scalar steps.
 
@@ -151,19 +195,22 @@ model of the scalar steps.
 
    * - Run
      - Result
-   * - seed 1, 4 layers, 74 cases
-     - pass, largest error 0.40 of the bound (30.5 LSB on a full-scale input), RMS error
+   * - seed 1, 4 layers, 75 cases (``tpd_unit_small``)
+     - pass, largest error 0.40 of the bound (31.0 LSB on a full-scale input), RMS error
        at most 0.49 of its limit
-   * - seed 2, 16 layers
+   * - seed 2, 16 layers (``tpd_unit_prod``)
      - pass, largest error 0.40 of the bound
-   * - chunk heads, LLR scale, flags, framing, bank busy, abort, clear, reset, bank handoff
+   * - seed 3, random start state (``tpd_unit_small_rand``)
+     - pass, largest error 0.41 of the bound
+   * - chunk heads, LLR scale, flags, framing, bank busy, abort, clear, reset, bank
+       handoff, store writes during a transform
      - pass, checker quiet
    * - synthesis of ``cm_tpd`` at 16 layers, slow corner, 2,500 ps, layout estimate
      - 523,492 cells (57,596 registers, 416 register-file macros), met with 1 ps to spare,
        latest path from a twiddle register into the twiddle products of the lanes
 
-The errors are the same as before the lanes were widened, as expected from unchanged
-arithmetic, and the top-level tests match the integer model byte for byte. The synthesis
-figure comes from ``make synth`` with ``cm_tpd`` as the only unit. Each twiddle component
-feeds 26 multipliers across the 13 lanes, so copies of the twiddle registers are the first
-repair if the layout misses.
+The paired passes leave the arithmetic unchanged, so the errors are those of the earlier
+lanes and every output is bit-exact against the integer model. The synthesis figures come
+from ``make synth`` with ``cm_tpd`` as the only unit. Each twiddle component feeds 26
+multipliers across the 13 lanes, so copies of the twiddle registers are the first repair
+if the layout misses.
