@@ -412,7 +412,7 @@ def chunk_sinr_gaps(alloc, sets, out):
             mu.append(mu_double[column])
             var.append(mu_double[column] ** 2 / max(sinr_double[column], 1e-300))
         double = flt.chunk_sinr(mu, var)
-        got = max(chunk.scalars.sinr, 1) / 65536
+        got = ci.sinr_value(max(chunk.scalars.sinr, 1))
         gaps.append((chunk.j, got, double, 10 * math.log10(got / max(double, 1e-12))))
     return gaps
 
@@ -551,7 +551,9 @@ def scenario_dfts_sizes_prod(case, rng, short_tp=True):
 
 
 def scenario_dfts_long_prod(case, rng):
-    # the same slot with PRB 0 on CP-OFDM, so the 270-PRB allocation is the only transform
+    # the same slot with PRB 0 on CP-OFDM, so the 270-PRB allocation is the only transform,
+    # held to the full-load slot target
+    case.expect.append(f"E CYCLES {SLOT_TARGET}")
     scenario_dfts_sizes_prod(case, rng, short_tp=False)
 
 

@@ -53,8 +53,9 @@ def make_case(rng, n, nsym, kind, mod, mode=0):
     usym = sorted(rng.choice(14, 2, replace=False).tolist())
     upd_of = [1 if (nupd == 2 and 2 * s > usym[0] + usym[1]) else 0 for s in syms]
     mu = rng.integers(20000, 65000, (2, n))
-    var = np.array([[int(x * (65536 - x) / 65536 * rng.uniform(1.0, 1.5)) for x in row] for row in mu])
-    var = np.minimum(var, 65535)
+    # error variance in UQ0.24, from mu (1 - mu) with a raised loading on some PRBs
+    var = np.array([[int(x * (65536 - x) / 256 * rng.uniform(1.0, 1.5)) for x in row] for row in mu])
+    var = np.minimum(var, (1 << 24) - 1)
     erased = np.zeros((2, n), bool)
     burst = np.zeros((nsym, n), bool)
     if kind == "random":
@@ -96,7 +97,7 @@ def expect(case):
     for j, _ in enumerate(case["syms"]):
         u = case["upd_of"][j]
         sm = int(case["mu"][u].sum())
-        sq = int((case["var"][u].astype(np.int64) * 65536 + case["mu"][u].astype(np.int64) ** 2).sum())
+        sq = int((case["var"][u].astype(np.int64) * 256 + case["mu"][u].astype(np.int64) ** 2).sum())
         sc = tpd.scalars(sm, sq, n, case["mod"])
         mu_avg, llrm, llrs = sc.mu_avg, sc.llr_mult, sc.llr_shift
         xi, xq = case["data"][j]
@@ -150,10 +151,13 @@ def main():
     cases.append(make_case(rng, 4, 3, "erased", 1))
     # modes: 1 abort in the transform, 2 abort in the readout, 3 clear, 4 two allocations
     # sharing the PRBs on two layers, the second with negated data, 5 reset in the transform,
-    # 6 the same allocation again in the other bank with negated data, driven at once
+    # 6 the same allocation again in the other bank with negated data, driven at once,
+    # 7 a second allocation of the same bank stored while this one transforms
     for n, nsym, mode in ((270, 3, 1), (8, 2, 0), (48, 3, 2), (12, 1, 0), (100, 2, 3), (5, 2, 0),
                           (10, 4, 4), (1, 13, 4), (135, 1, 4), (3, 2, 0), (20, 3, 5), (2, 2, 0), (60, 3, 6), (270, 2, 6), (9, 1, 0)):
         cases.append(make_case(rng, n, nsym, "random", int(rng.integers(0, 5)), mode))
+    # mode 7: the bench stores an erased 3-PRB allocation behind this one while it transforms
+    cases.append(make_case(rng, 270, 13, "random", int(rng.integers(0, 5)), 7))
     worst = 0.0
     with open(args.out, "w", encoding="ascii") as f:
         f.write(f"{len(cases)}\n")
