@@ -282,6 +282,15 @@ def cholesky(AI, AQ, load0, erased=False):
 
 
 # SUBSTITUTION AND SCALARS
+SINR_FRAC = 12  # UQ20.12 linear, saturated at 60.2 dB
+VAR_FRAC = 24  # error variance, UQ0.24
+VAR_MAX = (1 << VAR_FRAC) - 1
+
+
+def sinr_value(code):
+    return code / (1 << SINR_FRAC)
+
+
 @dataclass
 class WSet:
     w: np.ndarray  # [layers, antennas, 2] int16 mantissas
@@ -346,9 +355,9 @@ def llr_scale(sinr, mod):
     sh = sinr << (15 - e) if e <= 15 else sinr >> (e - 15)
     p = sh * cn
     if p >= 1 << 31:
-        m, z = rhu(p, 16), 40 + sn - e
+        m, z = rhu(p, 16), 36 + sn - e
     else:
-        m, z = rhu(p, 15), 41 + sn - e
+        m, z = rhu(p, 15), 37 + sn - e
     if m == 1 << 16:
         m, z = 1 << 15, z - 1
     if z > 31:
@@ -412,12 +421,12 @@ def solve(hset, factor, mods):
             s_k = (1 << 32) - 1
         else:
             y, e = recip(den)
-            s_k = usat(rhu(num * y, 1 + e), 32)
+            s_k = usat(rhu(num * y, 5 + e), 32)
         if lam[k] == 0:
-            v_k = 65535
+            v_k = VAR_MAX
         else:
             y, e = recip(lam[k])
-            v_k = min(rhu(den * y, 9 + e), 65535)
+            v_k = min(rhu(den * y, 1 + e), VAR_MAX)
         if mu_k == 0:
             u_k, ue_k = 0, 0
         else:

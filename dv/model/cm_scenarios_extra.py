@@ -124,7 +124,7 @@ def sinr_gaps(sets):
         hw = ci.whitened_value(hset)[:, active]
         _, _, sinr, _ = flt.mmse(hw, load)
         for column, k in enumerate(active):
-            got = max(wset.sinr[k], 1) / 65536
+            got = ci.sinr_value(max(wset.sinr[k], 1))
             gaps.append((prb, update, k, bool((wset.drop >> k) & 1), 10 * math.log10(got / max(sinr[column], 1e-12))))
     return gaps
 

@@ -5,7 +5,7 @@ import cm_int as ci
 import cm_layout as lay
 
 TAG_W = 36
-SC_FIELDS = (("wexp", 8), ("mu", 16), ("var", 16), ("sinr", 32), ("unb", 16), ("uexp", 6), ("llr_mult", 16),
+SC_FIELDS = (("wexp", 8), ("mu", 16), ("var", 24), ("sinr", 32), ("unb", 16), ("uexp", 6), ("llr_mult", 16),
              ("llr_shift", 5), ("drop", 1))
 SC_W = sum(width for _, width in SC_FIELDS)
 THROUGHPUT_SETS = 24

@@ -37,7 +37,7 @@ def sinr_gaps(rng, params, layers, snr_db, kind, extra, trials):
         for k in range(layers):
             if (wset.drop >> k) & 1:
                 continue
-            got = max(wset.sinr[k], 1) / 65536
+            got = ci.sinr_value(max(wset.sinr[k], 1))
             worst = max(worst, abs(10 * np.log10(got / sinr[k])))
     return worst, worst_cond
 

@@ -98,7 +98,7 @@ def test_guard_on_identical_columns():
         hw = ci.whitened_value(hset)
         _, mu, sinr, _ = flt.mmse(hw, ci.applied_loading(hset, factor))
         for k in range(4):
-            got = wset.sinr[k] / 65536
+            got = ci.sinr_value(wset.sinr[k])
             # layers 0 and 1 are inseparable, so both sit near 0 dB and must never look confident
             if k < 2:
                 assert got < 4.0
@@ -133,7 +133,7 @@ def test_guard_reruns_on_full_scale_identical_columns():
         _, _, sinr, _ = flt.mmse(hw, ci.applied_loading(hset, factor))
         for first, second in pairs:
             for k in (first, second):
-                assert wset.sinr[k] / 65536 < 4.0 and sinr[k] < 4.0
+                assert ci.sinr_value(wset.sinr[k]) < 4.0 and sinr[k] < 4.0
         if factor.passes > 1:
             assert all(factor.load[k] >= load[k] for k in range(16))
     assert max(passes) >= 2
@@ -143,8 +143,8 @@ def test_guard_reruns_on_full_scale_identical_columns():
 def test_llr_scale_matches_target(mod):
     for sinr in [1, 7, 65535, 65536, 1 << 20, 123456789, (1 << 32) - 1]:
         mult, shift = ci.llr_scale(sinr, mod)
-        target = 4 * (sinr / 65536) / lay.NORM[mod] * 2.0 ** -11
-        assert 9 <= shift <= 31
+        target = 4 * ci.sinr_value(sinr) / lay.NORM[mod] * 2.0 ** -11
+        assert 6 <= shift <= 31
         if shift < 31:
             assert (1 << 15) <= mult < (1 << 16)
             assert abs(mult * 2.0 ** -shift / target - 1) < 2 ** -14
@@ -168,7 +168,7 @@ def test_demapper_against_double_maxlog(mod):
     bits = rng.integers(0, 2, 96 * lay.QM[mod])
     x = chan.modulate(bits, mod) + 0.05 * (rng.standard_normal(96) + 1j * rng.standard_normal(96))
     xi = np.stack([np.round(x.real * 2048), np.round(x.imag * 2048)], axis=-1).astype(np.int64)
-    sinr = 20 * 65536
+    sinr = 20 << ci.SINR_FRAC
     mult, shift = ci.llr_scale(sinr, mod)
     index = np.arange(96)
     d = ci.distances(xi, mod, index)

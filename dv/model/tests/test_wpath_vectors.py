@@ -17,14 +17,14 @@ def test_small_vectors(tmp_path):
     masks = {bin((item["info"] >> (3 + wpath_vectors.TAG_W)) & 0xF).count("1") for item in sets}
     assert masks == {1, 2, 3, 4}
     assert any(item["wset"].erased for item in sets)
-    assert wpath_vectors.SC_W == 116
+    assert wpath_vectors.SC_W == 124
 
 
 def test_scalar_packing():
     class Fake:
         wexp = [-2, 5]
         mu = [0xFFFF, 1]
-        var = [2, 3]
+        var = [0xABCDEF, 3]
         sinr = [0x12345678, 0]
         unb = [0x4000, 0x7FFF]
         uexp = [17, 63]
@@ -32,10 +32,11 @@ def test_scalar_packing():
         llr_shift = [9, 31]
         drop = 0b10
     word = wpath_vectors.scalar_word(Fake, 2)
-    first = word & ((1 << 116) - 1)
+    first = word & ((1 << 124) - 1)
     assert first & 0xFF == 0xFE
     assert (first >> 8) & 0xFFFF == 0xFFFF
-    assert (first >> 40) & 0xFFFFFFFF == 0x12345678
-    assert (first >> 115) & 1 == 0
-    second = word >> 116
-    assert (second >> 88) & 0x3F == 63 and (second >> 110) & 0x1F == 31 and (second >> 115) & 1 == 1
+    assert (first >> 24) & 0xFFFFFF == 0xABCDEF
+    assert (first >> 48) & 0xFFFFFFFF == 0x12345678
+    assert (first >> 123) & 1 == 0
+    second = word >> 124
+    assert (second >> 96) & 0x3F == 63 and (second >> 118) & 0x1F == 31 and (second >> 123) & 1 == 1
