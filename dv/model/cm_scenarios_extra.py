@@ -412,7 +412,7 @@ def chunk_sinr_gaps(alloc, sets, out):
             mu.append(mu_double[column])
             var.append(mu_double[column] ** 2 / max(sinr_double[column], 1e-300))
         double = flt.chunk_sinr(mu, var)
-        got = max(chunk.scalars.sinr, 1) / 65536
+        got = ci.sinr_value(max(chunk.scalars.sinr, 1))
         gaps.append((chunk.j, got, double, 10 * math.log10(got / max(double, 1e-12))))
     return gaps
 

@@ -236,7 +236,7 @@ def scalars(mu_sum, square_sum, nprb, mod):
         sinr = (1 << 32) - 1
     else:
         y, e = ci.recip(den)
-        sinr = ci.usat(ci.rhu(num * y, 1 + e), 32)
+        sinr = ci.usat(ci.rhu(num * y, 5 + e), 32)
     mult, shift_llr = ci.llr_scale(sinr, mod)
     return Scalars(mu_avg, factor, shift, sinr, mult, shift_llr)
 
@@ -296,7 +296,7 @@ def update_sums(alloc, slot, prb_inputs):
         for prb in range(alloc.p0, alloc.p0 + alloc.nprb):
             item = prb_inputs[(j, prb)]
             mu_sum += item.mu
-            square_sum += (item.var << 16) + item.mu * item.mu
+            square_sum += (item.var << 8) + item.mu * item.mu
         sums[update] = (mu_sum, square_sum)
     return sums
 

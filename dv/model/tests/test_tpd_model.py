@@ -130,22 +130,24 @@ def test_twiddles(m):
 def test_equal_loading_gives_mu_over_one_minus_mu():
     for nprb in (1, 2, 9, 270):
         for mu in (1000, 30000, 60000):
-            var = mu * (65536 - mu) // 65536
-            sc = tpd.scalars(mu * nprb, ((var << 16) + mu * mu) * nprb, nprb, lay.MOD_QAM16)
+            var = mu * (65536 - mu) >> 8  # UQ0.24
+            sc = tpd.scalars(mu * nprb, ((var << 8) + mu * mu) * nprb, nprb, lay.MOD_QAM16)
             assert sc.mu_avg == mu
-            assert abs(sc.sinr / 65536 / (mu / (65536 - mu)) - 1) < 1e-3
+            # UQ20.12 keeps 12 fraction bits, so half an LSB bounds the error at low SINR
+            target = mu / (65536 - mu)
+            assert abs(ci.sinr_value(sc.sinr) - target) < 1e-3 * target + 2.0 ** -13
             assert (sc.llr_mult, sc.llr_shift) == ci.llr_scale(sc.sinr, lay.MOD_QAM16)
             exact = 2.0 ** (tpd.plan(12 * nprb).exponent + 16) / math.sqrt(12 * nprb) / mu
             assert abs(sc.factor * 2.0 ** -sc.shift / exact - 1) < 2 ** -13
 
 
 def test_erased_prb_lowers_gain_and_sinr():
-    mu, var = 60000, 5000
-    clean = tpd.scalars(2 * mu, 2 * ((var << 16) + mu * mu), 2, lay.MOD_QAM16)
-    erased = tpd.scalars(mu, (var << 16) + mu * mu, 2, lay.MOD_QAM16)
+    mu, var = 60000, 5000 << 8
+    clean = tpd.scalars(2 * mu, 2 * ((var << 8) + mu * mu), 2, lay.MOD_QAM16)
+    erased = tpd.scalars(mu, (var << 8) + mu * mu, 2, lay.MOD_QAM16)
     assert erased.mu_avg == mu // 2
-    assert abs(erased.sinr / 65536 - mu * mu / (2 * var * 65536 + mu * mu)) < 1e-3
-    assert erased.sinr < 65536 < clean.sinr
+    assert abs(ci.sinr_value(erased.sinr) - mu * mu / (2 * var * 256 + mu * mu)) < 1e-3
+    assert ci.sinr_value(erased.sinr) < 1 < ci.sinr_value(clean.sinr)
 
 
 def test_scalar_edge_cases():
@@ -156,6 +158,24 @@ def test_scalar_edge_cases():
     assert flat.sinr == (1 << 32) - 1
     full = tpd.scalars(65535 * 270, 65535 ** 2 * 270, 270, lay.MOD_QPSK)
     assert full.mu_avg == 65535
+
+
+def test_chunk_sinr_above_the_former_limit():
+    # mu at full scale with v = 2^-24 x 160 per PRB gives about 50 dB, beyond a UQ16.16 field
+    for nprb in (1, 2, 270):
+        mu, var = 65535, 160
+        sc = tpd.scalars(mu * nprb, ((var << 8) + mu * mu) * nprb, nprb, lay.MOD_QAM256)
+        target = (mu / 65536) ** 2 / (var * 2.0 ** -24)
+        assert ci.sinr_value(sc.sinr) > 65536
+        assert abs(ci.sinr_value(sc.sinr) / target - 1) < 1e-3
+        assert (sc.llr_mult, sc.llr_shift) == ci.llr_scale(sc.sinr, lay.MOD_QAM256)
+
+
+def test_noise_sum_and_denominator_bounds():
+    nprb = 270
+    square_sum = ((ci.VAR_MAX << 8) + 65535 ** 2) * nprb
+    assert square_sum < 1 << 42
+    assert nprb * square_sum - (65535 * nprb) ** 2 < 1 << 50
 
 
 # CHUNK DEMAPPER
@@ -186,11 +206,11 @@ def test_llrs_recover_the_bits_in_time_order(mod):
     slot = lay.Slot(slot_id=1, nupd=1, s0=2, allocs=[])
     alloc = gen_case.alloc_at(0, 0, 1, 5, [0], mod, gen_case.bitmap_of((3, 4)), tp=True)
     mu = 52000
-    var = mu * (65536 - mu) // 65536 // 400
+    var = mu * (65536 - mu) // 256 // 400
     bits, data = time_symbols(rng, alloc, 2, mu / 65536)
     out = tpd.deprecode(alloc, slot, chunk_inputs(alloc, slot, data, mu, var))
     assert np.array_equal(out.llr < 0, bits == 1)
-    soft = np.concatenate([flt.maxlog((c.x[:, 0] + 1j * c.x[:, 1]) / 2048, c.scalars.sinr / 65536, mod).reshape(-1)
+    soft = np.concatenate([flt.maxlog((c.x[:, 0] + 1j * c.x[:, 1]) / 2048, ci.sinr_value(c.scalars.sinr), mod).reshape(-1)
                            for c in out.chunks])
     assert np.abs(out.llr - flt.llr_bytes(soft)).max() <= 1
     assert out.forced_zero == 0 and not any(c.burst or c.erased for c in out.chunks)
@@ -200,7 +220,7 @@ def test_burst_deweights_the_whole_chunk_and_erasure_zeroes_it():
     rng = np.random.default_rng(60)
     slot = lay.Slot(slot_id=1, nupd=1, s0=2, allocs=[])
     alloc = gen_case.alloc_at(0, 0, 0, 3, [0], lay.MOD_QAM16, gen_case.bitmap_of((0, 1, 3)), tp=True)
-    mu, var = 50000, 400
+    mu, var = 50000, 400 << 8
     _, data = time_symbols(rng, alloc, 3, mu / 65536)
     clean = tpd.deprecode(alloc, slot, chunk_inputs(alloc, slot, data, mu, var))
     erased = [(2, p) for p in range(3)]
@@ -223,7 +243,7 @@ def test_erased_prb_enters_as_zero():
     slot = lay.Slot(slot_id=1, nupd=1, s0=2, allocs=[])
     alloc = gen_case.alloc_at(0, 0, 2, 2, [0], lay.MOD_QAM16, gen_case.bitmap_of((5,)), tp=True)
     mu = 60000
-    var = mu * (65536 - mu) // 65536
+    var = mu * (65536 - mu) // 256
     _, data = time_symbols(rng, alloc, 1, mu / 65536)
     out = tpd.deprecode(alloc, slot, chunk_inputs(alloc, slot, data, mu, var, erased={(0, 3)}))
     chunk = out.chunks[0]
@@ -242,8 +262,8 @@ def test_two_updates_use_their_own_scalars():
     slot = lay.Slot(slot_id=1, nupd=2, s0=2, s1=11, allocs=[])
     alloc = gen_case.alloc_at(0, 0, 0, 1, [0], lay.MOD_QPSK, gen_case.bitmap_of((3, 12)), tp=True)
     _, data = time_symbols(rng, alloc, 2, 0.8)
-    inputs = chunk_inputs(alloc, slot, data, 52000, 300)
-    inputs[(1, 0)] = tpd.PrbInput(inputs[(1, 0)].x, 40000, 9000, False, False)
+    inputs = chunk_inputs(alloc, slot, data, 52000, 300 << 8)
+    inputs[(1, 0)] = tpd.PrbInput(inputs[(1, 0)].x, 40000, 9000 << 8, False, False)
     out = tpd.deprecode(alloc, slot, inputs)
     assert [c.update for c in out.chunks] == [0, 1]
     assert out.chunks[0].scalars.mu_avg == 52000 and out.chunks[1].scalars.mu_avg == 40000
