@@ -326,6 +326,30 @@ included.
        within 0.3 dB of the double model, exact LLRs
      - second review case 1 (R1)
 
+The following generated cases check the allocation count against ``ALLOCS``, the
+report counts of transform-precoded allocations and SINR above 48.2 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scenario
+     - Checks
+     - Covers
+   * - ``top_allocs_fill``
+     - ``allocs_fill``
+     - ``ALLOCS`` = 4: ``PARAM0`` and ``PARAM1``, a slot of four allocations (one of them
+       transform-precoded) and then an ordinary slot, exact LLRs, reports and completion
+       entries. Each ring entry has SLVERR on its first byte past ``64 + ALLOCS x 32``, so a
+       longer descriptor read refuses the slot with status 2
+     - Descriptor ring, Validation
+   * - ``top_allocs_exceed``
+     - ``allocs_exceed``
+     - ``ALLOCS`` = 4: allocation counts 5 and 36 (whose low five bits are 4) refused with
+       status 3 and nothing written but the completion entry, each followed by an ordinary
+       slot; the same guard on the descriptor read
+     - Validation, Completion queue
+
 Whether a test passes is kept in ``dv/tests.list`` (``must`` or ``xfail``), and every
 ``xfail`` test is in :doc:`known_issues` with its reason.
 

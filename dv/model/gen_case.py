@@ -12,6 +12,7 @@ import cm_float as flt  # noqa: E402
 import cm_int as ci  # noqa: E402
 import cm_layout as lay  # noqa: E402
 import cm_scenarios_extra  # noqa: E402
+import cm_scenarios_report  # noqa: E402
 import wpath_vectors  # noqa: E402
 
 RING_BASE = 0x0010_0000
@@ -300,8 +301,8 @@ def scenario_qpsk_one(case, rng):
 
 
 def scenario_hdr_fault(case, rng):
-    # 24 well-formed allocations with equal update symbols
-    allocs = [alloc_at(0, i, i % 6, 1, [i // 6], lay.MOD_QPSK, DATA13) for i in range(24)]
+    # ALLOCS well-formed allocations with equal update symbols
+    allocs = [alloc_at(0, i, i % 6, 1, [i // 6], lay.MOD_QPSK, DATA13) for i in range(case.params.allocs)]
     equal = lay.Slot(slot_id=0x100, nupd=2, s0=7, s1=7, allocs=allocs)
     # update symbols out of order, with one malformed allocation among well-formed ones
     reversed_slot = lay.Slot(slot_id=0x101, nupd=2, s0=11, s1=2, allocs=[
@@ -315,7 +316,7 @@ def scenario_hdr_fault(case, rng):
     bad_count = lay.Slot(slot_id=0x102, nupd=3, s0=2, allocs=[alloc_at(2, 0, 0, 6, [3], lay.MOD_QAM256, DATA13)])
     # allocation count above ALLOCS refuses the whole slot
     too_many = lay.Slot(slot_id=0x103, nupd=1, s0=2, allocs=[alloc_at(3, 0, 0, 1, [0], lay.MOD_QPSK, DATA13)],
-                        nalloc=25)
+                        nalloc=case.params.allocs + 1)
     # every validation class in one valid slot
     classes = lay.Slot(slot_id=0x104, nupd=1, s0=2, allocs=[
         alloc_at(4, 0, 0, 3, [0, 1], lay.MOD_QPSK, DATA13),  # admitted
@@ -491,6 +492,7 @@ SCENARIOS = {
     "full_load_prod": (scenario_full_load_prod, lay.PRODUCTION),
 }
 SCENARIOS.update(cm_scenarios_extra.SCENARIOS)
+SCENARIOS.update(cm_scenarios_report.SCENARIOS)
 
 # W path unit bench vectors instead of a top-level case
 WPATH = {"wpath_small": lay.SMALL, "wpath_prod": lay.PRODUCTION}

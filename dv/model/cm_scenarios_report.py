@@ -1,0 +1,94 @@
+import cm_channel as chan
+import cm_layout as lay
+
+
+class GenerationError(RuntimeError):
+    pass
+
+
+def _gen():
+    # imported on use, because gen_case imports this module to fill its scenario table
+    import gen_case
+    return gen_case
+
+
+def _require(condition, message):
+    if not condition:
+        raise GenerationError(message)
+
+
+# DESCRIPTOR READ WINDOW
+def guard_descriptor(case, plan):
+    """SLVERR on the first byte past the descriptor read, so a longer read refuses the slot.
+
+    The block reads 64 + ALLOCS x 32 bytes of a ring entry. A burst that covers the next byte
+    ends in SLVERR, and the completion entry then shows status 2 instead of the expected one.
+    """
+    gen = _gen()
+    entry = lay.ring_entry_address(gen.RING_BASE, plan.number, 16, lay.DESC_BYTES)
+    plan.faults.append(f"SLVERR c {entry + lay.DESC_HDR_BYTES + case.params.allocs * lay.ALLOC_REC_BYTES:x}")
+
+
+def read_params(case):
+    params = case.params
+    case.reg_read("PARAM0", params.layers | (params.antennas << 8) | (params.prbs << 16))
+    case.reg_read("PARAM1", params.allocs, 0xFF)
+
+
+def normal_slot(number, slot_id):
+    gen = _gen()
+    return lay.Slot(slot_id=slot_id, nupd=1, s0=2, allocs=[
+        gen.alloc_at(number, 0, 0, 6, [1, 2], lay.MOD_QPSK, gen.DATA13),
+        gen.alloc_at(number, 1, 2, 3, [0], lay.MOD_QAM16, gen.DATA13)])
+
+
+# ALLOCATION COUNT AT A SMALL ALLOCS
+def scenario_allocs_fill(case, rng):
+    # ALLOCS allocations, one of them transform-precoded, then an ordinary slot
+    gen = _gen()
+    _require(case.params.allocs == 4, "allocs_fill: written for ALLOCS = 4")
+    full = lay.Slot(slot_id=0xD00, nupd=2, s0=2, s1=11, allocs=[
+        gen.alloc_at(0, 0, 0, 3, [0, 1], lay.MOD_QAM16, gen.DATA13),
+        gen.alloc_at(0, 1, 0, 6, [2], lay.MOD_QPSK, gen.DATA13),
+        gen.alloc_at(0, 2, 3, 3, [1, 0, 3], lay.MOD_QAM64, gen.bitmap_of(range(3, 14))),
+        gen.alloc_at(0, 3, 0, 2, [3], lay.MOD_QPSK, gen.DATA13, tp=True)])
+    plans = [gen.SlotPlan(full, 0, chan.SlotConfig(snr_db=14.0)),
+             gen.SlotPlan(normal_slot(1, 0xD01), 1, chan.SlotConfig(snr_db=10.0))]
+    result = lay.validate(full, case.params)
+    _require(not result.refused and all(r.cls == lay.ACTIVE for r in result.results),
+             "allocs_fill: every allocation of the full slot must be admitted")
+    for plan in plans:
+        guard_descriptor(case, plan)
+    read_params(case)
+    case.config("MAXCYCLES 400000")
+    gen.build(case, plans, rng, serialize=True)
+
+
+def scenario_allocs_exceed(case, rng):
+    # A count of ALLOCS + 1 and a count whose low five bits equal ALLOCS are refused with
+    # status 3, each before an ordinary slot. Doorbells go one at a time, because a refused
+    # slot may complete ahead of the slot before it.
+    gen = _gen()
+    allocs = case.params.allocs
+    _require(allocs == 4, "allocs_exceed: written for ALLOCS = 4")
+
+    def refused(number, slot_id, count):
+        records = [gen.alloc_at(number, i, i % 6, 1, [i % 4], lay.MOD_QPSK, gen.DATA13) for i in range(allocs)]
+        return lay.Slot(slot_id=slot_id, nupd=1, s0=2, allocs=records, nalloc=count)
+
+    slots = [refused(0, 0xD10, allocs + 1), normal_slot(1, 0xD11), refused(2, 0xD12, allocs + 32),
+             normal_slot(3, 0xD13)]
+    plans = [gen.SlotPlan(slot, number, chan.SlotConfig(snr_db=10.0)) for number, slot in enumerate(slots)]
+    for plan in plans:
+        _require(lay.validate(plan.slot, case.params).refused == (plan.number % 2 == 0),
+                 "allocs_exceed: the even slots must be refused and the odd ones not")
+        guard_descriptor(case, plan)
+    read_params(case)
+    case.config("MAXCYCLES 400000")
+    gen.build(case, plans, rng, serialize=True)
+
+
+SCENARIOS = {
+    "allocs_fill": (scenario_allocs_fill, lay.FEW_ALLOCS),
+    "allocs_exceed": (scenario_allocs_exceed, lay.FEW_ALLOCS),
+}
