@@ -522,10 +522,12 @@ report was written; the completion entry counts them all. An allocation whose re
 address is not 64-byte aligned gets no report, and the completion entry's malformed flag
 covers it. The health mask is read for every slot that is not refused.
 
-For a transform-precoded allocation, 0x1C counts its PRB-symbols with data on which the
-CP-OFDM demapper's check fired on any layer of the shared PRB-symbol, and a chunk whose
-own check fired counts all ``N`` PRB-symbols of its data symbol. Flag 11 is set when 0x1C
-is nonzero.
+For a transform-precoded allocation, 0x10 counts its PRB-symbols with data that the power
+check flagged, as for a CP-OFDM allocation. A burst on one data symbol that hits several
+of the allocation's PRBs therefore counts once for each of them, although it de-weights a
+single chunk. 0x1C counts its PRB-symbols with data on which the CP-OFDM demapper's check
+fired on any layer of the shared PRB-symbol, and a chunk whose own check fired counts all
+``N`` PRB-symbols of its data symbol. Flag 11 is set when 0x1C is nonzero.
 
 .. list-table:: Reason codes
    :header-rows: 1

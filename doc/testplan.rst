@@ -349,6 +349,11 @@ report counts of transform-precoded allocations and SINR above 48.2 dB.
        status 3 and nothing written but the completion entry, each followed by an ordinary
        slot; the same guard on the descriptor read
      - Validation, Completion queue
+   * - ``top_tp_power_count``
+     - ``tp_power_count``
+     - a 25 dB burst on symbol 5 of three of the four PRBs of a transform-precoded 16QAM
+       allocation; power-check count 3 from one de-weighted chunk, exact LLRs and reports
+     - Report (power-check count)
 
 Whether a test passes is kept in ``dv/tests.list`` (``must`` or ``xfail``), and every
 ``xfail`` test is in :doc:`known_issues` with its reason.

@@ -1,5 +1,6 @@
 import cm_channel as chan
 import cm_layout as lay
+import cm_scenarios_extra as extra
 
 
 class GenerationError(RuntimeError):
@@ -88,7 +89,34 @@ def scenario_allocs_exceed(case, rng):
     gen.build(case, plans, rng, serialize=True)
 
 
+# POWER-CHECK COUNT OF A TRANSFORM-PRECODED ALLOCATION
+def scenario_tp_power_count(case, rng):
+    # A burst on symbol 5 of three of the four PRBs of a transform-precoded allocation. The
+    # power-check count of that allocation is 3 PRB-symbols, from one flagged chunk.
+    gen = _gen()
+    tp = gen.alloc_at(0, 0, 1, 4, [0], lay.MOD_QAM16, gen.DATA13, tp=True)
+    slot = lay.Slot(slot_id=0xD20, nupd=1, s0=2, allocs=[
+        tp,
+        gen.alloc_at(0, 1, 0, 6, [1, 2], lay.MOD_QPSK, gen.DATA13),
+        gen.alloc_at(0, 2, 0, 1, [0], lay.MOD_QPSK, gen.DATA13),
+        gen.alloc_at(0, 3, 5, 1, [0, 3], lay.MOD_QAM64, gen.DATA13)])
+    burst_prbs = (1, 2, 3)
+    cfg = chan.SlotConfig(snr_db=12.0, burst=(5, lambda p: p in burst_prbs, 25.0))
+    plan = gen.SlotPlan(slot, 0, cfg)
+    regs = extra.slot_regs()
+    _, _, signal, _, chunks, _, stats = extra.tp_preview(case, plan, rng, regs)
+    _require(signal.burst_keys == {(5, p) for p in burst_prbs}, "tp_power_count: bursts not placed as planned")
+    flagged_chunks = [chunk.j for chunk in chunks[0].chunks if chunk.burst]
+    _require(stats[0].power == len(burst_prbs),
+             f"tp_power_count: the model counts {stats[0].power} PRB-symbols, want {len(burst_prbs)}")
+    _require(len(flagged_chunks) == 1, f"tp_power_count: chunks {flagged_chunks} flagged, want one")
+    case.comment(f"power-check count {stats[0].power} PRB-symbols in chunk {flagged_chunks[0]}")
+    case.config("MAXCYCLES 200000")
+    gen.build(case, [plan], rng)
+
+
 SCENARIOS = {
     "allocs_fill": (scenario_allocs_fill, lay.FEW_ALLOCS),
     "allocs_exceed": (scenario_allocs_exceed, lay.FEW_ALLOCS),
+    "tp_power_count": (scenario_tp_power_count, lay.SMALL),
 }

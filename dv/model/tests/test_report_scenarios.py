@@ -1,6 +1,9 @@
+import numpy as np
 import pytest
 
+import cm_channel as chan
 import cm_layout as lay
+import cm_scenarios_extra as extra
 import gen_case
 from test_extra_scenarios import check_consistent
 
@@ -74,3 +77,27 @@ def test_allocs_fill_checks_every_llr_of_every_allocation():
     checked = sum(size for addr, size in covered if area + gen_case.LLR_OFFSET <= addr < area + gen_case.REPORT_OFFSET)
     assert llr == checked > 0
     assert (cqe_words(case, 0)[0] >> 24) & 0x1F == 4
+
+
+# POWER-CHECK COUNT OF TRANSFORM-PRECODED ALLOCATIONS
+def test_power_count_of_a_transform_precoded_allocation_is_per_prb_symbol():
+    case = gen_case.Case(lay.SMALL, 4)
+    tp = gen_case.alloc_at(0, 0, 0, 6, [0], lay.MOD_QPSK, gen_case.DATA13, tp=True)
+    slot = lay.Slot(slot_id=2, nupd=1, s0=2, allocs=[tp, gen_case.alloc_at(0, 1, 0, 6, [1], lay.MOD_QPSK,
+                                                                             gen_case.DATA13)])
+    cfg = chan.SlotConfig(snr_db=10.0, burst=(7, lambda p: p in (0, 2, 5), 25.0))
+    plan = gen_case.SlotPlan(slot, 0, cfg)
+    regs = extra.slot_regs()
+    _, _, signal, _, chunks, _, stats = extra.tp_preview(case, plan, np.random.default_rng(4), regs)
+    assert len(signal.burst_keys) == 3
+    assert [c.j for c in chunks[0].chunks if c.burst] == [lay.data_symbols(tp.bitmap).index(7)]
+    assert stats[0].power == 3
+    assert stats[1].power == 3  # the CP-OFDM allocation on the same PRB-symbols counts the same
+
+
+def test_tp_power_count_case_expects_three_prb_symbols():
+    case = gen_case.generate("tp_power_count", 1)
+    check_consistent(case)
+    words = report_words(case, gen_case.slot_area(0) + gen_case.REPORT_OFFSET)
+    assert words[4] == 3
+    assert words[1] & lay.RF_POWER_BURST
