@@ -354,6 +354,12 @@ report counts of transform-precoded allocations and SINR above 48.2 dB.
      - a 25 dB burst on symbol 5 of three of the four PRBs of a transform-precoded 16QAM
        allocation; power-check count 3 from one de-weighted chunk, exact LLRs and reports
      - Report (power-check count)
+   * - ``top_tp_abort_counts``
+     - ``tp_abort_counts``
+     - three slots as in ``abort_exact``, with two transform-precoded allocations in the
+       aborted slot; their power-check, erased and distance counts zero, flags byte 0 in
+       1 to 3 and bytes 1 to 3 zero, exact LLRs and reports in the other two slots
+     - L1, Report
 
 Whether a test passes is kept in ``dv/tests.list`` (``must`` or ``xfail``), and every
 ``xfail`` test is in :doc:`known_issues` with its reason.

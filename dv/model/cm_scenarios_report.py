@@ -115,8 +115,43 @@ def scenario_tp_power_count(case, rng):
     gen.build(case, [plan], rng)
 
 
+# TRANSFORM-PRECODED ALLOCATIONS IN AN ABORTED SLOT
+def scenario_tp_abort_counts(case, rng):
+    # The second of three slots has a deadline already passed, so it is aborted before any
+    # PRB is issued. Its two transform-precoded allocations then report no erased PRB, no
+    # flagged PRB-symbol and every LLR forced to zero.
+    gen = _gen()
+    first = lay.Slot(slot_id=0xD30, nupd=1, s0=2, allocs=[
+        gen.alloc_at(0, 0, 0, 3, [0], lay.MOD_QPSK, gen.DATA13, tp=True),
+        gen.alloc_at(0, 1, 0, 6, [1, 2], lay.MOD_QAM16, gen.DATA13)])
+    aborted = lay.Slot(slot_id=0xD31, nupd=1, s0=2, deadline=1, allocs=[
+        gen.alloc_at(1, 0, 0, 4, [0], lay.MOD_QAM16, gen.DATA13, tp=True),
+        gen.alloc_at(1, 1, 4, 2, [0], lay.MOD_PI2BPSK, gen.DATA13, tp=True),
+        gen.alloc_at(1, 2, 0, 6, [2, 3], lay.MOD_QPSK, gen.DATA13)])
+    third = lay.Slot(slot_id=0xD32, nupd=1, s0=2, allocs=[
+        gen.alloc_at(2, 0, 2, 4, [3], lay.MOD_QAM64, gen.DATA13, tp=True),
+        gen.alloc_at(2, 1, 0, 6, [0, 1], lay.MOD_QPSK, gen.DATA13)])
+    regs = extra.slot_regs()
+    case.config("WREADY 50")
+    case.config("MAXCYCLES 400000")
+    wseq = gen.write_slot(case, gen.SlotPlan(first, 0, chan.SlotConfig(snr_db=12.0), check_cqe=False), rng, 0, 0,
+                          0, regs)
+    extra.write_aborted_slot(case, aborted, 1, 1)
+    # the flags word: aborted set, and no erased, power or distance flag
+    for alloc in aborted.allocs:
+        case.expect.append(f"E T {alloc.report_addr + 0x04:x} 1 02")
+        case.exact(alloc.report_addr + 0x05, bytes(3))
+    gen.write_slot(case, gen.SlotPlan(third, 2, chan.SlotConfig(snr_db=12.0), check_cqe=False), rng, 2, 2, wseq,
+                   regs)
+    case.reg_read("ID", lay.ID_VALUE)
+    extra._program(case)
+    case.reg_write("RING_HEAD", 3)
+    gen.host_finish(case, 3, aborted=1)
+
+
 SCENARIOS = {
     "allocs_fill": (scenario_allocs_fill, lay.FEW_ALLOCS),
     "allocs_exceed": (scenario_allocs_exceed, lay.FEW_ALLOCS),
     "tp_power_count": (scenario_tp_power_count, lay.SMALL),
+    "tp_abort_counts": (scenario_tp_abort_counts, lay.SMALL),
 }

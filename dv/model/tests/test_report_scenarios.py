@@ -101,3 +101,17 @@ def test_tp_power_count_case_expects_three_prb_symbols():
     words = report_words(case, gen_case.slot_area(0) + gen_case.REPORT_OFFSET)
     assert words[4] == 3
     assert words[1] & lay.RF_POWER_BURST
+
+
+# ABORTED TRANSFORM-PRECODED ALLOCATIONS
+def test_tp_abort_counts_expects_zero_counts_in_the_aborted_slot():
+    case = gen_case.generate("tp_abort_counts", 1)
+    _, _, zero = check_consistent(case)
+    area = gen_case.slot_area(1)
+    zeroed = sum(size for addr, size in zero if area <= addr < area + gen_case.SLOT_STRIDE)
+    assert zeroed == 12 * 4 * 4 * 13 + 12 * 2 * 1 * 13 + 12 * 6 * 2 * 2 * 13
+    for index in range(2):
+        report = area + gen_case.REPORT_OFFSET + index * lay.REPORT_BYTES
+        words = report_words(case, report + 0x08)
+        assert words[2:6] == [0, 0, 0, 0]  # power, erased, write errors, distance
+        assert f"E T {report + 4:x} 1 02" in case.text()
