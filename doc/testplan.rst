@@ -360,6 +360,13 @@ report counts of transform-precoded allocations and SINR above 48.2 dB.
        aborted slot; their power-check, erased and distance counts zero, flags byte 0 in
        1 to 3 and bytes 1 to 3 zero, exact LLRs and reports in the other two slots
      - L1, Report
+   * - ``top_sinr_limit_prod``
+     - ``sinr_limit_prod``
+     - production size: one layer alone on two PRBs at 30 dB over 64 antennas, a
+       transform-precoded layer likewise, and 16 layers on two more PRBs; mean SINR and
+       chunk SINR above 48.2 dB and within 0.3 dB of the double model, exact LLRs and
+       reports
+     - SINR format
 
 Whether a test passes is kept in ``dv/tests.list`` (``must`` or ``xfail``), and every
 ``xfail`` test is in :doc:`known_issues` with its reason.

@@ -1,6 +1,14 @@
+import copy
+import math
+
+import numpy as np
+
 import cm_channel as chan
+import cm_int as ci
 import cm_layout as lay
 import cm_scenarios_extra as extra
+
+UQ16_16_LIMIT = 65536  # linear, where a UQ16.16 field saturates (48.2 dB)
 
 
 class GenerationError(RuntimeError):
@@ -149,9 +157,45 @@ def scenario_tp_abort_counts(case, rng):
     gen.host_finish(case, 3, aborted=1)
 
 
+# SINR ABOVE 48.2 DB
+def scenario_sinr_limit_prod(case, rng, attempts=20):
+    # One layer alone on its PRBs at 30 dB over 64 antennas reaches about 48 dB after the
+    # combiner. Draws are taken until the mean of the CP-OFDM allocation and the chunk SINR of
+    # the transform-precoded one both exceed 48.2 dB, where a UQ16.16 field saturates.
+    # Beside them 16 layers share two PRBs.
+    gen = _gen()
+    mods = [lay.MOD_QAM16, lay.MOD_QAM64, lay.MOD_QPSK, lay.MOD_QAM256]
+    slot = lay.Slot(slot_id=0xD40, nupd=1, s0=2, allocs=[
+        gen.alloc_at(0, 0, 0, 2, [0], lay.MOD_QAM256, gen.DATA13),
+        gen.alloc_at(0, 1, 2, 2, [5], lay.MOD_QAM256, gen.DATA13, tp=True)] + [
+        gen.alloc_at(0, 2 + i, 4, 2, [4 * i + k for k in range(4)], mods[i], gen.DATA13) for i in range(4)])
+    plan = gen.SlotPlan(slot, 0, chan.SlotConfig(snr_db=30.0))
+    regs = extra.slot_regs()
+    found = None
+    for attempt in range(attempts):
+        trial = np.random.default_rng((case.seed, attempt))
+        _, _, _, sets, chunks, _, stats = extra.tp_preview(case, plan, copy.deepcopy(trial), regs)
+        mean = ci.sinr_value(stats[0].report_fields()[0][0])
+        chunk = min(ci.sinr_value(c.scalars.sinr) for c in chunks[1].chunks)
+        if mean > UQ16_16_LIMIT and chunk > UQ16_16_LIMIT:
+            found = attempt
+            break
+    _require(found is not None, f"sinr_limit_prod: no draw of {attempts} put both SINRs above 48.2 dB")
+    gaps = [gap for gap in extra.sinr_gaps(sets) if gap[0] < 4 and not gap[3]]
+    worst = max(abs(gap[4]) for gap in gaps)
+    _require(worst < extra.SINR_LIMIT_DB, f"sinr_limit_prod: a single-layer SINR is {worst:.3f} dB from the double model")
+    _, chunk_worst = extra._require_chunk_sinr("sinr_limit_prod", slot.allocs[1], sets, chunks[1])
+    case.comment(f"draw {found}: mean SINR of allocation 0 {10 * math.log10(mean):.2f} dB, "
+                 f"smallest chunk SINR of allocation 1 {10 * math.log10(chunk):.2f} dB, largest gaps to the "
+                 f"double model {worst:.3f} dB per W set and {chunk_worst:.3f} dB per chunk")
+    case.config("MAXCYCLES 200000")
+    gen.build(case, [plan], trial)
+
+
 SCENARIOS = {
     "allocs_fill": (scenario_allocs_fill, lay.FEW_ALLOCS),
     "allocs_exceed": (scenario_allocs_exceed, lay.FEW_ALLOCS),
     "tp_power_count": (scenario_tp_power_count, lay.SMALL),
     "tp_abort_counts": (scenario_tp_abort_counts, lay.SMALL),
+    "sinr_limit_prod": (scenario_sinr_limit_prod, lay.PRODUCTION),
 }

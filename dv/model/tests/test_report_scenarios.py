@@ -2,6 +2,7 @@ import numpy as np
 import pytest
 
 import cm_channel as chan
+import cm_int as ci
 import cm_layout as lay
 import cm_scenarios_extra as extra
 import gen_case
@@ -115,3 +116,14 @@ def test_tp_abort_counts_expects_zero_counts_in_the_aborted_slot():
         words = report_words(case, report + 0x08)
         assert words[2:6] == [0, 0, 0, 0]  # power, erased, write errors, distance
         assert f"E T {report + 4:x} 1 02" in case.text()
+
+
+# SINR ABOVE 48.2 DB
+def test_sinr_limit_case_reports_above_48_db():
+    case = gen_case.generate("sinr_limit_prod", 1)
+    check_consistent(case)
+    assert case.text().startswith("P 16 64 273 24\n")
+    report = gen_case.slot_area(0) + gen_case.REPORT_OFFSET
+    for index in range(2):
+        sinr = report_words(case, report + index * lay.REPORT_BYTES + 0x20)
+        assert ci.sinr_value(sinr[0]) > 65536 and sinr[1:4] == [0, 0, 0]
