@@ -327,6 +327,48 @@ included.
        within 0.3 dB of the double model, exact LLRs
      - second review case 1 (R1)
 
+The following generated cases check the allocation count against ``ALLOCS``, the
+report counts of transform-precoded allocations and SINR above 48.2 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scenario
+     - Checks
+     - Covers
+   * - ``top_allocs_fill``
+     - ``allocs_fill``
+     - ``ALLOCS`` = 4: ``PARAM0`` and ``PARAM1``, a slot of four allocations (one of them
+       transform-precoded) and then an ordinary slot, exact LLRs, reports and completion
+       entries. Each ring entry has SLVERR on its first byte past ``64 + ALLOCS x 32``, so a
+       longer descriptor read refuses the slot with status 2
+     - Descriptor ring, Validation
+   * - ``top_allocs_exceed``
+     - ``allocs_exceed``
+     - ``ALLOCS`` = 4: allocation counts 5 and 36 (whose low five bits are 4) refused with
+       status 3 and nothing written but the completion entry, each followed by an ordinary
+       slot; the same guard on the descriptor read
+     - Validation, Completion queue
+   * - ``top_tp_power_count``
+     - ``tp_power_count``
+     - a 25 dB burst on symbol 5 of three of the four PRBs of a transform-precoded 16QAM
+       allocation; power-check count 3 from one de-weighted chunk, exact LLRs and reports
+     - Report (power-check count)
+   * - ``top_tp_abort_counts``
+     - ``tp_abort_counts``
+     - three slots as in ``abort_exact``, with two transform-precoded allocations in the
+       aborted slot; their power-check, erased and distance counts zero, flags byte 0 in
+       1 to 3 and bytes 1 to 3 zero, exact LLRs and reports in the other two slots
+     - L1, Report
+   * - ``top_sinr_limit_prod``
+     - ``sinr_limit_prod``
+     - production size: one layer alone on two PRBs at 30 dB over 64 antennas, a
+       transform-precoded layer likewise, and 16 layers on two more PRBs; mean SINR and
+       chunk SINR above 48.2 dB and within 0.3 dB of the double model, exact LLRs and
+       reports
+     - SINR format
+
 Whether a test passes is kept in ``dv/tests.list`` (``must`` or ``xfail``), and every
 ``xfail`` test is in :doc:`known_issues` with its reason.
 
