@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
-"""Prove surviving mutants equivalent to the product RTL with eqy."""
+"""Prove surviving mutants equivalent to the product RTL, with eqy or a miter under SymbiYosys."""
 
 import argparse
 import importlib.util
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -20,26 +21,53 @@ def load_runner():
     return module
 
 
-def make_gate(runner, name, work):
+def proof_row(runner, name):
     rows = [row for row in runner.read_rows(runner.TABLE) if row["test"] == name]
     if len(rows) != 1:
         raise SystemExit(f"{name}: {len(rows)} rows of mutants.tsv name this proof, expected one")
+    return rows[0]
+
+
+def make_gate(runner, name, work):
+    row = proof_row(runner, name)
     gate = os.path.join(work, "gate")
     shutil.rmtree(gate, ignore_errors=True)
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(gate, "rtl"))
-    if not runner.apply_fault(gate, rows[0]):
-        raise SystemExit(f"{name}: line of {rows[0]['id']} not found in {rows[0]['file']}")
+    if not runner.apply_fault(gate, row):
+        raise SystemExit(f"{name}: line of {row['id']} not found in {row['file']}")
     return gate
 
 
-def prove(name, gate, work):
+def rename_mutant(runner, name, gate, work):
+    """Copy the faulty file with its module renamed, so a miter can hold both versions."""
+    row = proof_row(runner, name)
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    with open(os.path.join(gate, row["file"])) as handle:
+        text = handle.read()
+    renamed, count = re.subn(rf"\bmodule\s+{module}\b", f"module {module}_mutant", text, count=1)
+    if count != 1:
+        raise SystemExit(f"{name}: module {module} not found in {row['file']}")
+    path = os.path.join(work, f"{module}_mutant.v")
+    with open(path, "w") as handle:
+        handle.write(renamed)
+    return path
+
+
+def prove(runner, name, gate, work):
+    # An .eqy file is an eqy job; an .sby file is a miter of the product and the faulty copy.
     template = os.path.join(HERE, name + ".eqy")
+    kind = "eqy"
     if not os.path.exists(template):
-        return False, f"no proof {template}"
+        template = os.path.join(HERE, name + ".sby")
+        kind = "sby"
+    if not os.path.exists(template):
+        return False, f"no proof {name}.eqy or {name}.sby in {HERE}"
+    os.makedirs(work, exist_ok=True)
     with open(template) as handle:
         text = handle.read().replace("@GOLD@", ROOT).replace("@GATE@", os.path.abspath(gate))
-    os.makedirs(work, exist_ok=True)
-    config = os.path.join(work, name + ".eqy")
+    if kind == "sby":
+        text = text.replace("@MUTANT@", rename_mutant(runner, name, gate, work))
+    config = os.path.join(work, f"{name}.{kind}")
     with open(config, "w") as handle:
         handle.write(text)
     out = os.path.join(work, name)
@@ -47,11 +75,13 @@ def prove(name, gate, work):
 
     # Yosys's abc can hang with a long TMPDIR, so every proof runs with /tmp.
     env = dict(os.environ, TMPDIR="/tmp")
+    command = (["eqy", "-f", config, "-d", out, "-j", "1"] if kind == "eqy"
+               else ["sby", "-f", config, "-d", out])
     try:
-        result = subprocess.run(["eqy", "-f", config, "-d", out, "-j", "1"], cwd=work, env=env,
+        result = subprocess.run(command, cwd=work, env=env,
                                 stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     except OSError as error:
-        return False, f"eqy did not start: {error}"
+        return False, f"{kind} did not start: {error}"
     with open(os.path.join(work, name + ".log"), "w") as handle:
         handle.write(result.stdout)
     passed = result.returncode == 0 and "DONE (PASS" in result.stdout
@@ -70,7 +100,7 @@ def main():
     for name in args.proofs:
         work = os.path.join(os.path.abspath(args.work), name)
         gate = args.gate or make_gate(runner, name, work)
-        passed, tail = prove(name, gate, work)
+        passed, tail = prove(runner, name, gate, work)
         print(f"{'PASS' if passed else 'FAIL':5s} {name}", flush=True)
         if not passed:
             print("    " + tail.strip().replace("\n", "\n    "))
