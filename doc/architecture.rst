@@ -208,6 +208,9 @@ A few rules hold on every stream and W path handshake:
 * Items on ``gram_a`` and ``chol_l`` move only in cycles where valid, ready and
   ``sol_adv`` are all high. ``cm_solve`` frees H~ buffer entries in the order it receives
   them.
+* Each H~ buffer read port registers the erased flag of its set along with the read. The
+  flag's reset and clear value never reaches ``cm_gram``, which takes ``cond_hrd_data``
+  only after a read that followed the last reset or clear.
 
 Allocation tables
 -----------------
@@ -224,6 +227,10 @@ things have happened: ``cm_wr`` has captured the zero-fill context
 slot (``wr_prb_retire``), and ``cm_tpd`` no longer holds data of the bank
 (``tpd_bank_busy``). Erased PRBs therefore never read a table that a later descriptor has
 overwritten.
+
+The descriptor reader's address register (``ctl_drd_addr``) is loaded on every transition
+into a state that presents a read, and ``cm_fetch`` takes the address only with
+``ctl_drd_valid``, so its reset value is never observed.
 
 W commit protocol
 -----------------
@@ -242,6 +249,8 @@ buffer.
   consumer's expectation.
 * ``cm_comb`` increments ``comb_release_count`` after the last symbol that uses the set,
   so releases are in order and never precede the commit.
+* Both tags reset to zero, but that value is never observed. A tag is read only for a
+  committed set, and every commit writes its tag.
 * ``cm_solve`` drives one advance enable ``sol_adv``. When no set is free the whole Gram,
   Cholesky and solve pipeline freezes, so no partial result is lost.
 * Matrices leave ``cm_chol`` in sequence order. A rerun holds back the matrices behind
