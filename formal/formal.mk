@@ -18,7 +18,9 @@ FORMAL_PROOFS := \
 	wr_chunk:wr_chunk:prove \
 	wr_chunk_cover:wr_chunk:cover \
 	wr_burst:wr_burst:prove \
-	wr_burst_cover:wr_burst:cover
+	wr_burst_cover:wr_burst:cover \
+	hbuf_own:hbuf_own:prove \
+	hbuf_own_cover:hbuf_own:cover
 
 .PHONY: formal
 

@@ -1,4 +1,5 @@
-// Concurrent forms of the formal proofs: W set ownership, commit columns, abort release, chunks, bytes.
+// Concurrent forms of the formal proofs: W set ownership, commit columns, abort release, chunks, bytes,
+// H~ buffer ownership.
 
 // W SETS READ BY THE COMBINER
 module cm_formal_comb_sva (
@@ -308,6 +309,63 @@ module cm_formal_chunk_sva (
 
 endmodule
 
+// H~ BUFFER OWNERSHIP
+module cm_formal_hbuf_sva (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       ctl_clear,
+    input wire [7:0] busy,
+    input wire       alloc,
+    input wire [2:0] alloc_idx,
+    input wire       hwr_en,
+    input wire [2:0] hwr_set,
+    input wire       handover,
+    input wire [2:0] handover_idx,
+    input wire       gram_hrd_en,
+    input wire [2:0] gram_hrd_set,
+    input wire       sol_hrd_en,
+    input wire [2:0] sol_hrd_set,
+    input wire       free,
+    input wire [2:0] free_idx
+);
+
+  reg [7:0] owner_cond;  // allocated, written by conditioning
+  reg [7:0] owner_down;  // handed to the Gram array, until solve frees it
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_cond <= 8'd0;
+      owner_down <= 8'd0;
+    end else if (ctl_clear) begin
+      owner_cond <= 8'd0;
+      owner_down <= 8'd0;
+    end else begin
+      owner_cond <= (owner_cond | ({7'd0, alloc} << alloc_idx)) & ~({7'd0, handover} << handover_idx);
+      owner_down <= (owner_down | ({7'd0, handover} << handover_idx)) & ~({7'd0, free} << free_idx);
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_hbuf_alloc_free :
+  assert property (alloc |-> !owner_cond[alloc_idx] && !owner_down[alloc_idx]);
+  a_hbuf_write_owned :
+  assert property (hwr_en |-> owner_cond[hwr_set]);
+  a_hbuf_handover_owned :
+  assert property (handover |-> owner_cond[handover_idx]);
+  a_hbuf_busy :
+  assert property (busy == (owner_cond | owner_down));
+  a_hbuf_gram_read_owned :
+  assert property (gram_hrd_en |-> owner_down[gram_hrd_set]);
+  a_hbuf_solve_read_owned :
+  assert property (sol_hrd_en |-> owner_down[sol_hrd_set]);
+  a_hbuf_free_owned :
+  assert property (free |-> owner_down[free_idx]);
+
+endmodule
+
 bind cm_comb cm_formal_comb_sva u_cm_formal_comb_sva (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -385,4 +443,23 @@ bind cm_wr_chunk cm_formal_chunk_sva u_cm_formal_chunk_sva (
     .finish        (finish),
     .ev_chunk_valid(ev_chunk_valid),
     .ev_chunk_alloc(ev_chunk_alloc)
+);
+
+bind cm_cond cm_formal_hbuf_sva u_cm_formal_hbuf_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ctl_clear   (ctl_clear),
+    .busy        (hset_busy),
+    .alloc       (hset_alloc),
+    .alloc_idx   (hset_alloc_idx),
+    .hwr_en      (hwr_en),
+    .hwr_set     (hwr_set),
+    .handover    (cond_hset_valid && cond_hset_ready),
+    .handover_idx(cond_hset_info[2:0]),
+    .gram_hrd_en (gram_hrd_en),
+    .gram_hrd_set(gram_hrd_set),
+    .sol_hrd_en  (sol_hrd_en),
+    .sol_hrd_set (sol_hrd_set),
+    .free        (sol_hset_free),
+    .free_idx    (sol_hset_free_idx)
 );
