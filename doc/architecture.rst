@@ -393,6 +393,10 @@ Errors, abort and reset
   fails again, the pass is rerun with the loading that the numerics prove clears the
   floor, and the failing layers are flagged as dropped. A dropped layer stays in A. mu
   and SINR always come from the full A^-1 and the loading applied to each layer.
+  Each pair leaving the column scaling carries the pass generation, and the guard takes
+  a pair only where it is valid and of the current generation. The generation returns to
+  0 with reset and clear, and the first enabled cycle reloads the whole output pair, so
+  of the pair's reset value only the valid and generation fields are ever observed.
 * Deadline. At the deadline ``cm_ctl`` issues no more PRBs for the slot and raises
   ``ctl_abort`` for its bank. PRBs already issued flow on as erased with their full
   counts. ``cm_wr`` drops their LLRs, captures a zero-fill context (per allocation, the

@@ -1,0 +1,28 @@
+# M19: the clear value of the column scaling's output pair. A pair is taken only where it
+# is valid and of the consumer's generation, which is 0 from reset or clear until the first
+# enabled cycle, so the two copies are compared from reset with the pair qualified.
+
+[options]
+mode prove
+timeout 900
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I . cm_rsqrt.v cm_chol_mul.v cm_chol_collect.v cm_chol_collect_mutant.v cm_miter_collect.sv --top cm_miter_collect
+prep -top cm_miter_collect
+flatten
+memory_map
+setundef -init -zero
+opt
+opt_clean
+
+[files]
+@GOLD@/rtl/include/cm_chol.vh
+@GOLD@/rtl/include/cm_seed_tab.vh
+@GOLD@/rtl/common/cm_rsqrt.v
+@GOLD@/rtl/chol/cm_chol_collect.v
+@GOLD@/rtl/chol/cm_chol_mul.v
+@GOLD@/formal/eqy/cm_miter_collect.sv
+cm_chol_collect_mutant.v @MUTANT@
