@@ -198,6 +198,7 @@ class SlotConfig:
         self.noise_var = 65536.0  # per complex sample at exponent zero
         self.noise_spread = 2.0  # per-antenna noise varies over [1/spread, spread]
         self.prb_gain_db = None  # callable prb -> gain in dB, spreads exponents
+        self.layer_gain_db = None  # callable layer -> receive power offset in dB, near and far UEs
         self.doppler = 0.1  # share of the channel that changes between updates
         self.clip_antennas = ()
         self.clip_fraction = 0.0
@@ -267,6 +268,9 @@ def synthesize(params, slot, result, cfg, rng):
         amplitude = np.sqrt(noise * 10 ** (cfg.snr_db / 10))
         h0 = _channel(rng, cfg, na, nl)
         h1 = np.sqrt(1 - cfg.doppler) * h0 + np.sqrt(cfg.doppler) * _channel(rng, cfg, na, nl)
+        if cfg.layer_gain_db:
+            offset = 10 ** (np.array([cfg.layer_gain_db(k) for k in range(nl)]) / 20)
+            h0, h1 = h0 * offset[None, :], h1 * offset[None, :]
         for update, h in enumerate((h0, h1)):
             h = amplitude[:, None] * h
             h[list(cfg.dead_antennas), :] = 0
