@@ -12,6 +12,7 @@ import cm_float as flt  # noqa: E402
 import cm_int as ci  # noqa: E402
 import cm_layout as lay  # noqa: E402
 import cm_scenarios_extra  # noqa: E402
+import cm_scenarios_prod  # noqa: E402
 import wpath_vectors  # noqa: E402
 
 RING_BASE = 0x0010_0000
@@ -491,6 +492,7 @@ SCENARIOS = {
     "full_load_prod": (scenario_full_load_prod, lay.PRODUCTION),
 }
 SCENARIOS.update(cm_scenarios_extra.SCENARIOS)
+SCENARIOS.update(cm_scenarios_prod.SCENARIOS)
 
 # W path unit bench vectors instead of a top-level case
 WPATH = {"wpath_small": lay.SMALL, "wpath_prod": lay.PRODUCTION}
