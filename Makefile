@@ -8,6 +8,7 @@ include pnr/pnr.mk
 include formal/formal.mk
 include formal/eqy/eqy.mk
 include cov/coverage.mk
+include dv/signoff.mk
 
 SEED ?= 1
 JOBS ?= $(shell nproc)

@@ -1,0 +1,57 @@
+# Long runs outside CI. The top-level cases are listed in dv/signoff.list. Each target fails
+# on a miss, a crash, a wall-clock limit or a missing figure, and prints its figures.
+
+SIGNOFF_LIST ?= dv/signoff.list
+SIGNOFF_WORK ?= $(BUILD)/signoff
+SIGNOFF_TIMEOUT ?= 7200
+SIGNOFF_RUN = python3 dv/run_tests.py --list $(SIGNOFF_LIST) --exact --work $(SIGNOFF_WORK) \
+  --sim "$(SIM)" --sim-flags "$(SIM_FLAGS)" --random-state "$(SIM_RANDOM_STATE)" \
+  --sim-seed "$(SIM_SEED)" --jobs 1 --timeout $(SIGNOFF_TIMEOUT)
+
+# Accuracy sweeps of the integer model against the double model at 16 layers by 64 antennas
+ACCURACY_WORKERS ?= 2
+ACCURACY_TRIALS ?= 200
+ACCURACY_NEAR ?= 10
+ACCURACY_BASES ?= -10 -6 -4 -2 0 1 2 3
+ACCURACY_MAX_SLOTS ?= 4
+
+.PHONY: ten-slots accuracy accuracy-sinr accuracy-ber accuracy-slot robustness
+
+# Ten full-load slots rung at once; a missed deadline aborts its slot and fails the case
+ten-slots:
+	@status=0; $(SIGNOFF_RUN) top_ten_slots || status=1; \
+	python3 dv/measures.py $(SIGNOFF_WORK)/top_ten_slots/run.log cycles bytes_written || status=1; \
+	exit $$status
+
+accuracy: accuracy-sinr accuracy-ber accuracy-slot
+
+accuracy-sinr:
+	@mkdir -p $(SIGNOFF_WORK)
+	@status=0; python3 dv/model/cm_accuracy.py sinr --trials $(ACCURACY_TRIALS) --near $(ACCURACY_NEAR) \
+	  --workers $(ACCURACY_WORKERS) > $(SIGNOFF_WORK)/accuracy_sinr.log 2>&1 || status=1; \
+	cat $(SIGNOFF_WORK)/accuracy_sinr.log; \
+	python3 dv/measures.py $(SIGNOFF_WORK)/accuracy_sinr.log sinr_gap_db sinr_gap_memory_db sinr_channels \
+	  sinr_max_condition_db > /dev/null || status=1; \
+	exit $$status
+
+accuracy-ber:
+	@mkdir -p $(SIGNOFF_WORK)
+	@status=0; python3 dv/model/cm_accuracy.py ber --bases $(ACCURACY_BASES) --max-slots $(ACCURACY_MAX_SLOTS) \
+	  --workers $(ACCURACY_WORKERS) > $(SIGNOFF_WORK)/accuracy_ber.log 2>&1 || status=1; \
+	cat $(SIGNOFF_WORK)/accuracy_ber.log; \
+	python3 dv/measures.py $(SIGNOFF_WORK)/accuracy_ber.log ber_worst_rel_diff_pct ber_bits > /dev/null || status=1; \
+	exit $$status
+
+# The base 0 dB slot of the BER sweep through the RTL, checked byte for byte
+accuracy-slot:
+	@status=0; $(SIGNOFF_RUN) top_accuracy_prod || status=1; \
+	python3 dv/measures.py $(SIGNOFF_WORK)/top_accuracy_prod/run.log accuracy_sinr_gap_db ber_pi2bpsk ber_qpsk \
+	  ber_16qam ber_64qam ber_256qam cycles || status=1; \
+	exit $$status
+
+# The fault scenario at full size through the RTL
+robustness:
+	@status=0; $(SIGNOFF_RUN) top_fault_prod || status=1; \
+	python3 dv/measures.py $(SIGNOFF_WORK)/top_fault_prod/run.log fault_ber_alloc0 fault_ber_alloc1 \
+	  fault_ber_alloc2 fault_ber_alloc3 fault_ber_bursts fault_bursts cycles || status=1; \
+	exit $$status
