@@ -15,6 +15,7 @@ import cm_int as ci  # noqa: E402
 import cm_layout as lay  # noqa: E402
 
 SINR_FRAC = 16  # fraction bits of the SINR that cm_solve writes
+SINR_MAX = (1 << 32) - 1  # saturated SINR code
 SINR_LIMIT_DB = 0.3
 COND_LIMIT_DB = 30.0
 COND_NEAR_DB = 27.0  # a sweep point must reach conditions between this and the limit
@@ -79,7 +80,8 @@ def sinr_trial(params, rng, snr_db, kind):
     for k in range(nl):
         got = sinr_db(wset.sinr[k])
         layers.append((got, got - 10 * math.log10(max(same[k], 1e-30)),
-                       got - 10 * math.log10(max(memory[k], 1e-30)), bool((wset.drop >> k) & 1)))
+                       got - 10 * math.log10(max(memory[k], 1e-30)), bool((wset.drop >> k) & 1),
+                       wset.sinr[k] >= SINR_MAX))
     return cond, wset.passes, layers
 
 
@@ -103,21 +105,26 @@ class SinrPoint:
         self.worst_memory = (0.0, None)
         self.worst_beyond = 0.0
         self.peak_sinr = -math.inf
+        self.saturated = 0
+        self.worst_unsaturated = 0.0
 
     def add(self, cond, passes, layers):
         if cond > COND_LIMIT_DB:
             self.beyond += 1
-            self.worst_beyond = max([self.worst_beyond] + [abs(g[1]) for g in layers if not g[3]])
+            self.worst_beyond = max([self.worst_beyond] + [abs(layer[1]) for layer in layers if not layer[3]])
             return
         self.channels += 1
         self.cond = max(self.cond, cond)
         self.near += cond >= COND_NEAR_DB
         self.raised += passes > 1
-        for got, same, memory, dropped in layers:
+        for got, same, memory, dropped, saturated in layers:
             if dropped:
                 self.dropped += 1
                 continue
             self.peak_sinr = max(self.peak_sinr, got)
+            self.saturated += saturated
+            if not saturated:
+                self.worst_unsaturated = max(self.worst_unsaturated, abs(same))
             if abs(same) > abs(self.worst_same[0]):
                 self.worst_same = (same, cond)
             if abs(memory) > abs(self.worst_memory[0]):
@@ -149,6 +156,9 @@ def sinr_misses(points, near_per_snr=1):
         if abs(point.worst_memory[0]) >= SINR_LIMIT_DB:
             misses.append(f"SNR {point.snr_db} dB, {point.kind}: {point.worst_memory[0]:+.3f} dB from double MMSE "
                           f"on the estimate, condition {point.worst_memory[1]:.1f} dB")
+        if point.saturated:
+            misses.append(f"SNR {point.snr_db} dB, {point.kind}: {point.saturated} layers at the SINR ceiling of "
+                          f"{sinr_db(SINR_MAX):.2f} dB")
         if point.dropped:
             misses.append(f"SNR {point.snr_db} dB, {point.kind}: {point.dropped} layers dropped within the "
                           f"condition limit")
@@ -161,18 +171,20 @@ def sinr_misses(points, near_per_snr=1):
 
 
 def print_sinr(points, out=print):
-    out("snr_db kind        channels near30 cond_db  gap_same_db gap_memory_db peak_sinr_db raised dropped "
-        "beyond30 gap_beyond_db")
+    out("snr_db kind        channels near30 cond_db  gap_same_db gap_memory_db peak_sinr_db saturated "
+        "gap_unsat_db raised dropped beyond30 gap_beyond_db")
     for point in sorted(points.values(), key=lambda p: (p.snr_db, KINDS.index(p.kind))):
         out(f"{point.snr_db:6d} {point.kind:11s} {point.channels:8d} {point.near:6d} {point.cond:7.2f} "
             f"{point.worst_same[0]:+11.4f} {point.worst_memory[0]:+13.4f} {point.peak_sinr:12.2f} "
-            f"{point.raised:6d} {point.dropped:7d} {point.beyond:8d} {point.worst_beyond:13.4f}")
+            f"{point.saturated:9d} {point.worst_unsaturated:12.4f} {point.raised:6d} {point.dropped:7d} {point.beyond:8d} {point.worst_beyond:13.4f}")
     worst = max(points.values(), key=lambda p: abs(p.worst_same[0]))
     worst_memory = max(points.values(), key=lambda p: abs(p.worst_memory[0]))
     out(f"MEASURE sinr_gap_db {abs(worst.worst_same[0]):.4f} at SNR {worst.snr_db} dB, {worst.kind}, "
         f"condition {worst.worst_same[1]:.1f} dB")
     out(f"MEASURE sinr_gap_memory_db {abs(worst_memory.worst_memory[0]):.4f} at SNR {worst_memory.snr_db} dB, "
         f"{worst_memory.kind}, condition {worst_memory.worst_memory[1]:.1f} dB")
+    out(f"MEASURE sinr_gap_unsaturated_db {max(p.worst_unsaturated for p in points.values()):.4f}")
+    out(f"MEASURE sinr_saturated_layers {sum(p.saturated for p in points.values())}")
     out(f"MEASURE sinr_channels {sum(p.channels for p in points.values())}")
     out(f"MEASURE sinr_max_condition_db {max(p.cond for p in points.values()):.2f}")
 
