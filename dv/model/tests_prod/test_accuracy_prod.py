@@ -1,3 +1,5 @@
+import numpy as np
+
 import cm_accuracy as acc
 import cm_layout as lay
 
@@ -17,3 +19,39 @@ def test_ber_production_short():
     misses = acc.ber_misses(counts)
     assert not misses, misses
     assert sorted(mod for mod, count in counts[-4.0].items() if count.judged) == sorted(acc.MOD_NAMES)
+
+
+def test_paired_rule_fails_a_planted_excess_and_passes_equal_counts():
+    rng = np.random.default_rng(3)
+    double = (rng.random(200_000) < 0.02).astype(float)
+    planted = double.copy()
+    planted[np.flatnonzero(double == 0)[:400]] = 1.0  # about 10% more errors
+    excess = acc.ErrorCount()
+    excess.add(planted, double)
+    assert excess.verdict(acc.BER_LIMIT) == "fail"
+    same = acc.ErrorCount()
+    same.add(double, double)
+    assert same.verdict(acc.BER_LIMIT) == "pass"
+    few = acc.ErrorCount()
+    few.add(double[:5_000], double[:5_000])
+    assert few.verdict(acc.BER_LIMIT) == "open"
+
+
+def test_zero_llr_counts_half_an_error():
+    assert list(acc.bit_errors([0, 5, -5, -1], [0, 1, 1, 0])) == [0.5, 1.0, 0.0, 1.0]
+
+
+def test_sinr_sweep_sees_a_wrong_scale(monkeypatch):
+    monkeypatch.setattr(acc, "SINR_FRAC", acc.SINR_FRAC - 1)
+    points = acc.sinr_sweep(lay.PRODUCTION, trials=1, snrs=[10], kinds=["rayleigh"])
+    assert acc.sinr_misses(points, near_per_snr=0)
+
+
+def test_burst_positions_cover_exactly_the_burst_chunks():
+    import cm_scenarios_prod as prod
+    slot, _ = prod.fault_slot(lay.PRODUCTION, 12, 0.0)
+    alloc = slot.allocs[1]
+    keys = {(5, p) for p in range(0, 12, 4)} | {(2, 0)}  # symbol 2 carries no data
+    positions = prod._burst_positions(alloc, keys)
+    assert len(positions) == 3 * lay.chunk_bytes(alloc)
+    assert len(set(positions.tolist())) == len(positions)
