@@ -14,6 +14,7 @@ ACCURACY_TRIALS ?= 200
 ACCURACY_NEAR ?= 10
 ACCURACY_BASES ?= -10 -6 -4 -2 0 1 2 3
 ACCURACY_MAX_SLOTS ?= 4
+ACCURACY_CHANNELS ?= rayleigh correlated
 
 .PHONY: ten-slots accuracy accuracy-sinr accuracy-ber accuracy-slot robustness
 
@@ -36,11 +37,13 @@ accuracy-sinr:
 
 accuracy-ber:
 	@mkdir -p $(SIGNOFF_WORK)
-	@status=0; python3 dv/model/cm_accuracy.py ber --bases $(ACCURACY_BASES) --max-slots $(ACCURACY_MAX_SLOTS) \
-	  --workers $(ACCURACY_WORKERS) > $(SIGNOFF_WORK)/accuracy_ber.log 2>&1 || status=1; \
-	cat $(SIGNOFF_WORK)/accuracy_ber.log; \
-	python3 dv/measures.py $(SIGNOFF_WORK)/accuracy_ber.log ber_worst_rel_diff_pct ber_bits > /dev/null || status=1; \
-	exit $$status
+	@status=0; for channel in $(ACCURACY_CHANNELS); do \
+	  log=$(SIGNOFF_WORK)/accuracy_ber_$$channel.log; \
+	  python3 dv/model/cm_accuracy.py ber --channel $$channel --bases $(ACCURACY_BASES) \
+	    --max-slots $(ACCURACY_MAX_SLOTS) --workers $(ACCURACY_WORKERS) > $$log 2>&1 || status=1; \
+	  cat $$log; \
+	  python3 dv/measures.py $$log ber_worst_rel_diff_pct ber_bits > /dev/null || status=1; \
+	done; exit $$status
 
 # The base 0 dB slot of the BER sweep through the RTL, checked byte for byte
 accuracy-slot:

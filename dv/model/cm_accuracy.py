@@ -385,6 +385,7 @@ def main():
     parser.add_argument("--prbs", type=int, default=273)
     parser.add_argument("--bases", type=float, nargs="+", default=(-10.0, -5.0, -2.0, 0.0, 2.0, 4.0))
     parser.add_argument("--max-slots", type=int, default=4)
+    parser.add_argument("--channel", choices=("rayleigh", "correlated"), default="rayleigh")
     parser.add_argument("--workers", type=int, default=2)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
@@ -395,8 +396,9 @@ def main():
         print_sinr(points)
         misses = sinr_misses(points, args.near)
     else:
+        print(f"{args.channel} channel", flush=True)
         counts, slots = ber_sweep(params, args.prbs, args.bases, args.max_slots, args.seed, args.workers,
-                                  log=lambda text: print(text, flush=True))
+                                  args.channel, log=lambda text: print(text, flush=True))
         print_ber(counts, slots)
         misses = ber_misses(counts)
     for miss in misses:
