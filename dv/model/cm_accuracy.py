@@ -206,11 +206,14 @@ class ErrorCount:
         self.double = 0.0
         self.square = 0.0
 
-    def add(self, errors_int, errors_double):
+    def add(self, errors_int, errors_double, group=1):
+        """Per-bit errors of both models. Bits are taken in groups of group consecutive
+        positions (one PRB-symbol chunk), whose differences may be correlated."""
         self.bits += len(errors_int)
         self.integer += float(np.sum(errors_int))
         self.double += float(np.sum(errors_double))
-        self.square += float(np.sum((errors_int - errors_double) ** 2))
+        difference = np.asarray(errors_int, float) - np.asarray(errors_double, float)
+        self.square += float(np.sum(np.sum(difference.reshape(-1, group), axis=1) ** 2))
 
     def merge(self, other):
         self.bits += other.bits
@@ -237,8 +240,9 @@ class ErrorCount:
         """SIGMAS standard deviations of the relative difference.
 
         Both models see the same bits and noise, so the difference of the error counts is a
-        sum of per-bit differences, and its variance is at most the sum of their squares. The
-        second term is the Poisson spread of the double model's count in the denominator.
+        sum of per-chunk differences. Chunks are taken as independent, so its variance is at
+        most the sum of their squares. The second term is the Poisson spread of the double
+        model's count in the denominator.
         """
         double = max(self.double, 1e-30)
         return SIGMAS * math.sqrt(self.square / double ** 2 + self.relative() ** 2 / double)
@@ -309,7 +313,8 @@ def _ber_job(job):
     errors, _ = slot_errors(params, slot, cfg, np.random.default_rng(seed))
     counts = {}
     for index, (errors_int, errors_double) in errors.items():
-        counts.setdefault(slot.allocs[index].mod, ErrorCount()).add(errors_int, errors_double)
+        alloc = slot.allocs[index]
+        counts.setdefault(alloc.mod, ErrorCount()).add(errors_int, errors_double, lay.chunk_bytes(alloc))
     return base_db, counts
 
 

@@ -25,10 +25,14 @@ def test_paired_rule_fails_a_planted_excess_and_passes_equal_counts():
     rng = np.random.default_rng(3)
     double = (rng.random(200_000) < 0.02).astype(float)
     planted = double.copy()
-    planted[np.flatnonzero(double == 0)[:400]] = 1.0  # about 10% more errors
+    planted[rng.choice(np.flatnonzero(double == 0), 400, replace=False)] = 1.0  # about 10% more errors
     excess = acc.ErrorCount()
     excess.add(planted, double)
     assert excess.verdict(acc.BER_LIMIT) == "fail"
+    grouped = acc.ErrorCount()
+    grouped.add(planted, double, 40)
+    assert grouped.verdict(acc.BER_LIMIT) == "fail"
+    assert grouped.spread() >= excess.spread()
     same = acc.ErrorCount()
     same.add(double, double)
     assert same.verdict(acc.BER_LIMIT) == "pass"
