@@ -4,6 +4,8 @@ import numpy as np
 
 import cm_accuracy as acc
 import cm_channel as chan
+import cm_float as flt
+import cm_int as ci
 import cm_layout as lay
 import cm_scenarios_extra as extra
 
@@ -41,7 +43,7 @@ def _sinr_gaps(sets):
             continue
         active = [k for k in range(len(hset.dexp)) if (hset.layer_mask >> k) & 1]
         load = np.array([wset.load[k] * 2.0 ** (2 * hset.dexp[k] - 22) for k in active])
-        _, _, sinr, _ = acc.flt.mmse(acc.ci.whitened_value(hset)[:, active], load)
+        _, _, sinr, _ = flt.mmse(ci.whitened_value(hset)[:, active], load)
         for column, k in enumerate(active):
             if (wset.drop >> k) & 1:
                 dropped += 1
