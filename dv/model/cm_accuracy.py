@@ -14,7 +14,7 @@ import cm_float as flt  # noqa: E402
 import cm_int as ci  # noqa: E402
 import cm_layout as lay  # noqa: E402
 
-SINR_FRAC = 16  # fraction bits of the SINR that cm_solve writes
+SINR_FRAC = ci.SINR_FRAC  # fraction bits of the SINR that cm_solve writes
 SINR_MAX = (1 << 32) - 1  # saturated SINR code
 SINR_LIMIT_DB = 0.3
 COND_LIMIT_DB = 30.0
