@@ -299,6 +299,11 @@ included.
      - deadline while a 256QAM slot is writing, then a normal slot; every LLR byte of the
        aborted slot between zero and the model's value, reason 32, exact second slot; about 44,000 of the 59,904 aborted-slot bytes carried model values
      - L1, B2, Deadline
+   * - ``top_fault_prod_short``
+     - ``fault_prod_short``
+     - the fault scenario of the requirements at production size on 32 PRBs (below);
+       exact LLRs, reports and counts
+     - Robustness target
    * - ``top_tp_two_allocs``
      - ``tp_two_allocs``
      - two transform-precoded allocations at the small size, store writes arriving while a
@@ -351,9 +356,8 @@ instead of passing on weaker expectations.
 * ``back_to_back_prod``. Slot ``k`` has the deadline ``1000 + (k + 1) P`` with
   ``P = 200,000 N / 273`` for ``N`` PRBs a slot, and ``E CYCLES`` is
   ``190,000 N / 273`` per slot. The short form has three slots of 64 PRBs and runs in
-  about a minute and a half. The full form, ten slots of 273 PRBs, takes about eleven
-  minutes (six of them to generate the case), so it is run by hand and not listed. It
-  passed in 1,750,717 cycles with every byte exact.
+  about a minute and a half. The full form, ten slots of 273 PRBs, is ``top_ten_slots``
+  in ``make ten-slots`` (below).
 * ``exact_resets``. The host rings, waits 4,000 cycles, soft-resets, rings again, waits
   4,000 cycles, hard-resets, programs every register and rings a third time. The
   expectations are those of one clean run.
@@ -365,6 +369,135 @@ instead of passing on weaker expectations.
   LLR writes are under way. The case format has no record for "this value or zero", so
   each byte of the aborted slot is checked with ``E T`` against half its model value with
   half its magnitude as tolerance, which admits zero, the value and the bytes between.
+
+Accuracy and robustness at full size
+------------------------------------
+
+The accuracy targets are measured at 16 layers by 64 antennas by the harness in
+``dv/model/cm_accuracy.py``, which runs the integer and the double model side by side on
+the same inputs. The regression runs a short form of each sweep, and ``make accuracy``
+runs the long form outside CI. ``make robustness`` and ``make ten-slots`` run full-size
+top-level cases listed in ``dv/signoff.list``. Every one of these targets prints its
+figures as ``MEASURE`` lines and fails on a miss, a crash, a wall-clock limit or a missing
+figure. ``make -k accuracy`` runs all three parts even when one misses.
+
+SINR sweep
+~~~~~~~~~~
+
+* Each trial draws the channel of one PRB at an input SNR from -5 to 30 dB in 5 dB
+  steps, with the noise variance of each antenna spread by up to a factor of two, writes
+  it as an estimate record and runs the integer W path on it.
+* The channel kinds are i.i.d. Rayleigh, Kronecker-correlated arrays with ``rho_rx``
+  drawn from 0.5 to 0.95 and ``rho_tx`` from 0.3 to 0.95, and co-located UEs whose first
+  two columns differ by a closeness drawn on a log scale from 0.025 to 1. The last two
+  spread the Gram condition number of the whitened channel from about 10 dB to past
+  30 dB.
+* Every layer that is not dropped is compared in dB with double MMSE on the set's own
+  whitened channel and applied loading, as the solve numerics define it, and with double
+  MMSE on the estimate as written to memory with unit loading. Both gaps must stay below
+  0.3 dB. A SINR at the 32-bit ceiling and a dropped layer are misses.
+* Channels whose condition number is past 30 dB are counted and their largest gap is
+  printed, but they are not judged.
+* ``make accuracy-sinr`` draws 200 channels per kind and SNR and requires at least 10
+  channels between 27 and 30 dB at every SNR. ``model_accuracy_prod`` draws 6 per kind
+  at each SNR from -5 to 25 dB, and ``model_sinr_30db_prod`` the same at 30 dB.
+
+BER sweep
+~~~~~~~~~
+
+* A BER slot carries 16 layers on every PRB: six single-layer pi/2-BPSK allocations, a
+  QPSK allocation of four layers, and 16QAM, 64QAM and 256QAM allocations of two layers
+  each. The groups are received at -12, -9, -2.5, 3.5 and 9 dB against the base SNR, so
+  all five modulations sit near the same BER in one slot.
+* Both models run the whole slot from the same memory image, and the BER is taken from
+  the LLR signs, with a zero LLR counted as half an error.
+* A point (base SNR and modulation) is judged when the double model's BER exceeds 1e-3.
+  It passes when ``|E_int - E_double| + 2 s <= 0.05 E_double`` with at least 400 errors
+  in ``E_double``. Here ``s`` bounds the standard deviation of the relative difference.
+  It is the root of the sum over PRB-symbol chunks of the squared difference of the two
+  error counts in the chunk, with the Poisson spread of ``E_double`` added. The bits of a
+  chunk share their noise, so chunks and not bits are taken as independent. Because the
+  two models see the same bits and noise, the bound is resolved with far fewer errors
+  than two independent counts would need.
+* A judged point that is neither passed nor failed at that confidence gets another slot,
+  up to four, and is a miss if it is still open.
+* ``make accuracy-ber`` runs 273-PRB slots at base SNRs of -10, -6, -4, -2, 0, 1, 2 and
+  3 dB on i.i.d. Rayleigh channels, and at the same bases raised by 6 dB on correlated
+  arrays (``rho_rx`` 0.7, ``rho_tx`` 0.5), whose BER falls more slowly.
+* ``model_accuracy_prod`` runs 16-PRB slots at -4 dB, where every modulation is judged.
+  It also checks that the rule fails a planted 10% excess of integer errors and that a
+  SINR read with the wrong fraction width misses the SINR bound.
+
+Full-size top-level cases
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* ``top_accuracy_prod`` (``make accuracy-slot``) is the base 0 dB slot of the BER sweep
+  on 273 PRBs. Generation fails unless every W set is within 0.3 dB of double MMSE and
+  every modulation meets the BER rule above. The testbench then checks every LLR and
+  report byte, so the BER of the block's LLRs is the integer model's.
+* ``top_fault_prod`` (``make robustness``) is the fault scenario of the requirements on
+  273 PRBs. Antennas 6, 23, 40 and 57 are dead (zero estimate, noise only), antennas 12
+  and 45 clip on 30% of their sample components, and symbol 5 of every fourth PRB carries
+  a burst 20 dB over the noise. No antenna is in the health mask, so the block must find
+  every fault itself. Four allocations of four layers carry QPSK, 16QAM, 64QAM and
+  256QAM with the BER slot's power offsets at base 0 dB.
+* Generation of the fault case fails unless the integer model flags exactly the clipping
+  and dead antennas on every PRB, flags every burst PRB-symbol and no other, de-weights
+  every live layer of each burst, and counts in each allocation's report every burst that
+  the power check caught. The double model is given the faulty antennas and the burst
+  power. The BER of each allocation, and that of the burst PRB-symbols pooled, must meet
+  the rule above with 10% in place of 5%.
+* ``top_fault_prod_short`` runs the same checks on 32 PRBs at base -3 dB in the
+  regression.
+* ``top_ten_slots`` (``make ten-slots``) is ``back_to_back_prod`` with ten slots of 273
+  PRBs. A missed deadline aborts its slot, which fails the LLR, report and
+  ``SLOTS_ABORTED`` checks, and ``E CYCLES`` is 1,900,000.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Target that measured it
+   * - Largest per-layer SINR gap to double MMSE, -5 to 25 dB, condition up to 30 dB
+     - 0.3 dB
+     - 0.035 dB (25 dB, co-located), both comparisons, 3,640 channels
+     - ``make accuracy-sinr``
+   * - The same at 30 dB
+     - 0.3 dB
+     - 0.711 dB (missed): 79 layers at the SINR ceiling of 48.16 dB; 0.072 dB for
+       the other layers
+     - ``make accuracy-sinr``
+   * - Channels judged, and those between 27 and 30 dB
+     - 10 per SNR near 30 dB (sweep rule)
+     - 4,161, and 308 (at least 33 per SNR)
+     - ``make accuracy-sinr``
+   * - Largest relative BER difference to double max-log where BER > 1e-3, five
+       modulations, i.i.d. Rayleigh, 34 judged points, 19.2 million bits
+     - 5%
+     - 1.32% +-1.62% (pi/2-BPSK at a BER of 1.04e-3)
+     - ``make accuracy-ber``
+   * - Full-size accuracy slot: largest SINR gap over 273 W sets, largest BER difference
+     - 0.3 dB, 5%
+     - ACCURACY_SLOT
+     - ``make accuracy-slot``
+   * - Fault scenario, 273 PRBs: largest allocation BER difference, burst PRB-symbols
+     - 10%
+     - 1.62% +-0.85% (64QAM), 3.19% +-1.00% at a BER of 0.35; 69 bursts, all caught
+       by the power check
+     - ``make robustness``
+   * - Fault scenario, 32 PRBs: the same
+     - 10%
+     - 1.17% +-0.84% (256QAM), 2.84% +-2.57%
+     - ``make test`` (``top_fault_prod_short``)
+   * - Ten back-to-back full-load slots, doorbell to last completion
+     - 1,900,000 cycles, no abort
+     - 1,750,726 cycles, no abort
+     - ``make ten-slots``
 
 Cover points
 ------------
