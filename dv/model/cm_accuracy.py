@@ -209,14 +209,16 @@ class ErrorCount:
         self.double = 0.0
         self.square = 0.0
 
-    def add(self, errors_int, errors_double, group=1):
-        """Per-bit errors of both models. Bits are taken in groups of group consecutive
-        positions (one PRB-symbol chunk), whose differences may be correlated."""
+    def add(self, errors_int, errors_double, groups=None):
+        """Per-bit errors of both models. groups labels each bit with the PRB it came from,
+        because the bits of one PRB share a W and their differences can be correlated."""
         self.bits += len(errors_int)
         self.integer += float(np.sum(errors_int))
         self.double += float(np.sum(errors_double))
         difference = np.asarray(errors_int, float) - np.asarray(errors_double, float)
-        self.square += float(np.sum(np.sum(difference.reshape(-1, group), axis=1) ** 2))
+        if groups is not None:
+            difference = np.bincount(np.asarray(groups), weights=difference)
+        self.square += float(np.sum(difference ** 2))
 
     def merge(self, other):
         self.bits += other.bits
@@ -243,7 +245,7 @@ class ErrorCount:
         """SIGMAS standard deviations of the relative difference.
 
         Both models see the same bits and noise, so the difference of the error counts is a
-        sum of per-chunk differences. Chunks are taken as independent, so its variance is at
+        sum of per-PRB differences. PRBs are taken as independent, so its variance is at
         most the sum of their squares. The second term is the Poisson spread of the double
         model's count in the denominator.
         """
@@ -259,6 +261,11 @@ class ErrorCount:
         if abs(self.relative()) - self.spread() > limit:
             return "fail"
         return "open"
+
+
+def prb_groups(alloc):
+    """PRB offset of every LLR position of a CP-OFDM allocation."""
+    return (np.arange(lay.llr_count(alloc)) // lay.chunk_bytes(alloc)) % alloc.nprb
 
 
 # BER SLOTS
@@ -317,7 +324,7 @@ def _ber_job(job):
     counts = {}
     for index, (errors_int, errors_double) in errors.items():
         alloc = slot.allocs[index]
-        counts.setdefault(alloc.mod, ErrorCount()).add(errors_int, errors_double, lay.chunk_bytes(alloc))
+        counts.setdefault(alloc.mod, ErrorCount()).add(errors_int, errors_double, prb_groups(alloc))
     return base_db, counts
 
 

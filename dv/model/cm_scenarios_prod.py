@@ -58,7 +58,7 @@ def _pooled(slot, errors):
     counts = {}
     for index, (errors_int, errors_double) in errors.items():
         alloc = slot.allocs[index]
-        counts.setdefault(alloc.mod, acc.ErrorCount()).add(errors_int, errors_double, lay.chunk_bytes(alloc))
+        counts.setdefault(alloc.mod, acc.ErrorCount()).add(errors_int, errors_double, acc.prb_groups(alloc))
     return counts
 
 
@@ -163,11 +163,11 @@ def scenario_fault_prod(case, rng, prbs=273, base_db=0.0):
     misses = []
     burst_count = acc.ErrorCount()
     for index, (errors_int, errors_double) in sorted(errors.items()):
-        size = lay.chunk_bytes(slot.allocs[index])
+        groups = acc.prb_groups(slot.allocs[index])
         count = acc.ErrorCount()
-        count.add(errors_int, errors_double, size)
+        count.add(errors_int, errors_double, groups)
         positions = _burst_positions(slot.allocs[index], bursts)
-        burst_count.add(errors_int[positions], errors_double[positions], size)
+        burst_count.add(errors_int[positions], errors_double[positions], groups[positions])
         label = f"allocation {index} ({acc.MOD_NAMES[slot.allocs[index].mod]})"
         _measure(f"fault_ber_alloc{index}", f"{count.ber_int:.4e} against {count.ber_double:.4e}, "
                  f"{100 * count.relative():+.3f}% +-{100 * count.spread():.3f}%, {count.bits} bits")

@@ -30,7 +30,7 @@ def test_paired_rule_fails_a_planted_excess_and_passes_equal_counts():
     excess.add(planted, double)
     assert excess.verdict(acc.BER_LIMIT) == "fail"
     grouped = acc.ErrorCount()
-    grouped.add(planted, double, 40)
+    grouped.add(planted, double, np.arange(len(double)) // 40)
     assert grouped.verdict(acc.BER_LIMIT) == "fail"
     assert grouped.spread() >= excess.spread()
     same = acc.ErrorCount()
@@ -59,3 +59,5 @@ def test_burst_positions_cover_exactly_the_burst_chunks():
     positions = prod._burst_positions(alloc, keys)
     assert len(positions) == 3 * lay.chunk_bytes(alloc)
     assert len(set(positions.tolist())) == len(positions)
+    groups = acc.prb_groups(alloc)
+    assert sorted(set(groups[positions].tolist())) == [0, 4, 8]
