@@ -33,8 +33,8 @@ KINDS = ("rayleigh", "correlated", "colocated")
 # 64 antennas, so one slot measures all five on the same part of their curves.
 BER_GROUPS = ((lay.MOD_PI2BPSK, 6, -12.0), (lay.MOD_QPSK, 4, -9.0), (lay.MOD_QAM16, 2, -2.5),
               (lay.MOD_QAM64, 2, 3.5), (lay.MOD_QAM256, 2, 9.0))
-# Correlated arrays lose about 4 dB of SINR against i.i.d. Rayleigh, and their BER curves
-# are flatter, so their sweep starts 6 dB higher to reach a BER of 1e-3 on the same grid.
+# Correlated arrays need about 4 dB more than i.i.d. Rayleigh for the same BER, so their
+# sweep is raised by 6 dB to reach a BER of 1e-3 on the same grid.
 CHANNEL_SHIFT_DB = {"rayleigh": 0.0, "correlated": 6.0}
 MOD_NAMES = {lay.MOD_PI2BPSK: "pi/2-BPSK", lay.MOD_QPSK: "QPSK", lay.MOD_QAM16: "16QAM",
              lay.MOD_QAM64: "64QAM", lay.MOD_QAM256: "256QAM"}
