@@ -414,16 +414,16 @@ BER sweep
 * A point (base SNR and modulation) is judged when the double model's BER exceeds 1e-3.
   It passes when ``|E_int - E_double| + 2 s <= 0.05 E_double`` with at least 400 errors
   in ``E_double``. Here ``s`` bounds the standard deviation of the relative difference.
-  It is the root of the sum over PRB-symbol chunks of the squared difference of the two
-  error counts in the chunk, with the Poisson spread of ``E_double`` added. The bits of a
-  chunk share their noise, so chunks and not bits are taken as independent. Because the
+  It is the root of the sum over PRBs of the squared difference of the two error counts
+  in the PRB, with the Poisson spread of ``E_double`` added. The bits of a PRB share one
+  W, so PRBs and not bits are taken as independent. Because the
   two models see the same bits and noise, the bound is resolved with far fewer errors
   than two independent counts would need.
 * A judged point that is neither passed nor failed at that confidence gets another slot,
   up to four, and is a miss if it is still open.
 * ``make accuracy-ber`` runs 273-PRB slots at base SNRs of -10, -6, -4, -2, 0, 1, 2 and
   3 dB on i.i.d. Rayleigh channels, and at the same bases raised by 6 dB on correlated
-  arrays (``rho_rx`` 0.7, ``rho_tx`` 0.5), whose BER falls more slowly.
+  arrays (``rho_rx`` 0.7, ``rho_tx`` 0.5), which need about 4 dB more for the same BER.
 * ``model_accuracy_prod`` runs 16-PRB slots at -4 dB, where every modulation is judged.
   It also checks that the rule fails a planted 10% excess of integer errors and that a
   SINR read with the wrong fraction width misses the SINR bound.
@@ -479,20 +479,25 @@ Results
    * - Largest relative BER difference to double max-log where BER > 1e-3, five
        modulations, i.i.d. Rayleigh, 34 judged points, 19.2 million bits
      - 5%
-     - 1.32% +-1.62% (pi/2-BPSK at a BER of 1.04e-3)
+     - 1.32% +-1.65% (pi/2-BPSK at a BER of 1.04e-3)
+     - ``make accuracy-ber``
+   * - The same on correlated arrays, 23 judged points, 17.0 million bits
+     - 5%
+     - 0.95% +-1.18% (256QAM at a BER of 1.23e-3)
      - ``make accuracy-ber``
    * - Full-size accuracy slot: largest SINR gap over 273 W sets, largest BER difference
      - 0.3 dB, 5%
-     - ACCURACY_SLOT
+     - 0.003 dB, 0.36% +-0.88% (QPSK at a BER of 6.6e-3); every LLR and report byte
+       of the block equal to the integer model, 178,536 cycles
      - ``make accuracy-slot``
    * - Fault scenario, 273 PRBs: largest allocation BER difference, burst PRB-symbols
      - 10%
-     - 1.62% +-0.85% (64QAM), 3.19% +-1.00% at a BER of 0.35; 69 bursts, all caught
-       by the power check
+     - 1.62% +-0.87% (64QAM), 3.19% +-1.00% at a BER of 0.35; 69 bursts, all caught
+       by the power check; every LLR and report byte equal to the integer model
      - ``make robustness``
    * - Fault scenario, 32 PRBs: the same
      - 10%
-     - 1.17% +-0.84% (256QAM), 2.84% +-2.57%
+     - 1.17% +-0.88% (256QAM), 2.84% +-2.57%
      - ``make test`` (``top_fault_prod_short``)
    * - Ten back-to-back full-load slots, doorbell to last completion
      - 1,900,000 cycles, no abort
