@@ -33,6 +33,9 @@ KINDS = ("rayleigh", "correlated", "colocated")
 # 64 antennas, so one slot measures all five on the same part of their curves.
 BER_GROUPS = ((lay.MOD_PI2BPSK, 6, -12.0), (lay.MOD_QPSK, 4, -9.0), (lay.MOD_QAM16, 2, -2.5),
               (lay.MOD_QAM64, 2, 3.5), (lay.MOD_QAM256, 2, 9.0))
+# Correlated arrays need about 4 dB more than i.i.d. Rayleigh for the same BER, so their
+# sweep is raised by 6 dB to reach a BER of 1e-3 on the same grid.
+CHANNEL_SHIFT_DB = {"rayleigh": 0.0, "correlated": 6.0}
 MOD_NAMES = {lay.MOD_PI2BPSK: "pi/2-BPSK", lay.MOD_QPSK: "QPSK", lay.MOD_QAM16: "16QAM",
              lay.MOD_QAM64: "64QAM", lay.MOD_QAM256: "256QAM"}
 
@@ -206,14 +209,16 @@ class ErrorCount:
         self.double = 0.0
         self.square = 0.0
 
-    def add(self, errors_int, errors_double, group=1):
-        """Per-bit errors of both models. Bits are taken in groups of group consecutive
-        positions (one PRB-symbol chunk), whose differences may be correlated."""
+    def add(self, errors_int, errors_double, groups=None):
+        """Per-bit errors of both models. groups labels each bit with the PRB it came from,
+        because the bits of one PRB share a W and their differences can be correlated."""
         self.bits += len(errors_int)
         self.integer += float(np.sum(errors_int))
         self.double += float(np.sum(errors_double))
         difference = np.asarray(errors_int, float) - np.asarray(errors_double, float)
-        self.square += float(np.sum(np.sum(difference.reshape(-1, group), axis=1) ** 2))
+        if groups is not None:
+            difference = np.bincount(np.asarray(groups), weights=difference)
+        self.square += float(np.sum(difference ** 2))
 
     def merge(self, other):
         self.bits += other.bits
@@ -240,7 +245,7 @@ class ErrorCount:
         """SIGMAS standard deviations of the relative difference.
 
         Both models see the same bits and noise, so the difference of the error counts is a
-        sum of per-chunk differences. Chunks are taken as independent, so its variance is at
+        sum of per-PRB differences. PRBs are taken as independent, so its variance is at
         most the sum of their squares. The second term is the Poisson spread of the double
         model's count in the denominator.
         """
@@ -256,6 +261,11 @@ class ErrorCount:
         if abs(self.relative()) - self.spread() > limit:
             return "fail"
         return "open"
+
+
+def prb_groups(alloc):
+    """PRB offset of every LLR position of a CP-OFDM allocation."""
+    return (np.arange(lay.llr_count(alloc)) // lay.chunk_bytes(alloc)) % alloc.nprb
 
 
 # BER SLOTS
@@ -314,12 +324,14 @@ def _ber_job(job):
     counts = {}
     for index, (errors_int, errors_double) in errors.items():
         alloc = slot.allocs[index]
-        counts.setdefault(alloc.mod, ErrorCount()).add(errors_int, errors_double, lay.chunk_bytes(alloc))
+        counts.setdefault(alloc.mod, ErrorCount()).add(errors_int, errors_double, prb_groups(alloc))
     return base_db, counts
 
 
 def ber_sweep(params, prbs, bases, max_slots, seed=1, workers=1, channel="rayleigh", log=print):
-    """Slots at each base SNR until every judged modulation is resolved or max_slots is reached."""
+    """Slots at each base SNR until every judged modulation is resolved or max_slots is reached.
+    The bases are shifted by the channel's entry in CHANNEL_SHIFT_DB."""
+    bases = [base + CHANNEL_SHIFT_DB[channel] for base in bases]
     counts = {base: {} for base in bases}
     slots = {base: 0 for base in bases}
     pending = list(bases)
