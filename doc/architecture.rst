@@ -446,7 +446,8 @@ We split the per-allocation state by who updates it:
   They sit in the report sums RAM, one word per context and allocation, on the two-port
   register file, so a read-modify-write step can read one word while it writes the
   previous one. The writer takes one record at a time and updates its allocations one per
-  cycle, with the previous result forwarded when it hits the same word.
+  cycle. A record's allocations are distinct and records are separated by a cycle, so no
+  step reads a word that the step before it is writing.
 
 The W set and antenna reports are registered where they enter the writer, so the sums no
 longer sit behind the input budget of ``sol_rpt``.

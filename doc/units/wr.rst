@@ -111,11 +111,10 @@ and ``cond_rpt``, which can wait. They sit in one ``cm_ram_2p`` of ``3 x ALLOCS`
 one per context and allocation. A record is registered where it enters, together with the
 mask of allocations that it hits, and the mask is walked one allocation per cycle. Each
 step reads the word, and in the next cycle adds the set's scalars in list order (or ORs
-the flags) and writes it back. The RAM returns the old word when the previous step wrote
-the same entry in the cycle of the read, so that step's result is forwarded. A bit per
-word marks it as not written since its slot started, and such a word reads as zero. A new
-record is taken only when the walk and the update stage are empty, and sol and cond
-records take turns. The OR of the dropped-layer flags of each context is kept in a flop
+the flags) and writes it back. A new record is taken only when the walk and the update
+stage are empty, and a walk visits distinct allocations, so a read never meets a write of
+the same word and the stage needs no forwarding. A bit per word marks it as not written
+since its slot started, and such a word reads as zero. Sol and cond records take turns. The OR of the dropped-layer flags of each context is kept in a flop
 for the completion flags.
 
 A report is built when the allocation is complete (or malformed), no chunk of the

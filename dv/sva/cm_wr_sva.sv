@@ -68,6 +68,7 @@ module cm_wr_sva #(
     input logic [3*ALLOCS-1:0] cond_hits,
     input logic sum_issue,
     input logic sum_update,
+    input logic [6:0] sum_entry,
     input logic sum_rd_req,
     input logic sum_rd_grant
 );
@@ -278,6 +279,10 @@ module cm_wr_sva #(
   assert property (sum_rd_grant |-> !sum_issue);
   a_sum_intake_idle :
   assert property ((sol_rpt_ready || cond_rpt_ready) |-> !sum_issue && !sum_update && !sum_rd_req);
+  // The RAM gives the old word on a read of the entry written in the same cycle, and the
+  // update stage has no forwarding, so one entry is never updated in two cycles in a row.
+  a_sum_no_repeat :
+  assert property (sum_update ##1 sum_update |-> sum_entry != $past(sum_entry));
   a_sum_read_bound :
   assert property (sum_rd_req |-> ##[0:ALLOCS+2] sum_rd_grant);
   a_sol_hold :
@@ -385,6 +390,7 @@ bind cm_wr cm_wr_sva #(
     .cond_hits       (u_ctx.cond_hits),
     .sum_issue       (u_ctx.u_sum.issue),
     .sum_update      (u_ctx.u_sum.upd_valid_q),
+    .sum_entry       (7'(u_ctx.u_sum.upd_entry_q)),
     .sum_rd_req      (u_ctx.u_sum.rd_req),
     .sum_rd_grant    (u_ctx.u_sum.rd_grant)
 );

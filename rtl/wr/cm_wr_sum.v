@@ -228,17 +228,14 @@ module cm_wr_sum #(
   end
 
   // UPDATE STAGE
-  // The RAM returns the old word when the previous update wrote the same entry in the cycle
-  // of this read, so that update's result is forwarded. An entry not written since its slot
-  // started reads as zero.
+  // The RAM would return the old word if the previous update wrote the same entry in the
+  // cycle of this read. That never happens, because a walk visits distinct allocations and
+  // the next record is taken only after the update stage has emptied. An entry not
+  // written since its slot started reads as zero.
   reg [ENTRIES-1:0] fresh_q;
-  reg fwd_valid_q;
-  reg [ENTRY_W-1:0] fwd_entry_q;
-  reg [WR_SUM_W-1:0] fwd_data_q;
   wire [WR_SUM_W-1:0] ram_rdata;
 
-  wire [WR_SUM_W-1:0] old_sum = (fwd_valid_q && (fwd_entry_q == upd_entry_q)) ? fwd_data_q
-      : fresh_q[upd_entry_q] ? {WR_SUM_W{1'b0}} : ram_rdata;
+  wire [WR_SUM_W-1:0] old_sum = fresh_q[upd_entry_q] ? {WR_SUM_W{1'b0}} : ram_rdata;
 
   reg [WR_SUM_W-1:0] new_sum;
   integer f;
@@ -290,16 +287,13 @@ module cm_wr_sum #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fresh_q <= {ENTRIES{1'b1}};
-      fwd_valid_q <= 1'b0;
       drop_any_q <= {WR_CTX{1'b0}};
       rd_fresh_q <= 1'b0;
     end else if (ctl_clear) begin
       fresh_q <= {ENTRIES{1'b1}};
-      fwd_valid_q <= 1'b0;
       drop_any_q <= {WR_CTX{1'b0}};
       rd_fresh_q <= 1'b0;
     end else begin
-      fwd_valid_q <= upd_valid_q;
       if (rd_grant) begin
         rd_fresh_q <= fresh_q[rd_entry];
       end
@@ -316,11 +310,6 @@ module cm_wr_sum #(
         end
       end
     end
-  end
-
-  always @(posedge clk) begin
-    fwd_entry_q <= upd_entry_q;
-    fwd_data_q  <= new_sum;
   end
 
   genvar gc;
