@@ -241,15 +241,36 @@ never read the sums RAM in the same cycle, and a report read is granted within
      - 31.8
      - 25.1
 
-One synthesis run at the small size (slow corner, 2,500 ps clock, 500 ps port delays)
-gave about 602,000 cells, 91,855 of them registers, and met the clock by the
-synthesis estimate with 5 ps to spare. The latest path ran from ``sol_rpt_sinr``
-into the SINR sums. That run preceded the change that selects the W set scalars before
-the sums, which removed most of the accumulator adders. The production size has not
-been synthesized.
+Synthesis at the slow corner with the 2,500 ps clock and 500 ps port delays
+(``make synth SYN_UNITS=cm_wr``, see ``syn/README.rst``) gives:
 
-The slot contexts are about three quarters of the gates: table copies and
-accumulators are about 68,000 flops at 24 allocations. Moving the accumulators into a
-two-port RAM with a read-modify-write pipeline is the obvious saving and has not been
-done. The staging buffers (24,576 bits at production) and the four chunk images
-(14,336 bits) are the other large blocks.
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Cells
+     - Registers
+     - Slack (ps)
+   * - 16 layers, 64 antennas, 273 PRBs, 24 allocations
+     - 511,586
+     - 93,243
+     - +33
+   * - 4 layers, 8 antennas, 6 PRBs, 24 allocations
+     - 370,270
+     - 64,822
+     - 0
+   * - 4 layers, 8 antennas, 6 PRBs, 4 allocations
+     - 164,143
+     - 32,335
+     - +4
+
+Before the report sums moved into the RAM the unit was 797,006 cells at full size and
+missed the clock by 9 ps on ``sol_rpt_sinr``. The latest path now runs from the staging
+buffer select of the chunk scheduler through the staged side item into a per-allocation
+counter.
+
+The contexts are still the largest block. Each of the ``3 x ALLOCS`` allocations keeps
+its table record (about 190 bits after synthesis drops the fields that are never read),
+205 bits of counters and the 117-bit DFT-s-OFDM distance tally in flops, about 37,000
+flops at 24 allocations. The staging buffers (24,576 bits at production) and the four
+chunk images (14,336 bits) are the other large blocks.
