@@ -270,7 +270,9 @@ buffer select of the chunk scheduler through the staged side item into a per-all
 counter.
 
 The contexts are still the largest block. Each of the ``3 x ALLOCS`` allocations keeps
-its table record (about 190 bits after synthesis drops the fields that are never read),
-205 bits of counters and the 117-bit DFT-s-OFDM distance tally in flops, about 37,000
-flops at 24 allocations. The staging buffers (24,576 bits at production) and the four
-chunk images (14,336 bits) are the other large blocks.
+its table record (the fields that are read, about 190 bits), 205 bits of counters and
+the 117-bit DFT-s-OFDM distance tally in flops. The two small builds differ by 60 such
+allocations, 206,127 cells and 32,487 registers, so at 24 allocations the per-allocation
+state and the logic that selects it are about two thirds of the cells and 60% of the
+registers. The staging buffers (24,576 bits at production) and the four chunk images
+(14,336 bits) are the other large blocks.
