@@ -111,11 +111,10 @@ and ``cond_rpt``, which can wait. They sit in one ``cm_ram_2p`` of ``3 x ALLOCS`
 one per context and allocation. A record is registered where it enters, together with the
 mask of allocations that it hits, and the mask is walked one allocation per cycle. Each
 step reads the word, and in the next cycle adds the set's scalars in list order (or ORs
-the flags) and writes it back. The RAM returns the old word when the previous step wrote
-the same entry in the cycle of the read, so that step's result is forwarded. A bit per
-word marks it as not written since its slot started, and such a word reads as zero. A new
-record is taken only when the walk and the update stage are empty, and sol and cond
-records take turns. The OR of the dropped-layer flags of each context is kept in a flop
+the flags) and writes it back. A new record is taken only when the walk and the update
+stage are empty, and a walk visits distinct allocations, so a read never meets a write of
+the same word and the stage needs no forwarding. A bit per word marks it as not written
+since its slot started, and such a word reads as zero. Sol and cond records take turns. The OR of the dropped-layer flags of each context is kept in a flop
 for the completion flags.
 
 A report is built when the allocation is complete (or malformed), no chunk of the
@@ -242,15 +241,38 @@ never read the sums RAM in the same cycle, and a report read is granted within
      - 31.8
      - 25.1
 
-One synthesis run at the small size (slow corner, 2,500 ps clock, 500 ps port delays)
-gave about 602,000 cells, 91,855 of them registers, and met the clock by the
-synthesis estimate with 5 ps to spare. The latest path ran from ``sol_rpt_sinr``
-into the SINR sums. That run preceded the change that selects the W set scalars before
-the sums, which removed most of the accumulator adders. The production size has not
-been synthesized.
+Synthesis at the slow corner with the 2,500 ps clock and 500 ps port delays
+(``make synth SYN_UNITS=cm_wr``, see ``syn/README.rst``) gives:
 
-The slot contexts are about three quarters of the gates: table copies and
-accumulators are about 68,000 flops at 24 allocations. Moving the accumulators into a
-two-port RAM with a read-modify-write pipeline is the obvious saving and has not been
-done. The staging buffers (24,576 bits at production) and the four chunk images
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Cells
+     - Registers
+     - Slack (ps)
+   * - 16 layers, 64 antennas, 273 PRBs, 24 allocations
+     - 511,586
+     - 93,243
+     - +33
+   * - 4 layers, 8 antennas, 6 PRBs, 24 allocations
+     - 370,270
+     - 64,822
+     - 0
+   * - 4 layers, 8 antennas, 6 PRBs, 4 allocations
+     - 164,143
+     - 32,335
+     - +4
+
+Before the report sums moved into the RAM the unit was 797,006 cells at full size and
+missed the clock by 9 ps on ``sol_rpt_sinr``. The latest path now runs from the staging
+buffer select of the chunk scheduler through the staged side item into a per-allocation
+counter.
+
+The contexts are still the largest block. Each of the ``3 x ALLOCS`` allocations keeps
+its table record (the fields that are read, about 190 bits), 205 bits of counters and
+the 117-bit DFT-s-OFDM distance tally in flops. The two small builds differ by 60 such
+allocations, 206,127 cells and 32,487 registers, so at 24 allocations the per-allocation
+state and the logic that selects it are about two thirds of the cells and 60% of the
+registers. The staging buffers (24,576 bits at production) and the four chunk images
 (14,336 bits) are the other large blocks.
