@@ -105,6 +105,7 @@ module cm_wr_chunk #(
   localparam integer IDX_W = $clog2(IMG_BEATS + 1);
   localparam integer NIMG = WR_IMG_SLOTS;
   localparam integer IMG_PTR_W = $clog2(NIMG);
+  localparam integer PICK_W = (ALLOCS > 1) ? $clog2(ALLOCS) : 1;
 
   // JOB FIELDS
   wire job_bank = rd_job[WR_JOB_BANK];
@@ -205,7 +206,7 @@ module cm_wr_chunk #(
             todo_q  <= {ALLOCS{1'b0}};
             state_q <= ST_DRAIN;
           end else if (issue) begin
-            todo_q[pick] <= 1'b0;
+            todo_q[pick[PICK_W-1:0]] <= 1'b0;
           end
         end
         ST_DRAIN: begin
