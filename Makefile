@@ -22,11 +22,11 @@ FEW_ALLOCS_PARAMS := -GLAYERS=4 -GANTENNAS=8 -GPRBS=6 -GALLOCS=4
 $(BUILD):
 	mkdir -p $(BUILD)
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab mutants clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator: | $(BUILD)
 	verilator --lint-only -Wall -f $(TOP_F) --top-module cm_top
@@ -38,6 +38,13 @@ lint-slang:
 	slang -f $(TOP_F) --top cm_top
 	slang -f $(TOP_F) --top cm_top $(SMALL_PARAMS)
 	slang -f $(TOP_F) --top cm_top $(FEW_ALLOCS_PARAMS)
+
+# Every RTL file as Verible formats it with its default options
+lint-format: | $(BUILD)
+	@status=0; for file in $$(find rtl -name '*.v' | sort); do \
+	  verible-verilog-format $$file > $(BUILD)/format.v 2> /dev/null || { echo "$$file: formatter failed"; status=1; continue; }; \
+	  cmp -s $(BUILD)/format.v $$file || { echo "$$file: differs from the Verible format"; status=1; }; \
+	done; rm -f $(BUILD)/format.v; exit $$status
 
 test:
 	python3 dv/run_tests.py --sim "$(SIM)" --sim-flags "$(SIM_FLAGS)" \
