@@ -20,7 +20,9 @@ FORMAL_PROOFS := \
 	wr_burst:wr_burst:prove \
 	wr_burst_cover:wr_burst:cover \
 	hbuf_own:hbuf_own:prove \
-	hbuf_own_cover:hbuf_own:cover
+	hbuf_own_cover:hbuf_own:cover \
+	zf_push:zf_wait:push \
+	zf_share:zf_wait:share
 
 .PHONY: formal
 

@@ -1,5 +1,5 @@
 // Concurrent forms of the formal proofs: W set ownership, commit columns, abort release, chunks, bytes,
-// H~ buffer ownership.
+// H~ buffer ownership, zero-fill wait.
 
 // W SETS READ BY THE COMBINER
 module cm_formal_comb_sva (
@@ -366,6 +366,102 @@ module cm_formal_hbuf_sva (
 
 endmodule
 
+// ZERO-FILL WAIT AT THE WRITE ARBITER
+// The bounds hold only while the subordinate keeps to the proof's assumptions, so each
+// check is armed only while it has.
+module cm_formal_zfwait_sva #(
+    parameter integer GAP       = 4,
+    parameter integer MAX_LEN   = 48,
+    parameter integer PUSH_GAP  = 12,
+    parameter integer GRANT_GAP = 64,
+    parameter integer BOUND     = 4 * (MAX_LEN * PUSH_GAP + GRANT_GAP)
+) (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       ctl_clear,
+    input wire       ctl_quiesce,
+    input wire [4:0] src_req_valid,
+    input wire [4:0] src_grant,
+    input wire [8:0] grant_len,
+    input wire       pushing,
+    input wire       push_now,
+    input wire       awready,
+    input wire       wready,
+    input wire       w_end,
+    input wire       bvalid
+);
+
+  localparam integer ZF = 4;
+
+  reg [15:0] wait_q;
+  reg [15:0] push_wait_q;
+  reg [15:0] grant_wait_q;
+  reg [15:0] due_q;
+  reg [15:0] aw_gap_q;
+  reg [15:0] w_gap_q;
+  reg [15:0] b_gap_q;
+  reg kept_q;  // assumptions held since the zero-fill wait began
+  reg push_kept_q;  // since the beat wait began
+  reg grant_kept_q;  // since the grant wait began
+
+  wire zf_waiting = src_req_valid[ZF] && !src_grant[ZF];
+  wire push_waiting = pushing && !push_now;
+  wire grant_waiting = |src_req_valid && !pushing && !(|src_grant);
+  wire port_kept = (aw_gap_q < GAP - 1 || awready) && (w_gap_q < GAP - 1 || wready);
+  wire b_kept = b_gap_q < GAP - 1 || due_q == 16'd0 || bvalid;
+  wire len_kept = !(|(src_grant & ~(5'd1 << ZF)) && grant_len > MAX_LEN);
+  wire all_kept = port_kept && b_kept && len_kept && !ctl_quiesce;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q       <= 16'd0;
+      push_wait_q  <= 16'd0;
+      grant_wait_q <= 16'd0;
+      due_q        <= 16'd0;
+      aw_gap_q     <= 16'd0;
+      w_gap_q      <= 16'd0;
+      b_gap_q      <= 16'd0;
+      kept_q       <= 1'b1;
+      push_kept_q  <= 1'b1;
+      grant_kept_q <= 1'b1;
+    end else if (ctl_clear) begin
+      wait_q       <= 16'd0;
+      push_wait_q  <= 16'd0;
+      grant_wait_q <= 16'd0;
+      due_q        <= 16'd0;
+      aw_gap_q     <= 16'd0;
+      w_gap_q      <= 16'd0;
+      b_gap_q      <= 16'd0;
+      kept_q       <= 1'b1;
+      push_kept_q  <= 1'b1;
+      grant_kept_q <= 1'b1;
+    end else begin
+      wait_q       <= zf_waiting ? wait_q + 16'd1 : 16'd0;
+      push_wait_q  <= push_waiting ? push_wait_q + 16'd1 : 16'd0;
+      grant_wait_q <= grant_waiting ? grant_wait_q + 16'd1 : 16'd0;
+      kept_q       <= zf_waiting ? (kept_q && all_kept) : 1'b1;
+      push_kept_q  <= push_waiting ? (push_kept_q && port_kept) : 1'b1;
+      grant_kept_q <= grant_waiting ? (grant_kept_q && all_kept) : 1'b1;
+      due_q        <= due_q + {15'd0, w_end} - {15'd0, bvalid && due_q != 16'd0};
+      aw_gap_q     <= awready ? 16'd0 : aw_gap_q + 16'd1;
+      w_gap_q      <= wready ? 16'd0 : w_gap_q + 16'd1;
+      b_gap_q      <= (bvalid || due_q == 16'd0) ? 16'd0 : b_gap_q + 16'd1;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_zf_push_gap :
+  assert property (push_kept_q && port_kept |-> push_wait_q < PUSH_GAP);
+  a_zf_grant_gap :
+  assert property (grant_kept_q && all_kept |-> grant_wait_q < GRANT_GAP);
+  a_zf_wait_bound :
+  assert property (kept_q && all_kept |-> wait_q < BOUND);
+
+endmodule
+
 bind cm_comb cm_formal_comb_sva u_cm_formal_comb_sva (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -462,4 +558,20 @@ bind cm_cond cm_formal_hbuf_sva u_cm_formal_hbuf_sva (
     .sol_hrd_set (sol_hrd_set),
     .free        (sol_hset_free),
     .free_idx    (sol_hset_free_idx)
+);
+
+bind cm_wr_axi cm_formal_zfwait_sva u_cm_formal_zfwait_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ctl_clear    (ctl_clear),
+    .ctl_quiesce  (ctl_quiesce),
+    .src_req_valid(src_req_valid),
+    .src_grant    (src_grant),
+    .grant_len    (grant_len),
+    .pushing      (pushing_q),
+    .push_now     (push_now),
+    .awready      (m_axi_w_awready),
+    .wready       (m_axi_w_wready),
+    .w_end        (m_axi_w_wvalid && m_axi_w_wready && m_axi_w_wlast),
+    .bvalid       (m_axi_w_bvalid)
 );
