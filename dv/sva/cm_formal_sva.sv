@@ -332,6 +332,11 @@ module cm_formal_hbuf_sva (
   reg [7:0] owner_cond;  // allocated, written by conditioning
   reg [7:0] owner_down;  // handed to the Gram array, until solve frees it
 
+  // One-hot masks that stay known while an index is unknown and its strobe is low
+  wire [7:0] alloc_bit = alloc ? (8'd1 << alloc_idx) : 8'd0;
+  wire [7:0] handover_bit = handover ? (8'd1 << handover_idx) : 8'd0;
+  wire [7:0] free_bit = free ? (8'd1 << free_idx) : 8'd0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owner_cond <= 8'd0;
@@ -340,8 +345,8 @@ module cm_formal_hbuf_sva (
       owner_cond <= 8'd0;
       owner_down <= 8'd0;
     end else begin
-      owner_cond <= (owner_cond | ({7'd0, alloc} << alloc_idx)) & ~({7'd0, handover} << handover_idx);
-      owner_down <= (owner_down | ({7'd0, handover} << handover_idx)) & ~({7'd0, free} << free_idx);
+      owner_cond <= (owner_cond | alloc_bit) & ~handover_bit;
+      owner_down <= (owner_down | handover_bit) & ~free_bit;
     end
   end
 
