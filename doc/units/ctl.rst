@@ -29,7 +29,10 @@ per job:
 The parameter ``ALLOCS`` sizes every per-allocation structure: the allocation records of
 both banks, the admitted-set side table of validation and the scheduler's copies of the
 live slot. The banks keep the 24-record layout on ``ctl_tab``, and the records at
-``ALLOCS`` and above are constant zero, so they are never admitted or covered.
+``ALLOCS`` and above are constant zero, so they are never admitted or covered. At 4
+layers, 8 antennas and 6 PRBs, synthesis of the unit alone gives 61,498 cells with 24
+allocations and 28,427 with 4 (``make synth SYN_UNITS=cm_ctl SYN_PARAMS="LAYERS=4
+ANTENNAS=8 PRBS=6 ALLOCS=4"``).
 
 Register port
 -------------

@@ -187,9 +187,9 @@ after the one in which ``ctl_abort`` rose.
    * - Figure
      - Small
      - Production
-   * - Seeds run, all passing, each also from a random start state
-     - 1 to 40
-     - 1 to 10
+   * - Seeds run with the directed phases, all passing
+     - 1 to 40, each also from a random start state
+     - 1, from a random start state (``fetch_unit_prod``)
    * - Most bursts outstanding on manager A
      - 32
      - 32
@@ -197,16 +197,20 @@ after the one in which ``ctl_abort`` rose.
      - 1.000
      - 1.000
    * - Quiesce to ``fet_idle`` (the long cases wait for a hung burst to come back)
-     - 376 to 5,496 cycles
-     - 400 to 5,496 cycles
+     - 419 to 5,496 cycles
+     - PROD_QUIESCE
 
-Line coverage of ``rtl/fetch`` over small seeds 1 to 3 is 98.4% (614 of 624 lines); the
-misses are FSM defaults and PRBs with an empty symbol or update mask.
+Line coverage of ``rtl/fetch`` over small seeds 1 to 3 was 98.4% (614 of 624 lines),
+measured before the directed phases were added and before the unit was split into
+``cm_fetch_ctx`` and ``cm_fetch_mgr``. The misses were FSM defaults and PRBs with an
+empty symbol or update mask.
 
 Synthesis of the unit alone at the production size, with the three rings left as boxes,
-gives about 72,000 cells (21,000 registers) and meets 2,500 ps at the slow corner with
-14 ps to spare by the layout estimate. The worst paths are the timeout scan and the
-tracker read of ``cm_fetch_rdm``.
+gave about 72,000 cells (21,000 registers) and met 2,500 ps at the slow corner with 14 ps
+to spare by the layout estimate, on the RTL before the split. The worst paths are the
+timeout scan and the tracker read of ``cm_fetch_rdm``. At the small size the synthesis
+step of ``make pnr`` gives 40,787 cells, 24 of them ``fakeregfile_128x64`` macros (ten per
+sample ring and four for the estimate ring).
 
 Four faults, each applied to a copy of the RTL, show that the directed phases reach what
 the random traffic did not. Each is caught at small seeds 1 and 2 (seed 2 from a random
