@@ -189,7 +189,7 @@ after the one in which ``ctl_abort`` rose.
      - Production
    * - Seeds run with the directed phases, all passing
      - 1 to 40, each also from a random start state
-     - 1, from a random start state (``fetch_unit_prod``)
+     - not run on this bench
    * - Most bursts outstanding on manager A
      - 32
      - 32
@@ -198,7 +198,7 @@ after the one in which ``ctl_abort`` rose.
      - 1.000
    * - Quiesce to ``fet_idle`` (the long cases wait for a hung burst to come back)
      - 419 to 5,496 cycles
-     - PROD_QUIESCE
+     - not measured on this bench
 
 Line coverage of ``rtl/fetch`` over small seeds 1 to 3 was 98.4% (614 of 624 lines),
 measured before the directed phases were added and before the unit was split into
