@@ -186,19 +186,24 @@ after the one in which ``ctl_abort`` rose.
 
    * - Figure
      - Small
+     - Production
    * - Seeds run with the directed phases, all passing
      - 1 to 40, each also from a random start state
+     - 1, from a random start state (``fetch_unit_prod``)
+   * - Last beats that land in the scan window after their deadline, per run
+     - 56 to 89
+     - 219
    * - Most bursts outstanding on manager A
+     - 32
      - 32
    * - Full-load sample stream, items per cycle with the consumer always ready
      - 1.000
+     - 1.000
    * - Quiesce to ``fet_idle`` (the long cases wait for a hung burst to come back)
      - 419 to 5,496 cycles
+     - 506 cycles
 
-The production bench has not been run with the directed phases. Before they were added
-it passed seeds 1 to 10, each also from a random start state, with 32 bursts outstanding
-on manager A, 1.000 items per cycle on the full-load sample stream and 400 to 5,496
-cycles from quiesce to ``fet_idle``.
+Before the directed phases were added, the production bench also passed seeds 2 to 10.
 
 Line coverage of ``rtl/fetch`` over small seeds 1 to 3 was 98.4% (614 of 624 lines),
 measured before the directed phases were added and before the unit was split into
