@@ -213,13 +213,14 @@ empty symbol or update mask.
 Synthesis of the unit alone at the production size, with the three rings left as boxes,
 gave about 72,000 cells (21,000 registers) and met 2,500 ps at the slow corner with 14 ps
 to spare by the layout estimate, on the RTL before the split. The worst paths are the
-timeout scan and the tracker read of ``cm_fetch_rdm``. At the small size the synthesis
-step of ``make pnr`` gives 40,787 cells, 24 of them ``fakeregfile_128x64`` macros (ten per
+timeout scan and the tracker read of ``cm_fetch_rdm``. At the small size ``make synth``
+gives 40,278 cells (10,171 registers), 24 of them ``fakeregfile_128x64`` macros (ten per
 sample ring and four for the estimate ring).
 
-Four faults, each applied to a copy of the RTL, show that the directed phases reach what
-the random traffic did not. Each is caught at small seeds 1 and 2 (seed 2 from a random
-start state):
+Four faults, each applied to a copy of the RTL, show what the directed phases reach. Each
+is caught at small seeds 1 and 2 (seed 2 from a random start state). Without the directed
+phases, the first, third and fourth pass the bench at small seed 1. The second is caught
+there by the random traffic too, and by the clip case at every seed run.
 
 .. list-table::
    :header-rows: 1
@@ -231,9 +232,9 @@ start state):
      - timeout edge, progress watchdog
    * - the estimate head goes without waiting for the clip counts (``cm_fetch_est_out``)
      - clip count of the last beat, clip mask check
-   * - the skip condition of a context loses its held abort (``cm_fetch``)
+   * - the skip condition of a context loses its held abort (``cm_fetch_ctx``)
      - abort released early, reads after the abort rose
-   * - the skip condition loses the live ``ctl_abort`` term (``cm_fetch``)
+   * - the skip condition loses the live ``ctl_abort`` term (``cm_fetch_ctx``)
      - abort released early, reads under abort
 
 A shorter wait of one or two cycles before the estimate head is no fault. The counts of
