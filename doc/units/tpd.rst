@@ -126,9 +126,13 @@ Horner's rule on the way.
      - 4,564
    * - last store write to last output item
      - 9,841
-   * - the same, with an erased 3-PRB allocation stored while the transform runs, from
-       its last store write
-     - 8,966
+   * - the same, with an erased 3-PRB allocation offered at the combiner's pace (13 items
+       in 48 cycles) from 1,600 cycles after the last store write, which puts it in the
+       paired radix-3 passes, from its own last store write
+     - 6,627
+   * - largest lag of those items behind their offer (a lag of two offers would stall
+       the combiner, about 7 cycles)
+     - 2
    * - budget (last store write to last LLR write), asserted on both cases up to the
        last output item
      - 16,000
@@ -186,7 +190,8 @@ clear and a reset in the transform, two allocations sharing their PRBs on two la
 an allocation of the other bank that arrives while the first is still read out (its first
 store write must follow the first allocation's last item), and a 270-PRB allocation
 followed by an erased 3-PRB allocation of the same bank whose store writes arrive while the
-first transforms (every erased chunk must have the LLR scale of a zero SINR and zero REs). Expected REs come from
+first transforms (every erased chunk must have the LLR scale of a zero SINR and zero REs,
+and no item may still wait when the combiner offers the item two after it). Expected REs come from
 NumPy's IFFT with the bound of the numerics, and the LLR scale and flags from an integer
 model of the scalar steps.
 

@@ -9,6 +9,7 @@ module tb_tpd;
   localparam integer WATCHDOG = 6000000;
   localparam integer TAIL_BUDGET = 16000;
   localparam integer FILLER_PRBS = 3;
+  localparam integer PACE_DELAY = 1600;  // puts the erased allocation in the radix-3 passes
 
   // CLOCK AND RESET
   reg clk = 1'b0;
@@ -181,12 +182,34 @@ module tb_tpd;
   longint first_done;
   bit arm_first = 1'b0;
 
+  // PACED INPUT
+  // The combiner offers a transform-precoded layer's items at 13 per 48 cycles and holds two
+  // in its output skid, so it stalls when item k is still waiting at the offer of item k + 2.
+  bit pace_on = 1'b0;
+  longint pace_start;
+  int pace_index;
+  int pace_late = 0;
+  longint pace_worst = 0;
+
   task automatic put(input logic [1:0] kind);
+    longint nominal;
+    nominal = pace_start + (pace_index * 48) / 13;
+    if (pace_on) begin
+      while (cycle < nominal) begin
+        @(posedge clk);
+        #0.1;
+      end
+    end
     comb_t_kind  = kind;
     comb_t_valid = 1'b1;
     @(posedge clk);
     while (!comb_t_ready) @(posedge clk);
     last_in_cycle = cycle;
+    if (pace_on) begin
+      if (cycle - nominal > pace_worst) pace_worst = cycle - nominal;
+      if (cycle > pace_start + ((pace_index + 2) * 48) / 13) pace_late++;
+      pace_index++;
+    end
     if (arm_first && kind == CM_KIND_DATA) begin
       first_data_cycle = cycle;
       arm_first = 1'b0;
@@ -623,7 +646,11 @@ module tb_tpd;
           fork
             begin
               drive_case(bank, alloc, layer, c % 256, 0);
+              pace_on = 1'b1;
+              pace_start = cycle + PACE_DELAY;
+              pace_index = 0;
               drive_filler(bank, alloc + 1, layer + 1, c % 256);
+              pace_on = 1'b0;
             end
             begin
               check_case(bank, alloc, c % 256, $sformatf("case %0d", c), 1.0);
@@ -640,7 +667,16 @@ module tb_tpd;
                  last_out_cycle - last_in_cycle,
                  TAIL_BUDGET
                  ));
-          checks++;
+          $display(
+              "MEASURE tpd_input_lag_worst %0d (erased allocation offered at the combiner's pace during the transform, cycles behind its offer)",
+              pace_worst);
+          if (pace_late != 0)
+            fail($sformatf(
+                 "case %0d: %0d items still waiting two offers later, the combiner would stall",
+                 c,
+                 pace_late
+                 ));
+          checks += 2;
         end
         default: begin
           fork
