@@ -73,7 +73,11 @@ module cm_tpd #(
   localparam integer SMALLER_PRBS = (LAYER_PRBS < ALLOC_PRBS) ? LAYER_PRBS : ALLOC_PRBS;
   localparam integer STORE_PRBS = (SMALLER_PRBS < CM_CTL_TP_STORE_PRBS) ? SMALLER_PRBS :
       CM_CTL_TP_STORE_PRBS;
-  localparam integer ROWS = (12 * STORE_PRBS + NB - 1) / NB;
+  // Banks are whole 128-row register files: fewer rows would put a small build's store in
+  // flops, which costs far more cells than the macros.
+  localparam integer FILE_ROWS = 128;
+  localparam integer USED_ROWS = (12 * STORE_PRBS + NB - 1) / NB;
+  localparam integer ROWS = FILE_ROWS * ((USED_ROWS + FILE_ROWS - 1) / FILE_ROWS);
 
   // INPUT
   wire engine_held;
