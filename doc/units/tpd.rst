@@ -33,7 +33,7 @@ the same control words.
    * - ``cm_tpd_twiddle``
      - one twiddle from the three tables, four instances for outputs 1 to 4
    * - ``cm_tpd_lane``
-     - one symbol memory (eight banks of 48-bit words behind ``cm_ram_2p``, 410 rows at
+     - one symbol memory (eight banks of 48-bit words behind ``cm_ram_2p``, 512 rows at
        full size) and its butterfly pipeline, 13 instances in lockstep
    * - ``cm_tpd_scal``
      - ``mu_avg``, the output factor, the SINR and the LLR multiplier and shift of each
@@ -112,7 +112,9 @@ last half row of an allocation always lies in banks 0 to 3, so neighbours never 
 each bank needs ``ceil(12 S / 8)`` rows for a store of ``S`` PRBs. ``S`` is the smallest of
 273 (what validation admits), ``LAYERS x PRBS`` and ``ALLOCS x PRBS``, because
 transform-precoded allocations are one layer wide and never share a layer on a PRB: 410
-rows at full size and 36 at the small size. The input computes the digits of each frequency index by
+rows at full size and 36 at the small size. A bank is built of whole 128-row register
+files (512 rows at full size, 128 at the small size), because a bank of fewer rows would
+be built of flops and cost far more cells than the macro. The input computes the digits of each frequency index by
 multiplying with ``2^14 / r`` for the radices from the last pass down, and ``u`` by
 Horner's rule on the way.
 
