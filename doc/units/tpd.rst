@@ -212,9 +212,9 @@ model of the scalar steps.
    * - chunk heads, LLR scale, flags, framing, bank busy, abort, clear, reset, bank
        handoff, store writes during a transform
      - pass, checker quiet
-   * - synthesis of ``cm_tpd`` at 16 layers, slow corner, 2,500 ps, layout estimate
-     - 523,492 cells (57,596 registers, 416 register-file macros), met with 1 ps to spare,
-       latest path from a twiddle register into the twiddle products of the lanes
+   * - synthesis of ``cm_tpd`` at full size, slow corner, 2,500 ps, layout estimate
+     - 561,445 cells (61,108 registers, 416 register-file macros), met with 54 ps to
+       spare, latest path from a twiddle register into the twiddle products of the lanes
 
 The paired passes leave the arithmetic unchanged, so the errors are those of the earlier
 lanes and every output is bit-exact against the integer model. The synthesis figures come
