@@ -215,6 +215,9 @@ model of the scalar steps.
    * - synthesis of ``cm_tpd`` at full size, slow corner, 2,500 ps, layout estimate
      - 561,445 cells (61,108 registers, 416 register-file macros), met with 54 ps to
        spare, latest path from a twiddle register into the twiddle products of the lanes
+   * - the same at the small size (4 layers, 6 PRBs, 24 allocations)
+     - 519,949 cells (58,925 registers, 104 register-file macros), met with 43 ps to
+       spare, latest path into a radix-3 twin's constant product
 
 The paired passes leave the arithmetic unchanged, so the errors are those of the earlier
 lanes and every output is bit-exact against the integer model. The synthesis figures come
