@@ -213,7 +213,7 @@ model of the scalar steps.
        handoff, store writes during a transform
      - pass, checker quiet
    * - synthesis of ``cm_tpd`` at full size, slow corner, 2,500 ps, layout estimate
-     - 561,445 cells (61,108 registers, 416 register-file macros), met with 54 ps to
+     - 560,395 cells (61,252 registers, 416 register-file macros), met with 35 ps to
        spare, latest path from a twiddle register into the twiddle products of the lanes
    * - the same at the small size (4 layers, 6 PRBs, 24 allocations)
      - 519,949 cells (58,925 registers, 104 register-file macros), met with 43 ps to
