@@ -33,7 +33,7 @@ the same control words.
    * - ``cm_tpd_twiddle``
      - one twiddle from the three tables, four instances for outputs 1 to 4
    * - ``cm_tpd_lane``
-     - one symbol memory (eight banks of 48-bit words behind ``cm_ram_2p``, 410 rows at
+     - one symbol memory (eight banks of 48-bit words behind ``cm_ram_2p``, 512 rows at
        full size) and its butterfly pipeline, 13 instances in lockstep
    * - ``cm_tpd_scal``
      - ``mu_avg``, the output factor, the SINR and the LLR multiplier and shift of each
@@ -112,7 +112,9 @@ last half row of an allocation always lies in banks 0 to 3, so neighbours never 
 each bank needs ``ceil(12 S / 8)`` rows for a store of ``S`` PRBs. ``S`` is the smallest of
 273 (what validation admits), ``LAYERS x PRBS`` and ``ALLOCS x PRBS``, because
 transform-precoded allocations are one layer wide and never share a layer on a PRB: 410
-rows at full size and 36 at the small size. The input computes the digits of each frequency index by
+rows at full size and 36 at the small size. A bank is built of whole 128-row register
+files (512 rows at full size, 128 at the small size), because a bank of fewer rows would
+be built of flops and cost far more cells than the macro. The input computes the digits of each frequency index by
 multiplying with ``2^14 / r`` for the radices from the last pass down, and ``u`` by
 Horner's rule on the way.
 
@@ -126,9 +128,13 @@ Horner's rule on the way.
      - 4,564
    * - last store write to last output item
      - 9,841
-   * - the same, with an erased 3-PRB allocation stored while the transform runs, from
-       its last store write
-     - 8,966
+   * - the same, with an erased 3-PRB allocation offered at the combiner's pace (13 items
+       in 48 cycles) from 1,600 cycles after the last store write, which puts it in the
+       paired radix-3 passes, from its own last store write
+     - 6,627
+   * - largest lag of those items behind their offer (a lag of two offers would stall
+       the combiner, about 7 cycles)
+     - 2
    * - budget (last store write to last LLR write), asserted on both cases up to the
        last output item
      - 16,000
@@ -186,7 +192,8 @@ clear and a reset in the transform, two allocations sharing their PRBs on two la
 an allocation of the other bank that arrives while the first is still read out (its first
 store write must follow the first allocation's last item), and a 270-PRB allocation
 followed by an erased 3-PRB allocation of the same bank whose store writes arrive while the
-first transforms (every erased chunk must have the LLR scale of a zero SINR and zero REs). Expected REs come from
+first transforms (every erased chunk must have the LLR scale of a zero SINR and zero REs,
+and no item may still wait when the combiner offers the item two after it). Expected REs come from
 NumPy's IFFT with the bound of the numerics, and the LLR scale and flags from an integer
 model of the scalar steps.
 
@@ -205,9 +212,12 @@ model of the scalar steps.
    * - chunk heads, LLR scale, flags, framing, bank busy, abort, clear, reset, bank
        handoff, store writes during a transform
      - pass, checker quiet
-   * - synthesis of ``cm_tpd`` at 16 layers, slow corner, 2,500 ps, layout estimate
-     - 523,492 cells (57,596 registers, 416 register-file macros), met with 1 ps to spare,
-       latest path from a twiddle register into the twiddle products of the lanes
+   * - synthesis of ``cm_tpd`` at full size, slow corner, 2,500 ps, layout estimate
+     - 560,395 cells (61,252 registers, 416 register-file macros), met with 35 ps to
+       spare, latest path from a twiddle register into the twiddle products of the lanes
+   * - the same at the small size (4 layers, 6 PRBs, 24 allocations)
+     - 519,949 cells (58,925 registers, 104 register-file macros), met with 43 ps to
+       spare, latest path into a radix-3 twin's constant product
 
 The paired passes leave the arithmetic unchanged, so the errors are those of the earlier
 lanes and every output is bit-exact against the integer model. The synthesis figures come
