@@ -192,7 +192,8 @@ class Estimate:
 class SlotConfig:
     def __init__(self, **kwargs):
         self.snr_db = 15.0  # per layer and antenna, before whitening
-        self.channel = "rayleigh"  # rayleigh, correlated, colocated, identical, equal_gain
+        self.channel = "rayleigh"  # rayleigh, correlated, colocated, identical, equal_gain, constant
+        self.constant = 1.0  # every entry of the constant channel
         self.pairs = ((0, 1),)
         self.est_error = 0.0  # estimate error variance relative to the noise
         self.noise_var = 65536.0  # per complex sample at exponent zero
@@ -227,6 +228,8 @@ def _channel(rng, cfg, antennas, layers):
         return colocated(rng, antennas, layers, cfg.pairs, closeness=0.0)
     if cfg.channel == "equal_gain":
         return equal_gain(rng, antennas, layers, cfg.pairs)
+    if cfg.channel == "constant":
+        return np.full((antennas, layers), complex(cfg.constant))
     return rayleigh(rng, antennas, layers)
 
 
