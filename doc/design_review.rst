@@ -43,7 +43,7 @@ First review
      - mu and SINR come from the full A^-1 and the loading applied to each layer.
      - ``top_identical_columns`` (SINR within 0.3 dB of the double model with the
        applied loading, no confident LLR where the double model erases); guard reruns in
-       ``wpath_unit_prod``
+       ``wpath_unit_prod``, ``top_guard_raise_prod`` and ``top_guard_drop_prod``
    * - O4
      - A 12-layer allocation on symbols 0 to 6 and a 4-layer one on 0 to 13 share a PRB;
        a burst on symbol 9 is compared with the power of all 16 layers and missed.
@@ -64,8 +64,8 @@ First review
      - critical
      - A failing layer stays in A; the last pass uses a loading proven to clear the floor,
        and the layer's own LLRs are zeroed and flagged.
-     - ``top_identical_columns``, ``top_few_antennas``; dropped-layer flags in
-       ``wpath_unit_prod``
+     - ``top_identical_columns``, ``top_few_antennas``, ``top_guard_drop_prod``;
+       dropped-layer flags in ``wpath_unit_prod``
    * - L3
      - SLVERR on one PRB of a 2-PRB DFT-s-OFDM allocation: mu_avg keeps the valid mu and
        every LLR is confident at a true SINR near 0 dB.

@@ -374,6 +374,47 @@ report counts of transform-precoded allocations and SINR above 48.2 dB.
        reports
      - SINR format
 
+The following generated cases take the Cholesky pivot guard through both reruns at
+production size. Each has four 4-layer allocations (QPSK, 16QAM, 64QAM and 256QAM) on
+PRBs 0 and 1, so 16 layers share each PRB. Every layer's estimate is the same value on
+every antenna at exponent 0, the noise code is 0x1c00 on every antenna, ``NOISE_FLOOR``
+is 1, ``DEAD_THRESH`` is 0x100 and no antenna is in the health mask. The estimate
+whitens to ``dexp`` 7 on every layer and the first pass uses the regularization floor
+(256) as its loading.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scenario
+     - Estimate (I = Q)
+     - ``A00``
+     - Passes
+     - Loading of the result pass
+     - Dropped layers
+   * - ``top_guard_raise_prod``
+     - ``guard_raise_prod``
+     - 20311
+     - 206,227,997
+     - 2
+     - 0x100 on layer 0, 0x8200 on layers 1 to 15
+     - none
+   * - ``top_guard_drop_prod``
+     - ``guard_drop_prod``
+     - 22354
+     - 249,806,208
+     - 3
+     - 0x81000 on every layer
+     - layer 15 (mask 0x8000)
+
+Both cases check every LLR, report and completion byte against the integer model. In
+``top_guard_drop_prod`` this covers the dropped-layer flag of the 256QAM allocation's
+report, its forced-zero count of 2,496 for layer 15 (12 subcarriers, 8 bits, 13 symbols
+and 2 PRBs), the zero LLRs of that layer and the dropped flag of the completion entry. Both
+start from a random two-state state of ``cm_top``. The slots took 4,288 cycles
+(``top_guard_raise_prod``) and 4,469 cycles (``top_guard_drop_prod``) from doorbell to
+completion.
+
 Whether a test passes is kept in ``dv/tests.list`` (``must`` or ``xfail``), and every
 ``xfail`` test is in :doc:`known_issues` with its reason.
 
@@ -393,6 +434,18 @@ instead of passing on weaker expectations.
   The drop flags are checked as the model gives them.
 * ``few_antennas``. The generator checks that the live antenna count of every PRB is
   below the layer count and that PRB 4 has none.
+* ``guard_raise_prod`` and ``guard_drop_prod``. The generator checks that the estimate
+  record holds the stated mantissa, exponent and noise code, and runs the integer W path
+  on every PRB. Generation fails unless each W set has ``dexp`` 7 on every layer, the
+  stated ``A00``, the first-pass loading 256, and the pass count, final loading and drop
+  mask of the table above. It also requires that the report statistics flag exactly the
+  dropped layers, that every LLR of a dropped layer is zero and counted as forced zero,
+  that no other layer has a forced zero, and that the live layers beside a dropped one
+  carry some nonzero LLR.
+* In ``guard_raise_prod`` the raised loading leaves layers 1 to 15 with a gain and SINR
+  code of 0, so their LLRs are zero by the model and only layer 0 carries nonzero LLRs.
+  The raised loading is seen at the ports through those SINR and gain fields of the
+  reports.
 * ``burst_high_snr``. The generator takes the power and distance decisions of every
   PRB-symbol with the integer model's steps. Each burst must be flagged, every live layer
   of it de-weighted, and no clean PRB-symbol flagged.
@@ -590,14 +643,14 @@ Design review findings
    * - O2 release of an unused update
      - ``top_mu_mix``; the commit-ordering proof
    * - O3 SINR from the full inverse
-     - ``top_identical_columns``
+     - ``top_identical_columns``, ``top_guard_raise_prod``, ``top_guard_drop_prod``
    * - O4 expected power counts layers with data on the symbol
      - ``top_fault_scenario``, ``top_burst_256qam``
    * - L1 abort never drops a header or W set
      - ``top_abort``, ``top_abort_bank_reuse``, ``top_abort_bank_reuse_exact``; the
        abort-to-idle proof
    * - L2 failing layer stays in A
-     - ``top_identical_columns``
+     - ``top_identical_columns``, ``top_guard_drop_prod``
    * - L3 erased PRB inside a DFT-s-OFDM allocation
      - ``top_tp_read_error``, ``top_dfts_colocated``
    * - L4 invalid header zero-fills
