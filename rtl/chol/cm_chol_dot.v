@@ -90,15 +90,15 @@ module cm_chol_dot #(
       reg [HI_W-1:0] hi_q;
 
       always @(*) begin
-        term = (RND >= 0) ? ({{(P_W - 1) {1'b0}}, 1'b1} << RND) : {P_W{1'b0}};
+        term   = (RND >= 0) ? ({{(P_W - 1) {1'b0}}, 1'b1} << RND) : {P_W{1'b0}};
         lo_sum = {{LO_EXTRA{1'b0}}, term[LO_W-1:0]};
         hi_sum = term[P_W-1:LO_W];
         for (i = 0; i < N; i = i + 1) begin
           for (j = 0; j < N; j = j + 1) begin
-            term = {{(P_W - 34) {part0_q[i*N+j][33]}}, part0_q[i*N+j]} << (16 * (i + j));
+            term   = {{(P_W - 34) {part0_q[i*N+j][33]}}, part0_q[i*N+j]} << (16 * (i + j));
             lo_sum = lo_sum + {{LO_EXTRA{1'b0}}, term[LO_W-1:0]};
             hi_sum = hi_sum + term[P_W-1:LO_W];
-            term = {{(P_W - 34) {part1_q[i*N+j][33]}}, part1_q[i*N+j]} << (16 * (i + j));
+            term   = {{(P_W - 34) {part1_q[i*N+j][33]}}, part1_q[i*N+j]} << (16 * (i + j));
             if (SUB != 0) begin
               lo_sum = lo_sum - {{LO_EXTRA{1'b0}}, term[LO_W-1:0]};
               hi_sum = hi_sum - term[P_W-1:LO_W];

@@ -1,7 +1,7 @@
 // Synchronous valid/ready FIFO in flops, with a registered output.
 module cm_fifo #(
-    parameter integer WIDTH = 32,
-    parameter integer DEPTH = 4,
+    parameter integer WIDTH   = 32,
+    parameter integer DEPTH   = 4,
     parameter integer COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  wire               clk,
@@ -9,10 +9,10 @@ module cm_fifo #(
     input  wire               clear,
     input  wire               in_valid,
     output wire               in_ready,
-    input  wire [WIDTH-1:0]   in_data,
+    input  wire [  WIDTH-1:0] in_data,
     output wire               out_valid,
     input  wire               out_ready,
-    output wire [WIDTH-1:0]   out_data,
+    output wire [  WIDTH-1:0] out_data,
     output wire [COUNT_W-1:0] count
 );
 

@@ -30,67 +30,67 @@ module cm_top #(
     input  wire        s_axil_rready,
 
     // READ MANAGER A
-    output wire [        4:0] m_axi_a_arid,
-    output wire [       39:0] m_axi_a_araddr,
-    output wire [        7:0] m_axi_a_arlen,
-    output wire [        2:0] m_axi_a_arsize,
-    output wire [        1:0] m_axi_a_arburst,
-    output wire               m_axi_a_arvalid,
-    input  wire               m_axi_a_arready,
-    input  wire [        4:0] m_axi_a_rid,
+    output wire [           4:0] m_axi_a_arid,
+    output wire [          39:0] m_axi_a_araddr,
+    output wire [           7:0] m_axi_a_arlen,
+    output wire [           2:0] m_axi_a_arsize,
+    output wire [           1:0] m_axi_a_arburst,
+    output wire                  m_axi_a_arvalid,
+    input  wire                  m_axi_a_arready,
+    input  wire [           4:0] m_axi_a_rid,
     input  wire [8*ANTENNAS-1:0] m_axi_a_rdata,
-    input  wire [        1:0] m_axi_a_rresp,
-    input  wire               m_axi_a_rlast,
-    input  wire               m_axi_a_rvalid,
-    output wire               m_axi_a_rready,
+    input  wire [           1:0] m_axi_a_rresp,
+    input  wire                  m_axi_a_rlast,
+    input  wire                  m_axi_a_rvalid,
+    output wire                  m_axi_a_rready,
 
     // READ MANAGER B
-    output wire [        4:0] m_axi_b_arid,
-    output wire [       39:0] m_axi_b_araddr,
-    output wire [        7:0] m_axi_b_arlen,
-    output wire [        2:0] m_axi_b_arsize,
-    output wire [        1:0] m_axi_b_arburst,
-    output wire               m_axi_b_arvalid,
-    input  wire               m_axi_b_arready,
-    input  wire [        4:0] m_axi_b_rid,
+    output wire [           4:0] m_axi_b_arid,
+    output wire [          39:0] m_axi_b_araddr,
+    output wire [           7:0] m_axi_b_arlen,
+    output wire [           2:0] m_axi_b_arsize,
+    output wire [           1:0] m_axi_b_arburst,
+    output wire                  m_axi_b_arvalid,
+    input  wire                  m_axi_b_arready,
+    input  wire [           4:0] m_axi_b_rid,
     input  wire [8*ANTENNAS-1:0] m_axi_b_rdata,
-    input  wire [        1:0] m_axi_b_rresp,
-    input  wire               m_axi_b_rlast,
-    input  wire               m_axi_b_rvalid,
-    output wire               m_axi_b_rready,
+    input  wire [           1:0] m_axi_b_rresp,
+    input  wire                  m_axi_b_rlast,
+    input  wire                  m_axi_b_rvalid,
+    output wire                  m_axi_b_rready,
 
     // READ MANAGER C
-    output wire [        4:0] m_axi_c_arid,
-    output wire [       39:0] m_axi_c_araddr,
-    output wire [        7:0] m_axi_c_arlen,
-    output wire [        2:0] m_axi_c_arsize,
-    output wire [        1:0] m_axi_c_arburst,
-    output wire               m_axi_c_arvalid,
-    input  wire               m_axi_c_arready,
-    input  wire [        4:0] m_axi_c_rid,
+    output wire [           4:0] m_axi_c_arid,
+    output wire [          39:0] m_axi_c_araddr,
+    output wire [           7:0] m_axi_c_arlen,
+    output wire [           2:0] m_axi_c_arsize,
+    output wire [           1:0] m_axi_c_arburst,
+    output wire                  m_axi_c_arvalid,
+    input  wire                  m_axi_c_arready,
+    input  wire [           4:0] m_axi_c_rid,
     input  wire [8*ANTENNAS-1:0] m_axi_c_rdata,
-    input  wire [        1:0] m_axi_c_rresp,
-    input  wire               m_axi_c_rlast,
-    input  wire               m_axi_c_rvalid,
-    output wire               m_axi_c_rready,
+    input  wire [           1:0] m_axi_c_rresp,
+    input  wire                  m_axi_c_rlast,
+    input  wire                  m_axi_c_rvalid,
+    output wire                  m_axi_c_rready,
 
     // WRITE MANAGER
-    output wire [          3:0] m_axi_w_awid,
-    output wire [         39:0] m_axi_w_awaddr,
-    output wire [          7:0] m_axi_w_awlen,
-    output wire [          2:0] m_axi_w_awsize,
-    output wire [          1:0] m_axi_w_awburst,
-    output wire                 m_axi_w_awvalid,
-    input  wire                 m_axi_w_awready,
+    output wire [           3:0] m_axi_w_awid,
+    output wire [          39:0] m_axi_w_awaddr,
+    output wire [           7:0] m_axi_w_awlen,
+    output wire [           2:0] m_axi_w_awsize,
+    output wire [           1:0] m_axi_w_awburst,
+    output wire                  m_axi_w_awvalid,
+    input  wire                  m_axi_w_awready,
     output wire [8*ANTENNAS-1:0] m_axi_w_wdata,
     output wire [  ANTENNAS-1:0] m_axi_w_wstrb,
-    output wire                 m_axi_w_wlast,
-    output wire                 m_axi_w_wvalid,
-    input  wire                 m_axi_w_wready,
-    input  wire [          3:0] m_axi_w_bid,
-    input  wire [          1:0] m_axi_w_bresp,
-    input  wire                 m_axi_w_bvalid,
-    output wire                 m_axi_w_bready,
+    output wire                  m_axi_w_wlast,
+    output wire                  m_axi_w_wvalid,
+    input  wire                  m_axi_w_wready,
+    input  wire [           3:0] m_axi_w_bid,
+    input  wire [           1:0] m_axi_w_bresp,
+    input  wire                  m_axi_w_bvalid,
+    output wire                  m_axi_w_bready,
 
     output wire irq
 );
@@ -115,175 +115,175 @@ module cm_top #(
   );
 
   // CONTROL
-  wire                              ctl_clear;
-  wire                              ctl_quiesce;
-  wire                              fet_idle;
-  wire                              wr_idle;
-  wire                              ctl_drd_valid;
-  wire                              ctl_drd_ready;
-  wire [             CM_ADDR_W-1:0] ctl_drd_addr;
-  wire [                      10:0] ctl_drd_bytes;
-  wire                              fet_drd_valid;
-  wire [                    DW-1:0] fet_drd_data;
-  wire                              fet_drd_last;
-  wire                              fet_drd_err;
-  wire                              ctl_cmd_valid;
-  wire                              ctl_cmd_ready;
-  wire [              CM_HDR_W-1:0] ctl_cmd_hdr;
-  wire [                 TAB_W-1:0] ctl_tab;
-  wire [                       1:0] ctl_abort;
-  wire [                      15:0] ctl_cfg_clip_thresh;
-  wire [                      31:0] ctl_cfg_dead_thresh;
-  wire [                      15:0] ctl_cfg_burst_thresh;
-  wire [                      15:0] ctl_cfg_noise_floor;
-  wire [                      15:0] ctl_cfg_rd_timeout;
-  wire [                      15:0] ctl_cfg_evm_thresh;
-  wire                              ctl_slot_valid;
-  wire                              ctl_slot_ready;
-  wire                              ctl_slot_bank;
-  wire                              ctl_slot_empty;
-  wire                              wr_prb_retire;
-  wire                              wr_prb_retire_bank;
-  wire [                       1:0] wr_abort_ack;
-  wire [                       1:0] tpd_bank_busy;
-  wire                              wr_done_valid;
-  wire                              wr_done_ready;
-  wire [                       7:0] wr_done_slot;
-  wire [                      15:0] wr_done_wrerr;
-  wire [                      15:0] wr_done_erased;
-  wire [                       7:0] wr_done_flags;
-  wire                              ctl_cqe_valid;
-  wire                              ctl_cqe_ready;
-  wire [             CM_ADDR_W-1:0] ctl_cqe_addr;
-  wire [                     255:0] ctl_cqe_data;
-  wire                              wr_cqe_done;
-  wire                              wr_cqe_err;
+  wire                        ctl_clear;
+  wire                        ctl_quiesce;
+  wire                        fet_idle;
+  wire                        wr_idle;
+  wire                        ctl_drd_valid;
+  wire                        ctl_drd_ready;
+  wire [       CM_ADDR_W-1:0] ctl_drd_addr;
+  wire [                10:0] ctl_drd_bytes;
+  wire                        fet_drd_valid;
+  wire [              DW-1:0] fet_drd_data;
+  wire                        fet_drd_last;
+  wire                        fet_drd_err;
+  wire                        ctl_cmd_valid;
+  wire                        ctl_cmd_ready;
+  wire [        CM_HDR_W-1:0] ctl_cmd_hdr;
+  wire [           TAB_W-1:0] ctl_tab;
+  wire [                 1:0] ctl_abort;
+  wire [                15:0] ctl_cfg_clip_thresh;
+  wire [                31:0] ctl_cfg_dead_thresh;
+  wire [                15:0] ctl_cfg_burst_thresh;
+  wire [                15:0] ctl_cfg_noise_floor;
+  wire [                15:0] ctl_cfg_rd_timeout;
+  wire [                15:0] ctl_cfg_evm_thresh;
+  wire                        ctl_slot_valid;
+  wire                        ctl_slot_ready;
+  wire                        ctl_slot_bank;
+  wire                        ctl_slot_empty;
+  wire                        wr_prb_retire;
+  wire                        wr_prb_retire_bank;
+  wire [                 1:0] wr_abort_ack;
+  wire [                 1:0] tpd_bank_busy;
+  wire                        wr_done_valid;
+  wire                        wr_done_ready;
+  wire [                 7:0] wr_done_slot;
+  wire [                15:0] wr_done_wrerr;
+  wire [                15:0] wr_done_erased;
+  wire [                 7:0] wr_done_flags;
+  wire                        ctl_cqe_valid;
+  wire                        ctl_cqe_ready;
+  wire [       CM_ADDR_W-1:0] ctl_cqe_addr;
+  wire [               255:0] ctl_cqe_data;
+  wire                        wr_cqe_done;
+  wire                        wr_cqe_err;
 
   // FETCH TO CONDITIONING
-  wire                              fet_smp_valid;
-  wire                              fet_smp_ready;
-  wire [                       1:0] fet_smp_kind;
-  wire [              CM_HDR_W-1:0] fet_smp_hdr;
-  wire [                    DW-1:0] fet_smp_data;
-  wire                              fet_est_valid;
-  wire                              fet_est_ready;
-  wire [                       1:0] fet_est_kind;
-  wire [              CM_HDR_W-1:0] fet_est_hdr;
-  wire [                      63:0] fet_est_clip;
-  wire [                    DW-1:0] fet_est_data;
+  wire                        fet_smp_valid;
+  wire                        fet_smp_ready;
+  wire [                 1:0] fet_smp_kind;
+  wire [        CM_HDR_W-1:0] fet_smp_hdr;
+  wire [              DW-1:0] fet_smp_data;
+  wire                        fet_est_valid;
+  wire                        fet_est_ready;
+  wire [                 1:0] fet_est_kind;
+  wire [        CM_HDR_W-1:0] fet_est_hdr;
+  wire [                63:0] fet_est_clip;
+  wire [              DW-1:0] fet_est_data;
 
   // CONDITIONING OUTPUTS
-  wire                              cond_smp_valid;
-  wire                              cond_smp_ready;
-  wire [                       1:0] cond_smp_kind;
-  wire [              CM_HDR_W-1:0] cond_smp_hdr;
-  wire [             CM_SEXP_W-1:0] cond_smp_sexp;
-  wire [              CM_POW_W-1:0] cond_smp_epow;
-  wire [                    DW-1:0] cond_smp_data;
-  wire                              cond_hset_valid;
-  wire                              cond_hset_ready;
-  wire [             CM_INFO_W-1:0] cond_hset_info;
-  wire [      LAYERS*CM_DEXP_W-1:0] cond_hset_dexp;
-  wire                              gram_hrd_en;
-  wire [                       2:0] gram_hrd_set;
-  wire [                 ANT_W-1:0] gram_hrd_ant;
-  wire [             LAYERS*32-1:0] cond_hrd_data;
-  wire                              sol_hrd_en;
-  wire [                       2:0] sol_hrd_set;
-  wire [                 ANT_W-1:0] sol_hrd_ant;
-  wire [             LAYERS*32-1:0] cond_hrd2_data;
-  wire                              sol_hset_free;
-  wire [                       2:0] sol_hset_free_idx;
-  wire                              cond_rpt_valid;
-  wire                              cond_rpt_ready;
-  wire [              CM_HDR_W-1:0] cond_rpt_hdr;
-  wire [                      63:0] cond_rpt_clip;
-  wire [                      63:0] cond_rpt_dead;
-  wire [                      63:0] cond_rpt_nfloor;
+  wire                        cond_smp_valid;
+  wire                        cond_smp_ready;
+  wire [                 1:0] cond_smp_kind;
+  wire [        CM_HDR_W-1:0] cond_smp_hdr;
+  wire [       CM_SEXP_W-1:0] cond_smp_sexp;
+  wire [        CM_POW_W-1:0] cond_smp_epow;
+  wire [              DW-1:0] cond_smp_data;
+  wire                        cond_hset_valid;
+  wire                        cond_hset_ready;
+  wire [       CM_INFO_W-1:0] cond_hset_info;
+  wire [LAYERS*CM_DEXP_W-1:0] cond_hset_dexp;
+  wire                        gram_hrd_en;
+  wire [                 2:0] gram_hrd_set;
+  wire [           ANT_W-1:0] gram_hrd_ant;
+  wire [       LAYERS*32-1:0] cond_hrd_data;
+  wire                        sol_hrd_en;
+  wire [                 2:0] sol_hrd_set;
+  wire [           ANT_W-1:0] sol_hrd_ant;
+  wire [       LAYERS*32-1:0] cond_hrd2_data;
+  wire                        sol_hset_free;
+  wire [                 2:0] sol_hset_free_idx;
+  wire                        cond_rpt_valid;
+  wire                        cond_rpt_ready;
+  wire [        CM_HDR_W-1:0] cond_rpt_hdr;
+  wire [                63:0] cond_rpt_clip;
+  wire [                63:0] cond_rpt_dead;
+  wire [                63:0] cond_rpt_nfloor;
 
   // GRAM TO CHOLESKY TO SOLVE
-  wire                              sol_adv;
-  wire                              gram_a_valid;
-  wire                              gram_a_ready;
-  wire [                       1:0] gram_a_kind;
-  wire [             CM_INFO_W-1:0] gram_a_info;
-  wire [      LAYERS*CM_DEXP_W-1:0] gram_a_dexp;
-  wire [        LAYERS*CM_A_W-1:0] gram_a_load;
-  wire [      LAYERS*2*CM_A_W-1:0] gram_a_data;
-  wire                              chol_l_valid;
-  wire                              chol_l_ready;
-  wire [                       1:0] chol_l_kind;
-  wire [             CM_INFO_W-1:0] chol_l_info;
-  wire [      LAYERS*CM_DEXP_W-1:0] chol_l_dexp;
-  wire [        LAYERS*CM_A_W-1:0] chol_l_load;
-  wire [                LAYERS-1:0] chol_l_drop;
-  wire [      LAYERS*2*CM_A_W-1:0] chol_l_data;
+  wire                        sol_adv;
+  wire                        gram_a_valid;
+  wire                        gram_a_ready;
+  wire [                 1:0] gram_a_kind;
+  wire [       CM_INFO_W-1:0] gram_a_info;
+  wire [LAYERS*CM_DEXP_W-1:0] gram_a_dexp;
+  wire [   LAYERS*CM_A_W-1:0] gram_a_load;
+  wire [ LAYERS*2*CM_A_W-1:0] gram_a_data;
+  wire                        chol_l_valid;
+  wire                        chol_l_ready;
+  wire [                 1:0] chol_l_kind;
+  wire [       CM_INFO_W-1:0] chol_l_info;
+  wire [LAYERS*CM_DEXP_W-1:0] chol_l_dexp;
+  wire [   LAYERS*CM_A_W-1:0] chol_l_load;
+  wire [          LAYERS-1:0] chol_l_drop;
+  wire [ LAYERS*2*CM_A_W-1:0] chol_l_data;
 
   // W SETS
-  wire                              sol_w_we;
-  wire                              sol_w_set;
-  wire [                 ANT_W-1:0] sol_w_ant;
-  wire [             LAYERS*32-1:0] sol_w_data;
-  wire                              sol_w_sc_we;
-  wire                              sol_w_sc_set;
-  wire [              CM_TAG_W-1:0] sol_w_sc_tag;
-  wire [         LAYERS*CM_SC_W-1:0] sol_w_sc_data;
-  wire [              CM_SEQ_W-1:0] sol_commit_count;
-  wire [              CM_SEQ_W-1:0] comb_release_count;
-  wire                              sol_rpt_valid;
-  wire                              sol_rpt_ready;
-  wire [             CM_INFO_W-1:0] sol_rpt_info;
-  wire [      LAYERS*CM_SINR_W-1:0] sol_rpt_sinr;
-  wire [        LAYERS*CM_MU_W-1:0] sol_rpt_mu;
-  wire [                LAYERS-1:0] sol_rpt_drop;
+  wire                        sol_w_we;
+  wire                        sol_w_set;
+  wire [           ANT_W-1:0] sol_w_ant;
+  wire [       LAYERS*32-1:0] sol_w_data;
+  wire                        sol_w_sc_we;
+  wire                        sol_w_sc_set;
+  wire [        CM_TAG_W-1:0] sol_w_sc_tag;
+  wire [  LAYERS*CM_SC_W-1:0] sol_w_sc_data;
+  wire [        CM_SEQ_W-1:0] sol_commit_count;
+  wire [        CM_SEQ_W-1:0] comb_release_count;
+  wire                        sol_rpt_valid;
+  wire                        sol_rpt_ready;
+  wire [       CM_INFO_W-1:0] sol_rpt_info;
+  wire [LAYERS*CM_SINR_W-1:0] sol_rpt_sinr;
+  wire [  LAYERS*CM_MU_W-1:0] sol_rpt_mu;
+  wire [          LAYERS-1:0] sol_rpt_drop;
 
   // COMBINER OUTPUTS
-  wire                              comb_x_valid;
-  wire                              comb_x_ready;
-  wire [                       1:0] comb_x_kind;
-  wire [              CM_HDR_W-1:0] comb_x_hdr;
-  wire [              CM_SYM_W-1:0] comb_x_sym;
-  wire [                LAYERS-1:0] comb_x_lvalid;
-  wire [             LAYERS*32-1:0] comb_x_data;
-  wire [         LAYERS*CM_SC_W-1:0] comb_x_scal;
-  wire [                       7:0] comb_x_flags;
-  wire                              comb_t_valid;
-  wire                              comb_t_ready;
-  wire [                       1:0] comb_t_kind;
-  wire [              CM_HDR_W-1:0] comb_t_hdr;
-  wire [              CM_SYM_W-1:0] comb_t_sym;
-  wire [                LAYERS-1:0] comb_t_lvalid;
-  wire [             LAYERS*32-1:0] comb_t_data;
-  wire [        LAYERS*CM_MU_W-1:0] comb_t_mu;
-  wire [       LAYERS*CM_VAR_W-1:0] comb_t_var;
-  wire [                       7:0] comb_t_flags;
+  wire                        comb_x_valid;
+  wire                        comb_x_ready;
+  wire [                 1:0] comb_x_kind;
+  wire [        CM_HDR_W-1:0] comb_x_hdr;
+  wire [        CM_SYM_W-1:0] comb_x_sym;
+  wire [          LAYERS-1:0] comb_x_lvalid;
+  wire [       LAYERS*32-1:0] comb_x_data;
+  wire [  LAYERS*CM_SC_W-1:0] comb_x_scal;
+  wire [                 7:0] comb_x_flags;
+  wire                        comb_t_valid;
+  wire                        comb_t_ready;
+  wire [                 1:0] comb_t_kind;
+  wire [        CM_HDR_W-1:0] comb_t_hdr;
+  wire [        CM_SYM_W-1:0] comb_t_sym;
+  wire [          LAYERS-1:0] comb_t_lvalid;
+  wire [       LAYERS*32-1:0] comb_t_data;
+  wire [  LAYERS*CM_MU_W-1:0] comb_t_mu;
+  wire [ LAYERS*CM_VAR_W-1:0] comb_t_var;
+  wire [                 7:0] comb_t_flags;
 
   // DEPRECODING
-  wire                              tpd_x_valid;
-  wire                              tpd_x_ready;
-  wire [                       1:0] tpd_x_kind;
-  wire [              CM_CHK_W-1:0] tpd_x_chk;
-  wire [        CM_TP_LANES*32-1:0] tpd_x_data;
+  wire                        tpd_x_valid;
+  wire                        tpd_x_ready;
+  wire [                 1:0] tpd_x_kind;
+  wire [        CM_CHK_W-1:0] tpd_x_chk;
+  wire [  CM_TP_LANES*32-1:0] tpd_x_data;
 
   // LLR STREAMS
-  wire                              dm_llr_valid;
-  wire                              dm_llr_ready;
-  wire [                       1:0] dm_llr_kind;
-  wire [              CM_HDR_W-1:0] dm_llr_hdr;
-  wire [              CM_SYM_W-1:0] dm_llr_sym;
-  wire [                LAYERS-1:0] dm_llr_lvalid;
-  wire [             LAYERS*64-1:0] dm_llr_data;
-  wire [              LAYERS*8-1:0] dm_llr_sat;
-  wire [              LAYERS*8-1:0] dm_llr_zero;
-  wire [                       7:0] dm_llr_flags;
-  wire                              dt_llr_valid;
-  wire                              dt_llr_ready;
-  wire [                       1:0] dt_llr_kind;
-  wire [              CM_CHK_W-1:0] dt_llr_chk;
-  wire [        CM_TP_LANES*64-1:0] dt_llr_data;
-  wire [                      15:0] dt_llr_sat;
-  wire [                      15:0] dt_llr_zero;
-  wire [                       7:0] dt_llr_flags;
+  wire                        dm_llr_valid;
+  wire                        dm_llr_ready;
+  wire [                 1:0] dm_llr_kind;
+  wire [        CM_HDR_W-1:0] dm_llr_hdr;
+  wire [        CM_SYM_W-1:0] dm_llr_sym;
+  wire [          LAYERS-1:0] dm_llr_lvalid;
+  wire [       LAYERS*64-1:0] dm_llr_data;
+  wire [        LAYERS*8-1:0] dm_llr_sat;
+  wire [        LAYERS*8-1:0] dm_llr_zero;
+  wire [                 7:0] dm_llr_flags;
+  wire                        dt_llr_valid;
+  wire                        dt_llr_ready;
+  wire [                 1:0] dt_llr_kind;
+  wire [        CM_CHK_W-1:0] dt_llr_chk;
+  wire [  CM_TP_LANES*64-1:0] dt_llr_data;
+  wire [                15:0] dt_llr_sat;
+  wire [                15:0] dt_llr_zero;
+  wire [                 7:0] dt_llr_flags;
 
   // UNITS
   cm_ctl #(
