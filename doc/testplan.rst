@@ -267,7 +267,7 @@ included.
      - ``identical_columns``
      - two layers with identical columns at 30 dB beside two clean layers, exact LLRs and
        reports; generation fails if a SINR misses the double model by 0.3 dB or more, or
-       if an LLR is confident where the double model erases; largest SINR gap 0.146 dB; the guard did not fire
+       if an LLR is confident where the double model erases; largest SINR gap 0.147 dB; the guard did not fire
      - O3, L2
    * - ``top_few_antennas``
      - ``few_antennas``
