@@ -129,7 +129,8 @@ def main():
         entries = [entry for _, entry in pool if entry not in taken]
         drawn += [(entry, kind) for entry in shuf(entries, count, source)]
 
-    next_id = len(rows) + 1
+    # numbers of rows that left the table are not given out again
+    next_id = max([int(row["id"][1:]) for row in rows], default=0) + 1
     for entry, kind in drawn:
         path, number = entry.rsplit(":", 1)
         with open(os.path.join(ROOT, path)) as handle:
