@@ -29,7 +29,8 @@ written in Verilog-2005 for one 400 MHz clock on ASAP7.
   interrupt.
 - Three 512-bit AXI4 read managers with 32 bursts outstanding each, 4 KB splitting and
   ID reordering, and one 512-bit AXI4 write manager.
-- Up to 24 allocations per slot, each with 1 to 4 layers out of 16, its own modulation,
+- Up to 24 allocations per slot (the `ALLOCS` parameter, which sizes every
+  per-allocation table), each with 1 to 4 layers out of 16, its own modulation,
   data-symbol bitmap and output addresses, validated in hardware.
 - Per-PRB MMSE with antenna masking (health mask, clipping, dead channels), noise
   whitening, block floating point, a Cholesky pivot guard, and SINR from the full A^-1
@@ -70,29 +71,39 @@ make eqy        # equivalence proofs of deliberate faults that no test can reach
 make synth      # synthesis of every unit at full size, ASAP7 slow corner
 make gatesim    # synthesized netlist at the small size: one top-level test, X check, equivalence
 make pnr        # synthesis, layout and routed-netlist equivalence per unit at reduced sizes
+make accuracy   # SINR and BER sweeps at 16 layers by 64 antennas, and one full slot through the RTL
+make robustness # the fault scenario at 16 layers by 64 antennas through the RTL
+make ten-slots  # ten back-to-back full-load slots through the RTL
 ```
 
+`make lint` also fails on any RTL file that Verible would format differently.
 `bash .ci/run` installs the Python packages and runs lint, elab, test, formal, mutants
-and coverage. `make synth`, `make gatesim` and `make pnr` run outside CI. The tools and their versions are listed in [tools/README.rst](tools/README.rst).
+and coverage. `make synth`, `make gatesim`, `make pnr`, `make accuracy`,
+`make robustness` and `make ten-slots` run outside CI. The tools and their versions are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Full-load slot (16 layers, 64 antennas, 273 PRBs, 13 data symbols), doorbell to completion | 190,000 cycles | 178,252 cycles | `make test` (`top_full_load`) |
-| Three back-to-back production slots of 64 PRBs | 133,627 cycles | 126,373 cycles | `make test` (`top_back_to_back_prod_short`) |
+| Full-load slot (16 layers, 64 antennas, 273 PRBs, 13 data symbols), doorbell to completion | 190,000 cycles | 178,271 cycles | `make test` (`top_full_load`) |
+| Full-load slot whose 270-PRB allocation is transform-precoded | 190,000 cycles | 189,387 cycles | `make test` (`top_dfts_long_prod`) |
+| Three back-to-back production slots of 64 PRBs | 133,627 cycles | 126,445 cycles | `make test` (`top_back_to_back_prod_short`) |
+| Ten back-to-back full-load slots | no missed deadline, 1,900,000 cycles | 1,750,744 cycles, no missed deadline, every byte exact | `make ten-slots` |
 | W path interval per channel update, full size | 128 cycles | 85 cycles | `make test` (`wpath_unit_prod`) |
-| W latency, H~ to W committed, empty pipeline, full size | 640 cycles | 560 cycles | `make test` (`wpath_unit_prod`) |
-| Per-layer SINR against double-precision MMSE, -5 to 30 dB, condition up to 30 dB | 0.3 dB | within the bound at every tested point, both sizes | `make test` (`model_tests`) |
-| Uncoded BER against double-precision max-log where BER > 1e-3 | 5% | within the bound at -5 to 15 dB, QPSK to 64QAM | `make test` (`model_tests`) |
-| Full-load slot whose 270-PRB allocation is transform-precoded | 190,000 cycles | 192,275 cycles (missed) | `make test` (`top_dfts_long_prod`) |
-| DFT-s-OFDM tail, 270 PRBs, 13 symbols | 16,000 cycles | 12,811 cycles | `make test` (`tpd_unit_prod`) |
-| Line and branch coverage, small size | 90% each | 98.5% and 95.9%, every unit above 90% | `make coverage` |
-| Deliberate faults killed or proved equivalent | 30, at most 2 waived | 21 killed, 1 equivalent, 2 waived, 6 survive (missed) | `make mutants` |
-| Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | 7 of 10 at reduced sizes | `make pnr` |
-| Synthesis at 2,500 ps, slow corner, per unit | no negative slack | `cm_solve` misses by 146 ps and `cm_wr` by 9 ps | `make synth` |
+| W latency, H~ to W committed, empty pipeline, full size | 640 cycles | 592 cycles | `make test` (`wpath_unit_prod`) |
+| DFT-s-OFDM tail, 270 PRBs, 13 symbols, last store write to last output | 16,000 cycles | 9,841 cycles, 6,627 with store writes during the transform | `make test` (`tpd_unit_prod`) |
+| Per-layer SINR against double-precision MMSE, 16 layers by 64 antennas, -5 to 30 dB, condition up to 30 dB | 0.3 dB | 0.072 dB worst over 4,161 channels (Rayleigh, correlated, co-located), no layer saturated | `make accuracy-sinr` (shorter version in `make test`) |
+| Uncoded BER against double-precision max-log where BER > 1e-3, pi/2-BPSK to 256QAM, 16 layers by 64 antennas | 5% | 1.32% ± 1.65% worst on Rayleigh channels, 0.95% ± 1.18% on correlated arrays, 36.2 million bits | `make accuracy-ber` (shorter version in `make test`) |
+| One accuracy slot through the RTL at full size, bit-exact | BER within 5% | @ACCSLOT@ | `make accuracy-slot` |
+| Fault scenario at full size (4 dead, 2 clipping, bursts on every fourth PRB), affected layers' BER against the double model with fault knowledge | 10% | @ROB@ | `make robustness` |
+| Line and branch coverage, small size | 90% each | @COV@ | `make coverage` |
+| Deliberate faults killed or proved equivalent | 30, at most 2 waived | 23 killed, 5 proved equivalent, none waived, 2 survive (missed) | `make mutants` |
+| Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | 7 of 10 at reduced sizes, on older RTL | `make pnr` |
+| Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | every unit meets in its latest run, the closest with 4 ps to spare (`cm_gram`, `cm_demap`) | `make synth` |
+| Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | -7 ps (missed), on the combiner's accumulator select | `make synth-top` |
 
 The generated top-level tests compare every LLR and report byte with the integer model and check
 that each byte of each allocation is written exactly once. The layout figures are from
-RTL before the last Cholesky, solve, deprecoder and writer changes (see
-[pnr/README.rst](pnr/README.rst)).
+RTL before the current Cholesky, solve, deprecoder, writer and allocation-sizing changes
+(see [pnr/README.rst](pnr/README.rst)), and the synthesis figures per unit are in
+[syn/README.rst](syn/README.rst).
