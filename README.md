@@ -94,9 +94,9 @@ and coverage. `make synth`, `make gatesim`, `make pnr`, `make accuracy`,
 | DFT-s-OFDM tail, 270 PRBs, 13 symbols, last store write to last output | 16,000 cycles | 9,841 cycles, 6,627 with store writes during the transform | `make test` (`tpd_unit_prod`) |
 | Per-layer SINR against double-precision MMSE, 16 layers by 64 antennas, -5 to 30 dB, condition up to 30 dB | 0.3 dB | 0.072 dB worst over 4,161 channels (Rayleigh, correlated, co-located), no layer saturated | `make accuracy-sinr` (shorter version in `make test`) |
 | Uncoded BER against double-precision max-log where BER > 1e-3, pi/2-BPSK to 256QAM, 16 layers by 64 antennas | 5% | 1.32% ± 1.65% worst on Rayleigh channels, 0.95% ± 1.18% on correlated arrays, 36.2 million bits | `make accuracy-ber` (shorter version in `make test`) |
-| One accuracy slot through the RTL at full size, bit-exact | BER within 5% | @ACCSLOT@ | `make accuracy-slot` |
+| One accuracy slot through the RTL at full size, bit-exact | BER within 5% | bit-exact, BER within 0.36% ± 0.88% for all five modulations, SINR within 0.003 dB over 273 W sets | `make accuracy-slot` |
 | Fault scenario at full size (4 dead, 2 clipping, bursts on every fourth PRB), affected layers' BER against the double model with fault knowledge | 10% | 1.62% ± 0.87% worst per allocation, 3.19% ± 1.00% on burst symbols, every dead and clipping antenna flagged, 69 of 69 bursts counted, bit-exact | `make robustness` |
-| Line and branch coverage, small size | 90% each | @COV@ | `make coverage` |
+| Line and branch coverage, small size | 90% each | 98.4% and 96.1%, every unit above 90%, every cover point of the test plan hit | `make coverage` |
 | Deliberate faults killed or proved equivalent | 30, at most 2 waived | 23 killed, 5 proved equivalent, none waived, 2 survive (missed) | `make mutants` |
 | Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | 7 of 10 at reduced sizes, on older RTL | `make pnr` |
 | Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | every unit meets in its latest run, the closest with 4 ps to spare (`cm_gram`, `cm_demap`) | `make synth` |
