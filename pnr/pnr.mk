@@ -14,21 +14,28 @@ PNR_UTILIZATION ?= 40
 PNR_EDGE_PER_PIN ?= 0.07
 PNR_UNITS ?= cm_gram cm_comb cm_fetch cm_demap cm_ctl cm_chol cm_cond cm_solve cm_tpd cm_wr
 
+# UNITS LAID OUT BY MODULE
+# A unit with a list PNR_BLOCKS_<unit> is laid out as those modules, each from its own
+# PNR_SIZE_<module>, and not as a whole. Every other unit is its own single block.
+PNR_BLOCKS = $(or $(strip $(PNR_BLOCKS_$(1))),$(1))
+PNR_ALL_BLOCKS = $(foreach unit,$(PNR_UNITS),$(call PNR_BLOCKS,$(unit)))
+
 # SIZES
-# The small size is LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24. A unit past 40,000 cells there
-# runs at 2 layers, the least even count. ANTENNAS is at its minimum of 8 already. ALLOCS
-# sizes the tables of cm_ctl and the table lookups of cm_cond, cm_comb and cm_demap, but
-# these units are laid out at 24. cm_fetch stays at the small size, because 2 layers take
-# only 72 cells off it.
-PNR_SIZE_cm_ctl ?= LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24
-PNR_SIZE_cm_fetch ?= LAYERS=4 ANTENNAS=8 PRBS=6
-PNR_SIZE_cm_cond ?= LAYERS=2 ANTENNAS=8
+# The small size is LAYERS=4 ANTENNAS=8 PRBS=6. ALLOCS sizes the tables of cm_ctl, cm_cond,
+# cm_comb and cm_demap, which are laid out at 4, the least count that is linted and
+# tested. A unit past 40,000 cells at the small size runs at 2 layers, the least even
+# count, where it lints there. cm_cond does not lint at 2 layers, because its exponent
+# reads take whole groups of eight beats. ANTENNAS is at its minimum of 8 already.
+# cm_fetch stays at the small size, because 2 layers take only 72 cells off it.
 PNR_SIZE_cm_gram ?= LAYERS=4 ANTENNAS=8
+PNR_SIZE_cm_ctl ?= LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=4
+PNR_SIZE_cm_comb ?= LAYERS=2 ANTENNAS=8 ALLOCS=4
+PNR_SIZE_cm_demap ?= LAYERS=2 ALLOCS=4
 PNR_SIZE_cm_chol ?= LAYERS=2
+PNR_SIZE_cm_cond ?= LAYERS=4 ANTENNAS=8 ALLOCS=4
 PNR_SIZE_cm_solve ?= LAYERS=2 ANTENNAS=8
-PNR_SIZE_cm_comb ?= LAYERS=2 ANTENNAS=8
+PNR_SIZE_cm_fetch ?= LAYERS=4 ANTENNAS=8 PRBS=6
 PNR_SIZE_cm_tpd ?= LAYERS=2
-PNR_SIZE_cm_demap ?= LAYERS=2
 PNR_SIZE_cm_wr ?= LAYERS=2 ANTENNAS=8 PRBS=6 ALLOCS=24
 
 # Libraries of the equivalence check, the slow corner's as in synthesis
@@ -102,7 +109,7 @@ pnr-cm_%: pnr-flow
 	  routed=yes; [ "$$unrouted" = 0 ] || routed="no,$$unrouted"; \
 	  row="$$cells $$area $$routed $$drc $$figures"; \
 	fi; \
-	printf "%s\t%s\t%s\t%s\n" "$$unit" "$(subst $() ,$(pnr_comma),$(PNR_SIZE_cm_$*))" \
+	printf "%s\t%s\t%s\t%s\n" "$$unit" "$(call PNR_ROW_SIZE,cm_$*)" \
 	  "$$(echo $$row | tr ' ' '\t')" "$$check" > $$work/row.tsv
 
 # The equivalence check alone, on a unit that has been laid out
@@ -114,22 +121,40 @@ pnr-check-cm_%: pnr-flow
 	  > $$work/row.new && mv $$work/row.new $$work/row.tsv; \
 	echo "cm_$*: $$check"
 
-# Every unit, then the table. A unit misses where a route, a DRC, a slack or the proof
-# fails, and make pnr then ends in an error. pnr-table collects the rows of earlier runs.
+# Every block, then the table, with one row per block under its unit. A block misses where
+# it has no row at its present size, or where a route, a DRC, a slack or the proof fails,
+# and make pnr then ends in an error. pnr-table collects the rows of earlier runs.
+PNR_ROW_SIZE = $(or $(subst $() ,$(pnr_comma),$(strip $(PNR_SIZE_$(1)))),-)
+PNR_TABLE_ROWS = $(foreach unit,$(PNR_UNITS),$(foreach block,$(call PNR_BLOCKS,$(unit)), \
+  $(unit):$(block):$(call PNR_ROW_SIZE,$(block))))
+
 define PNR_TABLE
-@printf "unit\tsize\tcells\tarea_um2\trouted\tdrc\tsetup_wc_ps\thold_wc_ps\tsetup_bc_ps\thold_bc_ps\tequivalence\n" \
+@printf "unit\tmodule\tsize\tcells\tarea_um2\trouted\tdrc\tsetup_wc_ps\thold_wc_ps\tsetup_bc_ps\thold_bc_ps\tequivalence\n" \
   > $(PNR_BUILD)/units.tsv; \
-for unit in $(PNR_UNITS); do \
-  cat $(PNR_BUILD)/$$unit/row.tsv >> $(PNR_BUILD)/units.tsv 2> /dev/null \
-    || printf "%s\t-\t-\t-\tno\t-\t-\t-\t-\t-\tnot run\n" $$unit >> $(PNR_BUILD)/units.tsv; \
+for entry in $(PNR_TABLE_ROWS); do \
+  unit=$${entry%%:*}; rest=$${entry#*:}; block=$${rest%%:*}; size=$${rest#*:}; \
+  row=$(PNR_BUILD)/$$block/row.tsv; \
+  if [ -f $$row ] && [ "$$(cut -f 2 $$row)" = "$$size" ]; then \
+    printf "%s\t" $$unit | cat - $$row >> $(PNR_BUILD)/units.tsv; \
+  else \
+    note="not run"; [ -f $$row ] && note="not run at this size"; \
+    printf "%s\t%s\t%s\t-\t-\tno\t-\t-\t-\t-\t-\t%s\n" $$unit $$block "$$size" "$$note" \
+      >> $(PNR_BUILD)/units.tsv; \
+  fi; \
 done; \
 column -t -s "$$(printf '\t')" $(PNR_BUILD)/units.tsv; \
-awk -F '\t' 'NR > 1 && ($$5 != "yes" || $$6 != "0" || $$7 < 0 || $$8 < 0 || $$9 < 0 || \
-  $$10 < 0 || $$11 != "equal" || NF != 11) { miss = 1 } END { exit miss }' $(PNR_BUILD)/units.tsv \
-  || { echo "make pnr: at least one unit misses"; exit 1; }
+awk -F '\t' -v units="$(strip $(PNR_UNITS))" ' \
+  function slack(value) { return value ~ /^[0-9]+(\.[0-9]+)?$$/ } \
+  NR > 1 { seen[$$1] = 1 } \
+  NR > 1 && (NF != 12 || $$6 != "yes" || $$7 != "0" || !slack($$8) || !slack($$9) || \
+    !slack($$10) || !slack($$11) || $$12 != "equal") { miss = 1 } \
+  END { count = split(units, list, " "); if (count == 0) miss = 1; \
+    for (i = 1; i <= count; i++) if (!(list[i] in seen)) { print list[i] ": no row"; miss = 1 } \
+    exit miss }' $(PNR_BUILD)/units.tsv \
+  || { echo "make pnr: at least one block misses"; exit 1; }
 endef
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+pnr: $(addprefix pnr-,$(PNR_ALL_BLOCKS))
 	$(PNR_TABLE)
 
 pnr-table:
