@@ -15,7 +15,8 @@ PNR_LAYOUT_ARGS = OPENROAD_EXE=$(PNR_ROUTER)
 # the unit's eq folder and takes its inputs from eq/in. The reset is named, because the
 # RTL defines its state only from reset. An x of the reference (a read past the end of an
 # array, which the findings of the reference list) may take any value, as the synthesis
-# was free to choose one.
+# was free to choose one. A module without rst_n, such as a pipeline of data registers
+# alone, is compared with its registers free.
 PNR_CHECK_JOB = printf '%s\n' \
   "input_paths:" \
   "  - ['in/ref.v', 'in/ref.v.boxes']" \
@@ -26,8 +27,8 @@ PNR_CHECK_JOB = printf '%s\n' \
   "mode: replace" \
   "golden_x: $$(grep -qE '^(x|undriven|full_case|parallel_case) ' in/ref.v.found \
     && echo dont_care || echo free)" \
-  "reset: {rst_n: 0}" \
-  "reset_cycles: 2" \
+  "$$(awk '/^module / { print; exit }' in/ref.v | grep -qw rst_n \
+    && printf 'reset: {rst_n: 0}\nreset_cycles: 2')" \
   "coarse_cells: true" \
   "clock: ['clk']" \
   "hints: ['in/stages']" \
