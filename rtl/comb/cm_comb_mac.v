@@ -140,28 +140,30 @@ module cm_comb_mac #(
   endgenerate
 
   // CONTROL DELAYED TO THE ACCUMULATORS
-  reg [DELAY-1:0] data_d;
-  reg [DELAY-1:0] first_d;
-  reg [DELAY-1:0] side_d;
+  // The first-beat flag stops one stage short, because its last stage is the
+  // accumulators' own copies below.
+  reg  [DELAY-1:0] data_d;
+  reg  [DELAY-2:0] first_d;
+  reg  [DELAY-1:0] side_d;
+  wire [DELAY-1:0] first_next = {first_d, in_first};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       data_d  <= {DELAY{1'b0}};
-      first_d <= {DELAY{1'b0}};
+      first_d <= {(DELAY - 1) {1'b0}};
       side_d  <= {DELAY{1'b0}};
     end else if (ctl_clear) begin
       data_d  <= {DELAY{1'b0}};
-      first_d <= {DELAY{1'b0}};
+      first_d <= {(DELAY - 1) {1'b0}};
       side_d  <= {DELAY{1'b0}};
     end else if (enable) begin
       data_d  <= {data_d[DELAY-2:0], in_data};
-      first_d <= {first_d[DELAY-2:0], in_first};
+      first_d <= first_next[DELAY-2:0];
       side_d  <= {side_d[DELAY-2:0], in_side};
     end
   end
 
   wire acc_data = data_d[DELAY-1];
-  wire acc_first = first_d[DELAY-1];
   wire acc_side = side_d[DELAY-1];
 
   // RE ACCUMULATORS
@@ -176,10 +178,39 @@ module cm_comb_mac #(
         {(ACC_W - BEAT_W) {g_level[LEVELS].sum_q[k][BEAT_W-1]}}, g_level[LEVELS].sum_q[k]
       };
 
+      // Accumulate controls, one copy per accumulator. A single select fanned out to
+      // every accumulator missed the clock, so each copy drives one word. The keep
+      // attribute stops synthesis from joining the equal copies again.
+      (* keep *) reg data_i_q;
+      (* keep *) reg data_q_q;
+      (* keep *) reg first_i_q;
+      (* keep *) reg first_q_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          data_i_q  <= 1'b0;
+          data_q_q  <= 1'b0;
+          first_i_q <= 1'b0;
+          first_q_q <= 1'b0;
+        end else if (ctl_clear) begin
+          data_i_q  <= 1'b0;
+          data_q_q  <= 1'b0;
+          first_i_q <= 1'b0;
+          first_q_q <= 1'b0;
+        end else if (enable) begin
+          data_i_q  <= data_d[DELAY-2];
+          data_q_q  <= data_d[DELAY-2];
+          first_i_q <= first_next[DELAY-1];
+          first_q_q <= first_next[DELAY-1];
+        end
+      end
+
       always @(posedge clk) begin
-        if (enable && acc_data) begin
-          acc_i_q <= acc_first ? beat_i : acc_i_q + beat_i;
-          acc_q_q <= acc_first ? beat_q : acc_q_q + beat_q;
+        if (enable && data_i_q) begin
+          acc_i_q <= first_i_q ? beat_i : acc_i_q + beat_i;
+        end
+        if (enable && data_q_q) begin
+          acc_q_q <= first_q_q ? beat_q : acc_q_q + beat_q;
         end
       end
 
