@@ -55,6 +55,10 @@ A multiply and an add never share a stage. The widest single-stage operations ar
 explicit registers, one per set and antenna, and each multiplier input slot picks one of
 eight columns by set and beat.
 
+Each RE accumulator word (the I or Q sum of one layer) has its own register of the
+accumulate and first-beat flags. With one shared register the first-beat flag fanned
+out to every accumulator and was the latest path of the whole design.
+
 Sequencer
 ~~~~~~~~~
 
