@@ -179,20 +179,17 @@ Measured
        and 16QAM (12 dB) symbols
      - hard-decision BER equal within 0.0005, signs agree on 99.65 % (the rest
        round to zero), LLR about 4 times the natural-log value
-   * - Synthesis, slow corner, 2,500 ps, layout estimate: ``cm_comb`` at 16 x 64
-     - 975,004 cells (159,606 registers), met with 36 ps to spare, latest path a
-       16 x 16 product
-   * - Same for ``cm_demap`` at 16 layers, symbol buffer built from registers
-     - 360,908 cells (62,933 registers); synthesized for 2,200 ps the latest path (a
-       29 x 8 distance product) takes 2,290 ps, so 2,500 ps holds with about 200 ps
-       to spare. Synthesized for 2,500 ps directly, area recovery leaves the
-       whole-design estimate 82 ps short while every unit-level path meets it.
+   * - Synthesis, slow corner, 2,500 ps, layout estimate: ``cm_comb`` at full size
+     - 1,007,699 cells (160,431 registers), met with 58 ps to spare, latest path the
+       gain product of the scale unit
+   * - Same for ``cm_demap``, symbol buffer in ``cm_ram_2p``
+     - 293,877 cells (39,129 registers, 17 macros), met with 14 ps to spare, latest
+       path the low half of an LLR core's requantization product
    * - Same for ``cm_demap_tp``
-     - 137,520 cells (17,674 registers), met with 21 ps to spare
+     - 130,587 cells (17,056 registers), met with 9 ps to spare
 
-The synthesis figures come from single-unit runs outside the project flow, without
-placement. The symbol buffer of ``cm_demap`` will map to the two-port register file
-through ``cm_ram_2p`` in the real flow.
+The synthesis figures are from ``make synth SYN_UNITS=<unit> SYN_THREADS=3`` on commit
+``2661551``. The synthesis notes list each unit's latest path.
 
 Rules decided here
 ------------------
