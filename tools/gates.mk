@@ -1,6 +1,6 @@
 # Tool commands of the gate-level checks (syn/gatesim.mk)
 
-GATE_SYNTH_RUN ?= gatesyn $(CM_ROOT)/tools/gates_synth.tcl
+GATE_SYNTH_RUN ?= gatesyn $(GATE_SOURCE)/tools/gates_synth.tcl
 GATE_SIM ?= poppy sim
 GATE_SIM_FLAGS ?= --timescale 1ns/1ps -nospecify
-GATE_EQUIV_RUN ?= $(CM_ROOT)/tools/gates_equiv.sh
+GATE_EQUIV_RUN ?= $(GATE_SOURCE)/tools/gates_equiv.sh
