@@ -1,7 +1,7 @@
 # Gate-level checks of cm_top at the small size. Tool commands come from tools/gates.mk.
 
-# The file is read twice where the top Makefile includes it and the command line names
-# it as well, so the second reading is skipped.
+# A command line that names this file beside the top Makefile reads it twice, so the
+# second reading is skipped.
 ifndef GATE_MK_READ
 GATE_MK_READ := 1
 include $(CM_ROOT)/tools/gates.mk
@@ -41,14 +41,15 @@ GATE_XCHECK = awk '/^XCHECK [0-9]+ edges checked/ { found = 1; checked = $$2; un
         printf "%d edges after reset checked, %d with an unknown control output\n", checked, unknown; \
         exit !(checked > 0 && unknown == 0) }'
 
-.PHONY: gatesim gatesim-synth gatesim-test gatesim-xcheck gatesim-equiv gatesim-source-check \
-  gatesim-models-check gatesim-equiv-units
+.PHONY: gatesim gatesim-source gatesim-synth gatesim-test gatesim-xcheck gatesim-equiv \
+  gatesim-snapshot-check gatesim-source-check gatesim-models-check gatesim-equiv-units \
+  gatesim-equiv-table
 
 # Every step runs, and the target fails if any of them fails
 gatesim:
 	@status=0; \
 	for step in gatesim-synth gatesim-test gatesim-xcheck gatesim-equiv; do \
-	  $(MAKE) --no-print-directory -f Makefile -f syn/gatesim.mk $$step || { \
+	  $(MAKE) --no-print-directory $$step || { \
 	    echo "FAIL $$step"; status=1; }; \
 	done; \
 	exit $$status
@@ -60,11 +61,19 @@ gatesim-synth: SYN_PARAMS = $(GATE_PARAMS)
 gatesim-synth: SYN_THREADS = $(GATE_THREADS)
 gatesim-synth: SYN_MEMORY_MAX_BITS = 100000000
 
-gatesim-synth: synth-libs
-	@rm -rf $(GATE_SOURCE) $(GATE_BUILD)/syn $(GATE_BUILD)/sim
-	@mkdir -p $(GATE_SOURCE) $(GATE_BUILD)/syn
+# SNAPSHOT
+gatesim-source:
+	@rm -rf $(GATE_SOURCE)
+	@mkdir -p $(GATE_SOURCE)
 	git archive HEAD rtl dv syn tools | tar -x -C $(GATE_SOURCE)
 	@git rev-parse HEAD > $(GATE_SOURCE)/commit
+
+gatesim-snapshot-check:
+	@test -f $(GATE_SOURCE)/commit || { echo "no source snapshot, run gatesim-source"; exit 1; }
+
+gatesim-synth: synth-libs gatesim-source
+	@rm -rf $(GATE_BUILD)/syn $(GATE_BUILD)/sim
+	@mkdir -p $(GATE_BUILD)/syn
 	cd $(GATE_SOURCE) && $(SYN_ENV) CM_ROOT=$(GATE_SOURCE) SYNTH_TOP=cm_top \
 	  SYNTH_OUT=$(dir $(GATE_NETLIST)) SYNTH_STAGES=$(GATE_STAGES) \
 	  SYNTH_KEEP="$(SYN_KEEP)" SYNTH_UNITS="$(SYN_INSTANCES)" \
@@ -74,8 +83,7 @@ gatesim-synth: synth-libs
 	  "$$($(SYN_ESTIMATE) $(GATE_BUILD)/syn/synth.log) ps"
 	@column -t $(GATE_BUILD)/syn/units.tsv
 
-gatesim-source-check:
-	@test -f $(GATE_SOURCE)/commit || { echo "no source snapshot, run gatesim-synth"; exit 1; }
+gatesim-source-check: gatesim-snapshot-check
 	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST)"; exit 1; }
 
 # SIMULATION
@@ -126,9 +134,7 @@ gatesim-equiv-units: SYN_PARAMS = $(GATE_PARAMS)
 gatesim-equiv-units: SYN_THREADS = $(GATE_THREADS)
 gatesim-equiv-units: SYN_MEMORY_MAX_BITS = 100000000
 
-gatesim-equiv-units: gatesim-source-check synth-libs
-	@mkdir -p $(GATE_BUILD)/units
-	@printf "unit\tcells\tequivalence\n" > $(GATE_BUILD)/units/equiv.tsv
+gatesim-equiv-units: gatesim-snapshot-check synth-libs
 	@status=0; \
 	for unit in $(GATE_EQUIV_UNITS); do \
 	  out=$(abspath $(GATE_BUILD))/units/$$unit; \
@@ -149,11 +155,22 @@ gatesim-equiv-units: gatesim-source-check synth-libs
 	      || verdict="not proved, exit $$?"; \
 	  fi; \
 	  cells=$$(tail -n +2 $$out/units.tsv 2>/dev/null | cut -f2); \
-	  printf "%s\t%s\t%s\n" $$unit "$${cells:-none}" "$$verdict" >> $(GATE_BUILD)/units/equiv.tsv; \
+	  printf "%s\t%s\t%s\t%s\n" $$unit "$${cells:-none}" "$$verdict" \
+	    "$(GATE_EQUIV_WALL_S) s, $(GATE_EQUIV_RSS_GB) GB" > $$out/verdict.tsv; \
 	  echo "$$unit: $$verdict"; \
 	  [ "$$verdict" = proved ] || status=1; \
 	done; \
-	column -t -s "$$(printf '\t')" $(GATE_BUILD)/units/equiv.tsv; \
+	$(MAKE) --no-print-directory gatesim-equiv-table GATE_EQUIV_UNITS="$(GATE_EQUIV_UNITS)"; \
 	exit $$status
+
+# Verdicts of the units run so far, one line each; a unit without one is listed as not run
+gatesim-equiv-table:
+	@mkdir -p $(GATE_BUILD)/units
+	@{ printf "unit\tcells\tequivalence\tproof limits\n"; \
+	  for unit in $(GATE_EQUIV_UNITS); do \
+	    cat $(GATE_BUILD)/units/$$unit/verdict.tsv 2>/dev/null \
+	      || printf "%s\t-\tnot run\t-\n" $$unit; \
+	  done; } > $(GATE_BUILD)/units/equiv.tsv
+	@column -t -s "$$(printf '\t')" $(GATE_BUILD)/units/equiv.tsv
 
 endif
