@@ -43,7 +43,7 @@ GATE_XCHECK = awk '/^XCHECK [0-9]+ edges checked/ { found = 1; checked = $$2; un
 
 .PHONY: gatesim gatesim-source gatesim-synth gatesim-test gatesim-xcheck gatesim-equiv \
   gatesim-snapshot-check gatesim-source-check gatesim-models-check gatesim-equiv-units \
-  gatesim-equiv-table
+  gatesim-equiv-modules gatesim-equiv-table
 
 # Every step runs, and the target fails if any of them fails
 gatesim:
@@ -130,46 +130,82 @@ gatesim-equiv: gatesim-source-check synth-libs
 GATE_EQUIV_UNITS ?= cm_gram cm_fetch cm_comb cm_ctl cm_demap cm_cond cm_demap_tp cm_chol \
   cm_solve cm_tpd cm_wr
 
-gatesim-equiv-units: SYN_PARAMS = $(GATE_PARAMS)
-gatesim-equiv-units: SYN_THREADS = $(GATE_THREADS)
-gatesim-equiv-units: SYN_MEMORY_MAX_BITS = 100000000
+# Modules of a unit whose whole proof gives no answer, each synthesized as a top of its
+# own and proved. An entry is unit/module, followed by :NAME=VALUE for each parameter
+# that the unit gives the instance beyond the sizes. An entry unit/unit proves the unit's
+# own logic, with the other modules listed for that unit as black boxes.
+GATE_EQUIV_MODULES ?=
+
+gatesim-equiv-units gatesim-equiv-modules: SYN_PARAMS = $(GATE_PARAMS)
+gatesim-equiv-units gatesim-equiv-modules: SYN_THREADS = $(GATE_THREADS)
+gatesim-equiv-units gatesim-equiv-modules: SYN_MEMORY_MAX_BITS = 100000000
+
+# Synthesis and proof of the module $top with the parameters $extra and the black boxes
+# $boxes into $out, leaving one verdict line named $label. The sizes go to the module
+# where it declares them.
+define GATE_PROVE
+rm -rf $$out; mkdir -p $$out; \
+verdict=proved; \
+(cd $(GATE_SOURCE) && $(SYN_ENV) SYNTH_PARAMS="$(GATE_PARAMS) $$extra" SYNTH_BOXES="$$boxes" \
+  CM_ROOT=$(GATE_SOURCE) SYNTH_TOP=$$top SYNTH_OUT=$$out SYNTH_STAGES=$$out/stages \
+  $(GATE_SYNTH_RUN)) > $$out/synth.log 2>&1 || verdict="synthesis failed"; \
+if [ "$$verdict" = proved ]; then \
+  CM_ROOT=$(GATE_SOURCE) EQUIV_FILE_LIST=$(GATE_SOURCE)/rtl/cm_top.f \
+    EQUIV_PARAMS="$$(for p in $(GATE_PARAMS) $$extra; do \
+      grep -q "parameter integer $${p%%=*}\b" $$(grep -l "^module $$top\b" -r $(GATE_SOURCE)/rtl) \
+      && echo $$p; done)" \
+    EQUIV_BOXES="$(SYN_MACROS) $$boxes" EQUIV_LIBS="$(SYN_CELL_LIBS)" \
+    EQUIV_THREADS=$(GATE_THREADS) EQUIV_WALL_S=$(GATE_EQUIV_WALL_S) \
+    EQUIV_RSS_GB=$(GATE_EQUIV_RSS_GB) \
+    $(GATE_EQUIV_RUN) $$out/equiv $$top $$out/$$top.v $$out/stages \
+    || verdict="not proved, exit $$?"; \
+fi; \
+cells=$$(tail -n +2 $$out/units.tsv 2>/dev/null | cut -f2); \
+printf "%s\t%s\t%s\t%s\n" $$label "$${cells:-none}" "$$verdict" \
+  "$(GATE_EQUIV_WALL_S) s, $(GATE_EQUIV_RSS_GB) GB" > $$out/verdict.tsv; \
+echo "$$label: $$verdict"; \
+[ "$$verdict" = proved ] || status=1
+endef
 
 gatesim-equiv-units: gatesim-snapshot-check synth-libs
 	@status=0; \
 	for unit in $(GATE_EQUIV_UNITS); do \
-	  out=$(abspath $(GATE_BUILD))/units/$$unit; \
-	  rm -rf $$out; mkdir -p $$out; \
-	  verdict=proved; \
-	  (cd $(GATE_SOURCE) && $(SYN_ENV) CM_ROOT=$(GATE_SOURCE) SYNTH_TOP=$$unit \
-	    SYNTH_OUT=$$out SYNTH_STAGES=$$out/stages $(GATE_SYNTH_RUN)) > $$out/synth.log 2>&1 \
-	    || verdict="synthesis failed"; \
-	  if [ "$$verdict" = proved ]; then \
-	    CM_ROOT=$(GATE_SOURCE) EQUIV_FILE_LIST=$(GATE_SOURCE)/rtl/cm_top.f \
-	      EQUIV_PARAMS="$$(for p in $(GATE_PARAMS); do \
-	        grep -q "parameter integer $${p%%=*}\b" $$(grep -l "^module $$unit\b" -r $(GATE_SOURCE)/rtl) \
-	        && echo $$p; done)" \
-	      EQUIV_BOXES="$(SYN_MACROS)" EQUIV_LIBS="$(SYN_CELL_LIBS)" \
-	      EQUIV_THREADS=$(GATE_THREADS) EQUIV_WALL_S=$(GATE_EQUIV_WALL_S) \
-	      EQUIV_RSS_GB=$(GATE_EQUIV_RSS_GB) \
-	      $(GATE_EQUIV_RUN) $$out/equiv $$unit $$out/$$unit.v $$out/stages \
-	      || verdict="not proved, exit $$?"; \
-	  fi; \
-	  cells=$$(tail -n +2 $$out/units.tsv 2>/dev/null | cut -f2); \
-	  printf "%s\t%s\t%s\t%s\n" $$unit "$${cells:-none}" "$$verdict" \
-	    "$(GATE_EQUIV_WALL_S) s, $(GATE_EQUIV_RSS_GB) GB" > $$out/verdict.tsv; \
-	  echo "$$unit: $$verdict"; \
-	  [ "$$verdict" = proved ] || status=1; \
+	  top=$$unit; extra=; boxes=; label=$$unit; out=$(abspath $(GATE_BUILD))/units/$$unit; \
+	  $(GATE_PROVE); \
 	done; \
-	$(MAKE) --no-print-directory gatesim-equiv-table GATE_EQUIV_UNITS="$(GATE_EQUIV_UNITS)"; \
+	$(MAKE) --no-print-directory gatesim-equiv-table GATE_EQUIV_UNITS="$(GATE_EQUIV_UNITS)" \
+	  GATE_EQUIV_MODULES=; \
 	exit $$status
 
-# Verdicts of the units run so far, one line each; a unit without one is listed as not run
+gatesim-equiv-modules: gatesim-snapshot-check synth-libs
+	@status=0; \
+	for entry in $(GATE_EQUIV_MODULES); do \
+	  spec=$${entry%%:*}; unit=$${spec%%/*}; top=$${spec#*/}; \
+	  extra=$$(echo "$$entry:" | cut -d: -f2- | tr : ' '); label=$$entry; boxes=; \
+	  if [ "$$top" = "$$unit" ]; then \
+	    boxes=$$(for other in $(GATE_EQUIV_MODULES); do other=$${other%%:*}; \
+	      [ "$${other%%/*}" = "$$unit" ] && [ "$${other#*/}" != "$$unit" ] && echo $${other#*/}; \
+	      done | sort -u); \
+	  fi; \
+	  out=$(abspath $(GATE_BUILD))/modules/$$unit/$$(echo "$$entry" | cut -d/ -f2 | tr := _); \
+	  $(GATE_PROVE); \
+	done; \
+	$(MAKE) --no-print-directory gatesim-equiv-table GATE_EQUIV_UNITS= \
+	  GATE_EQUIV_MODULES="$(GATE_EQUIV_MODULES)"; \
+	exit $$status
+
+# Verdicts run so far, one line each; an entry without one is listed as not run
 gatesim-equiv-table:
 	@mkdir -p $(GATE_BUILD)/units
-	@{ printf "unit\tcells\tequivalence\tproof limits\n"; \
+	@{ printf "unit or module\tcells\tequivalence\tproof limits\n"; \
 	  for unit in $(GATE_EQUIV_UNITS); do \
 	    cat $(GATE_BUILD)/units/$$unit/verdict.tsv 2>/dev/null \
 	      || printf "%s\t-\tnot run\t-\n" $$unit; \
+	  done; \
+	  for entry in $(GATE_EQUIV_MODULES); do \
+	    spec=$${entry%%:*}; \
+	    cat $(GATE_BUILD)/modules/$${spec%%/*}/$$(echo "$$entry" | cut -d/ -f2 | tr := _)/verdict.tsv \
+	      2>/dev/null || printf "%s\t-\tnot run\t-\n" $$entry; \
 	  done; } > $(GATE_BUILD)/units/equiv.tsv
 	@column -t -s "$$(printf '\t')" $(GATE_BUILD)/units/equiv.tsv
 
