@@ -54,13 +54,6 @@ gatesim:
 	done; \
 	exit $$status
 
-# SYNTHESIS
-# The arrays of cm_solve that sit outside the RAM wrappers need the memory limit raised,
-# as at full size.
-gatesim-synth: SYN_PARAMS = $(GATE_PARAMS)
-gatesim-synth: SYN_THREADS = $(GATE_THREADS)
-gatesim-synth: SYN_MEMORY_MAX_BITS = 100000000
-
 # SNAPSHOT
 gatesim-source:
 	@rm -rf $(GATE_SOURCE)
@@ -71,6 +64,13 @@ gatesim-source:
 gatesim-snapshot-check:
 	@test -f $(GATE_SOURCE)/commit || { echo "no source snapshot, run gatesim-source"; exit 1; }
 
+# SYNTHESIS
+# The arrays of cm_solve that sit outside the RAM wrappers need the memory limit raised,
+# as at full size.
+gatesim-synth: SYN_PARAMS = $(GATE_PARAMS)
+gatesim-synth: SYN_THREADS = $(GATE_THREADS)
+gatesim-synth: SYN_MEMORY_MAX_BITS = 100000000
+
 gatesim-synth: synth-libs gatesim-source
 	@rm -rf $(GATE_BUILD)/syn $(GATE_BUILD)/sim
 	@mkdir -p $(GATE_BUILD)/syn
@@ -79,12 +79,24 @@ gatesim-synth: synth-libs gatesim-source
 	  SYNTH_KEEP="$(SYN_KEEP)" SYNTH_UNITS="$(SYN_INSTANCES)" \
 	  $(GATE_SYNTH_RUN) > $(dir $(GATE_NETLIST))synth.log 2>&1 || { \
 	  tail -20 $(dir $(GATE_NETLIST))synth.log; exit 1; }
+	@cp $(GATE_SOURCE)/commit $(GATE_BUILD)/syn/commit
 	@echo "commit $$(cat $(GATE_SOURCE)/commit), slack by the layout estimate:" \
 	  "$$($(SYN_ESTIMATE) $(GATE_BUILD)/syn/synth.log) ps"
 	@column -t $(GATE_BUILD)/syn/units.tsv
 
+# A later snapshot may drive the checks of a netlist only where the synthesis inputs
+# are the same in both commits.
+GATE_SYNTH_INPUTS := rtl syn/cm_top.sdc syn/synth.mk tools/flow.mk tools/synth.tcl \
+  tools/gates_synth.tcl
+
 gatesim-source-check: gatesim-snapshot-check
 	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST)"; exit 1; }
+	@test -f $(GATE_BUILD)/syn/commit || { echo "no commit recorded beside the netlist"; exit 1; }
+	@netlist=$$(cat $(GATE_BUILD)/syn/commit); source=$$(cat $(GATE_SOURCE)/commit); \
+	git diff --quiet $$netlist $$source -- $(GATE_SYNTH_INPUTS) || { \
+	  echo "the netlist of $$netlist and the snapshot of $$source differ in synthesis inputs"; \
+	  exit 1; }; \
+	echo "netlist of commit $$netlist, checks from commit $$source"
 
 # SIMULATION
 # The testbench instantiates cm_top with parameters, so the netlist's top is renamed
@@ -105,10 +117,19 @@ gatesim-test:
 	$(GATE_RUN_TESTS) top_qpsk_one_gates
 	@echo "top_qpsk_one_gates: $$($(GATE_XCHECK) $(GATE_BUILD)/tests/top_qpsk_one_gates/run.log)"
 
-# The verdict rests on the checker alone; the test's own result is printed above it
+# The verdict rests on the checker alone; each test's own result is printed above it.
+# Both cases leave reset three times: from the unknown power-up state, then after
+# register writes, or with reads and writes in flight.
+GATE_XCHECK_TESTS := top_hard_reset_regs_gates top_hard_reset_mid_gates
+
 gatesim-xcheck:
-	-$(GATE_RUN_TESTS) top_hard_reset_regs_gates
-	@$(GATE_XCHECK) $(GATE_BUILD)/tests/top_hard_reset_regs_gates/run.log
+	-$(GATE_RUN_TESTS) $(GATE_XCHECK_TESTS)
+	@status=0; \
+	for test in $(GATE_XCHECK_TESTS); do \
+	  result=$$($(GATE_XCHECK) $(GATE_BUILD)/tests/$$test/run.log) || status=1; \
+	  echo "$$test: $$result"; \
+	done; \
+	exit $$status
 
 # EQUIVALENCE
 gatesim-equiv: gatesim-source-check synth-libs
