@@ -84,10 +84,10 @@ gatesim-synth: synth-libs gatesim-source
 	  "$$($(SYN_ESTIMATE) $(GATE_BUILD)/syn/synth.log) ps"
 	@column -t $(GATE_BUILD)/syn/units.tsv
 
-# A later snapshot may drive the checks of a netlist only where the synthesis inputs
-# are the same in both commits.
-GATE_SYNTH_INPUTS := rtl syn/cm_top.sdc syn/synth.mk tools/flow.mk tools/synth.tcl \
-  tools/gates_synth.tcl
+# A later snapshot may drive the checks of a netlist only where the RTL, the constraints
+# and the synthesis script are the same in both commits. The make files and the wrapper
+# script are left out, so a change to the gate-level settings needs a new netlist.
+GATE_SYNTH_INPUTS := rtl syn/cm_top.sdc tools/synth.tcl
 
 gatesim-source-check: gatesim-snapshot-check
 	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST)"; exit 1; }
