@@ -2,7 +2,9 @@
 # Equivalence of a synthesized netlist with its RTL.
 # Usage: gates_equiv.sh FOLDER TOP NETLIST STAGES
 # The environment gives EQUIV_FILE_LIST, EQUIV_PARAMS, EQUIV_BOXES, EQUIV_LIBS,
-# EQUIV_THREADS, EQUIV_WALL_S and EQUIV_RSS_GB. The exit code is that of eqcheck, so only 0 passes.
+# EQUIV_THREADS, EQUIV_WALL_S and EQUIV_RSS_GB, and EQUIV_MODULE_BOXES (modules
+# synthesized as black boxes, named by their parameters). The exit code is that of
+# eqcheck, so only 0 passes.
 set -euo pipefail
 
 folder=$1
@@ -24,9 +26,12 @@ for param in $EQUIV_PARAMS; do
   params+=(-G "$param")
 done
 boxes=()
-for box in $EQUIV_BOXES; do
+for box in $EQUIV_BOXES ${EQUIV_MODULE_BOXES:-}; do
   boxes+=(--blackbox "$box")
 done
+if [ -n "${EQUIV_MODULE_BOXES:-}" ]; then
+  boxes+=(--boxes-by-parameters)
+fi
 gatesyn ref --top "$top" "${params[@]}" "${boxes[@]}" --hierarchical \
   --threads "$EQUIV_THREADS" --findings "$folder/in/findings.txt" \
   -o "$folder/in/ref.v" -f "$EQUIV_FILE_LIST" > "$folder/ref.log" 2>&1
