@@ -65,8 +65,8 @@ gatesim-snapshot-check:
 	@test -f $(GATE_SOURCE)/commit || { echo "no source snapshot, run gatesim-source"; exit 1; }
 
 # SYNTHESIS
-# The arrays of cm_solve that sit outside the RAM wrappers need the memory limit raised,
-# as at full size.
+# The memory limit stays raised as in the runs recorded so far, although no array of
+# the current RTL at the small size exceeds the default.
 gatesim-synth: SYN_PARAMS = $(GATE_PARAMS)
 gatesim-synth: SYN_THREADS = $(GATE_THREADS)
 gatesim-synth: SYN_MEMORY_MAX_BITS = 100000000
@@ -175,7 +175,7 @@ if [ "$$verdict" = proved ]; then \
     EQUIV_PARAMS="$$(for p in $(GATE_PARAMS) $$extra; do \
       grep -q "parameter integer $${p%%=*}\b" $$(grep -l "^module $$top\b" -r $(GATE_SOURCE)/rtl) \
       && echo $$p; done)" \
-    EQUIV_BOXES="$(SYN_MACROS) $$boxes" EQUIV_LIBS="$(SYN_CELL_LIBS)" \
+    EQUIV_BOXES="$(SYN_MACROS)" EQUIV_MODULE_BOXES="$$boxes" EQUIV_LIBS="$(SYN_CELL_LIBS)" \
     EQUIV_THREADS=$(GATE_THREADS) EQUIV_WALL_S=$(GATE_EQUIV_WALL_S) \
     EQUIV_RSS_GB=$(GATE_EQUIV_RSS_GB) \
     $(GATE_EQUIV_RUN) $$out/equiv $$top $$out/$$top.v $$out/stages \
