@@ -36,6 +36,45 @@ gatesyn ref --top "$top" "${params[@]}" "${boxes[@]}" --hierarchical \
   --threads "$EQUIV_THREADS" --findings "$folder/in/findings.txt" \
   -o "$folder/in/ref.v" -f "$EQUIV_FILE_LIST" > "$folder/ref.log" 2>&1
 
+# The stages name the macros without declaring them, and a stage that names an
+# undeclared module is not read as a hint. Each stage gets the reference's declarations
+# of the boxes that it lacks. A packed stage is packed again as one gzip member, since
+# the checker reads no further members.
+for stage in "$folder"/in/stages/*.v; do
+  [ -e "$stage" ] || continue
+  packed=0
+  if [ "$(head -c 2 "$stage" | od -An -tx1 | tr -d ' \n')" = 1f8b ]; then
+    packed=1
+  fi
+  if [ $packed = 1 ]; then
+    gzip -dc "$stage"
+  else
+    cat "$stage"
+  fi | grep -o '^module [A-Za-z0-9_$]*' | cut -d' ' -f2 | sort -u > "$folder/in/declared.txt"
+  awk -v declared="$folder/in/declared.txt" '
+    BEGIN { while ((getline name < declared) > 0) known[name] = 1 }
+    /^\(\* blackbox \*\)/ { attribute = $0; next }
+    /^module / {
+      name = $2
+      sub(/\(.*/, "", name)
+      keep = !(name in known)
+      if (keep && attribute != "") print attribute
+      attribute = ""
+    }
+    keep { print }
+    /^endmodule/ { keep = 0 }
+  ' "$folder/in/ref.v.boxes" > "$folder/in/missing.v"
+  if [ -s "$folder/in/missing.v" ]; then
+    if [ $packed = 1 ]; then
+      { gzip -dc "$stage"; cat "$folder/in/missing.v"; } | gzip -1 > "$stage.new"
+      mv "$stage.new" "$stage"
+    else
+      cat "$folder/in/missing.v" >> "$stage"
+    fi
+  fi
+done
+rm -f "$folder/in/declared.txt" "$folder/in/missing.v"
+
 # An x of the RTL (a read past the end of an array, a default that is not given) may be
 # any value in the netlist, so the job takes x of the reference as don't care. The
 # findings list each such place.
