@@ -1,7 +1,7 @@
 # Gate-level checks of cm_top at the small size. Tool commands come from tools/gates.mk.
 
-# The file is read twice where the top Makefile includes it and the command line names
-# it as well, so the second reading is skipped.
+# A command line that names this file beside the top Makefile reads it twice, so the
+# second reading is skipped.
 ifndef GATE_MK_READ
 GATE_MK_READ := 1
 include $(CM_ROOT)/tools/gates.mk
@@ -41,42 +41,62 @@ GATE_XCHECK = awk '/^XCHECK [0-9]+ edges checked/ { found = 1; checked = $$2; un
         printf "%d edges after reset checked, %d with an unknown control output\n", checked, unknown; \
         exit !(checked > 0 && unknown == 0) }'
 
-.PHONY: gatesim gatesim-synth gatesim-test gatesim-xcheck gatesim-equiv gatesim-source-check \
-  gatesim-models-check gatesim-equiv-units
+.PHONY: gatesim gatesim-source gatesim-synth gatesim-test gatesim-xcheck gatesim-equiv \
+  gatesim-snapshot-check gatesim-source-check gatesim-models-check gatesim-equiv-units \
+  gatesim-equiv-modules gatesim-equiv-table
 
 # Every step runs, and the target fails if any of them fails
 gatesim:
 	@status=0; \
 	for step in gatesim-synth gatesim-test gatesim-xcheck gatesim-equiv; do \
-	  $(MAKE) --no-print-directory -f Makefile -f syn/gatesim.mk $$step || { \
+	  $(MAKE) --no-print-directory $$step || { \
 	    echo "FAIL $$step"; status=1; }; \
 	done; \
 	exit $$status
 
+# SNAPSHOT
+gatesim-source:
+	@rm -rf $(GATE_SOURCE)
+	@mkdir -p $(GATE_SOURCE)
+	git archive HEAD rtl dv syn tools | tar -x -C $(GATE_SOURCE)
+	@git rev-parse HEAD > $(GATE_SOURCE)/commit
+
+gatesim-snapshot-check:
+	@test -f $(GATE_SOURCE)/commit || { echo "no source snapshot, run gatesim-source"; exit 1; }
+
 # SYNTHESIS
-# The arrays of cm_solve that sit outside the RAM wrappers need the memory limit raised,
-# as at full size.
+# The memory limit stays raised as in the runs recorded so far, although no array of
+# the current RTL at the small size exceeds the default.
 gatesim-synth: SYN_PARAMS = $(GATE_PARAMS)
 gatesim-synth: SYN_THREADS = $(GATE_THREADS)
 gatesim-synth: SYN_MEMORY_MAX_BITS = 100000000
 
-gatesim-synth: synth-libs
-	@rm -rf $(GATE_SOURCE) $(GATE_BUILD)/syn $(GATE_BUILD)/sim
-	@mkdir -p $(GATE_SOURCE) $(GATE_BUILD)/syn
-	git archive HEAD rtl dv syn tools | tar -x -C $(GATE_SOURCE)
-	@git rev-parse HEAD > $(GATE_SOURCE)/commit
+gatesim-synth: synth-libs gatesim-source
+	@rm -rf $(GATE_BUILD)/syn $(GATE_BUILD)/sim
+	@mkdir -p $(GATE_BUILD)/syn
 	cd $(GATE_SOURCE) && $(SYN_ENV) CM_ROOT=$(GATE_SOURCE) SYNTH_TOP=cm_top \
 	  SYNTH_OUT=$(dir $(GATE_NETLIST)) SYNTH_STAGES=$(GATE_STAGES) \
 	  SYNTH_KEEP="$(SYN_KEEP)" SYNTH_UNITS="$(SYN_INSTANCES)" \
 	  $(GATE_SYNTH_RUN) > $(dir $(GATE_NETLIST))synth.log 2>&1 || { \
 	  tail -20 $(dir $(GATE_NETLIST))synth.log; exit 1; }
+	@cp $(GATE_SOURCE)/commit $(GATE_BUILD)/syn/commit
 	@echo "commit $$(cat $(GATE_SOURCE)/commit), slack by the layout estimate:" \
 	  "$$($(SYN_ESTIMATE) $(GATE_BUILD)/syn/synth.log) ps"
 	@column -t $(GATE_BUILD)/syn/units.tsv
 
-gatesim-source-check:
-	@test -f $(GATE_SOURCE)/commit || { echo "no source snapshot, run gatesim-synth"; exit 1; }
+# A later snapshot may drive the checks of a netlist only where the RTL, the constraints
+# and the synthesis script are the same in both commits. The make files and the wrapper
+# script are left out, so a change to the gate-level settings needs a new netlist.
+GATE_SYNTH_INPUTS := rtl syn/cm_top.sdc tools/synth.tcl
+
+gatesim-source-check: gatesim-snapshot-check
 	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST)"; exit 1; }
+	@test -f $(GATE_BUILD)/syn/commit || { echo "no commit recorded beside the netlist"; exit 1; }
+	@netlist=$$(cat $(GATE_BUILD)/syn/commit); source=$$(cat $(GATE_SOURCE)/commit); \
+	git diff --quiet $$netlist $$source -- $(GATE_SYNTH_INPUTS) || { \
+	  echo "the netlist of $$netlist and the snapshot of $$source differ in synthesis inputs"; \
+	  exit 1; }; \
+	echo "netlist of commit $$netlist, checks from commit $$source"
 
 # SIMULATION
 # The testbench instantiates cm_top with parameters, so the netlist's top is renamed
@@ -97,10 +117,19 @@ gatesim-test:
 	$(GATE_RUN_TESTS) top_qpsk_one_gates
 	@echo "top_qpsk_one_gates: $$($(GATE_XCHECK) $(GATE_BUILD)/tests/top_qpsk_one_gates/run.log)"
 
-# The verdict rests on the checker alone; the test's own result is printed above it
+# The verdict rests on the checker alone; each test's own result is printed above it.
+# Both cases leave reset three times: from the unknown power-up state, then after
+# register writes, or with reads and writes in flight.
+GATE_XCHECK_TESTS := top_hard_reset_regs_gates top_hard_reset_mid_gates
+
 gatesim-xcheck:
-	-$(GATE_RUN_TESTS) top_hard_reset_regs_gates
-	@$(GATE_XCHECK) $(GATE_BUILD)/tests/top_hard_reset_regs_gates/run.log
+	-$(GATE_RUN_TESTS) $(GATE_XCHECK_TESTS)
+	@status=0; \
+	for test in $(GATE_XCHECK_TESTS); do \
+	  result=$$($(GATE_XCHECK) $(GATE_BUILD)/tests/$$test/run.log) || status=1; \
+	  echo "$$test: $$result"; \
+	done; \
+	exit $$status
 
 # EQUIVALENCE
 gatesim-equiv: gatesim-source-check synth-libs
@@ -122,38 +151,83 @@ gatesim-equiv: gatesim-source-check synth-libs
 GATE_EQUIV_UNITS ?= cm_gram cm_fetch cm_comb cm_ctl cm_demap cm_cond cm_demap_tp cm_chol \
   cm_solve cm_tpd cm_wr
 
-gatesim-equiv-units: SYN_PARAMS = $(GATE_PARAMS)
-gatesim-equiv-units: SYN_THREADS = $(GATE_THREADS)
-gatesim-equiv-units: SYN_MEMORY_MAX_BITS = 100000000
+# Modules of a unit whose whole proof gives no answer, each synthesized as a top of its
+# own and proved. An entry is unit/module, followed by :NAME=VALUE for each parameter
+# that the unit gives the instance beyond the sizes. An entry unit/unit proves the unit's
+# own logic, with the other modules listed for that unit as black boxes.
+GATE_EQUIV_MODULES ?=
 
-gatesim-equiv-units: gatesim-source-check synth-libs
-	@mkdir -p $(GATE_BUILD)/units
-	@printf "unit\tcells\tequivalence\n" > $(GATE_BUILD)/units/equiv.tsv
+gatesim-equiv-units gatesim-equiv-modules: SYN_PARAMS = $(GATE_PARAMS)
+gatesim-equiv-units gatesim-equiv-modules: SYN_THREADS = $(GATE_THREADS)
+gatesim-equiv-units gatesim-equiv-modules: SYN_MEMORY_MAX_BITS = 100000000
+
+# Synthesis and proof of the module $top with the parameters $extra and the black boxes
+# $boxes into $out, leaving one verdict line named $label. The sizes go to the module
+# where it declares them.
+define GATE_PROVE
+rm -rf $$out; mkdir -p $$out; \
+verdict=proved; \
+(cd $(GATE_SOURCE) && $(SYN_ENV) SYNTH_PARAMS="$(GATE_PARAMS) $$extra" SYNTH_BOXES="$$boxes" \
+  CM_ROOT=$(GATE_SOURCE) SYNTH_TOP=$$top SYNTH_OUT=$$out SYNTH_STAGES=$$out/stages \
+  $(GATE_SYNTH_RUN)) > $$out/synth.log 2>&1 || verdict="synthesis failed"; \
+if [ "$$verdict" = proved ]; then \
+  CM_ROOT=$(GATE_SOURCE) EQUIV_FILE_LIST=$(GATE_SOURCE)/rtl/cm_top.f \
+    EQUIV_PARAMS="$$(for p in $(GATE_PARAMS) $$extra; do \
+      grep -q "parameter integer $${p%%=*}\b" $$(grep -l "^module $$top\b" -r $(GATE_SOURCE)/rtl) \
+      && echo $$p; done)" \
+    EQUIV_BOXES="$(SYN_MACROS)" EQUIV_MODULE_BOXES="$$boxes" EQUIV_LIBS="$(SYN_CELL_LIBS)" \
+    EQUIV_THREADS=$(GATE_THREADS) EQUIV_WALL_S=$(GATE_EQUIV_WALL_S) \
+    EQUIV_RSS_GB=$(GATE_EQUIV_RSS_GB) \
+    $(GATE_EQUIV_RUN) $$out/equiv $$top $$out/$$top.v $$out/stages \
+    || verdict="not proved, exit $$?"; \
+fi; \
+cells=$$(tail -n +2 $$out/units.tsv 2>/dev/null | cut -f2); \
+printf "%s\t%s\t%s\t%s\n" $$label "$${cells:-none}" "$$verdict" \
+  "$(GATE_EQUIV_WALL_S) s, $(GATE_EQUIV_RSS_GB) GB" > $$out/verdict.tsv; \
+echo "$$label: $$verdict"; \
+[ "$$verdict" = proved ] || status=1
+endef
+
+gatesim-equiv-units: gatesim-snapshot-check synth-libs
 	@status=0; \
 	for unit in $(GATE_EQUIV_UNITS); do \
-	  out=$(abspath $(GATE_BUILD))/units/$$unit; \
-	  rm -rf $$out; mkdir -p $$out; \
-	  verdict=proved; \
-	  (cd $(GATE_SOURCE) && $(SYN_ENV) CM_ROOT=$(GATE_SOURCE) SYNTH_TOP=$$unit \
-	    SYNTH_OUT=$$out SYNTH_STAGES=$$out/stages $(GATE_SYNTH_RUN)) > $$out/synth.log 2>&1 \
-	    || verdict="synthesis failed"; \
-	  if [ "$$verdict" = proved ]; then \
-	    CM_ROOT=$(GATE_SOURCE) EQUIV_FILE_LIST=$(GATE_SOURCE)/rtl/cm_top.f \
-	      EQUIV_PARAMS="$$(for p in $(GATE_PARAMS); do \
-	        grep -q "parameter integer $${p%%=*}\b" $$(grep -l "^module $$unit\b" -r $(GATE_SOURCE)/rtl) \
-	        && echo $$p; done)" \
-	      EQUIV_BOXES="$(SYN_MACROS)" EQUIV_LIBS="$(SYN_CELL_LIBS)" \
-	      EQUIV_THREADS=$(GATE_THREADS) EQUIV_WALL_S=$(GATE_EQUIV_WALL_S) \
-	      EQUIV_RSS_GB=$(GATE_EQUIV_RSS_GB) \
-	      $(GATE_EQUIV_RUN) $$out/equiv $$unit $$out/$$unit.v $$out/stages \
-	      || verdict="not proved, exit $$?"; \
-	  fi; \
-	  cells=$$(tail -n +2 $$out/units.tsv 2>/dev/null | cut -f2); \
-	  printf "%s\t%s\t%s\n" $$unit "$${cells:-none}" "$$verdict" >> $(GATE_BUILD)/units/equiv.tsv; \
-	  echo "$$unit: $$verdict"; \
-	  [ "$$verdict" = proved ] || status=1; \
+	  top=$$unit; extra=; boxes=; label=$$unit; out=$(abspath $(GATE_BUILD))/units/$$unit; \
+	  $(GATE_PROVE); \
 	done; \
-	column -t -s "$$(printf '\t')" $(GATE_BUILD)/units/equiv.tsv; \
+	$(MAKE) --no-print-directory gatesim-equiv-table GATE_EQUIV_UNITS="$(GATE_EQUIV_UNITS)" \
+	  GATE_EQUIV_MODULES=; \
 	exit $$status
+
+gatesim-equiv-modules: gatesim-snapshot-check synth-libs
+	@status=0; \
+	for entry in $(GATE_EQUIV_MODULES); do \
+	  spec=$${entry%%:*}; unit=$${spec%%/*}; top=$${spec#*/}; \
+	  extra=$$(echo "$$entry:" | cut -d: -f2- | tr : ' '); label=$$entry; boxes=; \
+	  if [ "$$top" = "$$unit" ]; then \
+	    boxes=$$(for other in $(GATE_EQUIV_MODULES); do other=$${other%%:*}; \
+	      [ "$${other%%/*}" = "$$unit" ] && [ "$${other#*/}" != "$$unit" ] && echo $${other#*/}; \
+	      done | sort -u); \
+	  fi; \
+	  out=$(abspath $(GATE_BUILD))/modules/$$unit/$$(echo "$$entry" | cut -d/ -f2 | tr := _); \
+	  $(GATE_PROVE); \
+	done; \
+	$(MAKE) --no-print-directory gatesim-equiv-table GATE_EQUIV_UNITS= \
+	  GATE_EQUIV_MODULES="$(GATE_EQUIV_MODULES)"; \
+	exit $$status
+
+# Verdicts run so far, one line each; an entry without one is listed as not run
+gatesim-equiv-table:
+	@mkdir -p $(GATE_BUILD)/units
+	@{ printf "unit or module\tcells\tequivalence\tproof limits\n"; \
+	  for unit in $(GATE_EQUIV_UNITS); do \
+	    cat $(GATE_BUILD)/units/$$unit/verdict.tsv 2>/dev/null \
+	      || printf "%s\t-\tnot run\t-\n" $$unit; \
+	  done; \
+	  for entry in $(GATE_EQUIV_MODULES); do \
+	    spec=$${entry%%:*}; \
+	    cat $(GATE_BUILD)/modules/$${spec%%/*}/$$(echo "$$entry" | cut -d/ -f2 | tr := _)/verdict.tsv \
+	      2>/dev/null || printf "%s\t-\tnot run\t-\n" $$entry; \
+	  done; } > $(GATE_BUILD)/units/equiv.tsv
+	@column -t -s "$$(printf '\t')" $(GATE_BUILD)/units/equiv.tsv
 
 endif

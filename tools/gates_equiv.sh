@@ -2,7 +2,9 @@
 # Equivalence of a synthesized netlist with its RTL.
 # Usage: gates_equiv.sh FOLDER TOP NETLIST STAGES
 # The environment gives EQUIV_FILE_LIST, EQUIV_PARAMS, EQUIV_BOXES, EQUIV_LIBS,
-# EQUIV_THREADS, EQUIV_WALL_S and EQUIV_RSS_GB. The exit code is that of eqcheck, so only 0 passes.
+# EQUIV_THREADS, EQUIV_WALL_S and EQUIV_RSS_GB, and EQUIV_MODULE_BOXES (modules
+# synthesized as black boxes, named by their parameters). The exit code is that of
+# eqcheck, so only 0 passes.
 set -euo pipefail
 
 folder=$1
@@ -24,12 +26,54 @@ for param in $EQUIV_PARAMS; do
   params+=(-G "$param")
 done
 boxes=()
-for box in $EQUIV_BOXES; do
+for box in $EQUIV_BOXES ${EQUIV_MODULE_BOXES:-}; do
   boxes+=(--blackbox "$box")
 done
+if [ -n "${EQUIV_MODULE_BOXES:-}" ]; then
+  boxes+=(--boxes-by-parameters)
+fi
 gatesyn ref --top "$top" "${params[@]}" "${boxes[@]}" --hierarchical \
   --threads "$EQUIV_THREADS" --findings "$folder/in/findings.txt" \
   -o "$folder/in/ref.v" -f "$EQUIV_FILE_LIST" > "$folder/ref.log" 2>&1
+
+# The stages name the macros without declaring them, and a stage that names an
+# undeclared module is not read as a hint. Each stage gets the reference's declarations
+# of the boxes that it lacks. A packed stage is packed again as one gzip member, since
+# the checker reads no further members.
+for stage in "$folder"/in/stages/*.v; do
+  [ -e "$stage" ] || continue
+  packed=0
+  if [ "$(head -c 2 "$stage" | od -An -tx1 | tr -d ' \n')" = 1f8b ]; then
+    packed=1
+  fi
+  if [ $packed = 1 ]; then
+    gzip -dc "$stage"
+  else
+    cat "$stage"
+  fi | grep -o '^module [A-Za-z0-9_$]*' | cut -d' ' -f2 | sort -u > "$folder/in/declared.txt"
+  awk -v declared="$folder/in/declared.txt" '
+    BEGIN { while ((getline name < declared) > 0) known[name] = 1 }
+    /^\(\* blackbox \*\)/ { attribute = $0; next }
+    /^module / {
+      name = $2
+      sub(/\(.*/, "", name)
+      keep = !(name in known)
+      if (keep && attribute != "") print attribute
+      attribute = ""
+    }
+    keep { print }
+    /^endmodule/ { keep = 0 }
+  ' "$folder/in/ref.v.boxes" > "$folder/in/missing.v"
+  if [ -s "$folder/in/missing.v" ]; then
+    if [ $packed = 1 ]; then
+      { gzip -dc "$stage"; cat "$folder/in/missing.v"; } | gzip -1 > "$stage.new"
+      mv "$stage.new" "$stage"
+    else
+      cat "$folder/in/missing.v" >> "$stage"
+    fi
+  fi
+done
+rm -f "$folder/in/declared.txt" "$folder/in/missing.v"
 
 # An x of the RTL (a read past the end of an array, a default that is not given) may be
 # any value in the netlist, so the job takes x of the reference as don't care. The
