@@ -106,13 +106,16 @@ module cm_formal_zfwait (
     len_q <= src_req_len;
   end
 
+  // The grant bound holds for any request pattern, so its proof drops the holding rule.
   always @(*) begin
     if (!init_q && !ctl_clear) begin
       for (s = 0; s < WR_SRCS; s = s + 1) begin
+`ifndef GRANT
         if (req_q[s]) begin
           assume (src_req_valid[s]);
           assume (src_req_len[s*9+:9] == len_q[s*9+:9]);
         end
+`endif
         if (src_req_valid[s]) begin
           assume (src_req_len[s*9+:9] != 9'd0);
           if (s == WR_SRC_ZF) assume (src_req_len[s*9+:9] <= WR_ZF_MAX_BEATS);
@@ -188,6 +191,37 @@ module cm_formal_zfwait (
     end
   end
 
+`ifdef GRANT
+  // Helpers of the grant bound: every granted burst is being pushed, has its last beat in
+  // the W FIFO, or waits for its B response.
+  reg [3:0] lasts_q;  // last beats in the W FIFO
+  reg [3:0] fifo_lasts;
+  wire [WR_WFIFO_DEPTH-1:0] fifo_last;
+  integer e;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lasts_q <= 4'd0;
+    else lasts_q <= lasts_q + {3'd0, u_axi.push_end} - {3'd0, w_end};
+  end
+
+  always @(*) begin
+    fifo_lasts = 4'd0;
+    for (e = 0; e < WR_WFIFO_DEPTH; e = e + 1) begin
+      if (e < u_axi.u_wfifo.count_q) begin
+        fifo_lasts = fifo_lasts + {3'd0, fifo_last[(u_axi.u_wfifo.rd_ptr_q+e)%WR_WFIFO_DEPTH]};
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < WR_WFIFO_DEPTH; g = g + 1) begin : g_last
+      assign fifo_last[g] = u_axi.u_wfifo.mem_q[g][8*ANTENNAS+ANTENNAS];
+    end
+  endgenerate
+
+`endif
+
   always @(*) begin
     if (!init_q) begin
 `ifdef PUSH
@@ -195,7 +229,17 @@ module cm_formal_zfwait (
 `endif
 `ifdef GRANT
       assert (grant_wait_q < GRANT_GAP);
-      assert ({1'b0, u_axi.bt_count} >= due_q);
+      assert ({1'b0, u_axi.bt_count} == due_q + {6'd0, pushing} + {3'd0, lasts_q});
+      assert (lasts_q == fifo_lasts);
+      assert ({2'd0, u_axi.wok_q} + {6'd0, u_axi.aw_valid_q} == {6'd0, pushing} + {3'd0, lasts_q});
+      assert (!pushing || u_axi.push_left_q != 9'd0);
+      assert (u_axi.u_wfifo.count_q <= WR_WFIFO_DEPTH);
+      assert (u_axi.u_wfifo.rd_ptr_q < WR_WFIFO_DEPTH);
+      assert (u_axi.u_wfifo.wr_ptr_q ==
+          (u_axi.u_wfifo.rd_ptr_q + u_axi.u_wfifo.count_q) % WR_WFIFO_DEPTH);
+      assert (u_axi.bt_count <= WR_OUTSTANDING);
+      assert (due_q <= WR_OUTSTANDING);
+      assert (u_axi.run_q || (u_axi.bt_count == 6'd0 && due_q == 7'd0 && !pushing));
 `endif
 `ifdef SHARE
       assert (passed_q <= 3'd3);

@@ -6,9 +6,12 @@ share
 [options]
 timeout 900
 mode prove
+grant: depth 14
 
 [engines]
-abc pdr
+push: abc pdr
+share: abc pdr
+grant: smtbmc yices
 
 [script]
 push: read_slang -I . -D PUSH cm_fifo.v cm_wr_axi.v cm_formal_zfwait.sv --top cm_formal_zfwait
