@@ -22,7 +22,10 @@ FORMAL_PROOFS := \
 	hbuf_own:hbuf_own:prove \
 	hbuf_own_cover:hbuf_own:cover \
 	zf_push:zf_wait:push \
-	zf_share:zf_wait:share
+	zf_grant:zf_wait:grant \
+	zf_share:zf_wait:share \
+	gram_own:gram_own:prove \
+	gram_own_cover:gram_own:cover
 
 .PHONY: formal
 

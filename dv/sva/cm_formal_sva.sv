@@ -371,6 +371,90 @@ module cm_formal_hbuf_sva (
 
 endmodule
 
+// H~ ENTRIES HELD BY THE GRAM ARRAY
+module cm_formal_gram_sva (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       ctl_clear,
+    input wire       take,
+    input wire [2:0] take_idx,
+    input wire       pass,
+    input wire [2:0] pass_idx,
+    input wire       hrd_en,
+    input wire [2:0] hrd_set
+);
+
+  reg [7:0] held_q;
+
+  // One-hot masks that stay known while an index is unknown and its strobe is low
+  wire [7:0] take_bit = take ? (8'd1 << take_idx) : 8'd0;
+  wire [7:0] pass_bit = pass ? (8'd1 << pass_idx) : 8'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 8'd0;
+    end else if (ctl_clear) begin
+      held_q <= 8'd0;
+    end else begin
+      held_q <= (held_q | take_bit) & ~pass_bit;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_gram_take_new :
+  assert property (take |-> !held_q[take_idx]);
+  a_gram_read_held :
+  assert property (hrd_en |-> held_q[hrd_set]);
+  a_gram_pass_held :
+  assert property (pass |-> held_q[pass_idx]);
+
+endmodule
+
+// H~ ENTRIES HELD BY THE SOLVER
+module cm_formal_solve_hbuf_sva (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       ctl_clear,
+    input wire       head,
+    input wire [2:0] head_idx,
+    input wire       hrd_en,
+    input wire [2:0] hrd_set,
+    input wire       free,
+    input wire [2:0] free_idx
+);
+
+  reg [7:0] held_q;
+
+  // One-hot masks that stay known while an index is unknown and its strobe is low
+  wire [7:0] head_bit = head ? (8'd1 << head_idx) : 8'd0;
+  wire [7:0] free_bit = free ? (8'd1 << free_idx) : 8'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 8'd0;
+    end else if (ctl_clear) begin
+      held_q <= 8'd0;
+    end else begin
+      held_q <= (held_q | head_bit) & ~free_bit;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_solve_head_new :
+  assert property (head |-> !held_q[head_idx]);
+  a_solve_read_held :
+  assert property (hrd_en |-> held_q[hrd_set]);
+  a_solve_free_held :
+  assert property (free |-> held_q[free_idx]);
+
+endmodule
+
 // ZERO-FILL WAIT AT THE WRITE ARBITER
 // The bounds hold only while the subordinate keeps to the proof's assumptions, so each
 // check is armed only while it has.
@@ -579,4 +663,28 @@ bind cm_wr_axi cm_formal_zfwait_sva u_cm_formal_zfwait_sva (
     .wready       (m_axi_w_wready),
     .w_end        (m_axi_w_wvalid && m_axi_w_wready && m_axi_w_wlast),
     .bvalid       (m_axi_w_bvalid)
+);
+
+bind cm_gram cm_formal_gram_sva u_cm_formal_gram_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ctl_clear(ctl_clear),
+    .take     (cond_hset_valid && cond_hset_ready),
+    .take_idx (cond_hset_info[CM_INFO_IDX_LO+:3]),
+    .pass     (gram_a_valid && gram_a_ready && sol_adv && gram_a_kind == CM_KIND_HEAD),
+    .pass_idx (gram_a_info[CM_INFO_IDX_LO+:3]),
+    .hrd_en   (gram_hrd_en),
+    .hrd_set  (gram_hrd_set)
+);
+
+bind cm_solve cm_formal_solve_hbuf_sva u_cm_formal_solve_hbuf_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ctl_clear(ctl_clear),
+    .head     (u_store.rx_head),
+    .head_idx (chol_l_info[CM_INFO_IDX_LO+:3]),
+    .hrd_en   (sol_hrd_en),
+    .hrd_set  (sol_hrd_set),
+    .free     (sol_hset_free),
+    .free_idx (sol_hset_free_idx)
 );
