@@ -455,6 +455,62 @@ module cm_formal_solve_hbuf_sva (
 
 endmodule
 
+// ZERO-FILL RANGES AND OWN CYCLES OF ONE ALLOCATION
+// Symbol j of a CP-OFDM allocation holds PRBs 0 to N - 1 of chunk bytes each, and the
+// chunk path has written the PRBs below ndone, plus PRB ndone on symbols below jdone.
+module cm_formal_zfaddr_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        ctl_clear,
+    input wire [ 2:0] state,
+    input wire        load,
+    input wire        done,
+    input wire        busy,
+    input wire        zfill,
+    input wire        tp,
+    input wire [ 8:0] n_prb,
+    input wire [ 3:0] n_sym,
+    input wire [14:0] chunk,
+    input wire [31:0] count,
+    input wire [39:0] base,
+    input wire [ 8:0] ndone,
+    input wire [ 3:0] jdone,
+    input wire [ 3:0] sym,
+    input wire [39:0] load_addr,
+    input wire [23:0] load_bytes
+);
+
+  localparam [2:0] ST_IDLE = 3'd0;
+
+  wire [8:0] first = ndone + {8'd0, sym < jdone};
+  wire [47:0] sym_start = zfill ? 48'd0 : tp ? {44'd0, sym} * {33'd0, chunk}
+      : ({44'd0, sym} * {39'd0, n_prb} + {39'd0, first}) * {33'd0, chunk};
+  wire [47:0] sym_end = zfill ? {16'd0, count} : tp ? ({44'd0, sym} + 48'd1) * {33'd0, chunk}
+      : ({44'd0, sym} + 48'd1) * {39'd0, n_prb} * {33'd0, chunk};
+  wire [47:0] start = {8'd0, load_addr} - {8'd0, base};
+  wire [47:0] finish = start + {24'd0, load_bytes};
+
+  reg [7:0] own_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) own_q <= 8'd0;
+    else if (ctl_clear || state == ST_IDLE) own_q <= 8'd0;
+    else if (!busy) own_q <= own_q + 8'd1;
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_zf_range_start :
+  assert property (load |-> start == sym_start);
+  a_zf_range_end :
+  assert property (load |-> finish == sym_end && finish <= {16'd0, count});
+  a_zf_own_steps :
+  assert property (done |-> own_q <= 8'd5 * (zfill ? 8'd1 : {4'd0, n_sym}));
+
+endmodule
+
 // ZERO-FILL WAIT AT THE WRITE ARBITER
 // The bounds hold only while the subordinate keeps to the proof's assumptions, so each
 // check is armed only while it has.
@@ -687,4 +743,26 @@ bind cm_solve cm_formal_solve_hbuf_sva u_cm_formal_solve_hbuf_sva (
     .hrd_set  (sol_hrd_set),
     .free     (sol_hset_free),
     .free_idx (sol_hset_free_idx)
+);
+
+bind cm_wr_zf cm_formal_zfaddr_sva u_cm_formal_zfaddr_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ctl_clear (ctl_clear),
+    .state     (state_q),
+    .load      (pl_load),
+    .done      (state_q == ST_DONE),
+    .busy      (req_valid || pl_beat_valid),
+    .zfill     (rec_zfill),
+    .tp        (rec_tp),
+    .n_prb     (rec_n),
+    .n_sym     (rec_s),
+    .chunk     (rec_chunk),
+    .count     (rec_count),
+    .base      (rec_base),
+    .ndone     (ndone_q),
+    .jdone     (jdone_q),
+    .sym       (j_q),
+    .load_addr (rec_base + {12'd0, off_q}),
+    .load_bytes(bytes_q)
 );
