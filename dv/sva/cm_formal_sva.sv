@@ -247,6 +247,56 @@ module cm_formal_burst_sva #(
 
 endmodule
 
+// ADDRESS OF EACH CHUNK
+// The chunk of an allocation for the staged PRB and symbol sits at base + (j N + n) x
+// chunk, where j counts the data symbols of its bitmap below the staged symbol and n is
+// the PRB less the allocation's first PRB.
+module cm_formal_chunk_addr_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        ctl_clear,
+    input wire        load,
+    input wire [39:0] load_addr,
+    input wire [14:0] load_bytes,
+    input wire [13:0] bitmap,
+    input wire [ 8:0] prb0,
+    input wire [ 8:0] n_prb,
+    input wire [14:0] chunk,
+    input wire [39:0] base,
+    input wire [ 8:0] job_prb,
+    input wire [ 3:0] job_sym
+);
+
+  wire [13:0] below = bitmap & ((14'd1 << job_sym) - 14'd1);
+  wire [8:0] n = job_prb - prb0;
+  reg [3:0] j;
+  reg [3:0] syms;
+  integer t;
+
+  always @(*) begin
+    j = 4'd0;
+    syms = 4'd0;
+    for (t = 0; t < 14; t = t + 1) begin
+      j = j + {3'd0, below[t]};
+      syms = syms + {3'd0, bitmap[t]};
+    end
+  end
+
+  wire [47:0] offset = ({44'd0, j} * {39'd0, n_prb} + {39'd0, n}) * {33'd0, chunk};
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_chunk_addr :
+  assert property (load |-> {8'd0, load_addr} == {8'd0, base} + offset);
+  a_chunk_bytes :
+  assert property (load |-> load_bytes == chunk);
+  a_chunk_inside :
+  assert property (load |-> n < n_prb && j < syms);
+
+endmodule
+
 // CHUNKS OF A STAGED SYMBOL
 module cm_formal_chunk_sva (
     input wire        clk,
@@ -765,4 +815,20 @@ bind cm_wr_zf cm_formal_zfaddr_sva u_cm_formal_zfaddr_sva (
     .sym       (j_q),
     .load_addr (rec_base + {12'd0, off_q}),
     .load_bytes(bytes_q)
+);
+
+bind cm_wr_chunk cm_formal_chunk_addr_sva u_cm_formal_chunk_addr_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ctl_clear (ctl_clear),
+    .load      (img_load),
+    .load_addr (s4_addr_q),
+    .load_bytes(s4_chunk_q),
+    .bitmap    (bank_recs[s4_alloc_q*CM_AR_W+CM_AR_BITMAP_LO+:14]),
+    .prb0      (bank_recs[s4_alloc_q*CM_AR_W+CM_AR_PRB0_LO+:9]),
+    .n_prb     (bank_recs[s4_alloc_q*CM_AR_W+CM_AR_NPRB_LO+:9]),
+    .chunk     (bank_recs[s4_alloc_q*CM_AR_W+CM_AR_CHUNK_LO+:15]),
+    .base      (bank_recs[s4_alloc_q*CM_AR_W+CM_AR_LLRBASE_LO+:40]),
+    .job_prb   (job_prb),
+    .job_sym   (job_sym)
 );
