@@ -168,26 +168,31 @@ module cm_formal_zfwait (
 
   // PROPERTIES
   // A pushing burst moves a beat at least once in PUSH_GAP cycles, a request meets a free
-  // arbiter and is granted within GRANT_GAP cycles, and a waiting zero-fill request lets
-  // at most three grants of other sources go first.
+  // arbiter and is granted within GRANT_GAP cycles, a waiting zero-fill request lets at
+  // most three grants of other sources go first, and a waiting completion entry at most
+  // one.
   reg [7:0] push_wait_q;
   reg [7:0] grant_wait_q;
   reg [2:0] passed_q;
+  reg [2:0] cqe_passed_q;
 
   wire pushing = u_axi.pushing_q;
   wire zf_grant = src_grant[WR_SRC_ZF];
   wire other_grant = |(src_grant & ~(5'd1 << WR_SRC_ZF));
   wire zf_waiting = src_req_valid[WR_SRC_ZF] && !zf_grant;
+  wire cqe_waiting = src_req_valid[WR_SRC_CQE] && !src_grant[WR_SRC_CQE];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       push_wait_q  <= 8'd0;
       grant_wait_q <= 8'd0;
       passed_q     <= 3'd0;
+      cqe_passed_q <= 3'd0;
     end else begin
       push_wait_q  <= (pushing && !u_axi.push_now) ? push_wait_q + 8'd1 : 8'd0;
       grant_wait_q <= (|src_req_valid && !pushing && !(|src_grant)) ? grant_wait_q + 8'd1 : 8'd0;
       passed_q     <= zf_waiting ? passed_q + {2'd0, other_grant} : 3'd0;
+      cqe_passed_q <= cqe_waiting ? cqe_passed_q + {2'd0, |src_grant} : 3'd0;
     end
   end
 
@@ -240,6 +245,10 @@ module cm_formal_zfwait (
       assert (u_axi.bt_count <= WR_OUTSTANDING);
       assert (due_q <= WR_OUTSTANDING);
       assert (u_axi.run_q || (u_axi.bt_count == 6'd0 && due_q == 7'd0 && !pushing));
+`endif
+`ifdef CQE
+      assert (cqe_passed_q <= 3'd1);
+      if (cqe_passed_q == 3'd1) assert (!(|src_grant) || src_grant[WR_SRC_CQE]);
 `endif
 `ifdef SHARE
       assert (passed_q <= 3'd3);

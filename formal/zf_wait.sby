@@ -2,6 +2,7 @@
 push
 grant
 share
+cqe
 
 [options]
 timeout 900
@@ -11,12 +12,14 @@ grant: depth 14
 [engines]
 push: abc pdr
 share: abc pdr
+cqe: abc pdr
 grant: smtbmc yices
 
 [script]
 push: read_slang -I . -D PUSH cm_fifo.v cm_wr_axi.v cm_formal_zfwait.sv --top cm_formal_zfwait
 grant: read_slang -I . -D GRANT cm_fifo.v cm_wr_axi.v cm_formal_zfwait.sv --top cm_formal_zfwait
 share: read_slang -I . -D SHARE cm_fifo.v cm_wr_axi.v cm_formal_zfwait.sv --top cm_formal_zfwait
+cqe: read_slang -I . -D CQE cm_fifo.v cm_wr_axi.v cm_formal_zfwait.sv --top cm_formal_zfwait
 prep -top cm_formal_zfwait
 push: cutpoint w:u_axi.bt_in_ready
 flatten

@@ -587,8 +587,13 @@ module cm_formal_zfwait_sva #(
 );
 
   localparam integer ZF = 4;
+  localparam integer CQE = 0;
+  localparam integer CQE_BOUND = MAX_LEN * PUSH_GAP + GRANT_GAP + 16 * PUSH_GAP + GRANT_GAP;
 
   reg [15:0] wait_q;
+  reg [15:0] cqe_wait_q;
+  reg [2:0] cqe_passed_q;
+  reg cqe_kept_q;  // assumptions held since the completion entry's wait began
   reg [15:0] push_wait_q;
   reg [15:0] grant_wait_q;
   reg [15:0] due_q;
@@ -600,6 +605,7 @@ module cm_formal_zfwait_sva #(
   reg grant_kept_q;  // since the grant wait began
 
   wire zf_waiting = src_req_valid[ZF] && !src_grant[ZF];
+  wire cqe_waiting = src_req_valid[CQE] && !src_grant[CQE];
   wire push_waiting = pushing && !push_now;
   wire grant_waiting = |src_req_valid && !pushing && !(|src_grant);
   wire port_kept = (aw_gap_q < GAP - 1 || awready) && (w_gap_q < GAP - 1 || wready);
@@ -610,6 +616,9 @@ module cm_formal_zfwait_sva #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_q       <= 16'd0;
+      cqe_wait_q   <= 16'd0;
+      cqe_passed_q <= 3'd0;
+      cqe_kept_q   <= 1'b1;
       push_wait_q  <= 16'd0;
       grant_wait_q <= 16'd0;
       due_q        <= 16'd0;
@@ -621,6 +630,9 @@ module cm_formal_zfwait_sva #(
       grant_kept_q <= 1'b1;
     end else if (ctl_clear) begin
       wait_q       <= 16'd0;
+      cqe_wait_q   <= 16'd0;
+      cqe_passed_q <= 3'd0;
+      cqe_kept_q   <= 1'b1;
       push_wait_q  <= 16'd0;
       grant_wait_q <= 16'd0;
       due_q        <= 16'd0;
@@ -632,6 +644,9 @@ module cm_formal_zfwait_sva #(
       grant_kept_q <= 1'b1;
     end else begin
       wait_q       <= zf_waiting ? wait_q + 16'd1 : 16'd0;
+      cqe_wait_q   <= cqe_waiting ? cqe_wait_q + 16'd1 : 16'd0;
+      cqe_passed_q <= cqe_waiting ? cqe_passed_q + {2'd0, |src_grant} : 3'd0;
+      cqe_kept_q   <= cqe_waiting ? (cqe_kept_q && all_kept) : 1'b1;
       push_wait_q  <= push_waiting ? push_wait_q + 16'd1 : 16'd0;
       grant_wait_q <= grant_waiting ? grant_wait_q + 16'd1 : 16'd0;
       kept_q       <= zf_waiting ? (kept_q && all_kept) : 1'b1;
@@ -654,6 +669,10 @@ module cm_formal_zfwait_sva #(
   assert property (grant_kept_q && all_kept |-> grant_wait_q < GRANT_GAP);
   a_zf_wait_bound :
   assert property (kept_q && all_kept |-> wait_q < BOUND);
+  a_cqe_one_passes :
+  assert property (cqe_passed_q <= 3'd1);
+  a_cqe_wait_bound :
+  assert property (cqe_kept_q && all_kept |-> cqe_wait_q < CQE_BOUND);
 
 endmodule
 
