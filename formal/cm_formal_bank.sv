@@ -170,6 +170,53 @@ module cm_formal_bank (
     end
   end
 
+`ifdef DEADLINE
+  // DEADLINE TO ABORT
+  // The cycle counter steps by one. A running bank whose slot has been sent, whose
+  // deadline is set and has been reached, and whose done is not presented is late, and
+  // it aborts after at most three late cycles (the split compare, and a cycle more when
+  // both banks reach their deadlines together).
+  reg [63:0] prev_cycle_q;
+  reg [2:0] late_q[0:1];
+  wire [1:0] late;
+
+  always @(posedge clk) begin
+    prev_cycle_q <= cycle;
+  end
+
+  always @(*) begin
+    if (rst_n && !init_q) assume (cycle == prev_cycle_q + 64'd1);
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_late
+      wire running = state[g] == CM_BANK_LIVE || state[g] == CM_BANK_DRAIN;
+      wire [63:0] deadline = u_bank.g_bank[g].deadline_q;
+      wire done_shown = done_valid && done_entry == u_bank.entry[g];
+      assign late[g] = running && u_bank.g_bank[g].sent_q && deadline != 64'd0
+          && cycle >= deadline && !done_shown;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) late_q[g] <= 3'd0;
+        else if (clear || !late[g]) late_q[g] <= 3'd0;
+        else if (late_q[g] != 3'd7) late_q[g] <= late_q[g] + 3'd1;
+      end
+
+      always @(*) begin
+        if (rst_n && !init_q && !clear) begin
+          if (state[g] == CM_BANK_LIVE || state[g] == CM_BANK_DRAIN) begin
+            assert (u_bank.g_bank[g].high_after_q == (prev_cycle_q[63:32] > deadline[63:32]));
+            assert (u_bank.g_bank[g].high_equal_q == (prev_cycle_q[63:32] == deadline[63:32]));
+            assert (u_bank.g_bank[g].low_reached_q == (prev_cycle_q[31:0] >= deadline[31:0]));
+          end
+          assert (late_q[g] <= 3'd3);
+        end
+      end
+    end
+  endgenerate
+`endif
+
 `ifdef COVER
   always @(*) begin
     if (rst_n && !init_q) cover (ctl_abort[1] && age_q[1] == SETTLE && open_q[1] == 10'd0 && u_bank.g_bank[1].issued_q == 10'd2);

@@ -166,6 +166,34 @@ module cm_formal_ctl_sva (
 
 endmodule
 
+// DEADLINE TO ABORT
+// A running bank whose slot has been sent, whose deadline is set and reached, and whose
+// done is not presented aborts after at most three such cycles.
+module cm_formal_deadline_sva (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       clear,
+    input wire [1:0] late
+);
+
+  reg [2:0] late_q[0:1];
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) late_q[bank] <= 3'd0;
+        else if (clear || !late[bank]) late_q[bank] <= 3'd0;
+        else if (late_q[bank] != 3'd7) late_q[bank] <= late_q[bank] + 3'd1;
+      end
+
+      a_abort_after_deadline :
+      assert property (@(posedge clk) disable iff (!rst_n || clear) late_q[bank] <= 3'd3);
+    end
+  endgenerate
+
+endmodule
+
 // BYTES OF ONE PLANNED RANGE
 module cm_formal_burst_sva #(
     parameter integer BEAT    = 64,
@@ -850,4 +878,16 @@ bind cm_wr_chunk cm_formal_chunk_addr_sva u_cm_formal_chunk_addr_sva (
     .base      (bank_recs[s4_alloc_q*CM_AR_W+CM_AR_LLRBASE_LO+:40]),
     .job_prb   (job_prb),
     .job_sym   (job_sym)
+);
+
+bind cm_ctl_bank cm_formal_deadline_sva u_cm_formal_deadline_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .clear(clear),
+    .late ({
+      g_bank[1].running && g_bank[1].sent_q && g_bank[1].deadline_on
+          && cycle >= g_bank[1].deadline_q && !(done_valid && g_bank[1].done_match),
+      g_bank[0].running && g_bank[0].sent_q && g_bank[0].deadline_on
+          && cycle >= g_bank[0].deadline_q && !(done_valid && g_bank[0].done_match)
+    })
 );
