@@ -600,6 +600,50 @@ Results
      - 1,750,726 cycles, no abort
      - ``make ten-slots``
 
+Formal proofs
+-------------
+
+``make formal`` runs the proofs at 4 layers by 8 antennas, and each property also runs as
+a concurrent assertion in every top-level test. ``formal/README.rst`` gives each proof's
+assumptions, engine, depth and run time, and what it leaves out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Proofs
+     - Concurrent assertions
+   * - Ordering: the combiner reads only committed W sets, and the solver writes only the
+       free set
+     - ``comb_commit``, ``solve_commit``
+     - ``cm_formal_comb_sva``, ``cm_formal_solve_sva``
+   * - Exclusive ownership of the table banks and the H~ buffer entries, from allocation
+       through the Gram array and the solver to the free
+     - ``ctl_own``, ``hbuf_own``, ``gram_own``, ``solve_own``
+     - the control checker, ``cm_formal_hbuf_sva``, ``cm_formal_gram_sva``,
+       ``cm_formal_solve_hbuf_sva``
+   * - Nothing lost or duplicated: each chunk issued once at base + (j N + n) x chunk,
+       its bytes strobed exactly, and each unwritten LLR byte of an allocation
+       zero-filled exactly once and inside the allocation
+     - ``wr_chunk``, ``wr_chunk_addr``, ``wr_burst``, ``zf_addr``
+     - ``cm_formal_chunk_sva``, ``cm_formal_chunk_addr_sva``, ``cm_formal_burst_sva``,
+       ``cm_formal_zfaddr_sva``
+   * - Progress within a bound, with the write port ready one cycle in four: abort within
+       three cycles of the deadline, no command of an aborted bank, release after the
+       writer's acknowledgement, a zero-fill burst granted within 2,560 cycles and
+       pushed within 192, at most 5 S cycles of the zero-fill unit's own per
+       allocation, and a completion entry granted within 896 cycles
+     - ``ctl_deadline``, ``ctl_abort``, ``ctl_release``, ``zf_push``, ``zf_grant``,
+       ``zf_share``, ``zf_steps``, ``cqe_share``
+     - ``cm_formal_deadline_sva``, the control checker, ``cm_formal_ctl_sva``,
+       ``cm_formal_zfwait_sva``, ``a_zf_share``, ``cm_formal_zfaddr_sva``
+
+The bound from a deadline to the completion entry is proved in parts only. The writer's
+acknowledgement and zero-fill marking, and the path from the last zero-fill burst to the
+completion entry's request, are not proved. That each PRB and symbol is staged once per
+slot, and the DFT-s-OFDM path's LLR addresses, are not proved. The LDPC-side reader
+checks every LLR byte of every allocation in every top-level test.
+
 Cover points
 ------------
 
@@ -641,14 +685,14 @@ Design review findings
    * - O1 exponent step inside a DFT-s-OFDM allocation
      - ``top_exp_spread``
    * - O2 release of an unused update
-     - ``top_mu_mix``; the commit-ordering proof
+     - ``top_mu_mix``; ``comb_commit``
    * - O3 SINR from the full inverse
      - ``top_identical_columns``, ``top_guard_raise_prod``, ``top_guard_drop_prod``
    * - O4 expected power counts layers with data on the symbol
      - ``top_fault_scenario``, ``top_burst_256qam``
    * - L1 abort never drops a header or W set
      - ``top_abort``, ``top_abort_bank_reuse``, ``top_abort_bank_reuse_exact``; the
-       abort-to-idle proof
+       proofs ``ctl_abort`` and ``ctl_release``
    * - L2 failing layer stays in A
      - ``top_identical_columns``, ``top_guard_drop_prod``
    * - L3 erased PRB inside a DFT-s-OFDM allocation

@@ -225,4 +225,103 @@ module cm_formal_chunk (
   end
 `endif
 
+`ifdef CHUNK_ADDR
+  // CHUNK ADDRESSES
+  // The chunk of allocation a for the staged PRB and symbol sits at base + (j N + n) x
+  // chunk bytes, where j counts the data symbols of a's bitmap below the staged symbol
+  // and n = PRB - first PRB. The job's allocation map holds only allocations whose PRB
+  // range contains the staged PRB.
+  wire [8:0] job_prb = rd_job[WR_JOB_PRB_LO+:9];
+  wire [CM_AR_W-1:0] stage_rec[1:4];
+  wire [3:0] stage_j[1:4];
+  wire [8:0] stage_n[1:4];
+  wire [8:0] stage_nprb[1:4];
+  wire [14:0] stage_chunk[1:4];
+  wire [39:0] stage_base[1:4];
+  wire [4:0] stage_alloc[1:4];
+  wire [3:0] stage_syms[1:4];
+
+  assign stage_alloc[1] = u_chunk.s1_alloc_q;
+  assign stage_alloc[2] = u_chunk.s2_alloc_q;
+  assign stage_alloc[3] = u_chunk.s3_alloc_q;
+  assign stage_alloc[4] = u_chunk.s4_alloc_q;
+
+  genvar g, b;
+  generate
+    for (g = 1; g <= 4; g = g + 1) begin : g_stage
+      wire [13:0] map = stage_rec[g][CM_AR_BITMAP_LO+:14];
+      wire [13:0] below = map & sym_below;
+      reg [3:0] count_below;
+      reg [3:0] count_all;
+      integer t;
+      always @(*) begin
+        count_below = 4'd0;
+        count_all = 4'd0;
+        for (t = 0; t < 14; t = t + 1) begin
+          count_below = count_below + {3'd0, below[t]};
+          count_all = count_all + {3'd0, map[t]};
+        end
+      end
+      assign stage_rec[g] = bank_tab[CM_SR_W+stage_alloc[g]*CM_AR_W+:CM_AR_W];
+      assign stage_j[g] = count_below;
+      assign stage_syms[g] = count_all;
+      assign stage_n[g] = job_prb - stage_rec[g][CM_AR_PRB0_LO+:9];
+      assign stage_nprb[g] = stage_rec[g][CM_AR_NPRB_LO+:9];
+      assign stage_chunk[g] = stage_rec[g][CM_AR_CHUNK_LO+:15];
+      assign stage_base[g] = stage_rec[g][CM_AR_LLRBASE_LO+:40];
+    end
+  endgenerate
+
+  always @(*) begin
+    if (rst_n && !init_q && rd_full) begin
+      for (a = 0; a < 24; a = a + 1) begin
+        if (job_amap[a] && bank_tab[CM_SR_W+a*CM_AR_W+CM_AR_ACTIVE]) begin
+          assume (job_prb >= bank_tab[CM_SR_W+a*CM_AR_W+CM_AR_PRB0_LO+:9]);
+          assume (job_prb - bank_tab[CM_SR_W+a*CM_AR_W+CM_AR_PRB0_LO+:9]
+              < bank_tab[CM_SR_W+a*CM_AR_W+CM_AR_NPRB_LO+:9]);
+        end
+      end
+    end
+  end
+
+  wire [12:0] idx4 = {9'd0, stage_j[4]} * {4'd0, stage_nprb[4]} + {4'd0, stage_n[4]};
+  wire [27:0] off4 = {15'd0, idx4} * {13'd0, stage_chunk[4]};
+
+  always @(*) begin
+    if (rst_n && !init_q && !ctl_clear) begin
+      // Helpers: each valid stage holds the values of its own allocation.
+      if (u_chunk.s1_v_q || u_chunk.s2_v_q || u_chunk.s3_v_q || u_chunk.s4_v_q) begin
+        assert (running_q);
+      end
+      if (u_chunk.s1_v_q) begin
+        assert (want[stage_alloc[1]]);
+        assert (u_chunk.s1_j_q == stage_j[1] && u_chunk.s1_diff_q == stage_n[1]);
+        assert (u_chunk.s1_n_q == stage_nprb[1] && u_chunk.s1_chunk_q == stage_chunk[1]);
+        assert (u_chunk.s1_base_q == stage_base[1]);
+      end
+      if (u_chunk.s2_v_q) begin
+        assert (want[stage_alloc[2]]);
+        assert (u_chunk.s2_idx_q == {9'd0, stage_j[2]} * {4'd0, stage_nprb[2]}
+            + {4'd0, stage_n[2]});
+        assert (u_chunk.s2_chunk_q == stage_chunk[2] && u_chunk.s2_base_q == stage_base[2]);
+      end
+      if (u_chunk.s3_v_q) begin
+        assert (want[stage_alloc[3]]);
+        assert (u_chunk.s3_off_q == {15'd0, {9'd0, stage_j[3]} * {4'd0, stage_nprb[3]}
+            + {4'd0, stage_n[3]}} * {13'd0, stage_chunk[3]});
+        assert (u_chunk.s3_chunk_q == stage_chunk[3] && u_chunk.s3_base_q == stage_base[3]);
+      end
+
+      // Property: the planner of each chunk is loaded with its own address and size,
+      // inside the allocation's N S chunks.
+      if (u_chunk.s4_v_q) begin
+        assert (want[stage_alloc[4]]);
+        assert (u_chunk.s4_addr_q == stage_base[4] + {12'd0, off4});
+        assert (u_chunk.s4_chunk_q == stage_chunk[4]);
+        assert (stage_n[4] < stage_nprb[4] && stage_j[4] < stage_syms[4]);
+      end
+    end
+  end
+`endif
+
 endmodule

@@ -13,6 +13,7 @@ FORMAL_PROOFS := \
 	ctl_abort:ctl_abort:prove \
 	ctl_release:ctl_release:prove \
 	ctl_release_cover:ctl_release:cover \
+	ctl_deadline:ctl_release:deadline \
 	ctl_own:ctl_own:prove \
 	ctl_own_cover:ctl_own:cover \
 	wr_chunk:wr_chunk:prove \
@@ -24,8 +25,14 @@ FORMAL_PROOFS := \
 	zf_push:zf_wait:push \
 	zf_grant:zf_wait:grant \
 	zf_share:zf_wait:share \
+	cqe_share:zf_wait:cqe \
+	zf_addr:zf_addr:prove \
+	zf_steps:zf_addr:steps \
+	zf_steps_cover:zf_addr:steps_cover \
 	gram_own:gram_own:prove \
-	gram_own_cover:gram_own:cover
+	gram_own_cover:gram_own:cover \
+	solve_own:solve_own:prove \
+	solve_own_cover:solve_own:cover
 
 .PHONY: formal
 
