@@ -16,7 +16,6 @@ cover: smtbmc yices
 prove: read_slang -I . cm_fifo.v cm_gram_cell.v cm_gram.v cm_formal_gram.sv --top cm_formal_gram
 cover: read_slang -D COVER -I . cm_fifo.v cm_gram_cell.v cm_gram.v cm_formal_gram.sv --top cm_formal_gram
 prep -top cm_formal_gram
-cutpoint cm_gram_cell
 flatten
 memory_map
 opt_clean

@@ -20,7 +20,6 @@ prove: read_slang -I . cm_wr_burst.v cm_wr_zf.v cm_formal_zfaddr.sv --top cm_for
 steps: read_slang -I . -D STEPS cm_wr_burst.v cm_wr_zf.v cm_formal_zfaddr.sv --top cm_formal_zfaddr
 steps_cover: read_slang -I . -D STEPS -D COVER cm_wr_burst.v cm_wr_zf.v cm_formal_zfaddr.sv --top cm_formal_zfaddr
 prep -top cm_formal_zfaddr
-prove: cutpoint cm_wr_burst
 flatten
 opt_clean
 
