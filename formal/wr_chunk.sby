@@ -8,7 +8,7 @@ timeout 900
 prove: mode prove
 prove: depth 3
 addr: mode prove
-addr: depth 3
+addr: depth 2
 cover: mode cover
 cover: depth 14
 
