@@ -26,6 +26,7 @@ FORMAL_PROOFS := \
 	zf_grant:zf_wait:grant \
 	zf_share:zf_wait:share \
 	cqe_share:zf_wait:cqe \
+	zf_mark:zf_mark:prove \
 	zf_addr:zf_addr:prove \
 	zf_steps:zf_addr:steps \
 	zf_steps_cover:zf_addr:steps_cover \

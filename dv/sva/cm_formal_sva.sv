@@ -533,6 +533,31 @@ module cm_formal_solve_hbuf_sva (
 
 endmodule
 
+// ZERO-FILL MARK OF AN ALLOCATION
+module cm_formal_alloc_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire ctl_clear,
+    input wire start,
+    input wire mark,
+    input wire zf_done,
+    input wire zf_pend,
+    input wire rpt_ready
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_zf_mark :
+  assert property (mark && !start |=> zf_pend);
+  a_zf_mark_kept :
+  assert property (zf_pend && !zf_done && !start |=> zf_pend);
+  a_rpt_after_zf :
+  assert property (rpt_ready |-> !zf_pend);
+
+endmodule
+
 // ZERO-FILL RANGES AND OWN CYCLES OF ONE ALLOCATION
 // Symbol j of a CP-OFDM allocation holds PRBs 0 to N - 1 of chunk bytes each, and the
 // chunk path has written the PRBs below ndone, plus PRB ndone on symbols below jdone.
@@ -890,4 +915,15 @@ bind cm_ctl_bank cm_formal_deadline_sva u_cm_formal_deadline_sva (
       g_bank[0].running && g_bank[0].sent_q && g_bank[0].deadline_on
           && cycle >= g_bank[0].deadline_q && !(done_valid && g_bank[0].done_match)
     })
+);
+
+bind cm_wr_alloc cm_formal_alloc_sva u_cm_formal_alloc_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ctl_clear(ctl_clear),
+    .start    (start),
+    .mark     (capture && active && in_slot && !rpt_done_q),
+    .zf_done  (hit_zfd),
+    .zf_pend  (zf_pend_q),
+    .rpt_ready(rpt_ready)
 );
