@@ -28,6 +28,7 @@ FORMAL_PROOFS := \
 	cqe_share:zf_wait:cqe \
 	zf_mark:zf_mark:prove \
 	zf_addr:zf_addr:prove \
+	rpt_steps:rpt_steps:prove \
 	zf_steps:zf_addr:steps \
 	zf_steps_cover:zf_addr:steps_cover \
 	gram_own:gram_own:prove \

@@ -545,9 +545,16 @@ module cm_formal_alloc_sva (
     input wire rpt_ready
 );
 
+  // A soft reset clears the mark, so checks that look back skip the cycle after it.
+  reg clear_late_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) clear_late_q <= 1'b0;
+    else clear_late_q <= ctl_clear;
+  end
+
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n || ctl_clear);
+  default disable iff (!rst_n || ctl_clear || clear_late_q);
 
   a_zf_mark :
   assert property (mark && !start |=> zf_pend);
@@ -555,6 +562,34 @@ module cm_formal_alloc_sva (
   assert property (zf_pend && !zf_done && !start |=> zf_pend);
   a_rpt_after_zf :
   assert property (rpt_ready |-> !zf_pend);
+
+endmodule
+
+// OWN CYCLES OF A REPORT
+module cm_formal_rpt_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire ctl_clear,
+    input wire idle,
+    input wire reading,
+    input wire busy,
+    input wire done
+);
+
+  reg [6:0] own_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) own_q <= 7'd0;
+    else if (ctl_clear || idle) own_q <= 7'd0;
+    else if (!reading && !busy) own_q <= own_q + 7'd1;
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_rpt_own_steps :
+  assert property (done |-> own_q <= 7'd47);
 
 endmodule
 
@@ -926,4 +961,14 @@ bind cm_wr_alloc cm_formal_alloc_sva u_cm_formal_alloc_sva (
     .zf_done  (hit_zfd),
     .zf_pend  (zf_pend_q),
     .rpt_ready(rpt_ready)
+);
+
+bind cm_wr_rpt cm_formal_rpt_sva u_cm_formal_rpt_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ctl_clear(ctl_clear),
+    .idle     (state_q == ST_IDLE),
+    .reading  (state_q == ST_READ),
+    .busy     (req_valid || pl_beat_valid),
+    .done     (state_q == ST_DONE)
 );
