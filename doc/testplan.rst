@@ -632,17 +632,18 @@ assumptions, engine, depth and run time, and what it leaves out.
        three cycles of the deadline, no command of an aborted bank, release after the
        writer's acknowledgement, a zero-fill burst granted within 2,560 cycles and
        pushed within 192, at most 5 S cycles of the zero-fill unit's own per
-       allocation, at most 47 of the report writer's own per report, and a completion
-       entry granted within 896 cycles
+       allocation, at most 47 of the report writer's own per report and 25 waiting for
+       its sums, and a completion entry granted within 896 cycles
      - ``ctl_deadline``, ``ctl_abort``, ``ctl_release``, ``zf_mark``, ``zf_push``,
-       ``zf_grant``, ``zf_share``, ``zf_steps``, ``rpt_steps``, ``cqe_share``
+       ``zf_grant``, ``zf_share``, ``zf_steps``, ``rpt_steps``, ``sum_grant``,
+       ``cqe_share``
      - ``cm_formal_deadline_sva``, the control checker, ``cm_formal_ctl_sva``,
        ``cm_formal_alloc_sva``, ``cm_formal_zfwait_sva``, ``a_zf_share``,
-       ``cm_formal_zfaddr_sva``, ``cm_formal_rpt_sva``
+       ``cm_formal_zfaddr_sva``, ``cm_formal_rpt_sva``, ``cm_formal_sum_sva``
 
 The bound from a deadline to the completion entry is proved in parts only. The writer's
-acknowledgement, the sums RAM's grant to the report writer, the outstanding B responses,
-the slot's done and the completion queue are not proved. That each PRB and symbol is staged once per
+acknowledgement, the outstanding B responses, the slot's done and the completion queue
+are not proved. That each PRB and symbol is staged once per
 slot, and the DFT-s-OFDM path's LLR addresses, are not proved. The LDPC-side reader
 checks every LLR byte of every allocation in every top-level test.
 

@@ -29,6 +29,7 @@ FORMAL_PROOFS := \
 	zf_mark:zf_mark:prove \
 	zf_addr:zf_addr:prove \
 	rpt_steps:rpt_steps:prove \
+	sum_grant:sum_grant:prove \
 	zf_steps:zf_addr:steps \
 	zf_steps_cover:zf_addr:steps_cover \
 	gram_own:gram_own:prove \

@@ -565,6 +565,34 @@ module cm_formal_alloc_sva (
 
 endmodule
 
+// READ GRANT OF THE REPORT SUMS
+module cm_formal_sum_sva #(
+    parameter integer ALLOCS = 24
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire ctl_clear,
+    input wire rd_req,
+    input wire rd_grant
+);
+
+  reg [15:0] wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wait_q <= 16'd0;
+    else if (ctl_clear || !rd_req || rd_grant) wait_q <= 16'd0;
+    else wait_q <= wait_q + 16'd1;
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_sum_read_grant :
+  assert property (wait_q <= ALLOCS + 1);
+
+endmodule
+
 // OWN CYCLES OF A REPORT
 module cm_formal_rpt_sva (
     input wire clk,
@@ -971,4 +999,14 @@ bind cm_wr_rpt cm_formal_rpt_sva u_cm_formal_rpt_sva (
     .reading  (state_q == ST_READ),
     .busy     (req_valid || pl_beat_valid),
     .done     (state_q == ST_DONE)
+);
+
+bind cm_wr_sum cm_formal_sum_sva #(
+    .ALLOCS(ALLOCS)
+) u_cm_formal_sum_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ctl_clear(ctl_clear),
+    .rd_req   (rd_req),
+    .rd_grant (rd_grant)
 );
