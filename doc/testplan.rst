@@ -625,7 +625,7 @@ assumptions, engine, depth and run time, and what it leaves out.
    * - Nothing lost or duplicated: each chunk issued once at base + (j N + n) x chunk,
        its bytes strobed exactly, and each unwritten LLR byte of an allocation
        zero-filled exactly once and inside the allocation
-     - ``wr_chunk``, ``wr_burst``, ``zf_addr`` (``wr_chunk_addr`` not decided)
+     - ``wr_chunk``, ``wr_burst``, ``zf_addr`` (``wr_chunk_addr`` undecided)
      - ``cm_formal_chunk_sva``, ``cm_formal_chunk_addr_sva``, ``cm_formal_burst_sva``,
        ``cm_formal_zfaddr_sva``
    * - Progress within a bound, with the write port ready one cycle in four: abort within
