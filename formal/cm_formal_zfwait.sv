@@ -106,13 +106,16 @@ module cm_formal_zfwait (
     len_q <= src_req_len;
   end
 
+  // The grant bound holds for any request pattern, so its proof drops the holding rule.
   always @(*) begin
     if (!init_q && !ctl_clear) begin
       for (s = 0; s < WR_SRCS; s = s + 1) begin
+`ifndef GRANT
         if (req_q[s]) begin
           assume (src_req_valid[s]);
           assume (src_req_len[s*9+:9] == len_q[s*9+:9]);
         end
+`endif
         if (src_req_valid[s]) begin
           assume (src_req_len[s*9+:9] != 9'd0);
           if (s == WR_SRC_ZF) assume (src_req_len[s*9+:9] <= WR_ZF_MAX_BEATS);
@@ -165,28 +168,64 @@ module cm_formal_zfwait (
 
   // PROPERTIES
   // A pushing burst moves a beat at least once in PUSH_GAP cycles, a request meets a free
-  // arbiter and is granted within GRANT_GAP cycles, and a waiting zero-fill request lets
-  // at most three grants of other sources go first.
+  // arbiter and is granted within GRANT_GAP cycles, a waiting zero-fill request lets at
+  // most three grants of other sources go first, and a waiting completion entry at most
+  // one.
   reg [7:0] push_wait_q;
   reg [7:0] grant_wait_q;
   reg [2:0] passed_q;
+  reg [2:0] cqe_passed_q;
 
   wire pushing = u_axi.pushing_q;
   wire zf_grant = src_grant[WR_SRC_ZF];
   wire other_grant = |(src_grant & ~(5'd1 << WR_SRC_ZF));
   wire zf_waiting = src_req_valid[WR_SRC_ZF] && !zf_grant;
+  wire cqe_waiting = src_req_valid[WR_SRC_CQE] && !src_grant[WR_SRC_CQE];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       push_wait_q  <= 8'd0;
       grant_wait_q <= 8'd0;
       passed_q     <= 3'd0;
+      cqe_passed_q <= 3'd0;
     end else begin
       push_wait_q  <= (pushing && !u_axi.push_now) ? push_wait_q + 8'd1 : 8'd0;
       grant_wait_q <= (|src_req_valid && !pushing && !(|src_grant)) ? grant_wait_q + 8'd1 : 8'd0;
       passed_q     <= zf_waiting ? passed_q + {2'd0, other_grant} : 3'd0;
+      cqe_passed_q <= cqe_waiting ? cqe_passed_q + {2'd0, |src_grant} : 3'd0;
     end
   end
+
+`ifdef GRANT
+  // Helpers of the grant bound: every granted burst is being pushed, has its last beat in
+  // the W FIFO, or waits for its B response.
+  reg [3:0] lasts_q;  // last beats in the W FIFO
+  reg [3:0] fifo_lasts;
+  wire [WR_WFIFO_DEPTH-1:0] fifo_last;
+  integer e;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lasts_q <= 4'd0;
+    else lasts_q <= lasts_q + {3'd0, u_axi.push_end} - {3'd0, w_end};
+  end
+
+  always @(*) begin
+    fifo_lasts = 4'd0;
+    for (e = 0; e < WR_WFIFO_DEPTH; e = e + 1) begin
+      if (e < u_axi.u_wfifo.count_q) begin
+        fifo_lasts = fifo_lasts + {3'd0, fifo_last[(u_axi.u_wfifo.rd_ptr_q+e)%WR_WFIFO_DEPTH]};
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < WR_WFIFO_DEPTH; g = g + 1) begin : g_last
+      assign fifo_last[g] = u_axi.u_wfifo.mem_q[g][8*ANTENNAS+ANTENNAS];
+    end
+  endgenerate
+
+`endif
 
   always @(*) begin
     if (!init_q) begin
@@ -195,7 +234,21 @@ module cm_formal_zfwait (
 `endif
 `ifdef GRANT
       assert (grant_wait_q < GRANT_GAP);
-      assert ({1'b0, u_axi.bt_count} >= due_q);
+      assert ({1'b0, u_axi.bt_count} == due_q + {6'd0, pushing} + {3'd0, lasts_q});
+      assert (lasts_q == fifo_lasts);
+      assert ({2'd0, u_axi.wok_q} + {6'd0, u_axi.aw_valid_q} == {6'd0, pushing} + {3'd0, lasts_q});
+      assert (!pushing || u_axi.push_left_q != 9'd0);
+      assert (u_axi.u_wfifo.count_q <= WR_WFIFO_DEPTH);
+      assert (u_axi.u_wfifo.rd_ptr_q < WR_WFIFO_DEPTH);
+      assert (u_axi.u_wfifo.wr_ptr_q ==
+          (u_axi.u_wfifo.rd_ptr_q + u_axi.u_wfifo.count_q) % WR_WFIFO_DEPTH);
+      assert (u_axi.bt_count <= WR_OUTSTANDING);
+      assert (due_q <= WR_OUTSTANDING);
+      assert (u_axi.run_q || (u_axi.bt_count == 6'd0 && due_q == 7'd0 && !pushing));
+`endif
+`ifdef CQE
+      assert (cqe_passed_q <= 3'd1);
+      if (cqe_passed_q == 3'd1) assert (!(|src_grant) || src_grant[WR_SRC_CQE]);
 `endif
 `ifdef SHARE
       assert (passed_q <= 3'd3);

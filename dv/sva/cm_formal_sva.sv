@@ -166,6 +166,34 @@ module cm_formal_ctl_sva (
 
 endmodule
 
+// DEADLINE TO ABORT
+// A running bank whose slot has been sent, whose deadline is set and reached, and whose
+// done is not presented aborts after at most three such cycles.
+module cm_formal_deadline_sva (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       clear,
+    input wire [1:0] late
+);
+
+  reg [2:0] late_q[0:1];
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) late_q[bank] <= 3'd0;
+        else if (clear || !late[bank]) late_q[bank] <= 3'd0;
+        else if (late_q[bank] != 3'd7) late_q[bank] <= late_q[bank] + 3'd1;
+      end
+
+      a_abort_after_deadline :
+      assert property (@(posedge clk) disable iff (!rst_n || clear) late_q[bank] <= 3'd3);
+    end
+  endgenerate
+
+endmodule
+
 // BYTES OF ONE PLANNED RANGE
 module cm_formal_burst_sva #(
     parameter integer BEAT    = 64,
@@ -244,6 +272,56 @@ module cm_formal_burst_sva #(
   assert property (take |-> beat_strb == strobe_want);
   a_bytes_total :
   assert property (take && beat_end |-> sum_q + strobe_count == bytes_q);
+
+endmodule
+
+// ADDRESS OF EACH CHUNK
+// The chunk of an allocation for the staged PRB and symbol sits at base + (j N + n) x
+// chunk, where j counts the data symbols of its bitmap below the staged symbol and n is
+// the PRB less the allocation's first PRB.
+module cm_formal_chunk_addr_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        ctl_clear,
+    input wire        load,
+    input wire [39:0] load_addr,
+    input wire [14:0] load_bytes,
+    input wire [13:0] bitmap,
+    input wire [ 8:0] prb0,
+    input wire [ 8:0] n_prb,
+    input wire [14:0] chunk,
+    input wire [39:0] base,
+    input wire [ 8:0] job_prb,
+    input wire [ 3:0] job_sym
+);
+
+  wire [13:0] below = bitmap & ((14'd1 << job_sym) - 14'd1);
+  wire [8:0] n = job_prb - prb0;
+  reg [3:0] j;
+  reg [3:0] syms;
+  integer t;
+
+  always @(*) begin
+    j = 4'd0;
+    syms = 4'd0;
+    for (t = 0; t < 14; t = t + 1) begin
+      j = j + {3'd0, below[t]};
+      syms = syms + {3'd0, bitmap[t]};
+    end
+  end
+
+  wire [47:0] offset = ({44'd0, j} * {39'd0, n_prb} + {39'd0, n}) * {33'd0, chunk};
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_chunk_addr :
+  assert property (load |-> {8'd0, load_addr} == {8'd0, base} + offset);
+  a_chunk_bytes :
+  assert property (load |-> load_bytes == chunk);
+  a_chunk_inside :
+  assert property (load |-> n < n_prb && j < syms);
 
 endmodule
 
@@ -371,6 +449,234 @@ module cm_formal_hbuf_sva (
 
 endmodule
 
+// H~ ENTRIES HELD BY THE GRAM ARRAY
+module cm_formal_gram_sva (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       ctl_clear,
+    input wire       take,
+    input wire [2:0] take_idx,
+    input wire       pass,
+    input wire [2:0] pass_idx,
+    input wire       hrd_en,
+    input wire [2:0] hrd_set
+);
+
+  reg [7:0] held_q;
+
+  // One-hot masks that stay known while an index is unknown and its strobe is low
+  wire [7:0] take_bit = take ? (8'd1 << take_idx) : 8'd0;
+  wire [7:0] pass_bit = pass ? (8'd1 << pass_idx) : 8'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 8'd0;
+    end else if (ctl_clear) begin
+      held_q <= 8'd0;
+    end else begin
+      held_q <= (held_q | take_bit) & ~pass_bit;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_gram_take_new :
+  assert property (take |-> !held_q[take_idx]);
+  a_gram_read_held :
+  assert property (hrd_en |-> held_q[hrd_set]);
+  a_gram_pass_held :
+  assert property (pass |-> held_q[pass_idx]);
+
+endmodule
+
+// H~ ENTRIES HELD BY THE SOLVER
+module cm_formal_solve_hbuf_sva (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       ctl_clear,
+    input wire       head,
+    input wire [2:0] head_idx,
+    input wire       hrd_en,
+    input wire [2:0] hrd_set,
+    input wire       free,
+    input wire [2:0] free_idx
+);
+
+  reg [7:0] held_q;
+
+  // One-hot masks that stay known while an index is unknown and its strobe is low
+  wire [7:0] head_bit = head ? (8'd1 << head_idx) : 8'd0;
+  wire [7:0] free_bit = free ? (8'd1 << free_idx) : 8'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 8'd0;
+    end else if (ctl_clear) begin
+      held_q <= 8'd0;
+    end else begin
+      held_q <= (held_q | head_bit) & ~free_bit;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_solve_head_new :
+  assert property (head |-> !held_q[head_idx]);
+  a_solve_read_held :
+  assert property (hrd_en |-> held_q[hrd_set]);
+  a_solve_free_held :
+  assert property (free |-> held_q[free_idx]);
+
+endmodule
+
+// ZERO-FILL MARK OF AN ALLOCATION
+module cm_formal_alloc_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire ctl_clear,
+    input wire start,
+    input wire mark,
+    input wire zf_done,
+    input wire zf_pend,
+    input wire rpt_ready
+);
+
+  // A soft reset clears the mark, so checks that look back skip the cycle after it.
+  reg clear_late_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) clear_late_q <= 1'b0;
+    else clear_late_q <= ctl_clear;
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear || clear_late_q);
+
+  a_zf_mark :
+  assert property (mark && !start |=> zf_pend);
+  a_zf_mark_kept :
+  assert property (zf_pend && !zf_done && !start |=> zf_pend);
+  a_rpt_after_zf :
+  assert property (rpt_ready |-> !zf_pend);
+
+endmodule
+
+// READ GRANT OF THE REPORT SUMS
+module cm_formal_sum_sva #(
+    parameter integer ALLOCS = 24
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire ctl_clear,
+    input wire rd_req,
+    input wire rd_grant
+);
+
+  reg [15:0] wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wait_q <= 16'd0;
+    else if (ctl_clear || !rd_req || rd_grant) wait_q <= 16'd0;
+    else wait_q <= wait_q + 16'd1;
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_sum_read_grant :
+  assert property (wait_q <= ALLOCS + 1);
+
+endmodule
+
+// OWN CYCLES OF A REPORT
+module cm_formal_rpt_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire ctl_clear,
+    input wire idle,
+    input wire reading,
+    input wire busy,
+    input wire done
+);
+
+  reg [6:0] own_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) own_q <= 7'd0;
+    else if (ctl_clear || idle) own_q <= 7'd0;
+    else if (!reading && !busy) own_q <= own_q + 7'd1;
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_rpt_own_steps :
+  assert property (done |-> own_q <= 7'd47);
+
+endmodule
+
+// ZERO-FILL RANGES AND OWN CYCLES OF ONE ALLOCATION
+// Symbol j of a CP-OFDM allocation holds PRBs 0 to N - 1 of chunk bytes each, and the
+// chunk path has written the PRBs below ndone, plus PRB ndone on symbols below jdone.
+module cm_formal_zfaddr_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        ctl_clear,
+    input wire [ 2:0] state,
+    input wire        load,
+    input wire        done,
+    input wire        busy,
+    input wire        zfill,
+    input wire        tp,
+    input wire [ 8:0] n_prb,
+    input wire [ 3:0] n_sym,
+    input wire [14:0] chunk,
+    input wire [31:0] count,
+    input wire [39:0] base,
+    input wire [ 8:0] ndone,
+    input wire [ 3:0] jdone,
+    input wire [ 3:0] sym,
+    input wire [39:0] load_addr,
+    input wire [23:0] load_bytes
+);
+
+  localparam [2:0] ST_IDLE = 3'd0;
+
+  wire [8:0] first = ndone + {8'd0, sym < jdone};
+  wire [47:0] sym_start = zfill ? 48'd0 : tp ? {44'd0, sym} * {33'd0, chunk}
+      : ({44'd0, sym} * {39'd0, n_prb} + {39'd0, first}) * {33'd0, chunk};
+  wire [47:0] sym_end = zfill ? {16'd0, count} : tp ? ({44'd0, sym} + 48'd1) * {33'd0, chunk}
+      : ({44'd0, sym} + 48'd1) * {39'd0, n_prb} * {33'd0, chunk};
+  wire [47:0] start = {8'd0, load_addr} - {8'd0, base};
+  wire [47:0] finish = start + {24'd0, load_bytes};
+
+  reg [7:0] own_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) own_q <= 8'd0;
+    else if (ctl_clear || state == ST_IDLE) own_q <= 8'd0;
+    else if (!busy) own_q <= own_q + 8'd1;
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_zf_range_start :
+  assert property (load |-> start == sym_start);
+  a_zf_range_end :
+  assert property (load |-> finish == sym_end && finish <= {16'd0, count});
+  a_zf_own_steps :
+  assert property (done |-> own_q <= 8'd5 * (zfill ? 8'd1 : {4'd0, n_sym}));
+
+endmodule
+
 // ZERO-FILL WAIT AT THE WRITE ARBITER
 // The bounds hold only while the subordinate keeps to the proof's assumptions, so each
 // check is armed only while it has.
@@ -397,8 +703,13 @@ module cm_formal_zfwait_sva #(
 );
 
   localparam integer ZF = 4;
+  localparam integer CQE = 0;
+  localparam integer CQE_BOUND = MAX_LEN * PUSH_GAP + GRANT_GAP + 16 * PUSH_GAP + GRANT_GAP;
 
   reg [15:0] wait_q;
+  reg [15:0] cqe_wait_q;
+  reg [2:0] cqe_passed_q;
+  reg cqe_kept_q;  // assumptions held since the completion entry's wait began
   reg [15:0] push_wait_q;
   reg [15:0] grant_wait_q;
   reg [15:0] due_q;
@@ -410,6 +721,7 @@ module cm_formal_zfwait_sva #(
   reg grant_kept_q;  // since the grant wait began
 
   wire zf_waiting = src_req_valid[ZF] && !src_grant[ZF];
+  wire cqe_waiting = src_req_valid[CQE] && !src_grant[CQE];
   wire push_waiting = pushing && !push_now;
   wire grant_waiting = |src_req_valid && !pushing && !(|src_grant);
   wire port_kept = (aw_gap_q < GAP - 1 || awready) && (w_gap_q < GAP - 1 || wready);
@@ -420,6 +732,9 @@ module cm_formal_zfwait_sva #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_q       <= 16'd0;
+      cqe_wait_q   <= 16'd0;
+      cqe_passed_q <= 3'd0;
+      cqe_kept_q   <= 1'b1;
       push_wait_q  <= 16'd0;
       grant_wait_q <= 16'd0;
       due_q        <= 16'd0;
@@ -431,6 +746,9 @@ module cm_formal_zfwait_sva #(
       grant_kept_q <= 1'b1;
     end else if (ctl_clear) begin
       wait_q       <= 16'd0;
+      cqe_wait_q   <= 16'd0;
+      cqe_passed_q <= 3'd0;
+      cqe_kept_q   <= 1'b1;
       push_wait_q  <= 16'd0;
       grant_wait_q <= 16'd0;
       due_q        <= 16'd0;
@@ -442,6 +760,9 @@ module cm_formal_zfwait_sva #(
       grant_kept_q <= 1'b1;
     end else begin
       wait_q       <= zf_waiting ? wait_q + 16'd1 : 16'd0;
+      cqe_wait_q   <= cqe_waiting ? cqe_wait_q + 16'd1 : 16'd0;
+      cqe_passed_q <= cqe_waiting ? cqe_passed_q + {2'd0, |src_grant} : 3'd0;
+      cqe_kept_q   <= cqe_waiting ? (cqe_kept_q && all_kept) : 1'b1;
       push_wait_q  <= push_waiting ? push_wait_q + 16'd1 : 16'd0;
       grant_wait_q <= grant_waiting ? grant_wait_q + 16'd1 : 16'd0;
       kept_q       <= zf_waiting ? (kept_q && all_kept) : 1'b1;
@@ -464,6 +785,10 @@ module cm_formal_zfwait_sva #(
   assert property (grant_kept_q && all_kept |-> grant_wait_q < GRANT_GAP);
   a_zf_wait_bound :
   assert property (kept_q && all_kept |-> wait_q < BOUND);
+  a_cqe_one_passes :
+  assert property (cqe_passed_q <= 3'd1);
+  a_cqe_wait_bound :
+  assert property (cqe_kept_q && all_kept |-> cqe_wait_q < CQE_BOUND);
 
 endmodule
 
@@ -579,4 +904,109 @@ bind cm_wr_axi cm_formal_zfwait_sva u_cm_formal_zfwait_sva (
     .wready       (m_axi_w_wready),
     .w_end        (m_axi_w_wvalid && m_axi_w_wready && m_axi_w_wlast),
     .bvalid       (m_axi_w_bvalid)
+);
+
+bind cm_gram cm_formal_gram_sva u_cm_formal_gram_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ctl_clear(ctl_clear),
+    .take     (cond_hset_valid && cond_hset_ready),
+    .take_idx (cond_hset_info[CM_INFO_IDX_LO+:3]),
+    .pass     (gram_a_valid && gram_a_ready && sol_adv && gram_a_kind == CM_KIND_HEAD),
+    .pass_idx (gram_a_info[CM_INFO_IDX_LO+:3]),
+    .hrd_en   (gram_hrd_en),
+    .hrd_set  (gram_hrd_set)
+);
+
+bind cm_solve cm_formal_solve_hbuf_sva u_cm_formal_solve_hbuf_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ctl_clear(ctl_clear),
+    .head     (u_store.rx_head),
+    .head_idx (chol_l_info[CM_INFO_IDX_LO+:3]),
+    .hrd_en   (sol_hrd_en),
+    .hrd_set  (sol_hrd_set),
+    .free     (sol_hset_free),
+    .free_idx (sol_hset_free_idx)
+);
+
+bind cm_wr_zf cm_formal_zfaddr_sva u_cm_formal_zfaddr_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ctl_clear (ctl_clear),
+    .state     (state_q),
+    .load      (pl_load),
+    .done      (state_q == ST_DONE),
+    .busy      (req_valid || pl_beat_valid),
+    .zfill     (rec_zfill),
+    .tp        (rec_tp),
+    .n_prb     (rec_n),
+    .n_sym     (rec_s),
+    .chunk     (rec_chunk),
+    .count     (rec_count),
+    .base      (rec_base),
+    .ndone     (ndone_q),
+    .jdone     (jdone_q),
+    .sym       (j_q),
+    .load_addr (rec_base + {12'd0, off_q}),
+    .load_bytes(bytes_q)
+);
+
+bind cm_wr_chunk cm_formal_chunk_addr_sva u_cm_formal_chunk_addr_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ctl_clear (ctl_clear),
+    .load      (img_load),
+    .load_addr (s4_addr_q),
+    .load_bytes(s4_chunk_q),
+    .bitmap    (bank_recs[s4_alloc_q*CM_AR_W+CM_AR_BITMAP_LO+:14]),
+    .prb0      (bank_recs[s4_alloc_q*CM_AR_W+CM_AR_PRB0_LO+:9]),
+    .n_prb     (bank_recs[s4_alloc_q*CM_AR_W+CM_AR_NPRB_LO+:9]),
+    .chunk     (bank_recs[s4_alloc_q*CM_AR_W+CM_AR_CHUNK_LO+:15]),
+    .base      (bank_recs[s4_alloc_q*CM_AR_W+CM_AR_LLRBASE_LO+:40]),
+    .job_prb   (job_prb),
+    .job_sym   (job_sym)
+);
+
+bind cm_ctl_bank cm_formal_deadline_sva u_cm_formal_deadline_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .clear(clear),
+    .late ({
+      g_bank[1].running && g_bank[1].sent_q && g_bank[1].deadline_on
+          && cycle >= g_bank[1].deadline_q && !(done_valid && g_bank[1].done_match),
+      g_bank[0].running && g_bank[0].sent_q && g_bank[0].deadline_on
+          && cycle >= g_bank[0].deadline_q && !(done_valid && g_bank[0].done_match)
+    })
+);
+
+bind cm_wr_alloc cm_formal_alloc_sva u_cm_formal_alloc_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ctl_clear(ctl_clear),
+    .start    (start),
+    .mark     (capture && active && in_slot && !rpt_done_q),
+    .zf_done  (hit_zfd),
+    .zf_pend  (zf_pend_q),
+    .rpt_ready(rpt_ready)
+);
+
+bind cm_wr_rpt cm_formal_rpt_sva u_cm_formal_rpt_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ctl_clear(ctl_clear),
+    .idle     (state_q == ST_IDLE),
+    .reading  (state_q == ST_READ),
+    .busy     (req_valid || pl_beat_valid),
+    .done     (state_q == ST_DONE)
+);
+
+bind cm_wr_sum cm_formal_sum_sva #(
+    .ALLOCS(ALLOCS)
+) u_cm_formal_sum_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ctl_clear(ctl_clear),
+    .rd_req   (rd_req),
+    .rd_grant (rd_grant)
 );
