@@ -27,9 +27,6 @@ module tb_axi_wr_sub #(
   import tb_pkg::*;
 
   localparam integer BEAT_BYTES = DW / 8;
-  localparam integer AW_READY_PERCENT = 70;
-  localparam integer B_LATENCY_MIN = 2;
-  localparam integer B_LATENCY_MAX = 40;
 
   tb_random random;
   tb_burst addresses[$];  // accepted, data not complete
@@ -92,7 +89,7 @@ module tb_axi_wr_sub #(
                          burst.length, burst.address));
     if (wlast || burst.beat == burst.length) begin
       void'(addresses.pop_front());
-      burst.due = cycle + random.range(B_LATENCY_MIN, B_LATENCY_MAX);
+      burst.due = cycle + random.range(test_case.b_latency_min, test_case.b_latency_max);
       responses.push_back(burst);
     end
   endfunction
@@ -151,7 +148,7 @@ module tb_axi_wr_sub #(
         end
       end
 
-      awready <= random.chance(AW_READY_PERCENT);
+      awready <= random.chance(test_case.awready_percent);
       // wready waits for an accepted address, which AXI allows a subordinate to do
       wready <= addresses.size() != 0 && random.chance(test_case.wready_percent);
       in_flight <= addresses.size() + responses.size();

@@ -8,6 +8,9 @@ class tb_case;
   int unsigned latency_min = 150;
   int unsigned latency_max = 400;
   int unsigned wready_percent = 90;
+  int unsigned awready_percent = 70;
+  int unsigned b_latency_min = 2;
+  int unsigned b_latency_max = 40;
   longint unsigned seed = 1;
   longint unsigned max_cycles = 2_000_000;
 
@@ -121,6 +124,16 @@ class tb_case;
           "WREADY": begin
             if (words.size() != 3 || !decimal(words[2], a) || a == 0 || a > 100) return 0;
             wready_percent = a;
+          end
+          "AWREADY": begin
+            if (words.size() != 3 || !decimal(words[2], a) || a == 0 || a > 100) return 0;
+            awready_percent = a;
+          end
+          "BLAT": begin
+            if (words.size() != 4 || !decimal(words[2], a) || !decimal(words[3], b) || a > b)
+              return 0;
+            b_latency_min = a;
+            b_latency_max = b;
           end
           "SEED": begin
             if (words.size() != 3 || !decimal(words[2], a)) return 0;
