@@ -185,6 +185,18 @@ module tb_top #(
       .in_flight      (writes_in_flight)
   );
 
+  // SLOT CHECKS AT THE PORTS
+  // Instantiated here rather than bound into cm_top, so a random start state of the
+  // block never reaches the checker's own state.
+  cm_slot_sva #(
+      .LAYERS  (LAYERS),
+      .ANTENNAS(ANTENNAS),
+      .PRBS    (PRBS),
+      .ALLOCS  (ALLOCS)
+  ) u_slot_sva (
+      .*
+  );
+
   // HOST
   logic host_start = 1'b0;
   logic host_done;
@@ -297,6 +309,7 @@ module tb_top #(
     if (host_reached_end !== 1'b1) tb_error("the host program did not reach H END");
     if (writes_in_flight != 0)
       tb_error($sformatf("%0d write bursts still in flight at the end", writes_in_flight));
+    u_slot_sva.final_check();
     $display("SUMMARY %0d errors, %0d bytes outside every range, %0d bytes written too often",
              error_count, scoreboard.outside_bytes, scoreboard.repeated_bytes);
     if (error_count == 0) begin

@@ -1,0 +1,679 @@
+// Slot checks at the ports of cm_top: progress after a deadline abort, and LLR bytes written once.
+//
+// The checker watches only the register port, the descriptor reads of manager C and the
+// write manager. A slot opens when its descriptor read is issued and closes with its
+// completion entry. Its allocation table is decoded from the testbench memory, never from
+// the block.
+module cm_slot_sva #(
+    parameter integer LAYERS = 16,
+    parameter integer ANTENNAS = 64,
+    parameter integer PRBS = 273,
+    parameter integer ALLOCS = 24,
+
+    // ABORT PROGRESS BOUND
+    // Cycles from the abort to the completion entry, counting only cycles in which the
+    // write port does not stall the block and the completion queue has room.
+    parameter integer ABORT_SETTLE_CYCLES = 64,  // counter compare, table and AXI handshakes
+    parameter integer ABORT_RING_BEATS = 2560,  // two sample rings, combined at a beat a cycle
+    parameter integer ABORT_PRB_BEATS = 49,  // smallest PRB in a ring: one symbol and exponent
+    parameter integer ABORT_PRB_CYCLES = 256,  // two W sets of an in-flight PRB at 128 cycles
+    parameter integer ABORT_W_LATENCY = 640,  // H~ to W committed
+    parameter integer ABORT_BEAT_CYCLES = 6  // one zero-fill beat in four, 1.5 cycles a beat
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [11:0] s_axil_awaddr,
+    input wire        s_axil_awvalid,
+    input wire        s_axil_awready,
+    input wire [31:0] s_axil_wdata,
+    input wire [ 3:0] s_axil_wstrb,
+    input wire        s_axil_wvalid,
+    input wire        s_axil_wready,
+    input wire [11:0] s_axil_araddr,
+    input wire        s_axil_arvalid,
+    input wire        s_axil_arready,
+    input wire [31:0] s_axil_rdata,
+    input wire        s_axil_rvalid,
+    input wire        s_axil_rready,
+
+    input wire [39:0] m_axi_c_araddr,
+    input wire        m_axi_c_arvalid,
+    input wire        m_axi_c_arready,
+
+    input wire [           3:0] m_axi_w_awid,
+    input wire [          39:0] m_axi_w_awaddr,
+    input wire [           7:0] m_axi_w_awlen,
+    input wire                  m_axi_w_awvalid,
+    input wire                  m_axi_w_awready,
+    input wire [8*ANTENNAS-1:0] m_axi_w_wdata,
+    input wire [  ANTENNAS-1:0] m_axi_w_wstrb,
+    input wire                  m_axi_w_wlast,
+    input wire                  m_axi_w_wvalid,
+    input wire                  m_axi_w_wready,
+    input wire [           3:0] m_axi_w_bid,
+    input wire                  m_axi_w_bvalid,
+    input wire                  m_axi_w_bready
+);
+  import tb_pkg::*;
+
+  localparam integer BEAT_BYTES = ANTENNAS;
+  localparam integer DESC_BYTES = 1024;
+  localparam integer DESC_READ_BYTES = 64 + ALLOCS * 32;
+  localparam integer REPORT_BYTES = 128;
+  localparam integer ENTRY_BYTES = 32;
+  localparam longint unsigned ADDR_LIMIT = 64'h100_0000_0000;
+
+  // REGISTER OFFSETS
+  localparam logic [11:0] REG_CTRL = 12'h010;
+  localparam logic [11:0] REG_RING_BASE_LO = 12'h020;
+  localparam logic [11:0] REG_RING_BASE_HI = 12'h024;
+  localparam logic [11:0] REG_RING_SIZE = 12'h028;
+  localparam logic [11:0] REG_CQ_BASE_LO = 12'h040;
+  localparam logic [11:0] REG_CQ_BASE_HI = 12'h044;
+  localparam logic [11:0] REG_CQ_SIZE = 12'h048;
+  localparam logic [11:0] REG_CQ_HEAD = 12'h04C;
+  localparam logic [11:0] REG_RD_TIMEOUT = 12'h070;
+  localparam logic [11:0] REG_CYCLE_LO = 12'h078;
+
+  // SLOT AND BURST RECORDS
+  class slot_track;
+    int unsigned ring_index;  // free-running, as in the completion entry
+    longint unsigned start_cycle;
+    longint unsigned deadline;
+    bit refused;
+    int unsigned prbs_used;
+    longint unsigned fill_beats;  // zero-fill, report and entry beats at most
+    longint unsigned reports[$];
+    longint unsigned report_llr_base[$];  // LLR range of each report's allocation
+    longint unsigned report_llr_length[$];
+    bit report_seen[$];
+    bit [63:0] expect_lines[longint unsigned];  // bytes the slot must write, per 64-byte line
+    bit [63:0] seen_lines[longint unsigned];
+    int unsigned expect_extra[longint unsigned];  // further allocations covering a byte
+    int unsigned seen_extra[longint unsigned];
+    longint unsigned expected_bytes;
+    longint unsigned written_bytes;
+    int unsigned open_bursts;  // bursts with bytes of the slot still waiting for B
+    longint unsigned last_response_cycle;
+    bit aborted;
+    longint unsigned abort_cycle;
+    longint unsigned progress;
+    longint unsigned bound;
+    bit overdue;
+  endclass
+
+  class burst_track;
+    int unsigned id;
+    longint unsigned address;
+    int unsigned length;
+    int unsigned beat;
+    longint unsigned address_cycle;
+    bit entry;  // completion-queue entry
+    bit entry_placed;
+    longint unsigned entry_address;
+    byte unsigned entry_bytes[ENTRY_BYTES];
+    slot_track slots[$];
+  endclass
+
+  slot_track open_slots[$];  // in ring order
+  slot_track closed_slots[$];
+  slot_track abandoned_slots[$];
+  burst_track address_queue[$];  // address taken, data not complete
+  burst_track response_queue[$];  // data complete, B not yet taken
+
+  // register shadows
+  logic [39:0] ring_base;
+  logic [ 8:0] ring_size;
+  logic [39:0] cq_base;
+  logic [ 8:0] cq_size;
+  logic [15:0] cq_head;
+  logic [15:0] rd_timeout;
+  int unsigned next_ring_index;
+  int unsigned entries_issued;  // completion entries whose address was taken since the reset
+  bit quiesce;  // soft reset written, slot state dropped
+
+  // block cycle counter, as seen through CYCLE_LO reads
+  longint unsigned reset_release_cycle;
+  bit counter_known;
+  longint signed counter_offset;
+  bit reset_seen_high;
+
+  // register port transfers
+  logic [11:0] lite_write_address[$];
+  logic [35:0] lite_write_data[$];
+  logic [11:0] lite_read_address[$];
+  longint unsigned lite_read_cycle[$];
+
+  // event flags, sampled by the assertions one cycle later
+  bit abort_overdue;
+  bit llr_repeat;
+  bit llr_late;
+  bit llr_incomplete;
+  bit entry_early;
+  bit entry_unknown;
+  bit report_early;
+
+  longint unsigned slots_checked;
+  longint unsigned bytes_checked;
+  longint unsigned aborts_checked;
+
+  // TABLE DECODE
+  function automatic longint unsigned read_word(longint unsigned address, int unsigned bytes);
+    longint unsigned value = 0;
+    for (int unsigned i = 0; i < bytes; i++)
+    value |= longint'(memory.read_byte(address + i)) << (8 * i);
+    return value;
+  endfunction
+
+  function automatic void add_range(slot_track slot, longint unsigned address,
+                                    longint unsigned length);
+    longint unsigned stop = address + length;
+    for (longint unsigned key = address >> 6; key <= (stop - 1) >> 6; key++) begin
+      bit [63:0] mask = '0;
+      bit [63:0] held = '0;
+      for (int unsigned i = 0; i < 64; i++) begin
+        longint unsigned byte_address = (key << 6) + i;
+        mask[i] = byte_address >= address && byte_address < stop;
+      end
+      if (slot.expect_lines.exists(key)) held = slot.expect_lines[key];
+      for (int unsigned i = 0; i < 64; i++) begin
+        if (mask[i] && held[i]) begin
+          longint unsigned byte_address = (key << 6) + i;
+          if (slot.expect_extra.exists(byte_address)) slot.expect_extra[byte_address]++;
+          else slot.expect_extra[byte_address] = 1;
+        end
+      end
+      slot.expect_lines[key] = held | mask;
+    end
+    slot.expected_bytes += length;
+  endfunction
+
+  function automatic int unsigned count_bits(longint unsigned value);
+    int unsigned count = 0;
+    for (int i = 0; i < 64; i++) count += int'(value[i]);
+    return count;
+  endfunction
+
+  // Allocation classes as the interface defines them: a malformed allocation writes its
+  // report only, every other one its LLR range and its report.
+  function automatic slot_track open_slot(longint unsigned address);
+    slot_track slot = new;
+    longint unsigned word0 = read_word(address, 4);
+    int unsigned count = int'((word0 >> 16) & 8'hFF);
+    bit [1:0] response;
+    bit hang;
+    bit [PRBS-1:0] used = '0;
+    longint unsigned beats = 0;
+    slot.ring_index = next_ring_index;
+    slot.start_cycle = cycle;
+    slot.deadline = read_word(address + 8, 8);
+    test_case.read_fault("c", address, address + DESC_READ_BYTES, response, hang);
+    slot.refused = response != 2'b00 || hang || count > ALLOCS;
+    if (!slot.refused) begin
+      for (int unsigned i = 0; i < count; i++) begin
+        longint unsigned record = address + 64 + 32 * i;
+        longint unsigned a0 = read_word(record, 4);
+        longint unsigned a1 = read_word(record + 4, 4);
+        longint unsigned a2 = read_word(record + 8, 4);
+        longint unsigned llr_base = read_word(record + 16, 8) & (ADDR_LIMIT - 1);
+        longint unsigned report = read_word(record + 24, 8) & (ADDR_LIMIT - 1);
+        int unsigned p0 = int'(a0 & 'h1FF);
+        int unsigned nprb = int'((a0 >> 16) & 'h1FF);
+        int unsigned nu = int'((a1 >> 16) & 7);
+        int unsigned modulation = int'((a1 >> 20) & 7);
+        int unsigned bitmap = int'(a2 & 'h3FFF);
+        int unsigned qm = modulation == 0 ? 1 : 2 * modulation;
+        int unsigned symbols = count_bits(longint'(bitmap));
+        longint unsigned length = 12 * longint'(nprb) * nu * qm * symbols;
+        bit malformed = 0;
+        if (nprb == 0 || p0 + nprb > PRBS) malformed = 1;
+        if (nu == 0 || nu > 4) malformed = 1;
+        for (int unsigned k = 0; k < nu && k < 4; k++)
+        if (((a1 >> (4 * k)) & 'hF) >= LAYERS) malformed = 1;
+        if (modulation > 4) malformed = 1;
+        if (symbols == 0 || symbols == 14) malformed = 1;
+        if (llr_base % 64 != 0 || report % 64 != 0) malformed = 1;
+        if (!malformed && llr_base + length > ADDR_LIMIT) malformed = 1;
+        if (report % 64 == 0) begin
+          slot.reports.push_back(report);
+          slot.report_llr_base.push_back(llr_base);
+          slot.report_llr_length.push_back(malformed ? 0 : length);
+          slot.report_seen.push_back(1'b0);
+          add_range(slot, report, REPORT_BYTES);
+          beats += (REPORT_BYTES + BEAT_BYTES - 1) / BEAT_BYTES;
+        end
+        if (malformed) continue;
+        add_range(slot, llr_base, length);
+        beats += (length + BEAT_BYTES - 1) / BEAT_BYTES + 1;
+        for (int unsigned p = p0; p < p0 + nprb && p < PRBS; p++) used[p] = 1'b1;
+      end
+    end
+    beats += (ENTRY_BYTES + BEAT_BYTES - 1) / BEAT_BYTES;
+    slot.fill_beats = beats;
+    slot.prbs_used = 0;
+    for (int unsigned p = 0; p < PRBS; p++) slot.prbs_used += int'(used[p]);
+    return slot;
+  endfunction
+
+  // Bound on the cycles from the abort to the completion entry. PRBs in flight drain
+  // first: their reads return within the memory latency (or time out), the sample rings
+  // hold at most ABORT_RING_BEATS beats of them, and each needs at most two W sets. Then
+  // the zero-fill, reports and entry get one write beat in four.
+  function automatic longint unsigned abort_bound(slot_track slot);
+    longint unsigned read_wait = test_case.latency_max;
+    longint unsigned in_flight = ABORT_RING_BEATS / ABORT_PRB_BEATS;
+    foreach (test_case.faults[i])
+    if (test_case.faults[i].kind == "F HANG") read_wait += rd_timeout;
+    if (slot.prbs_used < in_flight) in_flight = slot.prbs_used;
+    return ABORT_SETTLE_CYCLES + read_wait + ABORT_RING_BEATS + ABORT_W_LATENCY
+        + in_flight * ABORT_PRB_CYCLES + test_case.b_latency_max
+        + ABORT_BEAT_CYCLES * slot.fill_beats;
+  endfunction
+
+  function automatic longint unsigned block_counter();
+    if (counter_known) return longint'(cycle) - counter_offset;
+    return cycle - reset_release_cycle;
+  endfunction
+
+  // REGISTER PORT
+  function automatic void register_write(logic [11:0] offset, logic [31:0] data,
+                                         logic [3:0] strobe);
+    logic [31:0] bytes;
+    for (int i = 0; i < 4; i++) bytes[i*8+:8] = strobe[i] ? 8'hFF : 8'h00;
+    case (offset)
+      REG_CTRL: if (strobe[0] && data[1]) soft_reset();
+      REG_RING_BASE_LO:
+      ring_base[31:0] = ((ring_base[31:0] & ~bytes) | (data & bytes)) & 32'hFFFF_FC00;
+      REG_RING_BASE_HI: if (strobe[0]) ring_base[39:32] = data[7:0];
+      REG_RING_SIZE: ring_size = 9'(({23'b0, ring_size} & ~bytes) | (data & bytes));
+      REG_CQ_BASE_LO:
+      cq_base[31:0] = ((cq_base[31:0] & ~bytes) | (data & bytes)) & 32'hFFFF_FFE0;
+      REG_CQ_BASE_HI: if (strobe[0]) cq_base[39:32] = data[7:0];
+      REG_CQ_SIZE: cq_size = 9'(({23'b0, cq_size} & ~bytes) | (data & bytes));
+      REG_CQ_HEAD: if (!quiesce) cq_head = 16'(({16'b0, cq_head} & ~bytes) | (data & bytes));
+      REG_RD_TIMEOUT: rd_timeout = 16'(({16'b0, rd_timeout} & ~bytes) | (data & bytes));
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void soft_reset();
+    foreach (open_slots[i]) abandoned_slots.push_back(open_slots[i]);
+    open_slots.delete();
+    next_ring_index = 0;
+    entries_issued = 0;
+    cq_head = 0;
+    quiesce = 1;
+  endfunction
+
+  function automatic void hard_reset();
+    open_slots.delete();
+    closed_slots.delete();
+    abandoned_slots.delete();
+    address_queue.delete();
+    response_queue.delete();
+    lite_write_address.delete();
+    lite_write_data.delete();
+    lite_read_address.delete();
+    lite_read_cycle.delete();
+    ring_base = '0;
+    ring_size = 9'd1;
+    cq_base = '0;
+    cq_size = 9'd1;
+    cq_head = '0;
+    rd_timeout = 16'h1000;
+    next_ring_index = 0;
+    entries_issued = 0;
+    quiesce = 0;
+    counter_known = 0;
+    reset_seen_high = 0;
+  endfunction
+
+  // WRITE PORT
+  function automatic bit in_queue(longint unsigned address);
+    longint unsigned size = cq_size == 0 ? 1 : longint'(cq_size);
+    longint unsigned base = longint'(cq_base);
+    return address >= base && address < base + size * ENTRY_BYTES;
+  endfunction
+
+  function automatic bit burst_in_queue(longint unsigned address, int unsigned length);
+    longint unsigned size = cq_size == 0 ? 1 : longint'(cq_size);
+    longint unsigned base = longint'(cq_base);
+    longint unsigned first = address - (address % BEAT_BYTES);
+    return first < base + size * ENTRY_BYTES && first + longint'(length) * BEAT_BYTES > base;
+  endfunction
+
+  function automatic void note_burst(burst_track burst, slot_track slot);
+    foreach (burst.slots[i]) if (burst.slots[i] == slot) return;
+    burst.slots.push_back(slot);
+    slot.open_bursts++;
+  endfunction
+
+  function automatic longint unsigned first_address(bit [63:0] bytes, longint unsigned key);
+    for (int i = 0; i < 64; i++) if (bytes[i]) return (key << 6) + i;
+    return key << 6;
+  endfunction
+
+  // A report is written after the last LLR write of its allocation has been issued, so
+  // every LLR byte of the allocation is taken before the report's first byte.
+  function automatic void check_report_order(slot_track slot, longint unsigned key);
+    foreach (slot.reports[r]) begin
+      longint unsigned base = slot.report_llr_base[r];
+      longint unsigned stop = base + slot.report_llr_length[r];
+      if (slot.report_seen[r] || key != slot.reports[r] >> 6) continue;
+      slot.report_seen[r] = 1'b1;
+      if (slot.report_llr_length[r] == 0) continue;
+      for (longint unsigned line = base >> 6; line <= (stop - 1) >> 6; line++) begin
+        bit [63:0] want = slot.expect_lines[line];
+        bit [63:0] seen = slot.seen_lines.exists(line) ? slot.seen_lines[line] : '0;
+        bit [63:0] range = '0;
+        for (int i = 0; i < 64; i++)
+        range[i] = (line << 6) + i >= base && (line << 6) + i < stop;
+        if ((want & range & ~seen) != 0) begin
+          report_early = 1;
+          tb_error($sformatf(
+                   "slot of ring index %0d: report %010h written before LLR byte %010h of its allocation",
+                   slot.ring_index, slot.reports[r], first_address(want & range & ~seen, line)));
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // Bytes go to the oldest open slot that covers them and has not written them yet, so two
+  // slots in flight may share an output range.
+  function automatic void take_bytes(burst_track burst, longint unsigned key,
+                                     bit [63:0] incoming);
+    bit [63:0] remaining = incoming;
+    foreach (open_slots[s]) begin
+      slot_track slot = open_slots[s];
+      bit [63:0] covered, seen, fresh, again;
+      if (remaining == 0) break;
+      if (!slot.expect_lines.exists(key)) continue;
+      covered = slot.expect_lines[key] & remaining;
+      if (covered == 0) continue;
+      seen = slot.seen_lines.exists(key) ? slot.seen_lines[key] : '0;
+      fresh = covered & ~seen;
+      again = covered & seen;
+      if (fresh != 0) slot.seen_lines[key] = seen | fresh;
+      if (again != 0 && slot.expect_extra.size() != 0) begin
+        for (int i = 0; i < 64; i++) begin
+          longint unsigned byte_address = (key << 6) + i;
+          int unsigned done;
+          if (!again[i] || !slot.expect_extra.exists(byte_address)) continue;
+          done = slot.seen_extra.exists(byte_address) ? slot.seen_extra[byte_address] : 0;
+          if (done < slot.expect_extra[byte_address]) begin
+            slot.seen_extra[byte_address] = done + 1;
+            again[i] = 1'b0;
+            fresh[i] = 1'b1;
+          end
+        end
+      end
+      slot.written_bytes += count_bits(fresh);
+      bytes_checked += count_bits(fresh);
+      if (fresh != 0) check_report_order(slot, key);
+      remaining &= ~fresh;
+      if (fresh != 0) note_burst(burst, slot);
+    end
+    if (remaining == 0) return;
+
+    foreach (open_slots[s]) begin
+      bit [63:0] twice;
+      if (!open_slots[s].expect_lines.exists(key)) continue;
+      twice = open_slots[s].expect_lines[key] & remaining;
+      if (twice == 0) continue;
+      llr_repeat = 1;
+      tb_error($sformatf(
+               "slot of ring index %0d: byte %010h written again before its completion entry",
+               open_slots[s].ring_index, first_address(twice, key)));
+      remaining &= ~twice;
+    end
+    foreach (closed_slots[s]) begin
+      bit [63:0] late;
+      if (remaining == 0) break;
+      if (!closed_slots[s].expect_lines.exists(key)) continue;
+      late = closed_slots[s].expect_lines[key] & remaining;
+      if (late == 0) continue;
+      llr_late = 1;
+      tb_error($sformatf("slot of ring index %0d: byte %010h written after its completion entry",
+                         closed_slots[s].ring_index, first_address(late, key)));
+      remaining &= ~late;
+    end
+  endfunction
+
+  function automatic void take_beat(burst_track burst, logic [8*ANTENNAS-1:0] data,
+                                    logic [ANTENNAS-1:0] strobe);
+    longint unsigned address = burst.address - (burst.address % BEAT_BYTES)
+        + longint'(burst.beat) * BEAT_BYTES;
+    longint unsigned key = address >> 6;
+    int unsigned offset = int'(address & 63);
+    bit [63:0] incoming = '0;
+    for (int unsigned i = 0; i < BEAT_BYTES; i++) incoming[offset+i] = strobe[i] === 1'b1;
+    // The entry is found by its strobes, because a beat-aligned address with strobes on
+    // the upper half of the beat is a legal way to write it.
+    if (burst.entry) begin
+      for (int unsigned i = 0; i < BEAT_BYTES; i++) begin
+        longint unsigned byte_address = address + i;
+        if (strobe[i] !== 1'b1 || !in_queue(byte_address)) continue;
+        if (!burst.entry_placed) begin
+          burst.entry_placed = 1;
+          burst.entry_address = byte_address & ~longint'(ENTRY_BYTES - 1);
+        end
+        if (byte_address >= burst.entry_address
+            && byte_address < burst.entry_address + ENTRY_BYTES)
+          burst.entry_bytes[byte_address-burst.entry_address] = data[i*8+:8];
+      end
+    end
+    if (incoming != 0) take_bytes(burst, key, incoming);
+  endfunction
+
+  function automatic void close_slot(burst_track burst);
+    int unsigned index = {burst.entry_bytes[5], burst.entry_bytes[4]};
+    int unsigned status = burst.entry_bytes[2];
+    slot_track slot = null;
+    int position = -1;
+    foreach (open_slots[s]) begin
+      if (open_slots[s].ring_index[15:0] == index[15:0]) begin
+        slot = open_slots[s];
+        position = s;
+        break;
+      end
+    end
+    if (slot == null) begin
+      foreach (abandoned_slots[s]) if (abandoned_slots[s].ring_index[15:0] == index[15:0]) return;
+      entry_unknown = 1;
+      tb_error($sformatf("completion entry of ring index %0d with no slot open", index));
+      return;
+    end
+
+    // every byte once, every B response before the entry's address
+    if (slot.written_bytes != slot.expected_bytes) begin
+      longint unsigned shown = 0;
+      llr_incomplete = 1;
+      tb_error($sformatf(
+               "slot of ring index %0d: %0d of %0d LLR and report bytes written by its completion entry",
+               slot.ring_index, slot.written_bytes, slot.expected_bytes));
+      foreach (slot.expect_lines[key]) begin
+        bit [63:0] seen = slot.seen_lines.exists(key) ? slot.seen_lines[key] : '0;
+        bit [63:0] missing = slot.expect_lines[key] & ~seen;
+        if (missing == 0 || shown >= 4) continue;
+        shown++;
+        tb_error($sformatf("slot of ring index %0d: byte %010h not written",
+                           slot.ring_index, first_address(missing, key)));
+      end
+    end
+    if (slot.open_bursts != 0 || slot.last_response_cycle >= burst.address_cycle) begin
+      entry_early = 1;
+      tb_error($sformatf(
+               "slot of ring index %0d: completion entry address at cycle %0d, %0d bursts without B, last B at %0d",
+               slot.ring_index, burst.address_cycle, slot.open_bursts, slot.last_response_cycle));
+    end
+    if (slot.refused != (status == 2 || status == 3)) begin
+      llr_incomplete = 1;
+      tb_error($sformatf("slot of ring index %0d: completion status %0d, table says refused %0d",
+                         slot.ring_index, status, slot.refused));
+    end
+    if (slot.aborted) begin
+      aborts_checked++;
+      foreach (slot.reports[r])
+      $display("REPORT aborted slot, ring index %0d, report %010h: word 0 %08h, flags %08h, %0d of %0d LLRs forced to zero",
+               slot.ring_index, slot.reports[r], read_word(slot.reports[r], 4),
+               read_word(slot.reports[r] + 4, 4), read_word(slot.reports[r] + 12, 4),
+               read_word(slot.reports[r] + 8, 4));
+      $display(
+          "MEASURE abort_progress ring %0d: abort at cycle %0d, entry after %0d unstalled cycles (%0d in all), bound %0d",
+          slot.ring_index, slot.abort_cycle, slot.progress, cycle - slot.abort_cycle, slot.bound);
+    end
+    slots_checked++;
+    open_slots.delete(position);
+    closed_slots.push_back(slot);
+  endfunction
+
+  function automatic void take_response(logic [3:0] id);
+    foreach (response_queue[i]) begin
+      if (response_queue[i].id == id) begin
+        burst_track burst = response_queue[i];
+        foreach (burst.slots[s]) begin
+          burst.slots[s].open_bursts--;
+          burst.slots[s].last_response_cycle = cycle;
+        end
+        response_queue.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  // MONITOR
+  always @(posedge clk or negedge rst_n) begin
+    abort_overdue = 0;
+    llr_repeat = 0;
+    llr_late = 0;
+    llr_incomplete = 0;
+    entry_early = 0;
+    entry_unknown = 0;
+    report_early = 0;
+    if (rst_n !== 1'b1) begin
+      hard_reset();
+    end else begin
+      automatic bit stalled;
+      if (!reset_seen_high) begin
+        reset_seen_high = 1;
+        reset_release_cycle = cycle;
+      end
+
+      // register port
+      if (s_axil_awvalid === 1'b1 && s_axil_awready === 1'b1)
+        lite_write_address.push_back(s_axil_awaddr);
+      if (s_axil_wvalid === 1'b1 && s_axil_wready === 1'b1)
+        lite_write_data.push_back({s_axil_wstrb, s_axil_wdata});
+      while (lite_write_address.size() != 0 && lite_write_data.size() != 0) begin
+        automatic logic [35:0] word = lite_write_data.pop_front();
+        register_write(lite_write_address.pop_front(), word[31:0], word[35:32]);
+      end
+      if (s_axil_rvalid === 1'b1 && s_axil_rready === 1'b1 && lite_read_address.size() != 0) begin
+        automatic logic [11:0] offset = lite_read_address.pop_front();
+        automatic longint unsigned when = lite_read_cycle.pop_front();
+        if (offset == REG_CYCLE_LO && !counter_known) begin
+          counter_known = 1;
+          counter_offset = longint'(when) - longint'(s_axil_rdata);
+        end
+      end
+      if (s_axil_arvalid === 1'b1 && s_axil_arready === 1'b1) begin
+        lite_read_address.push_back(s_axil_araddr);
+        lite_read_cycle.push_back(cycle);
+      end
+
+      // a slot starts with its descriptor read
+      if (m_axi_c_arvalid === 1'b1 && m_axi_c_arready === 1'b1) begin
+        automatic longint unsigned size = ring_size == 0 ? 1 : longint'(ring_size);
+        automatic longint unsigned entry = longint'(ring_base) + (longint'(next_ring_index) % size) * DESC_BYTES;
+        if (longint'(m_axi_c_araddr) == entry) begin
+          automatic slot_track slot = open_slot(entry);
+          open_slots.push_back(slot);
+          next_ring_index++;
+          quiesce = 0;
+        end
+      end
+
+      // write manager
+      if (m_axi_w_awvalid === 1'b1 && m_axi_w_awready === 1'b1) begin
+        automatic burst_track burst = new;
+        burst.id = m_axi_w_awid;
+        burst.address = m_axi_w_awaddr;
+        burst.length = int'(m_axi_w_awlen) + 1;
+        burst.beat = 0;
+        burst.address_cycle = cycle;
+        burst.entry = burst_in_queue(m_axi_w_awaddr, burst.length);
+        if (burst.entry) entries_issued++;
+        address_queue.push_back(burst);
+      end
+      if (m_axi_w_wvalid === 1'b1 && m_axi_w_wready === 1'b1 && address_queue.size() != 0) begin
+        automatic burst_track burst = address_queue[0];
+        take_beat(burst, m_axi_w_wdata, m_axi_w_wstrb);
+        burst.beat++;
+        if (burst.beat == burst.length) begin
+          void'(address_queue.pop_front());
+          response_queue.push_back(burst);
+          if (burst.entry) close_slot(burst);
+        end
+      end
+      if (m_axi_w_bvalid === 1'b1 && m_axi_w_bready === 1'b1) take_response(m_axi_w_bid);
+
+      // deadline and progress
+      stalled = (m_axi_w_awvalid === 1'b1 && m_axi_w_awready !== 1'b1)
+          || (m_axi_w_wvalid === 1'b1 && m_axi_w_wready !== 1'b1)
+          || 16'(entries_issued) - cq_head >= 16'(cq_size);
+      foreach (open_slots[s]) begin
+        automatic slot_track slot = open_slots[s];
+        if (!slot.aborted && slot.deadline != 0 && block_counter() >= slot.deadline) begin
+          slot.aborted = 1;
+          slot.abort_cycle = cycle;
+          slot.bound = abort_bound(slot);
+        end
+        if (!slot.aborted) continue;
+        if (!stalled) slot.progress++;
+        if (slot.progress > slot.bound && !slot.overdue) begin
+          slot.overdue = 1;
+          abort_overdue = 1;
+          tb_error($sformatf(
+                   "slot of ring index %0d: no completion entry %0d unstalled cycles after its abort at cycle %0d",
+                   slot.ring_index, slot.bound, slot.abort_cycle));
+        end
+      end
+    end
+  end
+
+  // ASSERTIONS
+  abort_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) !abort_overdue)
+  else $error("abort progress: completion entry later than the bound after a deadline abort");
+
+  llr_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !(llr_repeat || llr_late))
+  else $error("LLR uniqueness: a byte of a slot written twice or after its completion entry");
+
+  llr_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) !(llr_incomplete || entry_unknown))
+  else $error("LLR uniqueness: a completion entry before every byte of its slot was written");
+
+  entry_after_responses :
+  assert property (@(posedge clk) disable iff (!rst_n) !entry_early)
+  else $error("completion entry issued before every B response of its slot");
+
+  report_after_llrs :
+  assert property (@(posedge clk) disable iff (!rst_n) !report_early)
+  else $error("report written before every LLR byte of its allocation");
+
+  // END OF TEST
+  function automatic void final_check();
+    foreach (open_slots[s]) begin
+      if (open_slots[s].aborted)
+        tb_error($sformatf("slot of ring index %0d: aborted at cycle %0d, no completion entry",
+                           open_slots[s].ring_index, open_slots[s].abort_cycle));
+    end
+    $display("MEASURE slot_check_slots %0d", slots_checked);
+    $display("MEASURE slot_check_bytes %0d", bytes_checked);
+    $display("MEASURE slot_check_aborts %0d", aborts_checked);
+  endfunction
+
+endmodule
