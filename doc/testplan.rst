@@ -27,8 +27,9 @@ Testbench
   every burst whose byte range covers the address. A hung burst never returns, and its ID
   stays busy until a hard reset.
 * The write subordinate raises ``wready`` on ``C WREADY`` percent of cycles (default 90)
-  and ``awready`` on 70%. B responses follow after 2 to 40 cycles, in order per ID. A
-  burst covering an ``F WSLVERR`` address gets SLVERR.
+  and ``awready`` on ``C AWREADY`` percent (default 70). B responses follow after
+  ``C BLAT`` cycles (default 2 to 40), in order per ID. A burst covering an
+  ``F WSLVERR`` address gets SLVERR.
 * The memory is sparse, so unwritten bytes read as zero. Data of a read beat is taken when
   the beat is presented, so an ``F LATE`` group is seen only by reads that return after it.
 * The scoreboard counts every byte written with its strobe set. A byte must be written as
@@ -45,6 +46,9 @@ Testbench
   address, that AXI4-Lite responses are OKAY and come after their requests, and that no
   valid or ready output is high while ``rst_n`` is low. The checkers of every unit in
   ``dv/sva`` are bound in the same build.
+* ``cm_slot_sva`` watches the ports from ``tb_top`` in every top-level test (below,
+  Slot checks at the ports). It is instantiated in the testbench rather than bound into
+  ``cm_top``, so a random start state of the block never reaches it.
 * ``TEST PASSED`` is printed only when the host reached ``H END``, the watchdog did not
   fire, every ``E`` record held and no write burst was left in flight. A failed assertion
   of any bound checker makes the simulator exit nonzero, which fails the test as well.
@@ -115,6 +119,95 @@ Measured figures
    * - ``soft_reset_reads_in_flight``, ``soft_reset_write_beats_sent``
      - reads outstanding and beats already sent of the open write burst when a soft reset
        starts (``hard_reset_`` likewise)
+
+Slot checks at the ports
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cm_slot_sva`` follows every slot from its descriptor read to its completion entry using
+the register port, the descriptor reads of manager C and the write manager alone. A slot
+opens when the read of ring entry ``RING_BASE + (i mod RING_SIZE) x 1,024`` is issued,
+with ``i`` counted from the last reset. Its allocation table is decoded from the
+testbench memory, not from the block, and the allocation classes follow the Validation
+section of the interface. The completion entry of a slot is recognized by the ring index
+in its bytes 4 and 5, wherever its strobes place it in the beat.
+
+LLR write uniqueness:
+
+* The slot must write the LLR range ``[LLR base, LLR base + L)`` of every allocation
+  that is not malformed, and the 128-byte report of every allocation whose report address
+  is 64-byte aligned. A refused slot (allocation count above ``ALLOCS``, or an ``F``
+  fault on the bytes of its descriptor read) must write none. Where allocations of one
+  slot overlap, a byte is expected once per allocation.
+* Each byte taken with its strobe set goes to the oldest open slot that expects it and has
+  not yet written it. A byte that an open slot expects but none can take is a repeat
+  (``llr_once``), and so is a byte of a slot whose completion entry has been written.
+* When the last beat of the completion entry is taken, every expected byte of its slot
+  must have been written exactly once, and the status must be 2 or 3 exactly when the
+  table says refused (``llr_complete``). Every burst that carried a byte of the slot must
+  have had its B response before the entry's address was taken
+  (``entry_after_responses``).
+* A report's first byte must come after every LLR byte of its allocation, because the
+  report is written after the allocation's last LLR write has been issued
+  (``report_after_llrs``).
+* A soft reset abandons the open slots without a check, and a hard reset forgets every
+  slot.
+
+Abort progress (``abort_progress``): a slot is aborted when the block's cycle counter
+reaches its deadline while it is open, or when it opens with its deadline passed. The
+counter is taken from the host's ``CYCLE_LO`` reads where there are any, and otherwise as
+the cycles since ``rst_n`` rose; an error of a few cycles does not matter against the
+bound. From the abort to the last beat of the slot's completion entry the checker counts
+the cycles in which the write port stalls neither an address nor a data beat and the
+completion queue has room. The count must stay within
+
+  ``ABORT_SETTLE_CYCLES + R + ABORT_RING_BEATS + ABORT_W_LATENCY +
+  ABORT_PRB_CYCLES x min(P, ABORT_RING_BEATS / ABORT_PRB_BEATS) + B +
+  ABORT_BEAT_CYCLES x F``
+
+with the checker's parameters and the case's settings below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Value
+     - Where it comes from
+   * - ``R``
+     - ``C LAT`` upper limit, plus ``RD_TIMEOUT`` if the case hangs a burst
+     - PRBs issued before the abort flow on until their reads end or time out
+       (interface, Read errors; architecture, Samples)
+   * - ``ABORT_RING_BEATS``
+     - 2,560
+     - the two 1,280-beat sample rings (architecture, RAMs) hold every issued PRB whose
+       samples have not been combined, and the combiner takes one beat a cycle
+   * - ``ABORT_W_LATENCY``
+     - 640
+     - W latency budget (architecture, Budgets)
+   * - ``ABORT_PRB_CYCLES``, ``ABORT_PRB_BEATS``
+     - 256, 49
+     - two W sets per PRB at the 128-cycle interval; the rings hold at most 52 PRBs,
+       because a PRB-symbol is 49 items. ``P`` is the number of PRBs that the slot's
+       allocations cover
+   * - ``B``
+     - ``C BLAT`` upper limit
+     - the last B response before the completion entry
+   * - ``ABORT_BEAT_CYCLES``
+     - 6
+     - zero-fill gets at least one write beat in four (interface, Order where requests
+       meet), and the writer must sustain 32 beats in the 48 cycles of a PRB-symbol
+       (architecture, LLR writes), so 1.5 cycles a beat
+   * - ``F``
+     - per slot
+     - ``ceil(L / beat) + 1`` for every allocation with LLRs (a zero-fill context starts
+       at a chunk boundary), plus the beats of every report and of the completion entry
+   * - ``ABORT_SETTLE_CYCLES``
+     - 64
+     - the counter compare and the address handshakes of the last bursts
+
+Each aborted slot prints ``MEASURE abort_progress`` with the count, the cycles in all and
+the bound, and a ``REPORT`` line with the header, flags and forced-zero count of each of
+its reports. The bound assumes what the interface and budgets state; it is checked in
+every top-level test whose deadlines fall.
 
 Hand-written tests
 ------------------
@@ -414,6 +507,44 @@ and 2 PRBs), the zero LLRs of that layer and the dropped flag of the completion 
 start from a random two-state state of ``cm_top``. The slots took 4,288 cycles
 (``top_guard_raise_prod``) and 4,469 cycles (``top_guard_drop_prod``) from doorbell to
 completion.
+
+The following generated cases stress the paths that the other cases touch least. Both
+checkers of ``cm_slot_sva`` run in them as in every top-level case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scenario
+     - Checks
+     - Covers
+   * - ``top_abort_random``
+     - ``abort_random``
+     - five slots rung at once with ``wready`` on 20% of cycles; three of them, two
+       adjacent, get deadlines drawn at random from 1 to half the cycles their own beats
+       need at that rate, so each is aborted for certain, before it starts or with PRBs in
+       flight; one aborted slot holds ``ALLOCS`` single-PRB allocations. Aborted slots:
+       every LLR byte between zero and the model's value, report header, a reason code
+       between 0 and 32 (the interface allows 0 or 32)
+       and count; the other two slots exact; ``SLOTS_ABORTED`` 3
+     - L1, B2, Deadline, corner case "abort while the write port stalls"
+   * - ``top_allocs_limit``
+     - ``allocs_limit``
+     - two slots of ``ALLOCS`` allocations of one layer on one PRB each, every fifth
+       transform-precoded, the first with one or two data symbols per allocation and
+       updates at symbols 1 and 2; ``wready`` and ``awready`` always high and B responses
+       within a cycle, so an allocation's last B response comes as early as the port
+       allows; exact LLRs, reports and completion entries
+     - Allocation tables, Report (sums before the last B response)
+   * - ``top_regs_during_slot``
+     - ``regs_during_slot``
+     - while the first slot runs: writes to every read-only register, a doorbell past the
+       ring size (ignored), thresholds rewritten with their own values, ``IRQ_ENABLE``
+       toggled, ``ENABLE`` cleared with two more doorbells and ``RING_BASE`` moved; no
+       descriptor taken while ``ENABLE`` is clear, ``IRQ_STATUS`` cleared by W1C, the two
+       later slots read from the moved ring (the old ring's entries point outside every
+       range); all three slots exact
+     - Registers, Order where requests meet (doorbells)
 
 Whether a test passes is kept in ``dv/tests.list`` (``must`` or ``xfail``), and every
 ``xfail`` test is in :doc:`known_issues` with its reason.
