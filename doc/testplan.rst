@@ -545,6 +545,13 @@ checkers of ``cm_slot_sva`` run in them as in every top-level case.
        later slots read from the moved ring (the old ring's entries point outside every
        range); all three slots exact
      - Registers, Order where requests meet (doorbells)
+   * - ``top_reset_zero_fill``
+     - ``reset_zero_fill``
+     - with ``wready`` on 20% of cycles, a slot aborted at its start is zero-filling while
+       the next slot runs, and ``STATUS`` shows BUSY and ZFILL; then a soft reset. The
+       same again on a second ring, then a hard reset. Both runs write inside the ranges of
+       the clean slot that follows, which is checked byte for byte
+     - L5, Resets, B2
 
 Whether a test passes is kept in ``dv/tests.list`` (``must`` or ``xfail``), and every
 ``xfail`` test is in :doc:`known_issues` with its reason.

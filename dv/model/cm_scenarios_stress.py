@@ -206,8 +206,58 @@ def scenario_regs_during_slot(case, rng):
     gen.host_finish(case, 3)
 
 
+# RESETS WHILE AN ABORTED SLOT ZERO-FILLS
+def scenario_reset_zero_fill(case, rng):
+    # Twice an aborted slot is zero-filling behind a slow write port while the next slot
+    # runs, and the block is reset: first by a soft reset, then by a hard reset. STATUS
+    # must show BUSY and ZFILL just before each reset. Each run has its own ring, so the
+    # ring indices that restart at zero find the run's own descriptors, and its slots read
+    # inputs that were never written, which the block takes as zeros. Their outputs lie
+    # inside the ranges of the clean slot that runs after the hard reset, because the
+    # scoreboard allows no write outside the ranges of the last run. The clean slot is
+    # checked byte for byte, so any beat of an earlier run that lands after a reset shows
+    # as a wrong or repeated byte.
+    gen = _gen()
+    params = case.params
+    aborted = lambda slot_id: lay.Slot(slot_id=slot_id, nupd=1, s0=2, deadline=1, allocs=[
+        gen.alloc_at(0, 0, 0, 6, [0, 1], lay.MOD_QAM256, gen.DATA13)])
+    running = lambda slot_id: lay.Slot(slot_id=slot_id, nupd=2, s0=2, s1=11, allocs=[
+        gen.alloc_at(0, 1, 0, 6, [2, 3], lay.MOD_QPSK, gen.DATA13)])
+    rings = (RING_BASE_MOVED, RING_BASE_MOVED + 0x1_0000)
+    runs = ((aborted(0xE30), running(0xE31)), (aborted(0xE32), running(0xE33)))
+    for position, (ring, slots) in enumerate(zip(rings, runs)):
+        for index, slot in enumerate(slots):
+            number = 3 + 2 * position + index
+            slot.sample_base = gen.slot_area(number) + gen.SAMPLE_OFFSET
+            slot.exponent_base = gen.slot_area(number) + gen.EXPONENT_OFFSET
+            slot.estimate_base = gen.slot_area(number) + gen.ESTIMATE_OFFSET
+            slot.health_address = gen.HEALTH_BASE + 8 * number
+            case.mem(lay.ring_entry_address(ring, index, 16, lay.DESC_BYTES), lay.encode_descriptor(slot, params))
+            case.mem(slot.health_address, bytes(8))
+    clean = lay.Slot(slot_id=0xE34, nupd=1, s0=2, allocs=[
+        gen.alloc_at(0, 0, 0, 6, [0, 1], lay.MOD_QAM256, gen.DATA13),
+        gen.alloc_at(0, 1, 0, 6, [2, 3], lay.MOD_QAM256, gen.DATA13)])
+    regs = extra.slot_regs()
+    case.config("WREADY 20")
+    case.config("MAXCYCLES 600000")
+    gen.write_slot(case, gen.SlotPlan(clean, 0, chan.SlotConfig(snr_db=18.0)), rng, 0, 0, 0, regs)
+
+    case.reg_read("ID", lay.ID_VALUE)
+    extra._program(case)
+    for position, ring in enumerate(rings):
+        case.reg_write("RING_BASE_LO", ring & 0xFFFFFFFF)
+        case.reg_write("RING_HEAD", 2)
+        case.host.append("H DELAY 6000")
+        case.reg_read("STATUS", 0x6, 0x6)
+        case.host.append("H SOFT_RESET" if position == 0 else "H HARD_RESET")
+    extra._program(case)
+    case.reg_write("RING_HEAD", 1)
+    gen.host_finish(case, 1)
+
+
 SCENARIOS = {
     "abort_random": (scenario_abort_random, lay.SMALL),
     "allocs_limit": (scenario_allocs_limit, lay.SMALL),
     "regs_during_slot": (scenario_regs_during_slot, lay.SMALL),
+    "reset_zero_fill": (scenario_reset_zero_fill, lay.SMALL),
 }
