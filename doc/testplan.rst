@@ -552,6 +552,14 @@ checkers of ``cm_slot_sva`` run in them as in every top-level case.
        same again on a second ring, then a hard reset. Both runs write inside the ranges of
        the clean slot that follows, which is checked byte for byte
      - L5, Resets, B2
+   * - ``top_abort_cq_full``
+     - ``abort_cq_full``
+     - four slots into a two-entry completion queue that the host leaves full for 60,000
+       cycles; the second slot is aborted at its start and its zero-fill, with ``wready``
+       on 30% of cycles, outlasts the two small slots after it, so its entry waits with
+       ``CQ_WAIT`` behind theirs; ``CQ_TAIL`` 2 while full, each queue position written
+       twice, exact LLRs of the other slots, zero LLRs and reason 32 in the aborted one
+     - Order where requests meet (completion queue full), L1
 
 Whether a test passes is kept in ``dv/tests.list`` (``must`` or ``xfail``), and every
 ``xfail`` test is in :doc:`known_issues` with its reason.

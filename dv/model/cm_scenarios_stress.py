@@ -255,9 +255,50 @@ def scenario_reset_zero_fill(case, rng):
     gen.host_finish(case, 1)
 
 
+# A FULL COMPLETION QUEUE BEHIND AN ABORTED SLOT
+def scenario_abort_cq_full(case, rng):
+    # Four slots rung at once into a completion queue of two entries, and the host takes no
+    # entry for a long time. The second slot is aborted at its start, and its zero-fill
+    # behind a write port ready on 30% of cycles outlasts the two small slots after it, so
+    # its completion waits with CQ_WAIT behind theirs. Every entry lands twice on
+    # one of the two queue positions; the LLRs of the other slots are exact.
+    gen = _gen()
+    params = case.params
+    slots = [
+        lay.Slot(slot_id=0xE40, nupd=1, s0=2, allocs=[
+            gen.alloc_at(0, 0, 0, 6, [0, 1], lay.MOD_QPSK, gen.DATA13)]),
+        lay.Slot(slot_id=0xE41, nupd=1, s0=2, deadline=1, allocs=[
+            gen.alloc_at(1, 0, 0, 6, [0, 1], lay.MOD_QAM256, gen.DATA13),
+            gen.alloc_at(1, 1, 0, 6, [2, 3], lay.MOD_QAM64, gen.DATA13)]),
+        lay.Slot(slot_id=0xE42, nupd=2, s0=2, s1=11, allocs=[
+            gen.alloc_at(2, 0, 0, 3, [3], lay.MOD_QAM16, gen.DATA13),
+            gen.alloc_at(2, 1, 3, 3, [2, 0], lay.MOD_QPSK, gen.DATA13)]),
+        lay.Slot(slot_id=0xE43, nupd=1, s0=2, allocs=[
+            gen.alloc_at(3, 0, 1, 4, [1], lay.MOD_QAM64, gen.DATA13, tp=True)])]
+    regs = extra.slot_regs()
+    case.config("WREADY 30")
+    case.config("MAXCYCLES 600000")
+    wseq = 0
+    for number, slot in enumerate(slots):
+        if slot.deadline:
+            # its entry position, ring index 1 in a queue of 16, is also position 1 of 2
+            extra.write_aborted_slot(case, slot, number, number)
+            continue
+        plan = gen.SlotPlan(slot, number, chan.SlotConfig(snr_db=float(rng.uniform(10, 20))), check_cqe=False)
+        wseq = gen.write_slot(case, plan, rng, number, number % 2, wseq, regs)
+    case.reg_read("ID", lay.ID_VALUE)
+    extra._program(case, cq_size=2)
+    case.reg_write("RING_HEAD", len(slots))
+    case.host.append("H DELAY 60000")
+    case.reg_read("CQ_TAIL", 2, 0xFFFF)
+    case.reg_read("STATUS", 0x8, 0x8)
+    gen.host_finish(case, len(slots), aborted=1)
+
+
 SCENARIOS = {
     "abort_random": (scenario_abort_random, lay.SMALL),
     "allocs_limit": (scenario_allocs_limit, lay.SMALL),
     "regs_during_slot": (scenario_regs_during_slot, lay.SMALL),
     "reset_zero_fill": (scenario_reset_zero_fill, lay.SMALL),
+    "abort_cq_full": (scenario_abort_cq_full, lay.SMALL),
 }
