@@ -207,7 +207,10 @@ with the checker's parameters and the case's settings below.
 Each aborted slot prints ``MEASURE abort_progress`` with the count, the cycles in all and
 the bound, and a ``REPORT`` line with the header, flags and forced-zero count of each of
 its reports. The bound assumes what the interface and budgets state; it is checked in
-every top-level test whose deadlines fall.
+every top-level test whose deadlines fall. Over the 20 aborted slots of the small-size
+cases in ``make test``, the largest count is 10,335 cycles against a bound of 27,932
+(``top_abort_random``, whose slot waited 51,733 cycles in all behind a write port ready
+on 20% of cycles).
 
 Hand-written tests
 ------------------
@@ -528,6 +531,13 @@ checkers of ``cm_slot_sva`` run in them as in every top-level case.
        between 0 and 32 (the interface allows 0 or 32)
        and count; the other two slots exact; ``SLOTS_ABORTED`` 3
      - L1, B2, Deadline, corner case "abort while the write port stalls"
+   * - ``top_abort_random_hang``
+     - ``abort_random_hang``
+     - ``abort_random`` with ``RD_TIMEOUT`` at 0x800 and a sample burst that never returns
+       in the first aborted slot (PRB 0, symbol 0) and in the last exact slot (PRB 4,
+       symbol 5), whose PRB 4 is then erased; the same checks, with PRB 4 of that slot
+       zero and counted
+     - L1, Read errors, corner case "abort while ... an estimate read fails"
    * - ``top_allocs_limit``
      - ``allocs_limit``
      - two slots of ``ALLOCS`` allocations of one layer on one PRB each, every fifth

@@ -26,7 +26,7 @@ def _beats(case, length):
 
 
 # ABORTS AT RANDOM CYCLES ACROSS BACK-TO-BACK SLOTS
-def scenario_abort_random(case, rng):
+def scenario_abort_random(case, rng, hang=False):
     # Five slots rung at once behind a write port that is ready one cycle in five. Three of
     # them get deadlines drawn at random from the start of the run to a cycle well before
     # they could have written all their bytes, so each is aborted for certain, before it
@@ -64,6 +64,17 @@ def scenario_abort_random(case, rng):
         slot.deadline = int(rng.integers(1, latest + 1))
         case.comment(f"slot {number}: {beats} LLR beats, deadline {slot.deadline} drawn from 1 to {latest}")
 
+    # With hang set, a sample burst of the first aborted slot and one of the last exact slot
+    # never return, so an abort meets a read that only RD_TIMEOUT ends, and PRB 4 of the
+    # exact slot is erased.
+    faults = {number: [] for number in range(len(slots))}
+    erased = {number: set() for number in range(len(slots))}
+    if hang:
+        for number, symbol, prb in ((1, 0, 0), (3, 5, 4)):
+            gen.place_slot(slots[number], number)
+            address = lay.sample_address(params, slots[number].sample_base, symbol, prb, 6, 0)
+            faults[number] += [f"HANG {manager} {address:x}" for manager in "ab"]
+        erased[3].add(4)
     regs = extra.slot_regs()
     case.config(f"WREADY {wready}")
     case.config("MAXCYCLES 1500000")
@@ -71,10 +82,11 @@ def scenario_abort_random(case, rng):
     for number, slot in enumerate(slots):
         cfg = chan.SlotConfig(snr_db=float(rng.uniform(8, 20)))
         if number not in aborted:
-            plan = gen.SlotPlan(slot, number, cfg, check_cqe=False)
+            plan = gen.SlotPlan(slot, number, cfg, check_cqe=False, faults=faults[number], erased=erased[number])
             wseq = gen.write_slot(case, plan, rng, number, number, wseq, regs)
             continue
-        plan = gen.SlotPlan(slot, number, cfg, check_llr=False, check_report=False, check_cqe=False)
+        plan = gen.SlotPlan(slot, number, cfg, check_llr=False, check_report=False, check_cqe=False,
+                            faults=faults[number])
         inputs, result, _ = extra.preview(case, plan, rng, regs)
         int_llrs, _, _, _ = ci.run_slot(inputs, result, regs["burst_thresh"], regs["evm_thresh"])
         wseq = gen.write_slot(case, plan, rng, number, number, wseq, regs)
@@ -85,8 +97,14 @@ def scenario_abort_random(case, rng):
             case.exact(alloc.report_addr + 0x08, lay.pack_words((result.results[index].count,)))
     case.reg_read("ID", lay.ID_VALUE)
     extra._program(case)
+    if hang:
+        case.reg_write("RD_TIMEOUT", 0x800)
     case.reg_write("RING_HEAD", len(slots))
     gen.host_finish(case, len(slots), aborted=len(aborted))
+
+
+def scenario_abort_random_hang(case, rng):
+    scenario_abort_random(case, rng, hang=True)
 
 
 # EVERY ALLOCATION RECORD USED, WITH FAST WRITE RESPONSES
@@ -297,6 +315,7 @@ def scenario_abort_cq_full(case, rng):
 
 SCENARIOS = {
     "abort_random": (scenario_abort_random, lay.SMALL),
+    "abort_random_hang": (scenario_abort_random_hang, lay.SMALL),
     "allocs_limit": (scenario_allocs_limit, lay.SMALL),
     "regs_during_slot": (scenario_regs_during_slot, lay.SMALL),
     "reset_zero_fill": (scenario_reset_zero_fill, lay.SMALL),
