@@ -812,8 +812,9 @@ Design review findings
    * - O4 expected power counts layers with data on the symbol
      - ``top_fault_scenario``, ``top_burst_256qam``
    * - L1 abort never drops a header or W set
-     - ``top_abort``, ``top_abort_bank_reuse``, ``top_abort_bank_reuse_exact``; the
-       abort-to-idle proof
+     - ``top_abort``, ``top_abort_bank_reuse``, ``top_abort_bank_reuse_exact``,
+       ``top_abort_random``, ``top_abort_random_hang``, ``top_abort_cq_full``,
+       ``top_abort_prod_short``; the abort-to-idle proof
    * - L2 failing layer stays in A
      - ``top_identical_columns``, ``top_guard_drop_prod``
    * - L3 erased PRB inside a DFT-s-OFDM allocation
@@ -822,11 +823,12 @@ Design review findings
      - ``top_bad_header``, ``top_hdr_fault``
    * - L5 reset with traffic in flight
      - ``top_soft_reset_mid``, ``top_hard_reset_mid``, ``top_hard_reset_regs``,
-       ``top_soft_reset_idle``
+       ``top_soft_reset_idle``, ``top_reset_zero_fill``
    * - B1 Cholesky pass latency
      - ``top_full_load`` cycle count; the unit testbench of ``cm_chol``
    * - B2 zero-fill in the background
-     - ``top_abort``, ``top_abort_bank_reuse``
+     - ``top_abort``, ``top_abort_bank_reuse``, ``top_abort_random``,
+       ``top_reset_zero_fill``; the abort progress bound of ``cm_slot_sva``
    * - B3 one read per sample ring
      - ``top_full_load`` cycle count
    * - B4 update symbols 1 and 2
