@@ -1,9 +1,4 @@
-// Slot checks at the ports of cm_top: progress after a deadline abort, and LLR bytes written once.
-//
-// The checker watches only the register port, the descriptor reads of manager C and the
-// write manager. A slot opens when its descriptor read is issued and closes with its
-// completion entry. Its allocation table is decoded from the testbench memory, never from
-// the block.
+// Slot checks at the ports of cm_top: abort progress and LLR bytes written once.
 module cm_slot_sva #(
     parameter integer LAYERS = 16,
     parameter integer ANTENNAS = 64,
