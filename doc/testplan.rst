@@ -149,6 +149,10 @@ LLR write uniqueness:
 * A report's first byte must come after every LLR byte of its allocation, because the
   report is written after the allocation's last LLR write has been issued
   (``report_after_llrs``).
+* The checker also counts the reports begun while a write into their allocation's LLR
+  range still waits for its B response (``MEASURE
+  slot_check_reports_before_llr_responses``). The interface does not forbid this, so the
+  count is printed, not checked.
 * A soft reset abandons the open slots without a check, and a hard reset forgets every
   slot.
 

@@ -152,6 +152,8 @@ module cm_slot_sva #(
   longint unsigned slots_checked;
   longint unsigned bytes_checked;
   longint unsigned aborts_checked;
+  longint unsigned reports_checked;
+  longint unsigned reports_before_responses;  // reports begun while an LLR write of theirs waits for B
 
   // TABLE DECODE
   function automatic longint unsigned read_word(longint unsigned address, int unsigned bytes);
@@ -349,6 +351,19 @@ module cm_slot_sva #(
     return key << 6;
   endfunction
 
+  // Write bursts into [low, high) whose B response has not arrived
+  function automatic bit responses_pending(longint unsigned low, longint unsigned high);
+    foreach (address_queue[i]) begin
+      longint unsigned first = address_queue[i].address - (address_queue[i].address % BEAT_BYTES);
+      if (first < high && first + longint'(address_queue[i].length) * BEAT_BYTES > low) return 1;
+    end
+    foreach (response_queue[i]) begin
+      longint unsigned first = response_queue[i].address - (response_queue[i].address % BEAT_BYTES);
+      if (first < high && first + longint'(response_queue[i].length) * BEAT_BYTES > low) return 1;
+    end
+    return 0;
+  endfunction
+
   // A report is written after the last LLR write of its allocation has been issued, so
   // every LLR byte of the allocation is taken before the report's first byte.
   function automatic void check_report_order(slot_track slot, longint unsigned key);
@@ -358,6 +373,8 @@ module cm_slot_sva #(
       if (slot.report_seen[r] || key != slot.reports[r] >> 6) continue;
       slot.report_seen[r] = 1'b1;
       if (slot.report_llr_length[r] == 0) continue;
+      reports_checked++;
+      if (responses_pending(base, stop)) reports_before_responses++;
       for (longint unsigned line = base >> 6; line <= (stop - 1) >> 6; line++) begin
         bit [63:0] want = slot.expect_lines[line];
         bit [63:0] seen = slot.seen_lines.exists(line) ? slot.seen_lines[line] : '0;
@@ -669,6 +686,8 @@ module cm_slot_sva #(
     $display("MEASURE slot_check_slots %0d", slots_checked);
     $display("MEASURE slot_check_bytes %0d", bytes_checked);
     $display("MEASURE slot_check_aborts %0d", aborts_checked);
+    $display("MEASURE slot_check_reports %0d", reports_checked);
+    $display("MEASURE slot_check_reports_before_llr_responses %0d", reports_before_responses);
   endfunction
 
 endmodule
