@@ -152,7 +152,8 @@ LLR write uniqueness:
 * The checker also counts the reports begun while a write into their allocation's LLR
   range still waits for its B response (``MEASURE
   slot_check_reports_before_llr_responses``). The interface does not forbid this, so the
-  count is printed, not checked.
+  count is printed, not checked. It is zero for all 409 reports of the small-size
+  top-level cases in ``make test``.
 * A soft reset abandons the open slots without a check, and a hard reset forgets every
   slot.
 
@@ -211,7 +212,7 @@ with the checker's parameters and the case's settings below.
 Each aborted slot prints ``MEASURE abort_progress`` with the count, the cycles in all and
 the bound, and a ``REPORT`` line with the header, flags and forced-zero count of each of
 its reports. The bound assumes what the interface and budgets state; it is checked in
-every top-level test whose deadlines fall. Over the 20 aborted slots of the small-size
+every top-level test whose deadlines fall. Over the 23 aborted slots of the small-size
 cases in ``make test``, the largest count is 10,335 cycles against a bound of 27,932
 (``top_abort_random``, whose slot waited 51,733 cycles in all behind a write port ready
 on 20% of cycles).
