@@ -521,6 +521,11 @@ We split the per-allocation state by who updates it:
 The W set and antenna reports are registered where they enter the writer, so the sums no
 longer sit behind the input budget of ``sol_rpt``.
 
+The DFT-s-OFDM chunk writer loads its drop flag with every head it takes and reads it only
+while it packs a chunk. Before the first head after a reset its window holds fewer bytes
+than a beat and emits nothing, so the reset value of the flag is never observed. The miter
+``m27_wr_tp_drop_reset`` proves this for the chunk writer at 8 antennas.
+
 Cholesky storage
 ----------------
 
