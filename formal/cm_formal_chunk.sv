@@ -150,7 +150,7 @@ module cm_formal_chunk (
       live_q    <= 1'b0;
       issued_q  <= 24'd0;
     end else begin
-      if (rd_full && !running_q && u_chunk.state_q == 2'd0) begin
+      if (rd_full && !running_q && u_chunk.u_sched.state_q == 2'd0) begin
         running_q <= 1'b1;
         live_q    <= job_live;
         issued_q  <= 24'd0;
@@ -182,17 +182,17 @@ module cm_formal_chunk (
   end
 
   // HELPER INVARIANTS
-  wire [1:0] state = u_chunk.state_q;
+  wire [1:0] state = u_chunk.u_sched.state_q;
 
   always @(*) begin
     if (rst_n && !init_q && !ctl_clear) begin
       assert (running_q == (state != 2'd0));
       assert (state != 2'd3);
       if (state == 2'd1) begin
-        assert (u_chunk.todo_q == (live_q ? all & ~issued_q : 24'd0));
+        assert (u_chunk.u_sched.todo_q == (live_q ? all & ~issued_q : 24'd0));
       end
       if (state == 2'd2) begin
-        assert (u_chunk.todo_q == 24'd0);
+        assert (u_chunk.u_sched.todo_q == 24'd0);
         assert (!live_q || issued_q == all);
       end
       if (running_q) assert ((issued_q & ~all) == 24'd0);

@@ -532,7 +532,7 @@ bind cm_wr_burst cm_formal_burst_sva #(
     .beat_end  (beat_end)
 );
 
-bind cm_wr_chunk cm_formal_chunk_sva u_cm_formal_chunk_sva (
+bind cm_wr_sched cm_formal_chunk_sva u_cm_formal_chunk_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .ctl_clear     (ctl_clear),

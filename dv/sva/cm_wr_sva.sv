@@ -370,7 +370,7 @@ bind cm_wr cm_wr_sva #(
     .ev_chunk_ctx    (ev_chunk_ctx),
     .ev_chunk_alloc  (ev_chunk_alloc),
     .ev_chunk_j      (ev_chunk_j),
-    .ev_chunk_prb    (u_chunk.job_prb),
+    .ev_chunk_prb    (u_chunk.u_sched.job_prb),
     .slot_start      (ctl_slot_valid && ctl_slot_ready),
     .slot_ctx        (u_ctx.free_pick),
     .zf_grant        (u_axi.grant && u_axi.pick == 3'd4),

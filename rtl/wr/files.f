@@ -2,6 +2,8 @@ cm_wr_burst.v
 cm_wr_axi.v
 cm_wr_stage.v
 cm_wr_pack.v
+cm_wr_sched.v
+cm_wr_img.v
 cm_wr_chunk.v
 cm_wr_tp.v
 cm_wr_zf.v
