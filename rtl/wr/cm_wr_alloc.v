@@ -20,11 +20,15 @@ module cm_wr_alloc #(
     ev_chunk_ctx,
     ev_chunk_alloc,
     ev_chunk_j,
-    ev_chunk_erase,
-    ev_chunk_flags,
-    ev_chunk_sat,
-    ev_chunk_zero,
-    ev_tp_prb_valid,
+    cnt_chunk_valid,
+    cnt_tp_valid,
+    cnt_ctx,
+    cnt_alloc,
+    cnt_j,
+    cnt_erase,
+    cnt_flags,
+    cnt_sat,
+    cnt_zero,
     ev_tph_valid,
     ev_tph_ctx,
     ev_tph_alloc,
@@ -98,11 +102,15 @@ module cm_wr_alloc #(
   input wire [WR_CTX_W-1:0] ev_chunk_ctx;
   input wire [4:0] ev_chunk_alloc;
   input wire [3:0] ev_chunk_j;
-  input wire ev_chunk_erase;
-  input wire [7:0] ev_chunk_flags;
-  input wire [31:0] ev_chunk_sat;
-  input wire [31:0] ev_chunk_zero;
-  input wire ev_tp_prb_valid;
+  input wire cnt_chunk_valid;  // counts of a chunk, a cycle after its issue
+  input wire cnt_tp_valid;  // counts of a DFT-s-OFDM PRB-symbol walk
+  input wire [WR_CTX_W-1:0] cnt_ctx;
+  input wire [4:0] cnt_alloc;
+  input wire [3:0] cnt_j;
+  input wire cnt_erase;
+  input wire [7:0] cnt_flags;
+  input wire [31:0] cnt_sat;
+  input wire [31:0] cnt_zero;
   input wire ev_tph_valid;
   input wire [WR_CTX_W-1:0] ev_tph_ctx;
   input wire [4:0] ev_tph_alloc;
@@ -199,7 +207,9 @@ module cm_wr_alloc #(
   wire hit_chunk = ev_chunk_valid && ev_chunk_ctx == CIDX && ev_chunk_alloc == AIDX;
   wire hit_tph = ev_tph_valid && ev_tph_ctx == CIDX && ev_tph_alloc == AIDX;
   wire hit_tps = ev_tps_valid && ev_tps_ctx == CIDX && ev_tps_alloc == AIDX;
-  wire hit_tp_prb = ev_tp_prb_valid && ev_chunk_ctx == CIDX && ev_chunk_alloc == AIDX;
+  wire cnt_hit = cnt_ctx == CIDX && cnt_alloc == AIDX;
+  wire hit_cnt_chunk = cnt_chunk_valid && cnt_hit;
+  wire hit_tp_prb = cnt_tp_valid && cnt_hit;
   wire hit_resp = resp_err && (resp_alloc == AIDX);
   wire hit_zfa = ev_zfa_valid && ev_zfa_ctx == CIDX && ev_zfa_alloc == AIDX;
   wire hit_zfd = ev_zfd_valid && ev_zfd_ctx == CIDX && ev_zfd_alloc == AIDX;
@@ -209,11 +219,11 @@ module cm_wr_alloc #(
   // A chunk whose own check fired counts all its PRB-symbols, so the PRB-symbols of
   // that data symbol counted before are topped up to the PRB count and later ones are
   // ignored. The two arrive in either order.
-  wire [8:0] prb_seen = tpdist_q[ev_chunk_j*9+:9];
+  wire [8:0] prb_seen = tpdist_q[cnt_j*9+:9];
   wire [8:0] chunk_seen = tpdist_q[ev_tps_j*9+:9];
   wire tps_dist = hit_tps && ev_tps_dist;
-  wire prb_dist = hit_tp_prb && ev_chunk_flags[CM_FL_DIST_BURST] && (prb_seen != n_prb)
-      && !(tps_dist && (ev_tps_j == ev_chunk_j));
+  wire prb_dist = hit_tp_prb && cnt_flags[CM_FL_DIST_BURST] && (prb_seen != n_prb)
+      && !(tps_dist && (ev_tps_j == cnt_j));
   wire [11:0] tp_db_inc = (tps_dist ? {3'd0, n_prb - chunk_seen} : 12'd0) + {11'd0, prb_dist};
 
   // COUNTER UPDATE
@@ -227,9 +237,9 @@ module cm_wr_alloc #(
       sat_inc = {WR_CNT_W{1'b0}};
       lz_inc  = {WR_CNT_W{1'b0}};
       if (i < nu) begin
-        if (hit_chunk) begin
-          sat_inc = sat_inc + {12'd0, ev_chunk_sat[i*8+:8]};
-          lz_inc  = lz_inc + (ev_chunk_erase ? {13'd0, re_bytes} : {12'd0, ev_chunk_zero[i*8+:8]});
+        if (hit_cnt_chunk) begin
+          sat_inc = sat_inc + {12'd0, cnt_sat[i*8+:8]};
+          lz_inc  = lz_inc + (cnt_erase ? {13'd0, re_bytes} : {12'd0, cnt_zero[i*8+:8]});
         end
         if (hit_tps && i == 0) begin
           sat_inc = sat_inc + {4'd0, ev_tps_sat};
@@ -247,11 +257,11 @@ module cm_wr_alloc #(
     // Both kinds count PRB-symbols flagged by the power check, so a DFT-s-OFDM
     // allocation counts its walks and not its chunks.
     acc_next[WR_ACC_PB_LO+:12] = acc_q[WR_ACC_PB_LO+:12]
-        + {11'd0, (hit_chunk || hit_tp_prb) && ev_chunk_flags[CM_FL_POWER_BURST]};
+        + {11'd0, (hit_cnt_chunk || hit_tp_prb) && cnt_flags[CM_FL_POWER_BURST]};
     acc_next[WR_ACC_DB_LO+:12] = acc_q[WR_ACC_DB_LO+:12]
-        + {11'd0, hit_chunk && ev_chunk_flags[CM_FL_DIST_BURST]} + tp_db_inc;
+        + {11'd0, hit_cnt_chunk && cnt_flags[CM_FL_DIST_BURST]} + tp_db_inc;
     acc_next[WR_ACC_ER_LO+:9] = acc_q[WR_ACC_ER_LO+:9]
-        + {8'd0, (hit_chunk || hit_tp_prb) && ev_chunk_erase && (ev_chunk_j == 4'd0)};
+        + {8'd0, (hit_cnt_chunk || hit_tp_prb) && cnt_erase && (cnt_j == 4'd0)};
     acc_next[WR_ACC_WE_LO+:12] = acc_q[WR_ACC_WE_LO+:12] + {11'd0, hit_resp};
   end
 
@@ -300,7 +310,7 @@ module cm_wr_alloc #(
         tpdist_q[ev_tps_j*9+:9] <= n_prb;
       end
       if (prb_dist) begin
-        tpdist_q[ev_chunk_j*9+:9] <= prb_seen + 9'd1;
+        tpdist_q[cnt_j*9+:9] <= prb_seen + 9'd1;
       end
       if (capture && active && in_slot && !rpt_done_q) begin
         zf_pend_q <= 1'b1;

@@ -316,6 +316,43 @@ module cm_wr_ctx #(
   wire [WR_CTX_W-1:0] resp_ctx = resp_tag[WR_TAG_CTX_LO+:WR_CTX_W];
   wire [4:0] resp_alloc = resp_tag[WR_TAG_ALLOC_LO+:5];
 
+  // CHUNK COUNTS
+  // The counts of a chunk reach its allocation's counters a cycle after the issue, so the
+  // scheduler's staged side item select does not run into the counter adders. A report
+  // reads the counters only after the chunk's write response.
+  reg cnt_chunk_q;
+  reg cnt_tp_q;
+  reg [WR_CTX_W-1:0] cnt_ctx_q;
+  reg [4:0] cnt_alloc_q;
+  reg [3:0] cnt_j_q;
+  reg cnt_erase_q;
+  reg [7:0] cnt_flags_q;
+  reg [31:0] cnt_sat_q;
+  reg [31:0] cnt_zero_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_chunk_q <= 1'b0;
+      cnt_tp_q <= 1'b0;
+    end else if (ctl_clear) begin
+      cnt_chunk_q <= 1'b0;
+      cnt_tp_q <= 1'b0;
+    end else begin
+      cnt_chunk_q <= ev_chunk_valid;
+      cnt_tp_q <= ev_tp_prb_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    cnt_ctx_q <= ev_chunk_ctx;
+    cnt_alloc_q <= ev_chunk_alloc;
+    cnt_j_q <= ev_chunk_j;
+    cnt_erase_q <= ev_chunk_erase;
+    cnt_flags_q <= ev_chunk_flags;
+    cnt_sat_q <= ev_chunk_sat;
+    cnt_zero_q <= ev_chunk_zero;
+  end
+
   // PER-CONTEXT STATE
   wire [WR_CTX*ALLOCS-1:0] sol_hits;  // allocations that use the offered W set
   wire [WR_CTX*ALLOCS-1:0] cond_hits;  // allocations on the offered PRB
@@ -467,11 +504,15 @@ module cm_wr_ctx #(
             .ev_chunk_ctx   (ev_chunk_ctx),
             .ev_chunk_alloc (ev_chunk_alloc),
             .ev_chunk_j     (ev_chunk_j),
-            .ev_chunk_erase (ev_chunk_erase),
-            .ev_chunk_flags (ev_chunk_flags),
-            .ev_chunk_sat   (ev_chunk_sat),
-            .ev_chunk_zero  (ev_chunk_zero),
-            .ev_tp_prb_valid(ev_tp_prb_valid),
+            .cnt_chunk_valid(cnt_chunk_q),
+            .cnt_tp_valid   (cnt_tp_q),
+            .cnt_ctx        (cnt_ctx_q),
+            .cnt_alloc      (cnt_alloc_q),
+            .cnt_j          (cnt_j_q),
+            .cnt_erase      (cnt_erase_q),
+            .cnt_flags      (cnt_flags_q),
+            .cnt_sat        (cnt_sat_q),
+            .cnt_zero       (cnt_zero_q),
             .ev_tph_valid   (ev_tph_valid),
             .ev_tph_ctx     (ev_tph_ctx),
             .ev_tph_alloc   (ev_tph_alloc),
