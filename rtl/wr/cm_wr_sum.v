@@ -205,6 +205,8 @@ module cm_wr_sum #(
   reg [4*CM_SINR_W-1:0] upd_sinr_q;
   reg [4*CM_MU_W-1:0] upd_mu_q;
   reg [3:0] upd_drop_q;
+  reg upd_fresh_q;
+  reg [ENTRIES-1:0] fresh_q;  // entries not written since their slot started
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,6 +226,7 @@ module cm_wr_sum #(
       upd_sinr_q <= sel_sinr;
       upd_mu_q <= sel_mu;
       upd_drop_q <= sel_drop;
+      upd_fresh_q <= fresh_q[issue_entry];
     end
   end
 
@@ -231,11 +234,12 @@ module cm_wr_sum #(
   // The RAM would return the old word if the previous update wrote the same entry in the
   // cycle of this read. That never happens, because a walk visits distinct allocations and
   // the next record is taken only after the update stage has emptied. An entry not
-  // written since its slot started reads as zero.
-  reg [ENTRIES-1:0] fresh_q;
+  // written since its slot started reads as zero. Its flag is taken with the read, to keep
+  // the flag select off the path into the RAM's write data, and cannot change before the
+  // update for the same reasons.
   wire [WR_SUM_W-1:0] ram_rdata;
 
-  wire [WR_SUM_W-1:0] old_sum = fresh_q[upd_entry_q] ? {WR_SUM_W{1'b0}} : ram_rdata;
+  wire [WR_SUM_W-1:0] old_sum = upd_fresh_q ? {WR_SUM_W{1'b0}} : ram_rdata;
 
   reg [WR_SUM_W-1:0] new_sum;
   integer f;
