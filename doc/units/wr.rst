@@ -15,10 +15,15 @@ arbiter, so every source offers whole bursts and the arbiter never waits for dat
      - two PRB-symbol buffers in flops (12 REs x ``LAYERS`` x 8 bytes each), written from
        ``dm_llr``, with the header and side item of each staged symbol
    * - ``cm_wr_chunk``
+     - the CP-OFDM chunk writer, which connects ``cm_wr_sched`` to ``cm_wr_img``
+   * - ``cm_wr_sched``
      - picks the CP-OFDM allocations of a staged symbol, computes chunk addresses in a
-       four-stage pipeline, packs each chunk into an image and offers its bursts
+       four-stage pipeline and packs each chunk into an image
    * - ``cm_wr_pack``
      - combinational gather of one chunk: layer selection, RE records, alignment
+   * - ``cm_wr_img``
+     - four chunk images in flops, each with its burst planner, offered as one write
+       source
    * - ``cm_wr_tp``
      - DFT-s-OFDM chunk packer with a four-beat FIFO
    * - ``cm_wr_zf``
@@ -105,6 +110,13 @@ zero-fill engine and the response tracker can all update one allocation in the s
 cycle, and none of them can wait. The forced-zero total of a report is the sum of the
 four layer counts.
 
+The counts of a chunk (saturated and forced-zero LLRs, power and distance flags, erased
+PRB) and of a DFT-s-OFDM walk are registered in the context and added in the cycle after
+the issue. Without that register the path from the scheduler's staging buffer select
+through the staged side item into a counter met the clock with no time to spare. Issue
+progress and the count of chunks in flight still follow the issue itself, and a report
+reads the counters only after the chunk's B response, so the extra cycle is never seen.
+
 The report sums (four SINR and four gain sums, the W set count, the dropped-layer flags
 and the clip, dead-energy and noise-floor ORs, 478 bits) are updated only by ``sol_rpt``
 and ``cond_rpt``, which can wait. They sit in one ``cm_ram_2p`` of ``3 x ALLOCS`` words,
@@ -114,7 +126,8 @@ step reads the word, and in the next cycle adds the set's scalars in list order 
 the flags) and writes it back. A new record is taken only when the walk and the update
 stage are empty, and a walk visits distinct allocations, so a read never meets a write of
 the same word and the stage needs no forwarding. A bit per word marks it as not written
-since its slot started, and such a word reads as zero. Sol and cond records take turns. The OR of the dropped-layer flags of each context is kept in a flop
+since its slot started, and such a word reads as zero. The bit is taken with the read,
+so its select stays off the path into the RAM's write data. Sol and cond records take turns. The OR of the dropped-layer flags of each context is kept in a flop
 for the completion flags.
 
 A report is built when the allocation is complete (or malformed), no chunk of the
