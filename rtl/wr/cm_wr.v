@@ -441,6 +441,8 @@ module cm_wr #(
   );
 
   // SLOT CONTEXTS
+  localparam integer CTX_TAB_W = CM_SR_W + ALLOCS * CM_AR_W;
+
   cm_wr_ctx #(
       .LAYERS(LAYERS),
       .ALLOCS(ALLOCS)
@@ -448,7 +450,7 @@ module cm_wr #(
       .clk            (clk),
       .rst_n          (rst_n),
       .ctl_clear      (ctl_clear),
-      .ctl_tab        (ctl_tab),
+      .tab_recs       ({ctl_tab[CM_BANK_W+:CTX_TAB_W], ctl_tab[0+:CTX_TAB_W]}),
       .ctl_abort      (ctl_abort),
       .ctl_slot_valid (ctl_slot_valid),
       .ctl_slot_ready (ctl_slot_ready),

@@ -6,7 +6,7 @@ module cm_wr_ctx #(
     clk,
     rst_n,
     ctl_clear,
-    ctl_tab,
+    tab_recs,
     ctl_abort,
     ctl_slot_valid,
     ctl_slot_ready,
@@ -99,7 +99,12 @@ module cm_wr_ctx #(
   input wire rst_n;
   input wire ctl_clear;
 
-  input wire [2*CM_BANK_W-1:0] ctl_tab;
+  // Each bank's slot record and its first ALLOCS allocation records, the only part of the
+  // table bus read here. The rest stays off the ports so that a layout of this block is
+  // not sized by unused pins.
+  localparam integer TAB_W = CM_SR_W + ALLOCS * CM_AR_W;
+
+  input wire [2*TAB_W-1:0] tab_recs;
   input wire [1:0] ctl_abort;
 
   input wire ctl_slot_valid;
@@ -241,7 +246,7 @@ module cm_wr_ctx #(
   assign ctl_slot_ready = run_q && free_any;
   wire slot_hs = ctl_slot_valid && ctl_slot_ready;
   wire done_hs = wr_done_valid && wr_done_ready;
-  wire [CM_BANK_W-1:0] start_tab = ctl_slot_bank ? ctl_tab[CM_BANK_W+:CM_BANK_W] : ctl_tab[0+:CM_BANK_W];
+  wire [TAB_W-1:0] start_tab = ctl_slot_bank ? tab_recs[TAB_W+:TAB_W] : tab_recs[0+:TAB_W];
 
   // BANK MAP
   reg [1:0] map_valid;
