@@ -269,17 +269,36 @@ module cm_wr_sum #(
 
   assign rd_grant = rd_req && !issue && !upd_valid_q;
 
+  // The set sums and the antenna flag ORs sit in two RAMs that are always accessed
+  // together. Each stays under the memory limit at four allocations, so that size is built
+  // from flops, and at 24 allocations they take as many macros as one RAM would.
+  wire ram_re = issue || rd_grant;
+  wire [ENTRY_W-1:0] ram_raddr = rd_grant ? rd_entry : issue_entry;
+
   cm_ram_2p #(
-      .WIDTH(WR_SUM_W),
+      .WIDTH(WR_SUM_CLIP_LO),
       .DEPTH(ENTRIES)
-  ) u_ram (
+  ) u_ram_sets (
       .clk  (clk),
       .we   (upd_valid_q),
       .waddr(upd_entry_q),
-      .wdata(new_sum),
-      .re   (issue || rd_grant),
-      .raddr(rd_grant ? rd_entry : issue_entry),
-      .rdata(ram_rdata)
+      .wdata(new_sum[0+:WR_SUM_CLIP_LO]),
+      .re   (ram_re),
+      .raddr(ram_raddr),
+      .rdata(ram_rdata[0+:WR_SUM_CLIP_LO])
+  );
+
+  cm_ram_2p #(
+      .WIDTH(WR_SUM_W - WR_SUM_CLIP_LO),
+      .DEPTH(ENTRIES)
+  ) u_ram_flags (
+      .clk  (clk),
+      .we   (upd_valid_q),
+      .waddr(upd_entry_q),
+      .wdata(new_sum[WR_SUM_W-1:WR_SUM_CLIP_LO]),
+      .re   (ram_re),
+      .raddr(ram_raddr),
+      .rdata(ram_rdata[WR_SUM_W-1:WR_SUM_CLIP_LO])
   );
 
   assign rd_data = rd_fresh_q ? {WR_SUM_W{1'b0}} : ram_rdata;
