@@ -42,7 +42,7 @@ arbiter, so every source offers whole bursts and the arbiter never waits for dat
    * - ``cm_wr_alloc``
      - one allocation of a context: table copy, issue progress, report counters
    * - ``cm_wr_sum``
-     - report sums of every context in one two-port RAM, with its record intake
+     - report sums of every context in two two-port RAMs, with their record intake
 
 Normal operation
 ----------------
@@ -119,8 +119,10 @@ reads the counters only after the chunk's B response, so the extra cycle is neve
 
 The report sums (four SINR and four gain sums, the W set count, the dropped-layer flags
 and the clip, dead-energy and noise-floor ORs, 478 bits) are updated only by ``sol_rpt``
-and ``cond_rpt``, which can wait. They sit in one ``cm_ram_2p`` of ``3 x ALLOCS`` words,
-one per context and allocation. A record is registered where it enters, together with the
+and ``cond_rpt``, which can wait. They sit in ``3 x ALLOCS`` words, one per context and
+allocation, split into two ``cm_ram_2p`` that are always accessed together: the set sums
+(286 bits) and the antenna flag ORs (192 bits). At 4 allocations each is under the memory
+limit and built from flops. A record is registered where it enters, together with the
 mask of allocations that it hits, and the mask is walked one allocation per cycle. Each
 step reads the word, and in the next cycle adds the set's scalars in list order (or ORs
 the flags) and writes it back. A new record is taken only when the walk and the update
@@ -255,7 +257,11 @@ never read the sums RAM in the same cycle, and a report read is granted within
      - 25.1
 
 Synthesis at the slow corner with the 2,500 ps clock and 500 ps port delays
-(``make synth SYN_UNITS=cm_wr``, see ``syn/README.rst``) gives:
+(``make synth SYN_UNITS=cm_wr SYN_THREADS=3 SYN_PARAMS=...``, see ``syn/README.rst``)
+gives the figures below. The small sizes were measured on commit ee69130, which has the
+registered chunk counts and the registered fresh flag of the sums RAM but not the two
+later changes (the narrower table input of the contexts and the split sums RAM). The full
+size was not synthesized again after the chunk writer was split.
 
 .. list-table::
    :header-rows: 1
@@ -264,28 +270,183 @@ Synthesis at the slow corner with the 2,500 ps clock and 500 ps port delays
      - Cells
      - Registers
      - Slack (ps)
-   * - 16 layers, 64 antennas, 273 PRBs, 24 allocations
+   * - 16 layers, 64 antennas, 273 PRBs, 24 allocations (older RTL)
      - 511,586
      - 93,243
      - +33
    * - 4 layers, 8 antennas, 6 PRBs, 24 allocations
-     - 370,270
-     - 64,822
-     - 0
+     - 346,933
+     - 64,894
+     - +14
    * - 4 layers, 8 antennas, 6 PRBs, 4 allocations
-     - 164,143
-     - 32,335
-     - +4
+     - 161,650
+     - 32,413
+     - 0
 
 Before the report sums moved into the RAM the unit was 797,006 cells at full size and
-missed the clock by 9 ps on ``sol_rpt_sinr``. The latest path now runs from the staging
-buffer select of the chunk scheduler through the staged side item into a per-allocation
-counter.
+missed the clock by 9 ps on ``sol_rpt_sinr``. Before the chunk counts were registered
+the latest path ran from the staging buffer select of the chunk scheduler through the
+staged side item into a per-allocation counter, with no time to spare at the small size.
+That path is gone. At both small sizes the latest path now runs from the update stage of
+the sums RAM into its write data, through a 42-bit SINR sum that synthesis builds as a
+ripple-carry chain because it still meets the clock. The next one, with 36 to 38 ps to
+spare, runs from ``dt_llr_kind`` through the DFT-s-OFDM side item into a counter.
 
 The contexts are still the largest block. Each of the ``3 x ALLOCS`` allocations keeps
 its table record (the fields that are read, about 190 bits), 205 bits of counters and
 the 117-bit DFT-s-OFDM distance tally in flops. The two small builds differ by 60 such
-allocations, 206,127 cells and 32,487 registers, so at 24 allocations the per-allocation
-state and the logic that selects it are about two thirds of the cells and 60% of the
+allocations, 185,283 cells and 32,481 registers, so at 24 allocations the per-allocation
+state and the logic that selects it are over half of the cells and half of the
 registers. The staging buffers (24,576 bits at production) and the four chunk images
 (14,336 bits) are the other large blocks.
+
+Layout
+------
+
+At 161,650 cells for 4 allocations the unit is far too large to lay out whole, so each
+block is laid out on its own by ``make pnr-<block>``, with the flow configuration and
+constraint file shared by every unit, at 4 layers, 8 antennas and 4 allocations, the
+least size that is linted and tested. ``cm_wr`` and ``cm_wr_chunk`` only connect blocks
+and have no cells of their own. The block list and sizes are ``PNR_BLOCKS_cm_wr`` and
+``PNR_SIZE_<block>`` in the layout make fragment (``pnr/pnr.mk``).
+
+Every block is timed with 500 ps of each cycle at each port. A path that crosses blocks,
+such as the scheduler's side item into a counter of the contexts, is therefore checked in
+each block against its share only, and as a whole only by the unit's synthesis.
+
+The rows below are from ``make -f Makefile -f pnr/pnr.mk pnr-<block> PNR_THREADS=3`` with
+``PNR_RTL`` set to an export of the commit named. Cells and area are those of the routed
+netlist, port buffers and hold buffers included. Synthesis cells are those of the
+layout's own synthesis. Slack is in ps. Every net is routed and the equivalence check of
+every routed netlist against its RTL ends in a proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Commit
+     - Synthesis cells
+     - Routed cells
+     - Area (um2)
+     - DRC
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Equivalence
+   * - ``cm_wr_ctx``
+     - 7c495d1
+     - 63,913
+     - 93,072
+     - 12,129.1
+     - 0
+     - 390.4
+     - 79.5
+     - 1239.7
+     - 33.4
+     - equal
+   * - ``cm_wr_img``
+     - ee69130
+     - 47,670
+     - 74,534
+     - 9,366.2
+     - 0
+     - 218.1
+     - 59.4
+     - 1180.8
+     - 22.0
+     - equal
+   * - ``cm_wr_sched``
+     - ee69130
+     - 25,140
+     - 36,376
+     - 4,115.9
+     - 0
+     - 513.3
+     - 56.6
+     - 1051.1
+     - 36.1
+     - equal
+   * - ``cm_wr_stage``
+     - ee69130
+     - 22,722
+     - 29,089
+     - 3,848.3
+     - 0
+     - 1158.3
+     - 23.1
+     - 1327.2
+     - 12.8
+     - equal
+   * - ``cm_wr_rpt``
+     - ee69130
+     - 9,434
+     - 17,636
+     - 2,055.2
+     - 0
+     - 378.8
+     - 39.0
+     - 1255.9
+     - 22.4
+     - equal
+   * - ``cm_wr_tp``
+     - ee69130
+     - 9,313
+     - 14,669
+     - 1,711.4
+     - 0
+     - 742.4
+     - 29.6
+     - 1228.8
+     - 25.4
+     - equal
+   * - ``cm_wr_axi``
+     - ee69130
+     - 3,646
+     - 4,681
+     - 616.8
+     - 0
+     - 1158.9
+     - 27.5
+     - 1334.0
+     - 28.6
+     - equal
+   * - ``cm_wr_zf``
+     - ee69130
+     - 3,282
+     - 5,181
+     - 600.2
+     - 0
+     - 458.2
+     - 34.0
+     - 1320.5
+     - 30.3
+     - equal
+   * - ``cm_wr_cqe``
+     - ee69130
+     - 2,129
+     - 2,743
+     - 361.7
+     - 0
+     - 496.6
+     - 27.7
+     - 1312.2
+     - 29.6
+     - equal
+
+The eight blocks after the contexts do not change after ee69130, so their rows hold for
+the current RTL. Two blocks are past the 40,000 cells that a layout is meant to take:
+the image slots (12,544 bits of chunk images) and the contexts. Both met every check.
+
+The first layout of the contexts (commit ee69130) routed with no DRC violation and met
+setup, but missed hold by 326.1 ps at WC and 179.0 ps at BC on the paths from
+``ctl_tab`` into the table copies. The report sums were then one RAM of 12 words of 478
+bits, past the memory limit, so they were eleven register-file macros. Clock tree
+synthesis balanced the flops against the macros' clock pins and gave them 440 to 495 ps
+of latency, while an input may change 50 ps after the clock edge, and hold repair stopped
+at its limit of 13,275 buffers. The sums RAM is now split in two, each under the limit at
+4 allocations, and the contexts take only the table records that they read (9,939 pins
+instead of 18,419). The flops then see about 256 ps of latency and hold repair clears
+every path. At 24 allocations the two RAMs are still eight macros, so a layout there
+would meet the same problem. It comes from the port budget, which ignores the clock
+latency inside the block, and not from the logic.
