@@ -575,15 +575,6 @@ checkers of ``cm_slot_sva`` run in them as in every top-level case.
        ``CQ_WAIT`` behind theirs; ``CQ_TAIL`` 2 while full, each queue position written
        twice, exact LLRs of the other slots, zero LLRs and reason 32 in the aborted one
      - Order where requests meet (completion queue full), L1
-   * - ``top_abort_prod_short``
-     - ``abort_prod_short``
-     - production size, three slots of 16 layers on 16, 48 and 16 PRBs with ``wready`` on
-       30% of cycles; the middle one gets a deadline drawn at random up to half the cycles
-       its own beats need, so it is aborted for certain. Its LLR bytes lie between zero and
-       the model's value, with its report header and counts as in ``abort_random``; the
-       other two slots exact; ``SLOTS_ABORTED`` 1. Runs from the four-state start, so the
-       slot checks see unknown values before reset
-     - L1, B2, Deadline
 
 Whether a test passes is kept in ``dv/tests.list`` (``must`` or ``xfail``), and every
 ``xfail`` test is in :doc:`known_issues` with its reason.

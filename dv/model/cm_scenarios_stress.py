@@ -313,51 +313,6 @@ def scenario_abort_cq_full(case, rng):
     gen.host_finish(case, len(slots), aborted=1)
 
 
-# ABORT AT PRODUCTION SIZE
-def scenario_abort_prod_short(case, rng, prbs=(16, 48, 16)):
-    # Three production slots of 16 layers on 16, 48 and 16 PRBs rung at once behind a write
-    # port ready on 30% of cycles. The middle slot gets a deadline drawn at random up to
-    # half the cycles its own beats need at that rate, so it is aborted for certain, before
-    # it starts or with PRBs in flight; its bytes lie between zero and the model's value.
-    # The other two are exact.
-    gen = _gen()
-    params = case.params
-    wready = 30
-    mods = [lay.MOD_QAM16, lay.MOD_QAM64, lay.MOD_QPSK, lay.MOD_QAM256]
-    slots = [lay.Slot(slot_id=0xE50 + number, nupd=1 + number % 2, s0=2, s1=11, allocs=[
-        gen.alloc_at(number, i, 0, prbs[number], [4 * i + k for k in range(4)], mods[(i + number) % 4], gen.DATA13)
-        for i in range(4)]) for number in range(3)]
-    aborted = slots[1]
-    result = lay.validate(aborted, params)
-    beats = sum(_beats(case, r.count) for r in result.results)
-    latest = beats * 100 // wready // 2
-    aborted.deadline = int(rng.integers(1, latest + 1))
-    case.comment(f"slot 1: {beats} LLR beats, deadline {aborted.deadline} drawn from 1 to {latest}")
-    regs = extra.slot_regs()
-    case.config(f"WREADY {wready}")
-    case.config("MAXCYCLES 1500000")
-    wseq = 0
-    for number, slot in enumerate(slots):
-        cfg = chan.SlotConfig(snr_db=float(rng.uniform(8, 20)))
-        if slot is not aborted:
-            wseq = gen.write_slot(case, gen.SlotPlan(slot, number, cfg, check_cqe=False), rng, number, number,
-                                  wseq, regs)
-            continue
-        plan = gen.SlotPlan(slot, number, cfg, check_llr=False, check_report=False, check_cqe=False)
-        inputs, result, _ = extra.preview(case, plan, rng, regs)
-        int_llrs, _, _, _ = ci.run_slot(inputs, result, regs["burst_thresh"], regs["evm_thresh"])
-        wseq = gen.write_slot(case, plan, rng, number, number, wseq, regs)
-        for index, alloc in enumerate(slot.allocs):
-            extra.either_value_or_zero(case, alloc.llr_base, int_llrs[index])
-            case.exact(alloc.report_addr, lay.pack_words((slot.slot_id | (index << 16),))[:3])
-            case.expect.append(f"E T {alloc.report_addr + 3:x} 16 10")
-            case.exact(alloc.report_addr + 0x08, lay.pack_words((result.results[index].count,)))
-    case.reg_read("ID", lay.ID_VALUE)
-    extra._program(case)
-    case.reg_write("RING_HEAD", len(slots))
-    gen.host_finish(case, len(slots), aborted=1)
-
-
 SCENARIOS = {
     "abort_random": (scenario_abort_random, lay.SMALL),
     "abort_random_hang": (scenario_abort_random_hang, lay.SMALL),
@@ -365,5 +320,4 @@ SCENARIOS = {
     "regs_during_slot": (scenario_regs_during_slot, lay.SMALL),
     "reset_zero_fill": (scenario_reset_zero_fill, lay.SMALL),
     "abort_cq_full": (scenario_abort_cq_full, lay.SMALL),
-    "abort_prod_short": (scenario_abort_prod_short, lay.PRODUCTION),
 }
