@@ -809,8 +809,8 @@ Design review findings
      - ``top_fault_scenario``, ``top_burst_256qam``
    * - L1 abort never drops a header or W set
      - ``top_abort``, ``top_abort_bank_reuse``, ``top_abort_bank_reuse_exact``,
-       ``top_abort_random``, ``top_abort_random_hang``, ``top_abort_cq_full``,
-       ``top_abort_prod_short``; the abort-to-idle proof
+       ``top_abort_random``, ``top_abort_random_hang``, ``top_abort_cq_full``; the
+       abort-to-idle proof
    * - L2 failing layer stays in A
      - ``top_identical_columns``, ``top_guard_drop_prod``
    * - L3 erased PRB inside a DFT-s-OFDM allocation
