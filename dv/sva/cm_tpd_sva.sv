@@ -158,7 +158,7 @@ bind cm_tpd cm_tpd_sva u_cm_tpd_sva (
     .in_ack        (in_ack),
     .in_bank       (in_bank),
     .in_row        (in_row),
-    .in_lane       (in_lane),
+    .in_lane       (u_addr.in_lane),
     .wr_en         (wr_en),
     .rd_en         (rd_en),
     .issue_banks   (u_seq.iss_en),

@@ -93,8 +93,7 @@ module cm_tpd #(
   wire done_valid;
   wire [CM_ALLOC_IDX_W-1:0] done_alloc;
   wire owner_bank;
-  wire open_any;
-  wire [1:0] in_busy;
+  wire [1:0] engine_busy;
   wire [NALLOC*2*CM_TPD_SM_W-1:0] sum_mu;
   wire [NALLOC*2*CM_TPD_SQ_W-1:0] sum_sq;
   wire [NALLOC*NJ-1:0] sym_burst;
@@ -132,8 +131,8 @@ module cm_tpd #(
       .done_valid   (done_valid),
       .done_alloc   (done_alloc),
       .owner_bank   (owner_bank),
-      .open_any     (open_any),
-      .in_busy      (in_busy),
+      .engine_busy  (engine_busy),
+      .tpd_bank_busy(tpd_bank_busy),
       .sum_mu       (sum_mu),
       .sum_sq       (sum_sq),
       .sym_burst    (sym_burst),
@@ -142,7 +141,7 @@ module cm_tpd #(
 
   // STORE WRITES
   wire in_req;
-  wire [CM_TPD_J_W-1:0] in_lane;
+  wire [NJ-1:0] in_we;
   wire [BW-1:0] in_bank;
   wire [CM_TPD_ROW_W-1:0] in_row;
   wire [2*ZW-1:0] in_data;
@@ -167,7 +166,7 @@ module cm_tpd #(
       .fence    (store_fence),
       .fenced   (store_fenced),
       .in_req   (in_req),
-      .in_lane  (in_lane),
+      .in_we    (in_we),
       .in_bank  (in_bank),
       .in_row   (in_row),
       .in_data  (in_data),
@@ -176,7 +175,6 @@ module cm_tpd #(
   );
 
   // SEQUENCER
-  wire [1:0] engine_busy;
   wire [1:0] radix;
   wire [1:0] shift;
   wire [NB-1:0] rd_en;
@@ -263,7 +261,7 @@ module cm_tpd #(
           .wr_en   (wr_en),
           .wr_row  (wr_row),
           .wr_leg  (wr_leg),
-          .in_we   (in_ack && (in_lane == j)),
+          .in_we   (in_we[j]),
           .in_bank (in_bank),
           .in_row  (in_row),
           .in_data (in_data)
@@ -294,12 +292,5 @@ module cm_tpd #(
       .tpd_x_chk  (tpd_x_chk),
       .tpd_x_data (tpd_x_data)
   );
-
-  // BANK OWNERSHIP
-  // A finished allocation passes from the input to the queue with a one-cycle pulse.
-  wire held = open_any || done_valid;
-
-  assign tpd_bank_busy[0] = in_busy[0] || engine_busy[0] || (held && !owner_bank);
-  assign tpd_bank_busy[1] = in_busy[1] || engine_busy[1] || (held && owner_bank);
 
 endmodule

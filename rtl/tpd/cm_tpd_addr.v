@@ -16,7 +16,7 @@ module cm_tpd_addr #(
     fence,
     fenced,
     in_req,
-    in_lane,
+    in_we,
     in_bank,
     in_row,
     in_data,
@@ -53,7 +53,7 @@ module cm_tpd_addr #(
   input wire fence;
   output wire fenced;
   output reg in_req;
-  output reg [JW-1:0] in_lane;
+  output wire [CM_TPD_LANES-1:0] in_we;
   output reg [CM_TPD_BANK_W-1:0] in_bank;
   output reg [RW-1:0] in_row;
   output reg [2*ZW-1:0] in_data;
@@ -269,6 +269,8 @@ module cm_tpd_addr #(
     end
   end
 
+  reg [JW-1:0] in_lane;
+
   always @(posedge clk) begin
     if (advance) begin
       in_lane <= lane_q[STAGES-1];
@@ -277,6 +279,14 @@ module cm_tpd_addr #(
       in_data <= data_q[STAGES-1];
     end
   end
+
+  // LANE WRITE ENABLES
+  genvar j;
+  generate
+    for (j = 0; j < CM_TPD_LANES; j = j + 1) begin : g_lane
+      assign in_we[j] = in_ack && (in_lane == j);
+    end
+  endgenerate
 
   // TABLE BANKS IN FLIGHT
   reg [1:0] flight;

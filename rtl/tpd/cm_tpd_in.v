@@ -31,8 +31,8 @@ module cm_tpd_in #(
     done_valid,
     done_alloc,
     owner_bank,
-    open_any,
-    in_busy,
+    engine_busy,
+    tpd_bank_busy,
     sum_mu,
     sum_sq,
     sym_burst,
@@ -81,8 +81,8 @@ module cm_tpd_in #(
   output reg done_valid;
   output reg [CM_ALLOC_IDX_W-1:0] done_alloc;
   output reg owner_bank;
-  output wire open_any;
-  output wire [1:0] in_busy;
+  input wire [1:0] engine_busy;
+  output wire [1:0] tpd_bank_busy;
   output wire [NALLOC*2*CM_TPD_SM_W-1:0] sum_mu;
   output wire [NALLOC*2*CM_TPD_SQ_W-1:0] sum_sq;
   output wire [NALLOC*NJ-1:0] sym_burst;
@@ -144,6 +144,7 @@ module cm_tpd_in #(
   reg [3:0] it_sc_q;
   reg side_busy;
 
+  wire open_any;
   wire store_held = engine_held || open_any || done_valid;
   wire conflict = store_held && (owner_bank != cur_bank_q) && !cur_abort;
 
@@ -428,10 +429,18 @@ module cm_tpd_in #(
   assign sym_erased = erased_q;
   assign open_any   = |open_q;
 
+  wire [1:0] in_busy;
   wire prb_busy = it_valid_q || re_valid || s1_valid || s2_valid || (left_q != {COUNT_W{1'b0}});
   wire head_wait = comb_t_valid && is_head;
 
   assign in_busy[0] = (prb_busy && !cur_bank_q) || (head_wait && !head_bank) || store_busy[0];
   assign in_busy[1] = (prb_busy && cur_bank_q) || (head_wait && head_bank) || store_busy[1];
+
+  // BANK OWNERSHIP
+  // A finished allocation passes from the input to the queue with a one-cycle pulse.
+  wire held = open_any || done_valid;
+
+  assign tpd_bank_busy[0] = in_busy[0] || engine_busy[0] || (held && !owner_bank);
+  assign tpd_bank_busy[1] = in_busy[1] || engine_busy[1] || (held && owner_bank);
 
 endmodule

@@ -1,6 +1,6 @@
 // One radix lane of the deprecoder: a banked symbol memory and its butterfly pipeline.
 module cm_tpd_lane #(
-    parameter integer ROWS = 410
+    parameter integer ROWS = 512
 ) (
     clk,
     radix,
