@@ -431,6 +431,16 @@ never stores more than the smallest of 273, ``LAYERS x PRBS`` and ``ALLOCS x PRB
 The plan and twiddle tables keep the rows that the longest length of ``PRBS`` PRBs can
 address.
 
+The burst and erased flags of each allocation and data symbol are reset, but the reset
+value of the erased flags cannot be seen at the outputs. The side item of every data
+symbol on an allocation's first PRB writes its flag without reading it, and the sequencer
+reads the flags of an allocation only after its last PRB has been summed, so every flag
+it reads has been written since reset. The proof ``m16_tpd_erased_reset`` (``make eqy``)
+compares ``cm_tpd_in`` with a copy that resets the flags to one and shows by induction
+that every flag agrees with the copy once its first PRB has written it. That the
+sequencer reads only such flags rests on the combiner sending a side item for every data
+symbol of every PRB, and is not proved.
+
 Errors, abort and reset
 -----------------------
 
