@@ -5,7 +5,8 @@ cm_tpd design notes
 into time-domain symbols, one chunk per data symbol, for ``cm_demap_tp``. The integer
 steps are in the deprecoding numerics. We keep the store, the radix lanes and the readout
 in separate modules around one sequencer, so every lane is the same datapath driven by
-the same control words.
+the same control words. ``cm_tpd`` itself holds no logic, so that each module can be laid
+out on its own.
 
 .. list-table::
    :header-rows: 1
@@ -15,10 +16,11 @@ the same control words.
    * - ``cm_tpd_in``
      - takes ``comb_t``, passes each transform-precoded RE on with its lane and frequency
        index, sums ``mu`` and ``v + mu^2`` per allocation and update, keeps the burst and
-       erased flags per allocation and data symbol, and reports an allocation whose last
-       PRB is stored
+       erased flags per allocation and data symbol, reports an allocation whose last
+       PRB is stored, and drives ``tpd_bank_busy``
    * - ``cm_tpd_addr``
-     - store address of an input RE: its pass digits, bank and row, in nine stages
+     - store address of an input RE: its pass digits, bank and row, in nine stages, and
+       the write enable of its lane
    * - ``cm_tpd_seq``
      - pending allocations, pass plan, store layout of the allocation, scalars of both
        updates, chunk heads and the state machine
