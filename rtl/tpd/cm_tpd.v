@@ -251,6 +251,7 @@ module cm_tpd #(
           .ROWS(ROWS)
       ) u_lane (
           .clk     (clk),
+          .rst_n   (rst_n),
           .radix   (radix),
           .shift   (shift),
           .rd_en   (rd_en),

@@ -3,6 +3,7 @@ module cm_tpd_lane #(
     parameter integer ROWS = 512
 ) (
     clk,
+    rst_n,
     radix,
     shift,
     rd_en,
@@ -39,6 +40,7 @@ module cm_tpd_lane #(
   localparam integer XW = UW + TW;  // twiddle products
 
   input wire clk;
+  input wire rst_n;
   input wire [1:0] radix;
   input wire [1:0] shift;
   input wire [NB-1:0] rd_en;
@@ -65,9 +67,14 @@ module cm_tpd_lane #(
   reg [1:0] radix_q;
   reg [1:0] shift_q;
 
-  always @(posedge clk) begin
-    radix_q <= radix;
-    shift_q <= shift;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      radix_q <= CM_TPD_R2;
+      shift_q <= 2'd0;
+    end else begin
+      radix_q <= radix;
+      shift_q <= shift;
+    end
   end
 
   // SYMBOL MEMORY
