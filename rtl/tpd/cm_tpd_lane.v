@@ -393,7 +393,15 @@ module cm_tpd_lane #(
   end
 
   // TWIDDLE PRODUCTS
-  // Slots 0 and 5 have the twiddle 2^16 exactly, so their products are shifts.
+  // Slots 0 and 5 have the twiddle 2^16 exactly, so their products are shifts. The twiddles
+  // arrive one cycle ahead and are registered here, which keeps the wires from the
+  // sequencer out of the multiplier paths.
+  reg [NT*2*TW-1:0] tw_q;
+
+  always @(posedge clk) begin
+    tw_q <= tw;
+  end
+
   reg signed [XW-1:0] x_ii[1:NT];
   reg signed [XW-1:0] x_qq[1:NT];
   reg signed [XW-1:0] x_iq[1:NT];
@@ -405,10 +413,10 @@ module cm_tpd_lane #(
 
   always @(posedge clk) begin
     for (n = 1; n <= NT; n = n + 1) begin
-      x_ii[n] <= u_i[n] * $signed(tw[(n-1)*2*TW+:TW]);
-      x_qq[n] <= u_q[n] * $signed(tw[(n-1)*2*TW+TW+:TW]);
-      x_iq[n] <= u_i[n] * $signed(tw[(n-1)*2*TW+TW+:TW]);
-      x_qi[n] <= u_q[n] * $signed(tw[(n-1)*2*TW+:TW]);
+      x_ii[n] <= u_i[n] * $signed(tw_q[(n-1)*2*TW+:TW]);
+      x_qq[n] <= u_q[n] * $signed(tw_q[(n-1)*2*TW+TW+:TW]);
+      x_iq[n] <= u_i[n] * $signed(tw_q[(n-1)*2*TW+TW+:TW]);
+      x_qi[n] <= u_q[n] * $signed(tw_q[(n-1)*2*TW+:TW]);
     end
     zero_i <= u_i[0];
     zero_q <= u_q[0];

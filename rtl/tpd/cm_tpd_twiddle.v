@@ -40,7 +40,7 @@ module cm_tpd_twiddle #(
   input wire [9:0] t2;
   input wire [9:0] t3;
   input wire [6:0] t5;
-  output reg [2*TW-1:0] w;  // Q in the high half
+  output wire [2*TW-1:0] w;  // Q in the high half
 
   function automatic signed [TW-1:0] rhu16;
     input signed [35:0] x;
@@ -106,8 +106,10 @@ module cm_tpd_twiddle #(
 
     w_i   <= rhu16(p2[0], p2[1], 1'b1);
     w_q   <= rhu16(p2[2], p2[3], 1'b0);
-
-    w     <= {w_q, w_i};
   end
+
+  // Each lane registers the twiddle once more, so the 26 multipliers of a component are
+  // not driven from here.
+  assign w = {w_q, w_i};
 
 endmodule
