@@ -223,6 +223,7 @@ model of the scalar steps.
 
 The paired passes leave the arithmetic unchanged, so the errors are those of the earlier
 lanes and every output is bit-exact against the integer model. The synthesis figures come
-from ``make synth`` with ``cm_tpd`` as the only unit. Each twiddle component feeds 26
-multipliers across the 13 lanes, so copies of the twiddle registers are the first repair
-if the layout misses.
+from ``make synth`` with ``cm_tpd`` as the only unit, on RTL from before each lane took
+its own copy of the twiddle registers (1,872 flops more, 576 fewer in the sequencer). A
+twiddle register now drives the multipliers of one lane, where it drove 26 across the 13
+lanes.
