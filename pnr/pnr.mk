@@ -27,9 +27,17 @@ PNR_SIZE_cm_gram ?= LAYERS=4 ANTENNAS=8
 PNR_SIZE_cm_chol ?= LAYERS=2
 PNR_SIZE_cm_solve ?= LAYERS=2 ANTENNAS=8
 PNR_SIZE_cm_comb ?= LAYERS=2 ANTENNAS=8
-PNR_SIZE_cm_tpd ?= LAYERS=2
+PNR_SIZE_cm_tpd ?= LAYERS=4 PRBS=6 ALLOCS=24
 PNR_SIZE_cm_demap ?= LAYERS=2
 PNR_SIZE_cm_wr ?= LAYERS=2 ANTENNAS=8 PRBS=6 ALLOCS=24
+# cm_tpd is laid out block by block at the small size. Its top is wiring only, and the 13
+# lanes are one layout, whose 128 rows are the least a bank is built of.
+PNR_BLOCKS_cm_tpd = cm_tpd_lane cm_tpd_in cm_tpd_addr cm_tpd_seq cm_tpd_out
+PNR_SIZE_cm_tpd_lane ?= ROWS=128
+PNR_SIZE_cm_tpd_in ?= LAYERS=4 ALLOCS=24
+PNR_SIZE_cm_tpd_addr ?= PRBS=6
+PNR_SIZE_cm_tpd_seq ?= PRBS=6 ALLOCS=24
+PNR_SIZE_cm_tpd_out ?=
 
 # Libraries of the equivalence check, the slow corner's as in synthesis
 PNR_PLATFORM = $(FLOW_HOME)/platforms/asap7
