@@ -100,10 +100,13 @@ module cm_tpd_lane #(
         endcase
       end
 
+      // Tiles of 64 words only: the 128-word register file has signal pins too close to its
+      // supply rails for the router to reach without a spacing fault.
       cm_ram_2p #(
-          .WIDTH (2 * ZW),
-          .DEPTH (ROWS),
-          .ADDR_W(RAM_AW)
+          .WIDTH         (2 * ZW),
+          .DEPTH         (ROWS),
+          .TILE_DEPTH_MAX(64),
+          .ADDR_W        (RAM_AW)
       ) u_store (
           .clk  (clk),
           .we   (wr_en[b] || store_here),
