@@ -36,7 +36,8 @@ out on its own.
      - one twiddle from the three tables, four instances for outputs 1 to 4
    * - ``cm_tpd_lane``
      - one symbol memory (eight banks of 48-bit words behind ``cm_ram_2p``, 512 rows at
-       full size) and its butterfly pipeline, 13 instances in lockstep
+       full size, each built of 64-word register files) and its butterfly pipeline, 13
+       instances in lockstep
    * - ``cm_tpd_scal``
      - ``mu_avg``, the output factor, the SINR and the LLR multiplier and shift of each
        update
@@ -114,9 +115,12 @@ last half row of an allocation always lies in banks 0 to 3, so neighbours never 
 each bank needs ``ceil(12 S / 8)`` rows for a store of ``S`` PRBs. ``S`` is the smallest of
 273 (what validation admits), ``LAYERS x PRBS`` and ``ALLOCS x PRBS``, because
 transform-precoded allocations are one layer wide and never share a layer on a PRB: 410
-rows at full size and 36 at the small size. A bank is built of whole 128-row register
-files (512 rows at full size, 128 at the small size), because a bank of fewer rows would
-be built of flops and cost far more cells than the macro. The input computes the digits of each frequency index by
+rows at full size and 36 at the small size. A bank has a whole multiple of 128 rows
+(512 at full size, 128 at the small size), because a bank of fewer rows would be built of
+flops and cost far more cells than the macros. It is tiled from 64-word register files,
+two for every 128 rows. The 128-word register file would take less area, but the router
+cannot reach many of its pins without a spacing fault (the RAM wrapper notes, "Pin
+access"). The input computes the digits of each frequency index by
 multiplying with ``2^14 / r`` for the radices from the last pass down, and ``u`` by
 Horner's rule on the way.
 
@@ -224,6 +228,7 @@ model of the scalar steps.
 The paired passes leave the arithmetic unchanged, so the errors are those of the earlier
 lanes and every output is bit-exact against the integer model. The synthesis figures come
 from ``make synth`` with ``cm_tpd`` as the only unit, on RTL from before each lane took
-its own copy of the twiddle registers (1,872 flops more, 576 fewer in the sequencer). A
-twiddle register now drives the multipliers of one lane, where it drove 26 across the 13
-lanes.
+its own copy of the twiddle registers (1,872 flops more, 576 fewer in the sequencer) and
+before the store was tiled from 64-word register files (twice the macros, 832 at full
+size and 208 at the small size). A twiddle register now drives the multipliers of one
+lane, where it drove 26 across the 13 lanes.
