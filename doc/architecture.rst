@@ -483,8 +483,8 @@ RAMs
      - 8 sets x ``NA`` rows x ``NL`` complex
      - one write, two reads
    * - TPD store
-     - 13 x 3,276 complex at full size, 13 x 288 at the small size, in banks of whole
-       128-row register files
+     - 13 x 3,276 complex at full size, 13 x 288 at the small size, in eight banks per
+       lane of whole multiples of 128 rows, built of 64-word register files
      - combiner write, lane read and write
    * - Demapper symbol buffer
      - 2 x 12 x ``NL`` x 48 bits

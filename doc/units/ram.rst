@@ -74,8 +74,8 @@ Only the two smaller register files have every pin clear of the rails. A layout 
 fifth optimization iteration of detailed routing, 3,348 of them M4 spacing at the macros'
 pin edges, and was stopped there. The same unit with 48 ``fakeregfile_64x64`` macros
 routed with none (``make pnr-cm_fetch``). The production
-rings, the raw H store and the deprecoder symbol stores still use ``fakeregfile_128x64``
-by the area rule.
+rings and the raw H store still use ``fakeregfile_128x64`` by the area rule. The
+deprecoder symbol stores are tiled from ``fakeregfile_64x64``.
 
 Simulation models
 -----------------
@@ -152,13 +152,13 @@ two-port.
      - ``fakeregfile_32x46``
      - 1 x 17
      - 1,401
-   * - Deprecoder symbol stores (``u_tpd``, one per lane)
-     - 13
-     - 3276 x 48
-     - ``fakeregfile_128x64``
-     - 26 x 1
-     - 7,155
+   * - Deprecoder symbol store banks (``u_tpd``, eight per lane)
+     - 104
+     - 512 x 48
+     - ``fakeregfile_64x64``
+     - 8 x 1
+     - 1,835
 
-This comes to 987 macros and about 189,700 um2 of macro area. At 4 layers and 8 antennas
+This comes to 1,481 macros and about 287,500 um2 of macro area. At 4 layers and 8 antennas
 the conditioning arrays fit in flops, while the rings, the demapper buffer and the
 symbol stores still use macros.
