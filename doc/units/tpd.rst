@@ -232,3 +232,97 @@ its own copy of the twiddle registers (1,872 flops more, 576 fewer in the sequen
 before the store was tiled from 64-word register files (twice the macros, 832 at full
 size and 208 at the small size). A twiddle register now drives the multipliers of one
 lane, where it drove 26 across the 13 lanes.
+
+Layout
+------
+
+``cm_tpd`` is too large to lay out whole (about 530,000 cells at the small size, most of
+them the 13 lanes), so we lay out its five blocks on their own from the unit flow
+configuration and constraints. The top holds only wiring, and the 13 lanes share one
+layout. Each block takes the parameters that ``cm_tpd`` gives it at the small size (4
+layers, 6 PRBs, 24 allocations), which for the lane is a store of 128 rows per bank, the
+least a bank is built of. The sizes are listed in ``pnr/pnr.mk`` (``PNR_BLOCKS_cm_tpd``).
+
+.. list-table:: Blocks routed with ``make pnr-<block>`` on an export of commit 5764039,
+   sizes from ``pnr/pnr.mk``, slack in ps
+   :header-rows: 1
+
+   * - Block
+     - Size
+     - Cells after synthesis
+     - Cells routed
+     - Area (um2)
+     - DRC
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Equivalence
+   * - ``cm_tpd_lane``
+     - ``ROWS=128``
+     - 33,436 (16 macros)
+     - 40,391
+     - 9,332.7
+     - 0
+     - 232.5
+     - 28.9
+     - 1395.3
+     - 12.6
+     - equal
+   * - ``cm_tpd_seq``
+     - ``PRBS=6 ALLOCS=24``
+     - 40,981
+     - 48,871
+     - 6,613.8
+     - 0
+     - 330.3
+     - 30.7
+     - 1135.7
+     - 11.8
+     - equal
+   * - ``cm_tpd_out``
+     - none
+     - 30,815
+     - 38,906
+     - 5,058.3
+     - 0
+     - 382.8
+     - 35.6
+     - 1468.7
+     - 13.3
+     - equal
+   * - ``cm_tpd_in``
+     - ``LAYERS=4 ALLOCS=24``
+     - 19,381
+     - 31,656
+     - 3,830.5
+     - 0
+     - 419.9
+     - 55.1
+     - 1111.4
+     - 21.8
+     - equal
+   * - ``cm_tpd_addr``
+     - ``PRBS=6``
+     - 3,583
+     - 4,224
+     - 581.8
+     - 0
+     - 929.2
+     - 31.5
+     - 1395.2
+     - 27.9
+     - equal
+
+Every net is routed in every block. Cells and area are those of the routed netlist,
+macros, port buffers and repairs included, and the cells after synthesis come from
+``make synth`` with the block as the only unit at the same size. ``cm_tpd_seq`` is 981
+cells over the 40,000 that a block should stay under, which we accept rather than split
+its state machine from the plan, scalar and pass logic.
+
+The blocks are timed against the port budgets of the constraints (500 ps at each side),
+not against one another, so a path that passes through more than one block without a
+register is not timed end to end. The store write acknowledge is one: ``in_ack`` is
+formed in ``cm_tpd_seq`` from the request of ``cm_tpd_addr`` and goes back through
+``cm_tpd_addr``, as the write enables of the lanes and as ``re_ready``, into the lane
+stores and the item step of ``cm_tpd_in``. Only synthesis of the whole unit times it.
