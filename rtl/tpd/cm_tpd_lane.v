@@ -398,8 +398,9 @@ module cm_tpd_lane #(
   // TWIDDLE PRODUCTS
   // Slots 0 and 5 have the twiddle 2^16 exactly, so their products are shifts. The twiddles
   // arrive one cycle ahead and are registered here, which keeps the wires from the
-  // sequencer out of the multiplier paths.
-  reg [NT*2*TW-1:0] tw_q;
+  // sequencer out of the multiplier paths. The register is kept in every lane, because
+  // synthesis would merge the 13 equal copies into one that drives all 26 multipliers.
+  (* keep *) reg [NT*2*TW-1:0] tw_q;
 
   always @(posedge clk) begin
     tw_q <= tw;
