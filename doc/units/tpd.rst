@@ -222,16 +222,18 @@ model of the scalar steps.
      - 560,395 cells (61,252 registers, 416 register-file macros), met with 35 ps to
        spare, latest path from a twiddle register into the twiddle products of the lanes
    * - the same at the small size (4 layers, 6 PRBs, 24 allocations)
-     - 519,949 cells (58,925 registers, 104 register-file macros), met with 43 ps to
-       spare, latest path into a radix-3 twin's constant product
+     - 514,378 cells (60,719 registers, 208 register-file macros), met with 1 ps to
+       spare, latest path from a lane's twiddle register into its twiddle products
 
 The paired passes leave the arithmetic unchanged, so the errors are those of the earlier
 lanes and every output is bit-exact against the integer model. The synthesis figures come
-from ``make synth`` with ``cm_tpd`` as the only unit, on RTL from before each lane took
-its own copy of the twiddle registers (1,872 flops more, 576 fewer in the sequencer) and
-before the store was tiled from 64-word register files (twice the macros, 832 at full
-size and 208 at the small size). A twiddle register now drives the multipliers of one
-lane, where it drove 26 across the 13 lanes.
+from ``make synth`` with ``cm_tpd`` as the only unit (``SYN_MEMORY_MAX_BITS=36864``). The
+full-size row is from RTL before each lane took its own copy of the twiddle registers
+(1,872 flops more, 576 fewer in the sequencer) and before the store was tiled from
+64-word register files (twice the macros, 832 at full size). A twiddle register now
+drives the multipliers of one lane, where it drove 26 across the 13 lanes. The copies
+are marked to be kept: without that, synthesis merged them into one and the small size
+missed by 20 ps.
 
 Layout
 ------
