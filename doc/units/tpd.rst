@@ -219,21 +219,22 @@ model of the scalar steps.
        handoff, store writes during a transform
      - pass, checker quiet
    * - synthesis of ``cm_tpd`` at full size, slow corner, 2,500 ps, layout estimate
-     - 560,395 cells (61,252 registers, 416 register-file macros), met with 35 ps to
-       spare, latest path from a twiddle register into the twiddle products of the lanes
+     - 558,916 cells (63,318 registers, 832 register-file macros of 190,798 um2), met
+       with 3 ps to spare, latest path from a lane's twiddle register into its twiddle
+       products
    * - the same at the small size (4 layers, 6 PRBs, 24 allocations)
      - 514,378 cells (60,719 registers, 208 register-file macros), met with 1 ps to
        spare, latest path from a lane's twiddle register into its twiddle products
 
 The paired passes leave the arithmetic unchanged, so the errors are those of the earlier
 lanes and every output is bit-exact against the integer model. The synthesis figures come
-from ``make synth`` with ``cm_tpd`` as the only unit (``SYN_MEMORY_MAX_BITS=36864``). The
-full-size row is from RTL before each lane took its own copy of the twiddle registers
-(1,872 flops more, 576 fewer in the sequencer) and before the store was tiled from
-64-word register files (twice the macros, 832 at full size). A twiddle register now
-drives the multipliers of one lane, where it drove 26 across the 13 lanes. The copies
-are marked to be kept: without that, synthesis merged them into one and the small size
-missed by 20 ps.
+from ``make synth`` with ``cm_tpd`` as the only unit (``SYN_MEMORY_MAX_BITS=36864``).
+Each lane keeps its own copy of the twiddle registers (1,872 flops more, 576 fewer in the
+sequencer), so a twiddle register drives the multipliers of one lane, where it drove 26
+across the 13 lanes. The copies are marked to be kept: without that, synthesis merged
+them into one and the small size missed by 20 ps. Tiling the store from 64-word register
+files doubled its macros and raised their area at full size from 114,478 um2 to 190,798
+um2.
 
 Layout
 ------
