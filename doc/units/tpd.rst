@@ -246,8 +246,9 @@ layout. Each block takes the parameters that ``cm_tpd`` gives it at the small si
 layers, 6 PRBs, 24 allocations), which for the lane is a store of 128 rows per bank, the
 least a bank is built of. The sizes are listed in ``pnr/pnr.mk`` (``PNR_BLOCKS_cm_tpd``).
 
-.. list-table:: Blocks routed with ``make pnr-<block>`` on an export of commit 5764039,
-   sizes from ``pnr/pnr.mk``, slack in ps
+.. list-table:: Blocks routed with ``make pnr-<block>`` on an export of commit 6dfef31
+   (the lane) and 5764039 (the others, whose sources are the same in both), sizes from
+   ``pnr/pnr.mk``, slack in ps
    :header-rows: 1
 
    * - Block
@@ -263,14 +264,14 @@ least a bank is built of. The sizes are listed in ``pnr/pnr.mk`` (``PNR_BLOCKS_c
      - Equivalence
    * - ``cm_tpd_lane``
      - ``ROWS=128``
-     - 33,436 (16 macros)
-     - 40,391
-     - 9,332.7
+     - 33,428 (16 macros)
+     - 40,573
+     - 9,340.0
      - 0
-     - 232.5
-     - 28.9
-     - 1395.3
-     - 12.6
+     - 296.3
+     - 38.8
+     - 1355.5
+     - 10.0
      - equal
    * - ``cm_tpd_seq``
      - ``PRBS=6 ALLOCS=24``
