@@ -5,7 +5,8 @@ cm_tpd design notes
 into time-domain symbols, one chunk per data symbol, for ``cm_demap_tp``. The integer
 steps are in the deprecoding numerics. We keep the store, the radix lanes and the readout
 in separate modules around one sequencer, so every lane is the same datapath driven by
-the same control words.
+the same control words. ``cm_tpd`` itself holds no logic, so that each module can be laid
+out on its own.
 
 .. list-table::
    :header-rows: 1
@@ -15,10 +16,11 @@ the same control words.
    * - ``cm_tpd_in``
      - takes ``comb_t``, passes each transform-precoded RE on with its lane and frequency
        index, sums ``mu`` and ``v + mu^2`` per allocation and update, keeps the burst and
-       erased flags per allocation and data symbol, and reports an allocation whose last
-       PRB is stored
+       erased flags per allocation and data symbol, reports an allocation whose last
+       PRB is stored, and drives ``tpd_bank_busy``
    * - ``cm_tpd_addr``
-     - store address of an input RE: its pass digits, bank and row, in nine stages
+     - store address of an input RE: its pass digits, bank and row, in nine stages, and
+       the write enable of its lane
    * - ``cm_tpd_seq``
      - pending allocations, pass plan, store layout of the allocation, scalars of both
        updates, chunk heads and the state machine
@@ -34,7 +36,8 @@ the same control words.
      - one twiddle from the three tables, four instances for outputs 1 to 4
    * - ``cm_tpd_lane``
      - one symbol memory (eight banks of 48-bit words behind ``cm_ram_2p``, 512 rows at
-       full size) and its butterfly pipeline, 13 instances in lockstep
+       full size, each built of 64-word register files) and its butterfly pipeline, 13
+       instances in lockstep
    * - ``cm_tpd_scal``
      - ``mu_avg``, the output factor, the SINR and the LLR multiplier and shift of each
        update
@@ -112,9 +115,12 @@ last half row of an allocation always lies in banks 0 to 3, so neighbours never 
 each bank needs ``ceil(12 S / 8)`` rows for a store of ``S`` PRBs. ``S`` is the smallest of
 273 (what validation admits), ``LAYERS x PRBS`` and ``ALLOCS x PRBS``, because
 transform-precoded allocations are one layer wide and never share a layer on a PRB: 410
-rows at full size and 36 at the small size. A bank is built of whole 128-row register
-files (512 rows at full size, 128 at the small size), because a bank of fewer rows would
-be built of flops and cost far more cells than the macro. The input computes the digits of each frequency index by
+rows at full size and 36 at the small size. A bank has a whole multiple of 128 rows
+(512 at full size, 128 at the small size), because a bank of fewer rows would be built of
+flops and cost far more cells than the macros. It is tiled from 64-word register files,
+two for every 128 rows. The 128-word register file would take less area, but the router
+cannot reach many of its pins without a spacing fault (the RAM wrapper notes, "Pin
+access"). The input computes the digits of each frequency index by
 multiplying with ``2^14 / r`` for the radices from the last pass down, and ``u`` by
 Horner's rule on the way.
 
@@ -213,14 +219,114 @@ model of the scalar steps.
        handoff, store writes during a transform
      - pass, checker quiet
    * - synthesis of ``cm_tpd`` at full size, slow corner, 2,500 ps, layout estimate
-     - 560,395 cells (61,252 registers, 416 register-file macros), met with 35 ps to
-       spare, latest path from a twiddle register into the twiddle products of the lanes
+     - 558,916 cells (63,318 registers, 832 register-file macros of 190,798 um2), met
+       with 3 ps to spare, latest path from a lane's twiddle register into its twiddle
+       products
    * - the same at the small size (4 layers, 6 PRBs, 24 allocations)
-     - 519,949 cells (58,925 registers, 104 register-file macros), met with 43 ps to
-       spare, latest path into a radix-3 twin's constant product
+     - 514,378 cells (60,719 registers, 208 register-file macros), met with 1 ps to
+       spare, latest path from a lane's twiddle register into its twiddle products
 
 The paired passes leave the arithmetic unchanged, so the errors are those of the earlier
 lanes and every output is bit-exact against the integer model. The synthesis figures come
-from ``make synth`` with ``cm_tpd`` as the only unit. Each twiddle component feeds 26
-multipliers across the 13 lanes, so copies of the twiddle registers are the first repair
-if the layout misses.
+from ``make synth`` with ``cm_tpd`` as the only unit (``SYN_MEMORY_MAX_BITS=36864``).
+Each lane keeps its own copy of the twiddle registers (1,872 flops more, 576 fewer in the
+sequencer), so a twiddle register drives the multipliers of one lane, where it drove 26
+across the 13 lanes. The copies are marked to be kept: without that, synthesis merged
+them into one and the small size missed by 20 ps. Tiling the store from 64-word register
+files doubled its macros and raised their area at full size from 114,478 um2 to 190,798
+um2.
+
+Layout
+------
+
+``cm_tpd`` is too large to lay out whole (about 530,000 cells at the small size, most of
+them the 13 lanes), so we lay out its five blocks on their own from the unit flow
+configuration and constraints. The top holds only wiring, and the 13 lanes share one
+layout. Each block takes the parameters that ``cm_tpd`` gives it at the small size (4
+layers, 6 PRBs, 24 allocations), which for the lane is a store of 128 rows per bank, the
+least a bank is built of. The sizes are listed in ``pnr/pnr.mk`` (``PNR_BLOCKS_cm_tpd``).
+
+.. list-table:: Blocks routed with ``make pnr-<block>`` on an export of commit 6dfef31
+   (the lane) and 5764039 (the others, whose sources are the same in both), sizes from
+   ``pnr/pnr.mk``, slack in ps
+   :header-rows: 1
+
+   * - Block
+     - Size
+     - Cells after synthesis
+     - Cells routed
+     - Area (um2)
+     - DRC
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Equivalence
+   * - ``cm_tpd_lane``
+     - ``ROWS=128``
+     - 33,428 (16 macros)
+     - 40,573
+     - 9,340.0
+     - 0
+     - 296.3
+     - 38.8
+     - 1355.5
+     - 10.0
+     - equal
+   * - ``cm_tpd_seq``
+     - ``PRBS=6 ALLOCS=24``
+     - 40,981
+     - 48,871
+     - 6,613.8
+     - 0
+     - 330.3
+     - 30.7
+     - 1135.7
+     - 11.8
+     - equal
+   * - ``cm_tpd_out``
+     - none
+     - 30,815
+     - 38,906
+     - 5,058.3
+     - 0
+     - 382.8
+     - 35.6
+     - 1468.7
+     - 13.3
+     - equal
+   * - ``cm_tpd_in``
+     - ``LAYERS=4 ALLOCS=24``
+     - 19,381
+     - 31,656
+     - 3,830.5
+     - 0
+     - 419.9
+     - 55.1
+     - 1111.4
+     - 21.8
+     - equal
+   * - ``cm_tpd_addr``
+     - ``PRBS=6``
+     - 3,583
+     - 4,224
+     - 581.8
+     - 0
+     - 929.2
+     - 31.5
+     - 1395.2
+     - 27.9
+     - equal
+
+Every net is routed in every block. Cells and area are those of the routed netlist,
+macros, port buffers and repairs included, and the cells after synthesis come from
+``make synth`` with the block as the only unit at the same size. ``cm_tpd_seq`` is 981
+cells over the 40,000 that a block should stay under, which we accept rather than split
+its state machine from the plan, scalar and pass logic.
+
+The blocks are timed against the port budgets of the constraints (500 ps at each side),
+not against one another, so a path that passes through more than one block without a
+register is not timed end to end. The store write acknowledge is one: ``in_ack`` is
+formed in ``cm_tpd_seq`` from the request of ``cm_tpd_addr`` and goes back through
+``cm_tpd_addr``, as the write enables of the lanes and as ``re_ready``, into the lane
+stores and the item step of ``cm_tpd_in``. Only synthesis of the whole unit times it.

@@ -1,8 +1,9 @@
 // One radix lane of the deprecoder: a banked symbol memory and its butterfly pipeline.
 module cm_tpd_lane #(
-    parameter integer ROWS = 410
+    parameter integer ROWS = 512
 ) (
     clk,
+    rst_n,
     radix,
     shift,
     rd_en,
@@ -39,6 +40,7 @@ module cm_tpd_lane #(
   localparam integer XW = UW + TW;  // twiddle products
 
   input wire clk;
+  input wire rst_n;
   input wire [1:0] radix;
   input wire [1:0] shift;
   input wire [NB-1:0] rd_en;
@@ -65,9 +67,14 @@ module cm_tpd_lane #(
   reg [1:0] radix_q;
   reg [1:0] shift_q;
 
-  always @(posedge clk) begin
-    radix_q <= radix;
-    shift_q <= shift;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      radix_q <= CM_TPD_R2;
+      shift_q <= 2'd0;
+    end else begin
+      radix_q <= radix;
+      shift_q <= shift;
+    end
   end
 
   // SYMBOL MEMORY
@@ -93,10 +100,13 @@ module cm_tpd_lane #(
         endcase
       end
 
+      // Tiles of 64 words only: the 128-word register file has signal pins too close to its
+      // supply rails for the router to reach without a spacing fault.
       cm_ram_2p #(
-          .WIDTH (2 * ZW),
-          .DEPTH (ROWS),
-          .ADDR_W(RAM_AW)
+          .WIDTH         (2 * ZW),
+          .DEPTH         (ROWS),
+          .TILE_DEPTH_MAX(64),
+          .ADDR_W        (RAM_AW)
       ) u_store (
           .clk  (clk),
           .we   (wr_en[b] || store_here),
@@ -386,7 +396,16 @@ module cm_tpd_lane #(
   end
 
   // TWIDDLE PRODUCTS
-  // Slots 0 and 5 have the twiddle 2^16 exactly, so their products are shifts.
+  // Slots 0 and 5 have the twiddle 2^16 exactly, so their products are shifts. The twiddles
+  // arrive one cycle ahead and are registered here, which keeps the wires from the
+  // sequencer out of the multiplier paths. The register is kept in every lane, because
+  // synthesis would merge the 13 equal copies into one that drives all 26 multipliers.
+  (* keep *) reg [NT*2*TW-1:0] tw_q;
+
+  always @(posedge clk) begin
+    tw_q <= tw;
+  end
+
   reg signed [XW-1:0] x_ii[1:NT];
   reg signed [XW-1:0] x_qq[1:NT];
   reg signed [XW-1:0] x_iq[1:NT];
@@ -398,10 +417,10 @@ module cm_tpd_lane #(
 
   always @(posedge clk) begin
     for (n = 1; n <= NT; n = n + 1) begin
-      x_ii[n] <= u_i[n] * $signed(tw[(n-1)*2*TW+:TW]);
-      x_qq[n] <= u_q[n] * $signed(tw[(n-1)*2*TW+TW+:TW]);
-      x_iq[n] <= u_i[n] * $signed(tw[(n-1)*2*TW+TW+:TW]);
-      x_qi[n] <= u_q[n] * $signed(tw[(n-1)*2*TW+:TW]);
+      x_ii[n] <= u_i[n] * $signed(tw_q[(n-1)*2*TW+:TW]);
+      x_qq[n] <= u_q[n] * $signed(tw_q[(n-1)*2*TW+TW+:TW]);
+      x_iq[n] <= u_i[n] * $signed(tw_q[(n-1)*2*TW+TW+:TW]);
+      x_qi[n] <= u_q[n] * $signed(tw_q[(n-1)*2*TW+:TW]);
     end
     zero_i <= u_i[0];
     zero_q <= u_q[0];
