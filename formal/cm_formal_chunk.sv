@@ -241,10 +241,10 @@ module cm_formal_chunk (
   wire [4:0] stage_alloc[1:4];
   wire [3:0] stage_syms[1:4];
 
-  assign stage_alloc[1] = u_chunk.s1_alloc_q;
-  assign stage_alloc[2] = u_chunk.s2_alloc_q;
-  assign stage_alloc[3] = u_chunk.s3_alloc_q;
-  assign stage_alloc[4] = u_chunk.s4_alloc_q;
+  assign stage_alloc[1] = u_chunk.u_sched.s1_alloc_q;
+  assign stage_alloc[2] = u_chunk.u_sched.s2_alloc_q;
+  assign stage_alloc[3] = u_chunk.u_sched.s3_alloc_q;
+  assign stage_alloc[4] = u_chunk.u_sched.s4_alloc_q;
 
   genvar g, b;
   generate
@@ -287,35 +287,35 @@ module cm_formal_chunk (
   always @(*) begin
     if (rst_n && !init_q && !ctl_clear) begin
       // Helpers: each valid stage holds the values of its own allocation.
-      if (u_chunk.s1_v_q || u_chunk.s2_v_q || u_chunk.s3_v_q || u_chunk.s4_v_q) begin
+      if (u_chunk.u_sched.s1_v_q || u_chunk.u_sched.s2_v_q || u_chunk.u_sched.s3_v_q || u_chunk.u_sched.s4_v_q) begin
         assert (running_q);
       end
-      if (u_chunk.s1_v_q) begin
+      if (u_chunk.u_sched.s1_v_q) begin
         assert (stage_alloc[1] < 5'd24 && want[stage_alloc[1]]);
-        assert (u_chunk.s1_j_q == stage_j[1] && u_chunk.s1_diff_q == stage_n[1]);
-        assert (u_chunk.s1_n_q == stage_nprb[1] && u_chunk.s1_chunk_q == stage_chunk[1]);
-        assert (u_chunk.s1_base_q == stage_base[1]);
+        assert (u_chunk.u_sched.s1_j_q == stage_j[1] && u_chunk.u_sched.s1_diff_q == stage_n[1]);
+        assert (u_chunk.u_sched.s1_n_q == stage_nprb[1] && u_chunk.u_sched.s1_chunk_q == stage_chunk[1]);
+        assert (u_chunk.u_sched.s1_base_q == stage_base[1]);
       end
-      if (u_chunk.s2_v_q) begin
+      if (u_chunk.u_sched.s2_v_q) begin
         assert (stage_alloc[2] < 5'd24 && want[stage_alloc[2]]);
-        assert (u_chunk.s2_idx_q == {9'd0, stage_j[2]} * {4'd0, stage_nprb[2]}
+        assert (u_chunk.u_sched.s2_idx_q == {9'd0, stage_j[2]} * {4'd0, stage_nprb[2]}
             + {4'd0, stage_n[2]});
-        assert (u_chunk.s2_chunk_q == stage_chunk[2] && u_chunk.s2_base_q == stage_base[2]);
+        assert (u_chunk.u_sched.s2_chunk_q == stage_chunk[2] && u_chunk.u_sched.s2_base_q == stage_base[2]);
       end
-      if (u_chunk.s3_v_q) begin
+      if (u_chunk.u_sched.s3_v_q) begin
         assert (stage_alloc[3] < 5'd24 && want[stage_alloc[3]]);
-        assert (u_chunk.s3_chunk_q == stage_chunk[3] && u_chunk.s3_base_q == stage_base[3]);
+        assert (u_chunk.u_sched.s3_chunk_q == stage_chunk[3] && u_chunk.u_sched.s3_base_q == stage_base[3]);
       end
-      if (u_chunk.s4_v_q) begin
+      if (u_chunk.u_sched.s4_v_q) begin
         assert (stage_alloc[4] < 5'd24 && want[stage_alloc[4]]);
-        assert (u_chunk.s4_chunk_q == stage_chunk[4]);
+        assert (u_chunk.u_sched.s4_chunk_q == stage_chunk[4]);
       end
 
       // Property: the chunk index of each issued chunk is j N + n, inside the
       // allocation's N S chunks. Stages 3 and 4 multiply it by the chunk size and add the
       // base, which is left to those two lines, because matching the products against
       // copies here makes the induction too slow.
-      if (u_chunk.s2_v_q) begin
+      if (u_chunk.u_sched.s2_v_q) begin
         assert (stage_n[2] < stage_nprb[2] && stage_j[2] < stage_syms[2]);
       end
     end

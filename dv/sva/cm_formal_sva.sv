@@ -952,11 +952,11 @@ bind cm_wr_zf cm_formal_zfaddr_sva u_cm_formal_zfaddr_sva (
     .load_bytes(bytes_q)
 );
 
-bind cm_wr_chunk cm_formal_chunk_addr_sva u_cm_formal_chunk_addr_sva (
+bind cm_wr_sched cm_formal_chunk_addr_sva u_cm_formal_chunk_addr_sva (
     .clk       (clk),
     .rst_n     (rst_n),
     .ctl_clear (ctl_clear),
-    .load      (img_load),
+    .load      (s4_v_q && !img_full),
     .load_addr (s4_addr_q),
     .load_bytes(s4_chunk_q),
     .bitmap    (bank_recs[s4_alloc_q*CM_AR_W+CM_AR_BITMAP_LO+:14]),
