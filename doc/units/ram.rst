@@ -17,7 +17,9 @@ Inside, the wrapper picks its build from ``WIDTH`` and ``DEPTH``:
   ``fakeram7_2048x39``).
 
 The tile is the macro that gives the least total Liberty area for the array, counting
-whole macros in both directions. Rows are selected by the upper address bits, and the
+whole macros in both directions. ``cm_ram_2p`` takes only register files no deeper than
+``TILE_DEPTH_MAX`` (default 128), which a user can lower to keep a macro out of its
+layout. Rows are selected by the upper address bits, and the
 read data of the row that was read last is picked by a one-hot register. Unused words
 and bits of the last row and column are left unconnected.
 
@@ -26,6 +28,54 @@ read and write arbitrary words in the same cycle and the wrapper has no way to s
 a bank conflict. The register file is one read and one write port on the same clock. We
 take it to read ahead of the write on a shared edge, which gives the old data that the
 wrapper promises. The write mask is tied to all ones.
+
+Pin access
+----------
+
+Every macro has its signal pins on M4 at one edge and its supply rails on M4 across its
+width. A wire or via on a pin must keep the 0.072 um spacing that M4 owes a wide rail.
+Where the rails start closer than that to the pins, a pin beside a rail cannot be
+reached without a spacing fault, whatever the placement. We counted such pins from the
+platform's LEF files:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Gap from the pins to the rails (um)
+     - Signal pins within 0.072 um of a rail
+   * - ``fakeregfile_32x46``
+     - 0.072
+     - 0 of 152
+   * - ``fakeregfile_64x64``
+     - 0.072
+     - 0 of 208
+   * - ``fakeregfile_128x64``
+     - 0.024
+     - 131 of 210
+   * - ``fakeram7_256x32``
+     - 0.024
+     - 47 of 75
+   * - ``fakeram7_128x64``
+     - 0.024
+     - 87 of 138
+   * - ``fakeram7_64x256``
+     - 0.060
+     - 262 of 521
+   * - ``fakeram7_256x256``
+     - 0.024
+     - 327 of 523
+   * - ``fakeram7_2048x39``
+     - 0.024
+     - 59 of 92
+
+Only the two smaller register files have every pin clear of the rails. A layout of
+``cm_fetch`` with 24 ``fakeregfile_128x64`` macros still had 4,388 violations at the
+fifth optimization iteration of detailed routing, 3,348 of them M4 spacing at the macros'
+pin edges, and was stopped there. The same unit with 48 ``fakeregfile_64x64`` macros
+routed with none (``make pnr-cm_fetch``). The production
+rings, the raw H store and the deprecoder symbol stores still use ``fakeregfile_128x64``
+by the area rule.
 
 Simulation models
 -----------------

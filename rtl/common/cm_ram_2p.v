@@ -1,8 +1,9 @@
 // Two-port RAM wrapper: one write port and one read port, one cycle read latency.
 // A read of the address written in the same cycle returns the old data.
 module cm_ram_2p #(
-    parameter integer WIDTH  = 64,
-    parameter integer DEPTH  = 256,
+    parameter integer WIDTH = 64,
+    parameter integer DEPTH = 256,
+    parameter integer TILE_DEPTH_MAX = 128,  // deepest register file that may be used
     parameter integer ADDR_W = $clog2(DEPTH)
 ) (
     input  wire              clk,
@@ -52,10 +53,14 @@ module cm_ram_2p #(
 
   function integer cheapest_kind(input integer width, input integer depth);
     integer kind;
+    reg allowed;
+    reg cheaper;
     begin
       cheapest_kind = 0;
       for (kind = 1; kind < KINDS; kind = kind + 1) begin
-        if (tiled_area(kind, width, depth) < tiled_area(cheapest_kind, width, depth)) begin
+        allowed = tile_depth(kind) <= TILE_DEPTH_MAX;
+        cheaper = tiled_area(kind, width, depth) < tiled_area(cheapest_kind, width, depth);
+        if (allowed && cheaper) begin
           cheapest_kind = kind;
         end
       end
