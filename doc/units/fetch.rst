@@ -97,6 +97,12 @@ reader takes, so space is freed behind the reader and a slot is never written be
 has been read. A skipped or timed-out job keeps its reservation. The reader reads its
 slots as usual and the emitter sends zeros, so the reader never has to skip.
 
+The rings are tiled by ``cm_ram_2p``, which picks the register file of least area. The
+parameter ``RING_TILE_DEPTH_MAX`` (default 128) caps the depth of that register file.
+The layout of the unit sets it to 64, because ``fakeregfile_128x64`` cannot be reached
+without an M4 spacing fault (see the RAM notes). Each sample ring then takes 20
+``fakeregfile_64x64`` macros and the estimate ring 8, instead of 10 and 4.
+
 Head emission rule
 ------------------
 
@@ -146,8 +152,9 @@ Rules this unit adds to the contract
 Verification
 ------------
 
-The unit testbench (``dv/unit/fetch``) runs at the small size (``tb_fetch_small``) and at
-the production size (``tb_fetch_prod``). Each manager has its own responder with a latency
+The unit testbench (``dv/unit/fetch``) runs at the small size (``tb_fetch_small``), at
+the size that is laid out (``tb_fetch_layout``, the small size with
+``RING_TILE_DEPTH_MAX`` at 64) and at the production size (``tb_fetch_prod``). Each manager has its own responder with a latency
 of 150 to 400 cycles, random ``arready``, out-of-order and interleaved IDs, ``rvalid``
 gaps, and SLVERR, DECERR and hung bursts (a hung burst returns after the timeout plus 300
 to 1,500 cycles). Memory words are a hash of their address, so the expected items come

@@ -4,7 +4,8 @@ module cm_fetch #(
     parameter integer ANTENNAS = 64,
     parameter integer PRBS = 273,
     parameter integer HDR_W = 256,  // CM_HDR_W
-    parameter integer TAB_W = 10704  // 2 x CM_BANK_W
+    parameter integer TAB_W = 10704,  // 2 x CM_BANK_W
+    parameter integer RING_TILE_DEPTH_MAX = 128  // deepest register file of the rings
 ) (
     input  wire clk,
     input  wire rst_n,
@@ -333,14 +334,15 @@ module cm_fetch #(
   wire unused_side_ready_b;
 
   cm_fetch_mgr #(
-      .ANTENNAS  (ANTENNAS),
-      .RING_DEPTH(CM_FET_SRING_DEPTH),
-      .MAIN_KIND (CM_FET_K_SMP),
-      .SIDE      (0),
-      .ADDR_W    (CM_ADDR_W),
-      .ID_W      (CM_RID_W),
-      .CTX_W     (CTX_W),
-      .RING_W    (RING_W)
+      .ANTENNAS      (ANTENNAS),
+      .RING_DEPTH    (CM_FET_SRING_DEPTH),
+      .MAIN_KIND     (CM_FET_K_SMP),
+      .SIDE          (0),
+      .ADDR_W        (CM_ADDR_W),
+      .ID_W          (CM_RID_W),
+      .CTX_W         (CTX_W),
+      .RING_W        (RING_W),
+      .TILE_DEPTH_MAX(RING_TILE_DEPTH_MAX)
   ) u_mgr_a (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -394,14 +396,15 @@ module cm_fetch #(
   );
 
   cm_fetch_mgr #(
-      .ANTENNAS  (ANTENNAS),
-      .RING_DEPTH(CM_FET_SRING_DEPTH),
-      .MAIN_KIND (CM_FET_K_SMP),
-      .SIDE      (0),
-      .ADDR_W    (CM_ADDR_W),
-      .ID_W      (CM_RID_W),
-      .CTX_W     (CTX_W),
-      .RING_W    (RING_W)
+      .ANTENNAS      (ANTENNAS),
+      .RING_DEPTH    (CM_FET_SRING_DEPTH),
+      .MAIN_KIND     (CM_FET_K_SMP),
+      .SIDE          (0),
+      .ADDR_W        (CM_ADDR_W),
+      .ID_W          (CM_RID_W),
+      .CTX_W         (CTX_W),
+      .RING_W        (RING_W),
+      .TILE_DEPTH_MAX(RING_TILE_DEPTH_MAX)
   ) u_mgr_b (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -455,14 +458,15 @@ module cm_fetch #(
   );
 
   cm_fetch_mgr #(
-      .ANTENNAS  (ANTENNAS),
-      .RING_DEPTH(CM_FET_ERING_DEPTH),
-      .MAIN_KIND (CM_FET_K_EST),
-      .SIDE      (1),
-      .ADDR_W    (CM_ADDR_W),
-      .ID_W      (CM_RID_W),
-      .CTX_W     (CTX_W),
-      .RING_W    (RING_W)
+      .ANTENNAS      (ANTENNAS),
+      .RING_DEPTH    (CM_FET_ERING_DEPTH),
+      .MAIN_KIND     (CM_FET_K_EST),
+      .SIDE          (1),
+      .ADDR_W        (CM_ADDR_W),
+      .ID_W          (CM_RID_W),
+      .CTX_W         (CTX_W),
+      .RING_W        (RING_W),
+      .TILE_DEPTH_MAX(RING_TILE_DEPTH_MAX)
   ) u_mgr_c (
       .clk          (clk),
       .rst_n        (rst_n),

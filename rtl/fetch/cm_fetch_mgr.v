@@ -7,7 +7,8 @@ module cm_fetch_mgr #(
     parameter integer ADDR_W = 40,
     parameter integer ID_W = 5,
     parameter integer CTX_W = 3,
-    parameter integer RING_W = 11
+    parameter integer RING_W = 11,
+    parameter integer TILE_DEPTH_MAX = 128
 ) (
     input wire clk,
     input wire rst_n,
@@ -200,7 +201,8 @@ module cm_fetch_mgr #(
   cm_fetch_ring #(
       .ANTENNAS(ANTENNAS),
       .DEPTH   (RING_DEPTH),
-      .RING_W  (RING_W)
+      .RING_W  (RING_W),
+      .TILE_DEPTH_MAX(TILE_DEPTH_MAX)
   ) u_ring (
       .clk       (clk),
       .rst_n     (rst_n),

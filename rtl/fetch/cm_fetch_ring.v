@@ -3,6 +3,7 @@ module cm_fetch_ring #(
     parameter integer ANTENNAS = 64,
     parameter integer DEPTH = 1280,
     parameter integer RING_W = 11,
+    parameter integer TILE_DEPTH_MAX = 128,
     parameter integer FREE_W = $clog2(DEPTH + 1)
 ) (
     input wire clk,
@@ -72,7 +73,8 @@ module cm_fetch_ring #(
 
   cm_ram_2p #(
       .WIDTH(DW),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      .TILE_DEPTH_MAX(TILE_DEPTH_MAX)
   ) u_ram (
       .clk  (clk),
       .we   (we),

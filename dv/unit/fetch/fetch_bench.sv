@@ -3,7 +3,8 @@ module fetch_bench #(
     parameter integer ANTENNAS = 8,
     parameter integer PRBS = 6,
     parameter integer SLOTS = 8,
-    parameter integer PRBS_PER_SLOT = 6
+    parameter integer PRBS_PER_SLOT = 6,
+    parameter integer RING_TILE_DEPTH_MAX = 128
 );
 
   `include "cm_defs.vh"
@@ -87,7 +88,8 @@ module fetch_bench #(
       .ANTENNAS(ANTENNAS),
       .PRBS    (PRBS),
       .HDR_W   (256),
-      .TAB_W   (TAB_W)
+      .TAB_W   (TAB_W),
+      .RING_TILE_DEPTH_MAX(RING_TILE_DEPTH_MAX)
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
