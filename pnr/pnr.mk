@@ -21,7 +21,9 @@ PNR_UNITS ?= cm_gram cm_comb cm_fetch cm_demap cm_ctl cm_chol cm_cond cm_solve c
 # these units are laid out at 24. cm_fetch stays at the small size, because 2 layers take
 # only 72 cells off it.
 PNR_SIZE_cm_ctl ?= LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24
-PNR_SIZE_cm_fetch ?= LAYERS=4 ANTENNAS=8 PRBS=6
+# cm_fetch tiles its rings from fakeregfile_64x64, whose pins can be reached without an M4
+# spacing fault, which those of fakeregfile_128x64 cannot.
+PNR_SIZE_cm_fetch ?= LAYERS=4 ANTENNAS=8 PRBS=6 RING_TILE_DEPTH_MAX=64
 PNR_SIZE_cm_cond ?= LAYERS=2 ANTENNAS=8
 PNR_SIZE_cm_gram ?= LAYERS=4 ANTENNAS=8
 PNR_SIZE_cm_chol ?= LAYERS=2
