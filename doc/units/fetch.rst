@@ -99,9 +99,10 @@ slots as usual and the emitter sends zeros, so the reader never has to skip.
 
 The rings are tiled by ``cm_ram_2p``, which picks the register file of least area. The
 parameter ``RING_TILE_DEPTH_MAX`` (default 128) caps the depth of that register file.
-The layout of the unit sets it to 64, because ``fakeregfile_128x64`` cannot be reached
-without an M4 spacing fault (see the RAM notes). Each sample ring then takes 20
-``fakeregfile_64x64`` macros and the estimate ring 8, instead of 10 and 4.
+The layout of the unit sets it to 64, because not every pin of ``fakeregfile_128x64``
+can be reached without an M4 spacing fault (RAMs, Pin access). At the small size each
+sample ring then takes 20 ``fakeregfile_64x64`` macros and the estimate ring 8, instead
+of 10 and 4.
 
 Head emission rule
 ------------------
