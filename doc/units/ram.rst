@@ -18,10 +18,9 @@ Inside, the wrapper picks its build from ``WIDTH`` and ``DEPTH``:
 
 The tile is the macro that gives the least total Liberty area for the array, counting
 whole macros in both directions. ``cm_ram_2p`` takes only register files no deeper than
-``TILE_DEPTH_MAX`` (default 128), which a user can lower to keep a macro out of its
-layout. Rows are selected by the upper address bits, and the
-read data of the row that was read last is picked by a one-hot register. Unused words
-and bits of the last row and column are left unconnected.
+``TILE_DEPTH_MAX`` (default 64, see Pin access below). Rows are selected by the upper
+address bits, and the read data of the row that was read last is picked by a one-hot
+register. Unused words and bits of the last row and column are left unconnected.
 
 Two-port arrays use register files, not banked single-port macros, because the users
 read and write arbitrary words in the same cycle and the wrapper has no way to stall on
@@ -73,9 +72,10 @@ Only the two smaller register files have every pin clear of the rails. A layout 
 ``cm_fetch`` with 24 ``fakeregfile_128x64`` macros still had 4,388 violations at the
 fifth optimization iteration of detailed routing, 3,348 of them M4 spacing at the macros'
 pin edges, and was stopped there. The same unit with 48 ``fakeregfile_64x64`` macros
-routed with none (``make pnr-cm_fetch``). The production
-rings and the raw H store still use ``fakeregfile_128x64`` by the area rule. The
-deprecoder symbol stores are tiled from ``fakeregfile_64x64``.
+routed with none (``make pnr-cm_fetch``). ``cm_ram_2p`` therefore tiles from the 128-word
+file only where its ``TILE_DEPTH_MAX`` is raised to 128, and no instance does so. The
+default of 64 costs macro area at full size: the fetch rings take about 88,000 um2 instead
+of 53,000, and the deprecoder symbol stores about 190,800 um2 instead of 114,500.
 
 Simulation models
 -----------------
@@ -119,21 +119,21 @@ two-port.
    * - Sample reorder rings (``u_fetch.u_mgr_a.u_ring``, ``u_mgr_b.u_ring``)
      - 2
      - 1280 x 512
-     - ``fakeregfile_128x64``
-     - 10 x 8
-     - 22,015
+     - ``fakeregfile_64x64``
+     - 20 x 8
+     - 36,692
    * - Estimate reorder ring (``u_fetch.u_mgr_c.u_ring``)
      - 1
      - 512 x 512
-     - ``fakeregfile_128x64``
-     - 4 x 8
-     - 8,806
+     - ``fakeregfile_64x64``
+     - 8 x 8
+     - 14,677
    * - Raw H store (``u_cond.u_raw_p1``, ``u_raw_p2``)
      - 2
      - 192 x 512
-     - ``fakeregfile_128x64``
-     - 2 x 8
-     - 4,403
+     - ``fakeregfile_64x64``
+     - 3 x 8
+     - 5,504
    * - Exponent store (``u_cond.u_exp_p1``, ``u_exp_p2``)
      - 2
      - 24 x 512
@@ -159,6 +159,6 @@ two-port.
      - 8 x 1
      - 1,835
 
-This comes to 1,481 macros and about 287,500 um2 of macro area. At 4 layers and 8 antennas
+This comes to 1,689 macros and about 324,900 um2 of macro area. At 4 layers and 8 antennas
 the conditioning arrays fit in flops, while the rings, the demapper buffer and the
 symbol stores still use macros.

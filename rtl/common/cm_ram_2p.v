@@ -3,7 +3,9 @@
 module cm_ram_2p #(
     parameter integer WIDTH = 64,
     parameter integer DEPTH = 256,
-    parameter integer TILE_DEPTH_MAX = 128,  // deepest register file that may be used
+    // The 128-word register file is left out by default, because the router cannot reach
+    // most of its pins without a spacing fault against its supply rails.
+    parameter integer TILE_DEPTH_MAX = 64,
     parameter integer ADDR_W = $clog2(DEPTH)
 ) (
     input  wire              clk,
