@@ -12,9 +12,9 @@ GATE_THREADS ?= 3
 GATE_EQUIV_WALL_S ?= 3600
 GATE_EQUIV_RSS_GB ?= 8
 
-# Every step reads the sources from one snapshot of the last commit, taken by
-# gatesim-synth, so that the netlist, the testbench and the reference agree while the
-# working tree moves on.
+# Every step reads the sources from a snapshot of the last commit, taken by
+# gatesim-source (which gatesim-synth runs first), so that the netlist, the testbench
+# and the reference agree while the working tree moves on.
 GATE_SOURCE := $(abspath $(GATE_BUILD))/source
 GATE_NETLIST := $(abspath $(GATE_BUILD))/syn/cm_top.v
 GATE_STAGES := $(abspath $(GATE_BUILD))/syn/stages
