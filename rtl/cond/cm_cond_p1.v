@@ -184,7 +184,14 @@ module cm_cond_p1 #(
   assign raw_re   = issue;
   assign raw_addr = {ptr_q, beat_q};
   assign exp_re   = issue;
-  assign exp_addr = {ptr_q, beat_q[J_W-1:3]};
+  // A row of eight beats or fewer has one exponent group
+  generate
+    if (J_W > 3) begin : g_exp_group
+      assign exp_addr = {ptr_q, beat_q[J_W-1:3]};
+    end else begin : g_exp_single
+      assign exp_addr = {ptr_q, 1'b0};
+    end
+  endgenerate
 
   // LANES
   // pipe stage s holds the registers written at the end of cycle s after the read
