@@ -8,62 +8,60 @@ and weakness found by a probe or by reasoning, one line and a reason each. No te
 Missed targets
 --------------
 
-* Mutation testing. Of the thirty deliberate faults, 23 are killed, M15 is proved
-  equivalent by eqy, and M17, M19, M20 and M24 by miters of the unit and its faulty copy
-  from reset under SymbiYosys (``formal/eqy``, run by ``make mutants`` and ``make eqy``,
-  described in ``formal/README.rst``). None is waived. Two survive every test run on them
-  (M16, M27). Each changes the reset value of a register that drives its module's
-  outputs. A miter of ``cm_wr_tp`` from reset for M27 did not finish in 900 s, and M16
-  has no proof. The requirement allows no survivors, so this is a miss. M22 left the
-  table when the writer's contexts were restructured and its line was removed, and M31
-  was drawn in its place. M09, M25 and M29 follow their lines into the restructured
-  writer with the same faults, and M29, waived before, is now killed.
-* Formal proofs at 4 layers by 8 antennas. The bound from ``ctl_abort`` to the completion
-  entry is not proved. Of its parts, ``zf_push`` (a zero-fill beat within 12 cycles with
-  the write port ready one cycle in four) and ``zf_share`` (at most three bursts pass a
-  waiting zero-fill) are proved, while ``zf_grant`` stays undecided after 900 s and is
-  left out of ``make formal``. LLR byte address uniqueness across allocations and
-  exactly-once writes per allocation are not proved; the testbench checks both in every
-  top-level test. H~ buffer ownership is proved on the conditioning side only
-  (``hbuf_own``); reads and frees by ``cm_gram`` and ``cm_solve`` are checked by
-  concurrent assertions alone (``formal/README.rst``).
-* ``cm_fetch`` does not route in ``make pnr``. With its 24 register-file macros moved onto
-  their pin tracks after macro placement, 4,759 violations remained after five detailed
-  routing iterations (from 12,191), mostly fixed-shape spacing on M4 inside the macros'
-  pin edges. Two router pin-access settings did not lower the count. This was the second
-  attempt; a placement with the pin edges facing open space, or fewer and larger macros
-  per ring, is what is left to try (``pnr/README.rst``).
-* Whole-design synthesis. ``make synth`` synthesizes each unit alone at full size, and
-  every unit meets 2,500 ps in its latest run (``syn/README.rst``). The whole design at
-  4 layers, 8 antennas and 6 PRBs misses by 7 ps by the layout estimate (``make
-  synth-top SYN_PARAMS="LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24"``, 1,815,060 cells), on the
-  path from the combiner's first-beat select (``u_comb/u_mac.first_d``) into an
-  accumulator (``g_acc[0].acc_i_q``), where it missed by 34 ps in the deprecoder before.
-  At full size the whole design does not fit in the machine's 24 GB. The unit rows of
-  ``cm_ctl``, ``cm_fetch``, ``cm_cond``, ``cm_gram``, ``cm_comb``, ``cm_demap`` and
-  ``cm_demap_tp`` are from a run before the allocation-sizing changes.
+* Formal proofs at 4 layers by 8 antennas. The bound from a deadline to the completion
+  entry is proved in parts (``ctl_deadline``, ``zf_mark``, ``zf_steps``, ``zf_push``,
+  ``zf_grant``, ``zf_share``, ``rpt_steps``, ``sum_grant``, ``cqe_share``). The writer's
+  abort acknowledgement, the outstanding B responses, ``wr_done`` and the completion
+  queue are not proved, so the whole bound is not. In simulation ``cm_slot_sva`` checks a
+  bound from the deadline to the completion entry in every top-level test (largest count
+  10,335 of 27,932 cycles, ``top_abort_random``). Exactly-once LLR writes are proved for
+  the zero-fill side only, in chunks (``zf_addr``). The chunk-address proof
+  ``wr_chunk_addr`` is undecided after 900 s and is not in ``make formal``. Not proved:
+  single staging per PRB and symbol, the ``ndone`` and ``jdone`` counts, and the
+  DFT-s-OFDM addresses; ``cm_slot_sva`` checks per slot, at the write port, that every LLR
+  and report byte is written exactly once before the completion entry. H~ ownership is
+  proved through conditioning, Gram and solver (``hbuf_own``, ``gram_own``,
+  ``solve_own``), resting on two unproved assumptions: the Cholesky array passes each
+  entry on once and in order, and a factor retires only after its walk frees its entry
+  (``formal/README.rst``).
+* Equivalence of the synthesized ``cm_wr`` with its RTL. The whole unit gives no answer
+  (900 s, 5 GB, twice), and its module ``cm_wr_ctx`` ran out of its 3 GB, so ``cm_wr``
+  has no proof in any form (``make gatesim-equiv-units``, ``make
+  gatesim-equiv-modules``). Its routed modules are each proved equal (``make pnr``).
 
 Sign-off steps not yet run
 --------------------------
 
-* Place and route. ``make pnr`` routed ``cm_gram``, ``cm_comb``, ``cm_demap``,
-  ``cm_ctl``, ``cm_chol``, ``cm_cond`` and ``cm_solve`` at their smallest sizes with no
-  DRC violation, no negative setup or hold slack at WC and BC, and a proved equivalence
-  of the routed netlist, but on RTL older than the current Cholesky, solve, writer,
-  control and allocation-sizing changes, so those layouts must be made again.
-  ``cm_tpd`` (519,949 cells and 104 macros at the small size, mostly the arithmetic of
-  its 13 lanes, which no size parameter shrinks) and ``cm_wr`` (370,270 cells at the
-  small size, 164,143 at ``ALLOCS`` = 4) are too large and have not been laid out.
-* Gate-level equivalence. ``make gatesim-equiv`` gives no answer for the synthesized
-  ``cm_top`` at the small size, because the proof's 8 GB memory budget runs out within a
-  minute. Units synthesized alone are proved for ``cm_gram``, ``cm_fetch``, ``cm_comb``,
-  ``cm_ctl`` and ``cm_cond`` on older RTL (``make gatesim-equiv-units``). ``cm_demap`` and
-  ``cm_demap_tp`` give no answer in 900 s, and ``cm_chol``, ``cm_solve``, ``cm_tpd`` and
-  ``cm_wr`` have not been tried (``syn/gatesim.rst``).
-* Gate-level simulation (``make gatesim-test`` and ``make gatesim-xcheck``) passed
-  ``top_qpsk_one`` and the known-value check of every control output from X on a netlist
-  of an earlier commit. The current RTL has not been run at gate level. Synthesis turns
-  8,346 unreset register bits into constants, so the X check does not cover them.
+* Place and route. Every unit has a layout with every net routed, no DRC violation, no
+  negative setup or hold slack at WC and BC and a proved equivalence of the routed
+  netlist: seven laid out whole, ``cm_tpd`` in five modules and ``cm_wr`` in nine
+  (``make pnr``, ``pnr/README.rst``). The rows were made on several commits whose module
+  sources match the current RTL, and ``make pnr`` has not yet run on one commit from start
+  to end. Paths that cross the modules of ``cm_tpd`` or ``cm_wr`` are timed only by the
+  synthesis of the whole unit.
+* Full-size synthesis. Ten units meet 2,500 ps on commit ``2661551``, ``cm_tpd`` on
+  ``6dfef31`` (+3 ps). The ``cm_solve`` row (+10 ps) is from commit ``d83e06e``, before its
+  scalar stages were split and its SINR moved to UQ20.12; a rerun was killed when the
+  machine ran out of memory. The ``cm_fetch`` and ``cm_cond`` rows predate the RAM
+  wrapper's change to 64-word register files, and the ``cm_wr`` row predates the split of
+  its chunk writer (``syn/README.rst``).
+* Whole-design synthesis runs at 4 layers, 8 antennas and 6 PRBs only (``make synth-top
+  SYN_PARAMS="LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24"``), where it met 2,500 ps with 16 ps
+  to spare on commit ``2661551``, before the deprecoder and writer changes. At full size
+  the whole design does not fit in 24 GB, so paths between units are timed only against
+  the port budgets.
+* Gate-level equivalence. The synthesized ``cm_top`` netlist is not proved equal to the
+  RTL, because the whole-design proof runs out of memory. Units synthesized alone at the
+  small size: ``cm_gram``, ``cm_fetch``, ``cm_comb``, ``cm_ctl``, ``cm_cond`` and
+  ``cm_chol`` are proved whole. ``cm_demap``, ``cm_demap_tp``, ``cm_solve`` and ``cm_tpd``
+  give no answer whole (900 s, 3 to 5 GB) but every module of each is proved, which is a
+  proof of the modules' netlists and not of the unit's (``syn/gatesim.rst``).
+* Gate-level simulation. ``make gatesim-test`` and ``make gatesim-xcheck`` pass on the
+  netlist of commit ``5bbd63a``: ``top_qpsk_one`` and ``top_hard_reset_mid`` bit-exact,
+  and no unknown control output at any of 18,478 edges after reset. The combiner,
+  deprecoder, writer and RAM wrapper changes since have not been run at gate level.
+  Synthesis turns 9,504 unreset register bits into constants, so the X check does not
+  cover them.
 * Coverage exclusions name files and line numbers, so they must be moved by hand when a
   file changes above them. ``make coverage`` fails only when an exclusion lands on a line
   with no coverage point, not when it lands on another line that has one.
@@ -99,11 +97,13 @@ Weaknesses found by reasoning or by probes
   when the abort overtakes staged PRBs.
 * A writer report relies on the W set and antenna reports of a PRB being summed before
   the B response of the allocation's last chunk on that PRB. The sums take a few cycles
-  to land through the sums RAM, and ``sol_rpt`` and ``cond_rpt`` can be held briefly.
-  Nothing checks this ordering.
+  to land through the sums RAM, and ``sol_rpt`` and ``cond_rpt`` can be held briefly. No
+  check at the ports sees the sums, so a late sum shows only as a report byte that
+  differs from the model. ``top_allocs_limit`` stresses this timing and passes, and no
+  report of ``make test`` began before its allocation's LLR B responses.
 * The writer's per-allocation state in flops (table copy, report counters, distance
-  tally) and its selection logic are about two thirds of its cells and 60% of its
-  registers at the small size. The report sums are in a RAM.
+  tally) and its selection logic are over half of its cells and half of its registers at
+  the small size. The report sums are in two RAMs.
 * The distance count of transform-precoded allocations keeps 13 nine-bit counts per
   allocation and writer context, about 8,400 flops at full size.
 * ``ctl_tab`` keeps its 24-record layout (10,704 bits) at every ``ALLOCS``, with the
@@ -126,9 +126,10 @@ Weaknesses found by reasoning or by probes
 * ``cov_tpd_abort`` places its deadlines from runs of the deprecoder before its passes
   were paired, so its aborts may land in other states than intended
   (``make_cases.py tpd_timing`` gives the new times).
-* The interface does not say whether the zero-filled flag of a report is set beside the
-  aborted flag for an allocation aborted before any LLR was written; the testbench
-  accepts either.
+* The interface does not say whether the zero-filled flag is set beside the aborted
+  flag. The block sets the aborted flag alone on all 99 reports of aborted allocations in
+  ``make test``, also where every LLR was forced to zero; ``top_tp_abort_counts`` accepts
+  flags 1 to 3.
 * Dead antennas still count in the column norms and column exponents of their PRB,
   because the dead mask is known only after the first pass over the estimate.
 * The demapper's distance-check flag is carried per PRB-symbol as an OR over layers, so
@@ -138,7 +139,26 @@ Weaknesses found by reasoning or by probes
 * A Cholesky guard rerun costs about 200 cycles and holds back the sets behind it.
 * A PRB's estimate head waits for its sample reads, so the W path runs ahead of the
   combiner only as far as the sample rings reach (about 3.7 full-load PRBs).
-* A soft reset waits for every outstanding read; a subordinate that never answers keeps
-  the block in soft reset until ``rst_n``.
+* A soft reset completes only once every outstanding read has returned, as AXI requires
+  of a manager. A subordinate that never answers breaks AXI, and only ``rst_n`` then
+  clears the block.
 * Design-review finding B4 is accepted: update symbols 1 and 2 make the combiner wait on
   W, measured in ``top_mu_mix``.
+* ``cm_top`` started from random state seeds 3 and 12 fails the reset-quiet assertions at
+  1.25 ns only, the first clock edge after ``rst_n`` falls, most likely because the
+  synchronized reset starts asserted and sees no edge. The regression uses seeds 1 and 2.
+* The abort bound of ``cm_slot_sva`` rests on architecture budgets (W latency, 128-cycle
+  interval, writer rate), not on interface promises, and is loose (the largest count is
+  0.37 of it).
+* ``fakeregfile_128x64`` cannot be routed clean, because its supply rails lie within the
+  M4 spacing of most of its pins. The RAM wrapper tiles from the 64-word file instead,
+  which adds about 37,000 um2 of macro area in ``cm_fetch`` and ``cm_cond`` and 76,000
+  um2 in ``cm_tpd`` at full size (``doc/units/ram.rst``).
+* A module whose flops share a clock tree with register-file macros and take inputs
+  straight from ports can miss hold: the first layout of ``cm_wr_ctx`` with eleven
+  macros missed by 326 ps at WC, because the tree gave the flops about 450 ps of latency
+  against a 50 ps minimum input delay. At 4 allocations its sums sit in flops and it meets.
+* No top-level test runs at 2 layers. The whole design lints there since the conditioning
+  exponent address was fixed for rows of eight beats.
+* ``zf_push`` took 789 s in ``make formal`` on a loaded machine, against 3.3 to 5
+  minutes alone, so its limit was raised from 900 s to 1,800 s.

@@ -5,7 +5,7 @@ share
 cqe
 
 [options]
-timeout 900
+timeout 1800
 mode prove
 grant: depth 14
 

@@ -70,7 +70,7 @@ make coverage   # line and branch coverage under Verilator, with the test plan's
 make eqy        # equivalence proofs of deliberate faults that no test can reach
 make synth      # synthesis of every unit at full size, ASAP7 slow corner
 make gatesim    # synthesized netlist at the small size: one top-level test, X check, equivalence
-make pnr        # synthesis, layout and routed-netlist equivalence per unit at reduced sizes
+make pnr        # synthesis, layout and routed-netlist equivalence per unit or module at reduced sizes
 make accuracy   # SINR and BER sweeps at 16 layers by 64 antennas, and one full slot through the RTL
 make robustness # the fault scenario at 16 layers by 64 antennas through the RTL
 make ten-slots  # ten back-to-back full-load slots through the RTL
@@ -97,13 +97,16 @@ and coverage. `make synth`, `make gatesim`, `make pnr`, `make accuracy`,
 | One accuracy slot through the RTL at full size, bit-exact | BER within 5% | bit-exact, BER within 0.36% ± 0.88% for all five modulations, SINR within 0.003 dB over 273 W sets | `make accuracy-slot` |
 | Fault scenario at full size (4 dead, 2 clipping, bursts on every fourth PRB), affected layers' BER against the double model with fault knowledge | 10% | 1.62% ± 0.87% worst per allocation, 3.19% ± 1.00% on burst symbols, every dead and clipping antenna flagged, 69 of 69 bursts counted, bit-exact | `make robustness` |
 | Line and branch coverage, small size | 90% each | 98.4% and 96.1%, every unit above 90%, every cover point of the test plan hit | `make coverage` |
-| Deliberate faults killed or proved equivalent | 30, at most 2 waived | 23 killed, 5 proved equivalent, none waived, 2 survive (missed) | `make mutants` |
-| Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | 7 of 10 at reduced sizes, on older RTL | `make pnr` |
-| Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | every unit meets in its latest run, the closest with 4 ps to spare (`cm_gram`, `cm_demap`) | `make synth` |
-| Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | -7 ps (missed), on the combiner's accumulator select | `make synth-top` |
+| Deliberate faults killed or proved equivalent | 30, at most 2 waived | 23 killed, 7 proved equivalent, none waived, none survive | `make mutants` |
+| Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every unit at reduced sizes: seven whole, `cm_tpd` in 5 modules and `cm_wr` in 9, least setup slack 93.9 ps and hold slack 10.0 ps, rows from several commits | `make pnr` |
+| Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | every unit meets in its latest run, the closest with 3 ps to spare (`cm_tpd`); the `cm_solve`, `cm_fetch`, `cm_cond` and `cm_wr` rows predate their latest changes | `make synth` |
+| Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +16 ps, before the deprecoder and writer changes | `make synth-top` |
+| Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | `top_qpsk_one` and `top_hard_reset_mid` bit-exact, no unknown control output at 18,478 edges, netlist of an earlier commit | `make gatesim-test`, `make gatesim-xcheck` |
+| Synthesized units equal to their RTL, small size | every unit | 6 of 11 proved whole, 4 more module by module, `cm_wr` no answer (missed) | `make gatesim-equiv-units`, `make gatesim-equiv-modules` |
 
 The generated top-level tests compare every LLR and report byte with the integer model and check
-that each byte of each allocation is written exactly once. The layout figures are from
-RTL before the current Cholesky, solve, deprecoder, writer and allocation-sizing changes
-(see [pnr/README.rst](pnr/README.rst)), and the synthesis figures per unit are in
-[syn/README.rst](syn/README.rst).
+that each byte of each allocation is written exactly once, and a checker at the write
+port checks every slot's LLR and report bytes against its allocation table. The layout
+rows and their commits are in [pnr/README.rst](pnr/README.rst), the synthesis figures per
+unit in [syn/README.rst](syn/README.rst), and the gate-level checks in
+[syn/gatesim.rst](syn/gatesim.rst).
