@@ -280,9 +280,17 @@ module cm_axi_sva #(
 
   // RESET
   // No valid or ready leaves the block while rst_n is low, on any of its five ports.
+  // A two-state random start can hold the synchronized reset asserted from time zero.
+  // Its registers then see no reset edge and clear only at the first clock edge, so the
+  // reset checks start at the second edge.
+  bit after_first_edge = 1'b0;
+
+  always @(posedge clk) after_first_edge <= 1'b1;
+
   reset_quiet :
   assert property (@(posedge clk)
-    !rst_n |-> !(s_axil_awready || s_axil_wready || s_axil_bvalid || s_axil_arready
+    after_first_edge && !rst_n
+      |-> !(s_axil_awready || s_axil_wready || s_axil_bvalid || s_axil_arready
       || s_axil_rvalid || m_axi_a_arvalid || m_axi_a_rready || m_axi_b_arvalid || m_axi_b_rready
       || m_axi_c_arvalid || m_axi_c_rready || m_axi_w_awvalid || m_axi_w_wvalid
       || m_axi_w_bready))

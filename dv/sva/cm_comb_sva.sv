@@ -60,10 +60,19 @@ module cm_comb_sva #(
   assert property (cond_smp_valid && !cond_smp_ready |=> cond_smp_valid && $stable(cond_smp_kind));
 
   // NOTHING TAKEN IN RESET OR IN THE CLEAR CYCLE
+  // A two-state random start can hold the synchronized reset asserted from time zero.
+  // Its registers then see no reset edge and clear only at the first clock edge, so the
+  // reset checks start at the second edge.
+  bit after_first_edge = 1'b0;
+
+  always @(posedge clk) after_first_edge <= 1'b1;
+
   ready_low_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) (!rst_n && $past(!rst_n)) || ctl_clear |-> !cond_smp_ready);
+  assert property (@(posedge clk) disable iff (1'b0)
+      after_first_edge && ((!rst_n && $past(!rst_n)) || ctl_clear) |-> !cond_smp_ready);
   valid_low_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n && $past(!rst_n) |-> !comb_x_valid && !comb_t_valid);
+  assert property (@(posedge clk) disable iff (1'b0) after_first_edge && !rst_n && $past(!rst_n)
+      |-> !comb_x_valid && !comb_t_valid);
 
   // W COMMIT PROTOCOL
   reg [15:0] seq_q;

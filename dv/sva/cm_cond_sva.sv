@@ -216,10 +216,17 @@ module cm_cond_sva #(
   end
 
   // HANDSHAKES
+  // A two-state random start can hold the synchronized reset asserted from time zero.
+  // Its registers then see no reset edge and clear only at the first clock edge, so the
+  // reset checks start at the second edge.
+  bit after_first_edge = 1'b0;
+
+  always @(posedge clk) after_first_edge <= 1'b1;
+
   // Before the first edge in reset the registers are still unknown, so only a definite
   // one counts.
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) after_first_edge && !rst_n |->
       (fet_est_ready !== 1'b1) && (fet_smp_ready !== 1'b1) &&
       (cond_smp_valid !== 1'b1) && (cond_hset_valid !== 1'b1) && (cond_rpt_valid !== 1'b1));
   a_smp_hold :

@@ -143,8 +143,15 @@ module cm_ctl_sva #(
 `ifndef FORMAL
 
   // AXI4-LITE HANDSHAKES
+  // A two-state random start can hold the synchronized reset asserted from time zero.
+  // Its registers then see no reset edge and clear only at the first clock edge, so the
+  // reset checks start at the second edge.
+  bit after_first_edge = 1'b0;
+
+  always @(posedge clk) after_first_edge <= 1'b1;
+
   a_axil_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) after_first_edge && !rst_n |->
       !(s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid));
   a_axil_aw_w_together :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready == s_axil_wready);

@@ -49,10 +49,19 @@ module cm_demap_sva #(
   assert property (dm_llr_valid && !dm_llr_ready |=> dm_llr_valid && $stable(skid_item));
 
   // NOTHING TAKEN IN RESET OR IN THE CLEAR CYCLE
+  // A two-state random start can hold the synchronized reset asserted from time zero.
+  // Its registers then see no reset edge and clear only at the first clock edge, so the
+  // reset checks start at the second edge.
+  bit after_first_edge = 1'b0;
+
+  always @(posedge clk) after_first_edge <= 1'b1;
+
   ready_low_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) (!rst_n && $past(!rst_n)) || ctl_clear |-> !comb_x_ready);
+  assert property (@(posedge clk) disable iff (1'b0)
+      after_first_edge && ((!rst_n && $past(!rst_n)) || ctl_clear) |-> !comb_x_ready);
   valid_low_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n && $past(!rst_n) |-> !dm_llr_valid);
+  assert property (@(posedge clk) disable iff (1'b0) after_first_edge && !rst_n && $past(!rst_n)
+      |-> !dm_llr_valid);
 
   // QUEUES AND BUFFER HALVES
   job_never_full :
@@ -145,8 +154,16 @@ module cm_demap_tp_sva #(
 
   llr_stable :
   assert property (dt_llr_valid && !dt_llr_ready |=> dt_llr_valid && $stable(skid_item));
+  // A two-state random start can hold the synchronized reset asserted from time zero.
+  // Its registers then see no reset edge and clear only at the first clock edge, so the
+  // reset checks start at the second edge.
+  bit after_first_edge = 1'b0;
+
+  always @(posedge clk) after_first_edge <= 1'b1;
+
   ready_low_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) (!rst_n && $past(!rst_n)) || ctl_clear |-> !tpd_x_ready);
+  assert property (@(posedge clk) disable iff (1'b0)
+      after_first_edge && ((!rst_n && $past(!rst_n)) || ctl_clear) |-> !tpd_x_ready);
 
   reg [12:0] expect_q;
   reg [12:0] seen_q;

@@ -105,10 +105,18 @@ module cm_gram_sva #(
   // HANDSHAKES
   a_hset_ready_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) !sol_adv |-> !cond_hset_ready);
+  // A two-state random start can hold the synchronized reset asserted from time zero.
+  // Its registers then see no reset edge and clear only at the first clock edge, so the
+  // reset checks start at the second edge.
+  bit after_first_edge = 1'b0;
+
+  always @(posedge clk) after_first_edge <= 1'b1;
+
   // Before the first edge in reset the registers are still unknown, so only a definite
   // one counts.
   a_hset_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> (cond_hset_ready !== 1'b1) && (gram_a_valid !== 1'b1));
+  assert property (@(posedge clk) after_first_edge && !rst_n |->
+      (cond_hset_ready !== 1'b1) && (gram_a_valid !== 1'b1));
   a_a_hold :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_clear || clear_q)
       (gram_a_valid && !(gram_a_ready && sol_adv)) |=>

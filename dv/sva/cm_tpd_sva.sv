@@ -70,10 +70,19 @@ module cm_tpd_sva (
   assert property (in_req && !in_ack |=> in_req && $stable(in_bank) && $stable(in_row) && $stable(in_lane));
 
   // NOTHING TAKEN IN RESET OR IN THE CLEAR CYCLE
+  // A two-state random start can hold the synchronized reset asserted from time zero.
+  // Its registers then see no reset edge and clear only at the first clock edge, so the
+  // reset checks start at the second edge.
+  bit after_first_edge = 1'b0;
+
+  always @(posedge clk) after_first_edge <= 1'b1;
+
   ready_low_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n || ctl_clear |-> !comb_t_ready);
+  assert property (@(posedge clk) disable iff (1'b0)
+      after_first_edge && (!rst_n || ctl_clear) |-> !comb_t_ready);
   valid_low_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n && $past(!rst_n) |-> !tpd_x_valid);
+  assert property (@(posedge clk) disable iff (1'b0) after_first_edge && !rst_n && $past(!rst_n)
+      |-> !tpd_x_valid);
 
   // STORE PORTS AND OUTPUT QUEUE
   one_writer_per_bank :
