@@ -30,7 +30,7 @@ def parse_list(path, only, exact=False):
     return tests
 
 
-def run_one(test, sim, sim_flags, random_state, sim_seed, timeout, work_root):
+def run_one(test, sim, sim_flags, random_state, sim_seed, timeout, work_root, seed_override=None):
     name, status, kind, spec = test
     work = os.path.join(work_root, name)
     os.makedirs(work, exist_ok=True)
@@ -55,6 +55,8 @@ def run_one(test, sim, sim_flags, random_state, sim_seed, timeout, work_root):
         seed = "1"
         for word in [w for w in extra if w.startswith("seed=")]:
             seed = word[5:]
+        if seed_override is not None:
+            seed = str(seed_override)
         for word in [w for w in extra if w.startswith("rand=")]:
             extra = extra + shlex.split(random_state.replace("{seed}", seed).replace("{module}", word[5:]))
         extra = [w for w in extra if not w.startswith(("seed=", "rand="))] + shlex.split(
@@ -94,6 +96,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "tests"), help="run folders")
     parser.add_argument("--exact", action="store_true", help="match test names exactly")
+    parser.add_argument("--seed", type=int, help="simulation and random-state seed of every sim test")
     parser.add_argument("only", nargs="*", help="run tests whose name contains a word")
     args = parser.parse_args()
 
@@ -104,7 +107,8 @@ def main():
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, test, args.sim, args.sim_flags, args.random_state,
-                               args.sim_seed, args.timeout, os.path.abspath(args.work)) for test in tests]
+                               args.sim_seed, args.timeout, os.path.abspath(args.work), args.seed)
+                   for test in tests]
         for future in concurrent.futures.as_completed(futures):
             name, status, passed, seconds, log_path = future.result()
             word = "PASS" if passed else ("XFAIL" if status == "xfail" else "FAIL")
