@@ -65,6 +65,9 @@ class Case:
         for start in range(0, len(data), RECORD_MAX):
             self.expect.append(f"E B {addr + start:x} {bytes(data[start:start + RECORD_MAX]).hex()}")
 
+    def masked(self, addr, data, mask):
+        self.expect.append(f"E M {addr:x} {bytes(data).hex()} {bytes(mask).hex()}")
+
     def written(self, addr, length):
         if length:
             self.expect.append(f"E W {addr:x} {length}")

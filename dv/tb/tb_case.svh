@@ -18,7 +18,7 @@ class tb_case;
   tb_record faults[$];  // SLVERR, DECERR, HANG, WSLVERR
   tb_record late[$];  // M records of F LATE groups, value holds the cycle
   tb_record writes[$];  // E W
-  tb_record contents[$];  // E B, E T, E Z
+  tb_record contents[$];  // E B, E M, E T, E Z
   longint unsigned cycle_limit;
   bit have_cycle_limit;
 
@@ -244,6 +244,13 @@ class tb_case;
           end
           "B": begin
             if (words.size() != 4 || !hex(words[2], a) || !byte_string(words[3], record.bytes))
+              return 0;
+            record.address = a;
+            contents.push_back(record);
+          end
+          "M": begin
+            if (words.size() != 5 || !hex(words[2], a) || !byte_string(words[3], record.bytes)
+                || !byte_string(words[4], record.masks) || record.masks.size() != record.bytes.size())
               return 0;
             record.address = a;
             contents.push_back(record);

@@ -8,4 +8,5 @@ class tb_record;
   longint unsigned mask;
   longint unsigned count;
   byte unsigned bytes[$];
+  byte unsigned masks[$];  // E M: the bits of each byte that are compared
 endclass

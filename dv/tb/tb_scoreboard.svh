@@ -147,6 +147,16 @@ class tb_scoreboard;
                                        checks[r].address + i, checks[r].bytes[i], seen));
           end
         end
+        "E M":
+        foreach (checks[r].bytes[i]) begin
+          byte unsigned seen = memory.read_byte(checks[r].address + i);
+          byte unsigned mask = checks[r].masks[i];
+          if ((seen & mask) != (checks[r].bytes[i] & mask)) begin
+            bad++;
+            tb_error($sformatf("E M at %010h: expected %02h under mask %02h, seen %02h",
+                               checks[r].address + i, checks[r].bytes[i], mask, seen));
+          end
+        end
         "E T":
         foreach (checks[r].bytes[i]) begin
           byte seen = byte'(memory.read_byte(checks[r].address + i));
