@@ -226,6 +226,7 @@ def case_tpd_abort(case, rng):
                 # no transform has started, so nothing but zero-fill reaches memory
                 case.zero(alloc.llr_base, count)
                 case.exact(alloc.report_addr, lay.pack_words((slot.slot_id | (index << 16) | (lay.RS_ABORTED << 24),)))
+                extra.aborted_flags(case, alloc)
                 case.exact(alloc.report_addr + 0x08, lay.pack_words((count, count)))
                 continue
             # The value-or-zero records are large, so two slots carry them and the others
@@ -235,6 +236,7 @@ def case_tpd_abort(case, rng):
             # A report written before the deadline keeps reason 0, so the reason byte may be 0 or 32.
             case.exact(alloc.report_addr, lay.pack_words((slot.slot_id | (index << 16),))[:3])
             case.expect.append(f"E T {alloc.report_addr + 3:x} {lay.RS_ABORTED // 2} {lay.RS_ABORTED // 2:02x}")
+            extra.aborted_flags(case, alloc, reason_known=False)
             case.exact(alloc.report_addr + 0x08, lay.pack_words((count,)))
     ring_apart(case, slots, SPACING)
     gen.host_finish(case, slots, aborted=len(ABORT_AT))

@@ -531,6 +531,13 @@ single chunk. 0x1C counts its PRB-symbols with data on which the CP-OFDM demappe
 fired on any layer of the shared PRB-symbol, and a chunk whose own check fired counts all
 ``N`` PRB-symbols of its data symbol. Flag 11 is set when 0x1C is nonzero.
 
+An admitted allocation that is aborted at the deadline before its report is written
+(reason code 32) has the aborted flag (bit 0) set and the zero-filled flag (bit 1) clear.
+This holds also when the abort came before any of its LLRs were written and every byte of
+it was zero-filled. The zero-filled flag marks only allocations zero-filled at validation,
+which are the rejected allocations and those of a slot with an invalid header (reason
+codes 16 to 22).
+
 .. list-table:: Reason codes
    :header-rows: 1
 

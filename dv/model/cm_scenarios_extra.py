@@ -311,7 +311,7 @@ def scenario_abort_exact(case, rng):
 
 
 def write_aborted_slot(case, slot, number, ring_index):
-    """A slot aborted before its first PRB: zero LLRs, reports with reason 32 and the aborted flag."""
+    """A slot aborted before its first PRB: zero LLRs, reports with reason 32 and the aborted flag alone."""
     gen = _gen()
     params = case.params
     gen.place_slot(slot, number)
@@ -325,14 +325,26 @@ def write_aborted_slot(case, slot, number, ring_index):
         case.written(alloc.llr_base, res.count)
         case.zero(alloc.llr_base, res.count)
         case.written(alloc.report_addr, lay.REPORT_BYTES)
-        words = lay.report_header_words(slot.slot_id, index, lay.RS_ABORTED, 0, res.count, res.count)
-        case.exact(alloc.report_addr, lay.pack_words(words[:1]))
-        case.exact(alloc.report_addr + 0x08, lay.pack_words(words[2:] + (0, 0, 0, 0) + (0,) * 12))
+        words = lay.report_header_words(slot.slot_id, index, lay.RS_ABORTED, lay.RF_ABORTED, res.count, res.count)
+        case.exact(alloc.report_addr, lay.pack_words(words + (0, 0, 0, 0) + (0,) * 12))
         per_layer = [res.count // alloc.nu if position < alloc.nu else 0 for position in range(4)]
         case.exact(alloc.report_addr + 0x50, lay.pack_words(per_layer))
         case.exact(alloc.report_addr + 0x60, bytes(32))
     cq_addr = lay.ring_entry_address(gen.CQ_BASE, ring_index, 16, lay.CQE_BYTES)
     case.written(cq_addr, lay.CQE_BYTES)
+
+
+def aborted_flags(case, alloc, reason_known=True):
+    """Flags of an admitted allocation's report in an aborted slot: never zero-filled.
+
+    With reason 32 known, the aborted flag is set. A report written before the deadline
+    keeps reason 0 and its aborted flag clear, so without the reason only the zero-filled
+    flag is checked. The other flags follow whatever PRBs reached the writer.
+    """
+    if reason_known:
+        case.masked(alloc.report_addr + 0x04, [lay.RF_ABORTED], [lay.RF_ABORTED | lay.RF_ZFILL])
+    else:
+        case.masked(alloc.report_addr + 0x04, [0], [lay.RF_ZFILL])
 
 
 def either_value_or_zero(case, addr, values):
@@ -378,6 +390,7 @@ def scenario_abort_partial(case, rng):
         either_value_or_zero(case, alloc.llr_base, int_llrs[index])
         count = result.results[index].count
         case.exact(alloc.report_addr, lay.pack_words((first.slot_id | (index << 16) | (lay.RS_ABORTED << 24),)))
+        aborted_flags(case, alloc)
         case.exact(alloc.report_addr + 0x08, lay.pack_words((count,)))
     gen.write_slot(case, gen.SlotPlan(second, 1, chan.SlotConfig(snr_db=15.0), check_cqe=False), rng, 1, 1,
                    wseq, regs)

@@ -144,11 +144,8 @@ def scenario_tp_abort_counts(case, rng):
     case.config("MAXCYCLES 400000")
     wseq = gen.write_slot(case, gen.SlotPlan(first, 0, chan.SlotConfig(snr_db=12.0), check_cqe=False), rng, 0, 0,
                           0, regs)
+    # the flags word is the aborted flag alone, with no zero-filled, erased, power or distance flag
     extra.write_aborted_slot(case, aborted, 1, 1)
-    # the flags word: aborted set, and no erased, power or distance flag
-    for alloc in aborted.allocs:
-        case.expect.append(f"E T {alloc.report_addr + 0x04:x} 1 02")
-        case.exact(alloc.report_addr + 0x05, bytes(3))
     gen.write_slot(case, gen.SlotPlan(third, 2, chan.SlotConfig(snr_db=12.0), check_cqe=False), rng, 2, 2, wseq,
                    regs)
     case.reg_read("ID", lay.ID_VALUE)

@@ -94,6 +94,7 @@ def scenario_abort_random(case, rng, hang=False):
             extra.either_value_or_zero(case, alloc.llr_base, int_llrs[index])
             case.exact(alloc.report_addr, lay.pack_words((slot.slot_id | (index << 16),))[:3])
             case.expect.append(f"E T {alloc.report_addr + 3:x} 16 10")
+            extra.aborted_flags(case, alloc, reason_known=False)
             case.exact(alloc.report_addr + 0x08, lay.pack_words((result.results[index].count,)))
     case.reg_read("ID", lay.ID_VALUE)
     extra._program(case)

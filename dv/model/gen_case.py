@@ -422,6 +422,8 @@ def scenario_abort(case, rng):
     plans = [SlotPlan(first, 0, chan.SlotConfig(snr_db=10.0), faults=[f"SLVERR c {estimate:x}"],
                       check_llr=False, check_report=False, check_cqe=False),
              SlotPlan(second, 1, chan.SlotConfig(snr_db=10.0), check_cqe=False)]
+    for alloc in first.allocs:
+        cm_scenarios_extra.aborted_flags(case, alloc, reason_known=False)
     build(case, plans, rng, aborted=1)
 
 
