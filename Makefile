@@ -15,9 +15,11 @@ JOBS ?= $(shell nproc)
 TOP_F := rtl/cm_top.f
 BUILD := build
 
-# Shipped builds: production, the small formal size, and the small size with few allocations
+# Shipped builds: production, the small formal size, the small size with few allocations,
+# and the two-layer build of the two-layer tests
 SMALL_PARAMS := -GLAYERS=4 -GANTENNAS=8 -GPRBS=6 -GALLOCS=24
 FEW_ALLOCS_PARAMS := -GLAYERS=4 -GANTENNAS=8 -GPRBS=6 -GALLOCS=4
+TWO_LAYERS_PARAMS := -GLAYERS=2 -GANTENNAS=8 -GPRBS=6 -GALLOCS=4
 
 $(BUILD):
 	mkdir -p $(BUILD)
@@ -33,11 +35,14 @@ lint-verilator: | $(BUILD)
 	verilator --lint-only -Wall -f $(TOP_F) --top-module cm_top $(SMALL_PARAMS)
 	verilator --lint-only -Wall dv/lint/few_allocs.vlt -f $(TOP_F) --top-module cm_top \
 	  $(FEW_ALLOCS_PARAMS)
+	verilator --lint-only -Wall dv/lint/few_allocs.vlt -f $(TOP_F) --top-module cm_top \
+	  $(TWO_LAYERS_PARAMS)
 
 lint-slang:
 	slang -f $(TOP_F) --top cm_top
 	slang -f $(TOP_F) --top cm_top $(SMALL_PARAMS)
 	slang -f $(TOP_F) --top cm_top $(FEW_ALLOCS_PARAMS)
+	slang -f $(TOP_F) --top cm_top $(TWO_LAYERS_PARAMS)
 
 # Every RTL file as Verible formats it with its default options
 lint-format: | $(BUILD)

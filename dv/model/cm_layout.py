@@ -92,6 +92,7 @@ class Params:
 
 SMALL = Params(4, 8, 6, 24)
 FEW_ALLOCS = Params(4, 8, 6, 4)
+TWO_LAYERS = Params(2, 8, 6, 4)
 PRODUCTION = Params(16, 64, 273, 24)
 
 

@@ -16,6 +16,7 @@ import cm_scenarios_report  # noqa: E402
 import cm_scenarios_prod  # noqa: E402
 import cm_scenarios_guard  # noqa: E402
 import cm_scenarios_stress  # noqa: E402
+import cm_scenarios_two_layers  # noqa: E402
 import wpath_vectors  # noqa: E402
 
 RING_BASE = 0x0010_0000
@@ -504,6 +505,7 @@ SCENARIOS.update(cm_scenarios_report.SCENARIOS)
 SCENARIOS.update(cm_scenarios_prod.SCENARIOS)
 SCENARIOS.update(cm_scenarios_guard.SCENARIOS)
 SCENARIOS.update(cm_scenarios_stress.SCENARIOS)
+SCENARIOS.update(cm_scenarios_two_layers.SCENARIOS)
 
 # W path unit bench vectors instead of a top-level case
 WPATH = {"wpath_small": lay.SMALL, "wpath_prod": lay.PRODUCTION}
