@@ -46,14 +46,23 @@ Testbench
   address, that AXI4-Lite responses are OKAY and come after their requests, and that no
   valid or ready output is high while ``rst_n`` is low. The checkers of every unit in
   ``dv/sva`` are bound in the same build.
+* The reset checks of ``cm_axi_sva`` and of the unit checkers start at the second clock
+  edge of the run. A random two-state start can hold the block's synchronized reset
+  asserted from time zero, and the simulator then gives its registers no reset edge, so
+  they take their reset values only at the first clock edge (seen with start states 3
+  and 12). Every later edge in reset is checked, including the first edge of each hard
+  reset.
 * ``cm_slot_sva`` watches the ports from ``tb_top`` in every top-level test (below,
   Slot checks at the ports). It is instantiated in the testbench rather than bound into
   ``cm_top``, so a random start state of the block never reaches it.
 * ``TEST PASSED`` is printed only when the host reached ``H END``, the watchdog did not
   fire, every ``E`` record held and no write burst was left in flight. A failed assertion
   of any bound checker makes the simulator exit nonzero, which fails the test as well.
-* Each failing ``E B`` or ``E T`` record is also printed with its first 32 expected and
-  seen bytes. ``+error_limit=N`` raises the number of messages printed.
+* ``E M <address> <bytes> <masks>`` compares each byte under its own mask byte, for
+  fields of which only some bits are known, such as the flags of a report in an aborted
+  slot.
+* Each failing ``E B``, ``E M`` or ``E T`` record is also printed with its first 32
+  expected and seen bytes. ``+error_limit=N`` raises the number of messages printed.
 
 Host records
 ~~~~~~~~~~~~
@@ -303,8 +312,9 @@ eight entries each unless stated.
    * - ``top_abort_bank_reuse``
      - deadline abort of the first of three queued slots with PRBs in flight, the write
        port at 30% and an estimate read failing; the third slot uses other layers and
-       addresses; exact counts in all three, reason 32 in the first slot's reports,
-       ``SLOTS_ABORTED`` 1. Deadlines from 700 to 6,000 cycles also passed
+       addresses; exact counts in all three, reason 32 with the aborted flag set and the
+       zero-filled flag clear in the first slot's reports, ``SLOTS_ABORTED`` 1. Deadlines
+       from 700 to 6,000 cycles also passed, before the flags were checked
      - L1, B2, second review case 3, corner case "abort while the write port stalls and
        an estimate read fails"
 
@@ -346,7 +356,8 @@ included.
    * - ``top_abort``
      - ``abort``
      - deadline abort with the write port at 50% and an estimate read failing, then a
-       normal slot; every byte written exactly once
+       normal slot; every byte written exactly once, zero-filled flag clear in the
+       aborted slot's reports
      - L1, B2, corner case "abort while the write port stalls"
    * - ``top_back_to_back``
      - ``back_to_back``
@@ -393,12 +404,15 @@ included.
    * - ``top_abort_exact``
      - ``abort_exact``
      - three slots rung at once, the second with a deadline already passed; exact LLRs of
-       the first and third, the second all zero with reason 32 in its reports
+       the first and third, the second all zero with reason 32 and the aborted flag alone
+       in its reports
      - L1, B2, second review case 3
    * - ``top_abort_partial``
      - ``abort_partial``
      - deadline while a 256QAM slot is writing, then a normal slot; every LLR byte of the
-       aborted slot between zero and the model's value, reason 32, exact second slot; about 44,000 of the 59,904 aborted-slot bytes carried model values
+       aborted slot between zero and the model's value, reason 32 with the aborted flag
+       set and the zero-filled flag clear, exact second slot; about 44,000 of the 59,904
+       aborted-slot bytes carried model values
      - L1, B2, Deadline
    * - ``top_fault_prod_short``
      - ``fault_prod_short``
@@ -464,8 +478,8 @@ report counts of transform-precoded allocations and SINR above 48.2 dB.
    * - ``top_tp_abort_counts``
      - ``tp_abort_counts``
      - three slots as in ``abort_exact``, with two transform-precoded allocations in the
-       aborted slot; their power-check, erased and distance counts zero, flags byte 0 in
-       1 to 3 and bytes 1 to 3 zero, exact LLRs and reports in the other two slots
+       aborted slot; their power-check, erased and distance counts zero, flags word 0x1
+       (the aborted flag alone), exact LLRs and reports in the other two slots
      - L1, Report
    * - ``top_sinr_limit_prod``
      - ``sinr_limit_prod``
@@ -533,8 +547,8 @@ checkers of ``cm_slot_sva`` run in them as in every top-level case.
        need at that rate, so each is aborted for certain, before it starts or with PRBs in
        flight; one aborted slot holds ``ALLOCS`` single-PRB allocations. Aborted slots:
        every LLR byte between zero and the model's value, report header, a reason code
-       between 0 and 32 (the interface allows 0 or 32)
-       and count; the other two slots exact; ``SLOTS_ABORTED`` 3
+       between 0 and 32 (the interface allows 0 or 32), the zero-filled flag clear and
+       the count; the other two slots exact; ``SLOTS_ABORTED`` 3
      - L1, B2, Deadline, corner case "abort while the write port stalls"
    * - ``top_abort_random_hang``
      - ``abort_random_hang``
@@ -573,8 +587,54 @@ checkers of ``cm_slot_sva`` run in them as in every top-level case.
        cycles; the second slot is aborted at its start and its zero-fill, with ``wready``
        on 30% of cycles, outlasts the two small slots after it, so its entry waits with
        ``CQ_WAIT`` behind theirs; ``CQ_TAIL`` 2 while full, each queue position written
-       twice, exact LLRs of the other slots, zero LLRs and reason 32 in the aborted one
+       twice, exact LLRs of the other slots, zero LLRs, reason 32 and the aborted flag
+       alone in the aborted one
      - Order where requests meet (completion queue full), L1
+
+The following cases run three of the above from other random start states of
+``cm_top``, which also change the simulator's seed and so the memory model's latencies.
+``dv/run_tests.py --seed N`` does the same for any selection of tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Start state
+   * - ``top_regs_seed12``
+     - ``regs.txt``
+     - 12
+   * - ``top_abort_random_seed3``
+     - ``abort_random``
+     - 3
+   * - ``top_allocs_limit_seed12``
+     - ``allocs_limit``
+     - 12
+
+The following generated cases run the reduced build at 2 layers, 8 antennas, 6 PRBs and
+4 allocations (``LAYERS`` may be any even number). They read ``PARAM0`` and ``PARAM1`` and
+check every LLR, report and completion byte against the integer model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scenario
+     - Checks
+     - Covers
+   * - ``top_two_layers_qpsk``
+     - ``two_layers_qpsk``
+     - QPSK at 6 dB: both layers in reversed list order on PRBs 0 to 2, layer 0 alone on
+       PRBs 3 to 5
+     - Parameters, build order step 1
+   * - ``top_two_layers_mixed``
+     - ``two_layers_mixed``
+     - two slots. The first fills ``ALLOCS`` with a two-layer 16QAM allocation, 256QAM and
+       64QAM single layers sharing PRBs 2 and 3, and a transform-precoded pi/2-BPSK
+       allocation on every second symbol, over two channel updates. The second has a
+       two-layer 64QAM allocation and a CP-OFDM pi/2-BPSK layer beside a QPSK layer on
+       odd symbols
+     - Parameters, Validation, DFT-s-OFDM path
 
 Whether a test passes is kept in ``dv/tests.list`` (``must`` or ``xfail``), and every
 ``xfail`` test is in :doc:`known_issues` with its reason.
@@ -619,13 +679,20 @@ instead of passing on weaker expectations.
   4,000 cycles, hard-resets, programs every register and rings a third time. The
   expectations are those of one clean run.
 * ``abort_exact``. The second slot has the deadline 1, so it is aborted as soon as it
-  starts and no PRB of it is issued. Its reports are checked except the flags word. The
-  completion entries are checked for count only, because the early abort makes their
-  order free.
+  starts and no PRB of it is issued. Its reports are checked whole, and the flags word
+  must be 0x1, the aborted flag alone, because the zero-filled flag marks only
+  allocations zero-filled at validation (interface, Report). The completion entries are
+  checked for count only, because the early abort makes their order free.
 * ``abort_partial``. The deadline is the absolute cycle 6,000, while the first slot's
   LLR writes are under way. The case format has no record for "this value or zero", so
   each byte of the aborted slot is checked with ``E T`` against half its model value with
   half its magnitude as tolerance, which admits zero, the value and the bytes between.
+* Aborts with PRBs in flight (``abort``, ``abort_partial``, ``abort_random`` and
+  ``cov_tpd_abort``). The erased, noise-floor, burst and dropped flags of an aborted
+  allocation depend on which PRBs reached the writer, so the flags are checked with
+  ``E M``: aborted set and zero-filled clear where the reason code is known to be 32,
+  and zero-filled clear where a report may have been written before the deadline with
+  reason 0.
 
 Accuracy and robustness at full size
 ------------------------------------
