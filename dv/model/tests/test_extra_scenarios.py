@@ -20,6 +20,8 @@ def records(case):
             zero.append((int(fields[2], 16), int(fields[3])))
         elif fields[1] in ("B", "T"):
             covered.append((int(fields[2], 16), len(fields[-1]) // 2))
+        elif fields[1] == "M":
+            covered.append((int(fields[2], 16), len(fields[3]) // 2))
     return ranges, covered, zero
 
 
@@ -138,7 +140,9 @@ def test_abort_exact_zeroes_the_aborted_slot():
     assert zeroed == 12 * 4 * 2 * 6 * 13 + 12 * 4 * 2 * 2 * 13
     report = area + gen_case.REPORT_OFFSET
     line = next(line for line in case.text().splitlines() if line.startswith(f"E B {report:x} "))
-    assert int.from_bytes(bytes.fromhex(line.split()[3]), "little") >> 24 == lay.RS_ABORTED
+    data = bytes.fromhex(line.split()[3])
+    assert int.from_bytes(data[0:4], "little") >> 24 == lay.RS_ABORTED
+    assert int.from_bytes(data[4:8], "little") == lay.RF_ABORTED  # the aborted flag alone
     assert "H R 084 1 ffffffff" in case.text()
 
 

@@ -113,9 +113,9 @@ def test_tp_abort_counts_expects_zero_counts_in_the_aborted_slot():
     assert zeroed == 12 * 4 * 4 * 13 + 12 * 2 * 1 * 13 + 12 * 6 * 2 * 2 * 13
     for index in range(2):
         report = area + gen_case.REPORT_OFFSET + index * lay.REPORT_BYTES
-        words = report_words(case, report + 0x08)
-        assert words[2:6] == [0, 0, 0, 0]  # power, erased, write errors, distance
-        assert f"E T {report + 4:x} 1 02" in case.text()
+        words = report_words(case, report)
+        assert words[1] == lay.RF_ABORTED  # the aborted flag alone
+        assert words[4:8] == [0, 0, 0, 0]  # power, erased, write errors, distance
 
 
 # SINR ABOVE 48.2 DB
