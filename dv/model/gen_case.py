@@ -16,6 +16,7 @@ import cm_scenarios_report  # noqa: E402
 import cm_scenarios_prod  # noqa: E402
 import cm_scenarios_guard  # noqa: E402
 import cm_scenarios_stress  # noqa: E402
+import cm_scenarios_two_layers  # noqa: E402
 import wpath_vectors  # noqa: E402
 
 RING_BASE = 0x0010_0000
@@ -64,6 +65,9 @@ class Case:
     def exact(self, addr, data):
         for start in range(0, len(data), RECORD_MAX):
             self.expect.append(f"E B {addr + start:x} {bytes(data[start:start + RECORD_MAX]).hex()}")
+
+    def masked(self, addr, data, mask):
+        self.expect.append(f"E M {addr:x} {bytes(data).hex()} {bytes(mask).hex()}")
 
     def written(self, addr, length):
         if length:
@@ -419,6 +423,8 @@ def scenario_abort(case, rng):
     plans = [SlotPlan(first, 0, chan.SlotConfig(snr_db=10.0), faults=[f"SLVERR c {estimate:x}"],
                       check_llr=False, check_report=False, check_cqe=False),
              SlotPlan(second, 1, chan.SlotConfig(snr_db=10.0), check_cqe=False)]
+    for alloc in first.allocs:
+        cm_scenarios_extra.aborted_flags(case, alloc, reason_known=False)
     build(case, plans, rng, aborted=1)
 
 
@@ -499,6 +505,7 @@ SCENARIOS.update(cm_scenarios_report.SCENARIOS)
 SCENARIOS.update(cm_scenarios_prod.SCENARIOS)
 SCENARIOS.update(cm_scenarios_guard.SCENARIOS)
 SCENARIOS.update(cm_scenarios_stress.SCENARIOS)
+SCENARIOS.update(cm_scenarios_two_layers.SCENARIOS)
 
 # W path unit bench vectors instead of a top-level case
 WPATH = {"wpath_small": lay.SMALL, "wpath_prod": lay.PRODUCTION}
