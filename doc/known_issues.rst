@@ -126,10 +126,10 @@ Weaknesses found by reasoning or by probes
 * ``cov_tpd_abort`` places its deadlines from runs of the deprecoder before its passes
   were paired, so its aborts may land in other states than intended
   (``make_cases.py tpd_timing`` gives the new times).
-* The interface does not say whether the zero-filled flag is set beside the aborted
-  flag. The block sets the aborted flag alone on all 99 reports of aborted allocations in
-  ``make test``, also where every LLR was forced to zero; ``top_tp_abort_counts`` accepts
-  flags 1 to 3.
+* The interface does not say whether a rejected allocation, or one of a slot with an
+  invalid header, sets the aborted flag when its slot is aborted, and no test checks its
+  flags. Reports of aborts with PRBs in flight, whose reason may be 0 or 32, are checked
+  only for a clear zero-filled flag.
 * Dead antennas still count in the column norms and column exponents of their PRB,
   because the dead mask is known only after the first pass over the estimate.
 * The demapper's distance-check flag is carried per PRB-symbol as an OR over layers, so
@@ -144,9 +144,10 @@ Weaknesses found by reasoning or by probes
   clears the block.
 * Design-review finding B4 is accepted: update symbols 1 and 2 make the combiner wait on
   W, measured in ``top_mu_mix``.
-* ``cm_top`` started from random state seeds 3 and 12 fails the reset-quiet assertions at
-  1.25 ns only, the first clock edge after ``rst_n`` falls, most likely because the
-  synchronized reset starts asserted and sees no edge. The regression uses seeds 1 and 2.
+* The reset checks of ``cm_axi_sva`` and the unit checkers skip the first clock edge of
+  each run, because a two-state random start can hold the synchronized reset asserted
+  with no edge to clear the registers behind it (seeds 3 and 12 of ``cm_top`` did). The
+  first edge of every later hard reset is checked.
 * The abort bound of ``cm_slot_sva`` rests on architecture budgets (W latency, 128-cycle
   interval, writer rate), not on interface promises, and is loose (the largest count is
   0.37 of it).
@@ -158,7 +159,9 @@ Weaknesses found by reasoning or by probes
   straight from ports can miss hold: the first layout of ``cm_wr_ctx`` with eleven
   macros missed by 326 ps at WC, because the tree gave the flops about 450 ps of latency
   against a 50 ps minimum input delay. At 4 allocations its sums sit in flops and it meets.
-* No top-level test runs at 2 layers. The whole design lints there since the conditioning
-  exponent address was fixed for rows of eight beats.
+* At 2 layers slang warns of a shift count that overflows a 1-bit operand in
+  ``cm_chol_entry.v`` (lines 114 and 118) and ``cm_chol_factor.v`` (lines 83 and 84). It is
+  neither fixed nor waived. ``top_two_layers_qpsk`` and ``top_two_layers_mixed`` run at 2
+  layers and are exact.
 * ``zf_push`` took 789 s in ``make formal`` on a loaded machine, against 3.3 to 5
   minutes alone, so its limit was raised from 900 s to 1,800 s.

@@ -61,7 +61,7 @@ Missed targets and open items are listed in [doc/known_issues.rst](doc/known_iss
 ## Build and test
 
 ```
-make lint       # Verilator -Wall and slang at the production and small sizes
+make lint       # Verilator -Wall and slang at the production, small and two-layer sizes
 make elab       # elaboration check: no latch, loop, undriven or multiply driven net
 make test       # regression: unit benches, top-level cases and Python model tests
 make formal     # SymbiYosys proofs at 4 layers by 8 antennas
