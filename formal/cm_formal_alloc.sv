@@ -15,11 +15,15 @@ module cm_formal_alloc (
     ev_chunk_ctx,
     ev_chunk_alloc,
     ev_chunk_j,
-    ev_chunk_erase,
-    ev_chunk_flags,
-    ev_chunk_sat,
-    ev_chunk_zero,
-    ev_tp_prb_valid,
+    cnt_chunk_valid,
+    cnt_tp_valid,
+    cnt_ctx,
+    cnt_alloc,
+    cnt_j,
+    cnt_erase,
+    cnt_flags,
+    cnt_sat,
+    cnt_zero,
     ev_tph_valid,
     ev_tph_ctx,
     ev_tph_alloc,
@@ -71,11 +75,15 @@ module cm_formal_alloc (
   input wire [WR_CTX_W-1:0] ev_chunk_ctx;
   input wire [4:0] ev_chunk_alloc;
   input wire [3:0] ev_chunk_j;
-  input wire ev_chunk_erase;
-  input wire [7:0] ev_chunk_flags;
-  input wire [31:0] ev_chunk_sat;
-  input wire [31:0] ev_chunk_zero;
-  input wire ev_tp_prb_valid;
+  input wire cnt_chunk_valid;
+  input wire cnt_tp_valid;
+  input wire [WR_CTX_W-1:0] cnt_ctx;
+  input wire [4:0] cnt_alloc;
+  input wire [3:0] cnt_j;
+  input wire cnt_erase;
+  input wire [7:0] cnt_flags;
+  input wire [31:0] cnt_sat;
+  input wire [31:0] cnt_zero;
   input wire ev_tph_valid;
   input wire [WR_CTX_W-1:0] ev_tph_ctx;
   input wire [4:0] ev_tph_alloc;
@@ -143,11 +151,15 @@ module cm_formal_alloc (
       .ev_chunk_ctx   (ev_chunk_ctx),
       .ev_chunk_alloc (ev_chunk_alloc),
       .ev_chunk_j     (ev_chunk_j),
-      .ev_chunk_erase (ev_chunk_erase),
-      .ev_chunk_flags (ev_chunk_flags),
-      .ev_chunk_sat   (ev_chunk_sat),
-      .ev_chunk_zero  (ev_chunk_zero),
-      .ev_tp_prb_valid(ev_tp_prb_valid),
+      .cnt_chunk_valid(cnt_chunk_valid),
+      .cnt_tp_valid   (cnt_tp_valid),
+      .cnt_ctx        (cnt_ctx),
+      .cnt_alloc      (cnt_alloc),
+      .cnt_j          (cnt_j),
+      .cnt_erase      (cnt_erase),
+      .cnt_flags      (cnt_flags),
+      .cnt_sat        (cnt_sat),
+      .cnt_zero       (cnt_zero),
       .ev_tph_valid   (ev_tph_valid),
       .ev_tph_ctx     (ev_tph_ctx),
       .ev_tph_alloc   (ev_tph_alloc),

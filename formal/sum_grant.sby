@@ -10,7 +10,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -I . fakeregfile_128x64.v cm_ram_2p.v cm_wr_sum.v cm_formal_sum.sv --top cm_formal_sum
+read_slang -I . fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v cm_ram_2p.v cm_wr_sum.v cm_formal_sum.sv --top cm_formal_sum
 prep -top cm_formal_sum
 flatten
 memory_map
@@ -20,6 +20,8 @@ opt_clean
 ../rtl/include/cm_defs.vh
 ../rtl/include/cm_tab.vh
 ../rtl/include/cm_wr.vh
+../rtl/common/macros/fakeregfile_32x46.v
+../rtl/common/macros/fakeregfile_64x64.v
 ../rtl/common/macros/fakeregfile_128x64.v
 ../rtl/common/cm_ram_2p.v
 ../rtl/wr/cm_wr_sum.v
