@@ -39,17 +39,11 @@ Sign-off steps not yet run
   sources match the current RTL, and ``make pnr`` has not yet run on one commit from start
   to end. Paths that cross the modules of ``cm_tpd`` or ``cm_wr`` are timed only by the
   synthesis of the whole unit.
-* Full-size synthesis. Ten units meet 2,500 ps on commit ``2661551``, ``cm_tpd`` on
-  ``6dfef31`` (+3 ps). The ``cm_solve`` row (+10 ps) is from commit ``d83e06e``, before its
-  scalar stages were split and its SINR moved to UQ20.12; a rerun was killed when the
-  machine ran out of memory. The ``cm_fetch`` and ``cm_cond`` rows predate the RAM
-  wrapper's change to 64-word register files, and the ``cm_wr`` row predates the split of
-  its chunk writer (``syn/README.rst``).
 * Whole-design synthesis runs at 4 layers, 8 antennas and 6 PRBs only (``make synth-top
-  SYN_PARAMS="LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24"``), where it met 2,500 ps with 16 ps
-  to spare on commit ``2661551``, before the deprecoder and writer changes. At full size
-  the whole design does not fit in 24 GB, so paths between units are timed only against
-  the port budgets.
+  SYN_PARAMS="LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24"``), where it meets 2,500 ps with 24 ps
+  to spare. At full size the whole design does not fit in 24 GB, so paths between units
+  are timed only against the port budgets. Each unit alone meets at full size, ``cm_tpd``
+  with 3 ps to spare (``make synth``, ``syn/README.rst``).
 * Gate-level equivalence. The synthesized ``cm_top`` netlist is not proved equal to the
   RTL, because the whole-design proof runs out of memory. Units synthesized alone at the
   small size: ``cm_gram``, ``cm_fetch``, ``cm_comb``, ``cm_ctl``, ``cm_cond`` and

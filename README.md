@@ -99,8 +99,8 @@ and coverage. `make synth`, `make gatesim`, `make pnr`, `make accuracy`,
 | Line and branch coverage, small size | 90% each | 98.5% and 96.2%, every unit above 90%, every cover point of the test plan hit | `make coverage` |
 | Deliberate faults killed or proved equivalent | 30, at most 2 waived | 23 killed, 7 proved equivalent, none waived, none survive | `make mutants` |
 | Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every unit at reduced sizes: seven whole, `cm_tpd` in 5 modules and `cm_wr` in 9, least setup slack 93.9 ps and hold slack 10.0 ps, rows from several commits | `make pnr` |
-| Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | every unit meets in its latest run, the closest with 3 ps to spare (`cm_tpd`); the `cm_solve`, `cm_fetch`, `cm_cond` and `cm_wr` rows predate their latest changes | `make synth` |
-| Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +16 ps, before the deprecoder and writer changes | `make synth-top` |
+| Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | every unit meets on the current RTL, the closest with 3 ps to spare (`cm_tpd`) | `make synth` |
+| Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +24 ps, latest path inside a `cm_tpd` lane | `make synth-top` |
 | Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | `top_qpsk_one` and `top_hard_reset_mid` bit-exact, no unknown control output at 18,478 edges, netlist of an earlier commit | `make gatesim-test`, `make gatesim-xcheck` |
 | Synthesized units equal to their RTL, small size | every unit | 6 of 11 proved whole, 4 more module by module, `cm_wr` no answer (missed) | `make gatesim-equiv-units`, `make gatesim-equiv-modules` |
 
