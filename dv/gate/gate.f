@@ -6,6 +6,7 @@ ${CM_ROOT}/dv/gate/cm_top_gates.sv
 ${CM_ROOT}/dv/gate/cm_gate_x_check.sv
 ${CM_ROOT}/dv/sva/cm_axi_sva.sv
 ${CM_ROOT}/dv/tb/tb_pkg.sv
+${CM_ROOT}/dv/sva/cm_slot_sva.sv
 ${CM_ROOT}/dv/tb/tb_axi_rd_sub.sv
 ${CM_ROOT}/dv/tb/tb_axi_wr_sub.sv
 ${CM_ROOT}/dv/tb/tb_host.sv
