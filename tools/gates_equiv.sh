@@ -4,7 +4,7 @@
 # The environment gives EQUIV_FILE_LIST, EQUIV_PARAMS, EQUIV_BOXES, EQUIV_LIBS,
 # EQUIV_THREADS, EQUIV_WALL_S and EQUIV_RSS_GB, and EQUIV_MODULE_BOXES (modules
 # synthesized as black boxes, named by their parameters). The exit code is that of
-# eqcheck, so only 0 passes.
+# eqcheck, so only 0 passes. The proof's time and memory go to used.txt in FOLDER.
 set -euo pipefail
 
 folder=$1
@@ -107,4 +107,13 @@ report_json: 'report.json'
 JOB
 
 cd "$folder"
-eqcheck --config job.yaml > equiv.log 2>&1
+status=0
+eqcheck --config job.yaml > equiv.log 2>&1 || status=$?
+
+# Time and peak memory of the proof, for the verdict table
+python3 -c '
+import json, sys
+resources = json.load(open(sys.argv[1]))["resources"]
+print("%d s, %.1f GB" % (round(resources["wall_s"]), resources["peak_rss_mb"] / 1000.0))
+' report.json > used.txt 2>/dev/null || echo "no report" > used.txt
+exit $status
