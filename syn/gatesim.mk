@@ -162,8 +162,8 @@ gatesim-equiv-units gatesim-equiv-modules: SYN_THREADS = $(GATE_THREADS)
 gatesim-equiv-units gatesim-equiv-modules: SYN_MEMORY_MAX_BITS = 100000000
 
 # Synthesis and proof of the module $top with the parameters $extra and the black boxes
-# $boxes into $out, leaving one verdict line named $label. The sizes go to the module
-# where it declares them.
+# $boxes into $out, leaving one verdict line named $label with the proof's limits, time
+# and memory. The sizes go to the module where it declares them.
 define GATE_PROVE
 rm -rf $$out; mkdir -p $$out; \
 verdict=proved; \
@@ -182,8 +182,9 @@ if [ "$$verdict" = proved ]; then \
     || verdict="not proved, exit $$?"; \
 fi; \
 cells=$$(tail -n +2 $$out/units.tsv 2>/dev/null | cut -f2); \
-printf "%s\t%s\t%s\t%s\n" $$label "$${cells:-none}" "$$verdict" \
-  "$(GATE_EQUIV_WALL_S) s, $(GATE_EQUIV_RSS_GB) GB" > $$out/verdict.tsv; \
+used=$$(cat $$out/equiv/used.txt 2>/dev/null); \
+printf "%s\t%s\t%s\t%s\t%s\n" $$label "$${cells:-none}" "$$verdict" \
+  "$(GATE_EQUIV_WALL_S) s, $(GATE_EQUIV_RSS_GB) GB" "$${used:-not run}" > $$out/verdict.tsv; \
 echo "$$label: $$verdict"; \
 [ "$$verdict" = proved ] || status=1
 endef
@@ -218,15 +219,15 @@ gatesim-equiv-modules: gatesim-snapshot-check synth-libs
 # Verdicts run so far, one line each; an entry without one is listed as not run
 gatesim-equiv-table:
 	@mkdir -p $(GATE_BUILD)/units
-	@{ printf "unit or module\tcells\tequivalence\tproof limits\n"; \
+	@{ printf "unit or module\tcells\tequivalence\tproof limits\tproof time and memory\n"; \
 	  for unit in $(GATE_EQUIV_UNITS); do \
 	    cat $(GATE_BUILD)/units/$$unit/verdict.tsv 2>/dev/null \
-	      || printf "%s\t-\tnot run\t-\n" $$unit; \
+	      || printf "%s\t-\tnot run\t-\t-\n" $$unit; \
 	  done; \
 	  for entry in $(GATE_EQUIV_MODULES); do \
 	    spec=$${entry%%:*}; \
 	    cat $(GATE_BUILD)/modules/$${spec%%/*}/$$(echo "$$entry" | cut -d/ -f2 | tr := _)/verdict.tsv \
-	      2>/dev/null || printf "%s\t-\tnot run\t-\n" $$entry; \
+	      2>/dev/null || printf "%s\t-\tnot run\t-\t-\n" $$entry; \
 	  done; } > $(GATE_BUILD)/units/equiv.tsv
 	@column -t -s "$$(printf '\t')" $(GATE_BUILD)/units/equiv.tsv
 
