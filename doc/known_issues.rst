@@ -24,10 +24,14 @@ Missed targets
   ``solve_own``), resting on two unproved assumptions: the Cholesky array passes each
   entry on once and in order, and a factor retires only after its walk frees its entry
   (``formal/README.rst``).
-* Equivalence of the synthesized ``cm_wr`` with its RTL. The whole unit gives no answer
-  (900 s, 5 GB, twice), and its module ``cm_wr_ctx`` ran out of its 3 GB, so ``cm_wr``
-  has no proof in any form (``make gatesim-equiv-units``, ``make
-  gatesim-equiv-modules``). Its routed modules are each proved equal (``make pnr``).
+* Equivalence of the synthesized units with their RTL. ``cm_demap``, ``cm_demap_tp``,
+  ``cm_solve``, ``cm_tpd`` and ``cm_wr`` give no answer as whole units (``cm_wr``: 1,500 s,
+  8 GB), which is a failure. Each is proved module by module (``make
+  gatesim-equiv-modules``), ``cm_wr_ctx`` only with an 8 GB budget, which proves the
+  modules' netlists and not the unit's. ``cm_fetch``, ``cm_comb``, ``cm_cond`` and
+  ``cm_chol`` are proved whole on the current RTL, and ``cm_gram`` and ``cm_ctl`` on older
+  RTL that has not changed since (``syn/gatesim.rst``). The routed netlist of every laid-out
+  unit and module is proved equal (``make pnr``).
 
 Sign-off steps not yet run
 --------------------------
@@ -44,18 +48,13 @@ Sign-off steps not yet run
   to spare. At full size the whole design does not fit in 24 GB, so paths between units
   are timed only against the port budgets. Each unit alone meets at full size, ``cm_tpd``
   with 3 ps to spare (``make synth``, ``syn/README.rst``).
-* Gate-level equivalence. The synthesized ``cm_top`` netlist is not proved equal to the
-  RTL, because the whole-design proof runs out of memory. Units synthesized alone at the
-  small size: ``cm_gram``, ``cm_fetch``, ``cm_comb``, ``cm_ctl``, ``cm_cond`` and
-  ``cm_chol`` are proved whole. ``cm_demap``, ``cm_demap_tp``, ``cm_solve`` and ``cm_tpd``
-  give no answer whole (900 s, 3 to 5 GB) but every module of each is proved, which is a
-  proof of the modules' netlists and not of the unit's (``syn/gatesim.rst``).
-* Gate-level simulation. ``make gatesim-test`` and ``make gatesim-xcheck`` pass on the
-  netlist of commit ``5bbd63a``: ``top_qpsk_one`` and ``top_hard_reset_mid`` bit-exact,
-  and no unknown control output at any of 18,478 edges after reset. The combiner,
-  deprecoder, writer and RAM wrapper changes since have not been run at gate level.
-  Synthesis turns 9,504 unreset register bits into constants, so the X check does not
-  cover them.
+* Gate-level equivalence of the whole design. ``make gatesim-equiv`` gives no answer for
+  the synthesized ``cm_top`` at the small size, because the proof's 8 GB runs out within
+  a minute. It was not run on the current netlist.
+* Gate-level simulation runs three small-size cases only (``make gatesim-test``, ``make
+  gatesim-xcheck``). They pass on the netlist of the current RTL, with every control
+  output known after reset. Synthesis turns 9,399 unreset register bits into constants,
+  so the X check does not cover them.
 * Coverage exclusions name files and line numbers, so they must be moved by hand when a
   file changes above them. ``make coverage`` fails only when an exclusion lands on a line
   with no coverage point, not when it lands on another line that has one.

@@ -101,8 +101,8 @@ and coverage. `make synth`, `make gatesim`, `make pnr`, `make accuracy`,
 | Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every unit at reduced sizes: seven whole, `cm_tpd` in 5 modules and `cm_wr` in 9, least setup slack 93.9 ps and hold slack 10.0 ps, rows from several commits | `make pnr` |
 | Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | every unit meets on the current RTL, the closest with 3 ps to spare (`cm_tpd`) | `make synth` |
 | Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +24 ps, latest path inside a `cm_tpd` lane | `make synth-top` |
-| Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | `top_qpsk_one` and `top_hard_reset_mid` bit-exact, no unknown control output at 18,478 edges, netlist of an earlier commit | `make gatesim-test`, `make gatesim-xcheck` |
-| Synthesized units equal to their RTL, small size | every unit | 6 of 11 proved whole, 4 more module by module, `cm_wr` no answer (missed) | `make gatesim-equiv-units`, `make gatesim-equiv-modules` |
+| Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | `top_qpsk_one` (784 bytes) and `top_hard_reset_mid` (28,496 bytes) exact in the same cycles as RTL, no unknown control output at 18,478 edges | `make gatesim-test`, `make gatesim-xcheck` |
+| Synthesized units equal to their RTL, small size | every unit | 6 of 11 proved whole, the other 5 only module by module (missed) | `make gatesim-equiv-units`, `make gatesim-equiv-modules` |
 
 The generated top-level tests compare every LLR and report byte with the integer model and check
 that each byte of each allocation is written exactly once, and a checker at the write
