@@ -24,15 +24,14 @@ PNR_ALL_BLOCKS = $(foreach unit,$(PNR_UNITS),$(call PNR_BLOCKS,$(unit)))
 # The small size is LAYERS=4 ANTENNAS=8 PRBS=6. ALLOCS sizes the tables of cm_ctl, cm_cond,
 # cm_comb and cm_demap, which are laid out at 4, the least count that is linted and
 # tested. A unit past 40,000 cells at the small size runs at 2 layers, the least even
-# count, where it lints there. cm_cond lints at 2 layers now but stays at 4 until its
-# layout at 2 layers has been made. ANTENNAS is at its minimum of 8 already.
+# count, where it lints there. ANTENNAS is at its minimum of 8 already.
 # cm_fetch stays at the small size, because 2 layers take only 72 cells off it.
 PNR_SIZE_cm_gram ?= LAYERS=4 ANTENNAS=8
 PNR_SIZE_cm_ctl ?= LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=4
 PNR_SIZE_cm_comb ?= LAYERS=2 ANTENNAS=8 ALLOCS=4
 PNR_SIZE_cm_demap ?= LAYERS=2 ALLOCS=4
 PNR_SIZE_cm_chol ?= LAYERS=2
-PNR_SIZE_cm_cond ?= LAYERS=4 ANTENNAS=8 ALLOCS=4
+PNR_SIZE_cm_cond ?= LAYERS=2 ANTENNAS=8 ALLOCS=4
 PNR_SIZE_cm_solve ?= LAYERS=2 ANTENNAS=8
 PNR_SIZE_cm_fetch ?= LAYERS=4 ANTENNAS=8 PRBS=6
 PNR_SIZE_cm_wr ?= LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=4
