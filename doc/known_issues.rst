@@ -38,11 +38,11 @@ Sign-off steps not yet run
 
 * Place and route. Every unit has a layout with every net routed, no DRC violation, no
   negative setup or hold slack at WC and BC and a proved equivalence of the routed
-  netlist: seven laid out whole, ``cm_tpd`` in five modules and ``cm_wr`` in nine
-  (``make pnr``, ``pnr/README.rst``). The rows were made on several commits whose module
-  sources match the current RTL, and ``make pnr`` has not yet run on one commit from start
-  to end. Paths that cross the modules of ``cm_tpd`` or ``cm_wr`` are timed only by the
-  synthesis of the whole unit.
+  netlist: eight laid out whole, ``cm_tpd`` in five modules and ``cm_wr`` in nine, and
+  ``make pnr-table`` passes over the 22 rows (``pnr/README.rst``). Nine rows were laid out
+  on the release candidate and 13 on earlier commits whose sources of those modules match
+  it. ``make pnr`` has not yet run on one commit from start to end. Paths that cross the
+  modules of ``cm_tpd`` or ``cm_wr`` are timed only by the synthesis of the whole unit.
 * Whole-design synthesis runs at 4 layers, 8 antennas and 6 PRBs only (``make synth-top
   SYN_PARAMS="LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24"``), where it meets 2,500 ps with 24 ps
   to spare. At full size the whole design does not fit in 24 GB, so paths between units
@@ -77,8 +77,9 @@ Weaknesses found by reasoning or by probes
 * The full-size fault case (``make robustness``) runs at one operating point (per-layer
   SNR from -12 to +9 dB), where the power check catches every burst. Dead and clipping
   antennas at high SNR run only at the small size.
-* A raised loading of 0x8200 on 16 identical columns brings layers 1 to 15 to gain 0 and
-  zero LLRs without flagging them as dropped (``top_guard_raise_prod``).
+* A raised loading of 0x8200 on 16 identical columns brings layers 1 to 15 to gain 0, so
+  their LLRs are zero and carry no information, but the report does not flag them as
+  dropped (``top_guard_raise_prod``).
 * Identical channel columns at the small size never trip the Cholesky pivot guard,
   because every pivot stays at least its loading. The bound that would exclude a failing
   pivot does not hold at 64 antennas (the Cholesky numerics, "When pass 1 fails").
