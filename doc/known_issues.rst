@@ -153,9 +153,5 @@ Weaknesses found by reasoning or by probes
   straight from ports can miss hold: the first layout of ``cm_wr_ctx`` with eleven
   macros missed by 326 ps at WC, because the tree gave the flops about 450 ps of latency
   against a 50 ps minimum input delay. At 4 allocations its sums sit in flops and it meets.
-* At 2 layers slang warns of a shift count that overflows a 1-bit operand in
-  ``cm_chol_entry.v`` (lines 114 and 118) and ``cm_chol_factor.v`` (lines 83 and 84). It is
-  neither fixed nor waived. ``top_two_layers_qpsk`` and ``top_two_layers_mixed`` run at 2
-  layers and are exact.
 * ``zf_push`` took 789 s in ``make formal`` on a loaded machine, against 3.3 to 5
   minutes alone, so its limit was raised from 900 s to 1,800 s.

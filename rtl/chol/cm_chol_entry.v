@@ -62,6 +62,19 @@ module cm_chol_entry #(
     end
   endfunction
 
+  // Word of a row in the bank of column col
+  function automatic [CH_IDX_W-1:0] row_word;
+    input [CH_IDX_W-1:0] row;
+    input integer col;
+    // verilator lint_off UNUSEDSIGNAL
+    reg [31:0] word;
+    // verilator lint_on UNUSEDSIGNAL
+    begin
+      word = ({{(32 - CH_IDX_W) {1'b0}}, row} >> 1) - (col / 2);
+      row_word = word[CH_IDX_W-1:0];
+    end
+  endfunction
+
   // First word of an entry in a bank of the given rows per matrix
   function automatic [31:0] ent_base;
     input [CH_ENT_W-1:0] ent;
@@ -106,16 +119,14 @@ module cm_chol_entry #(
         localparam integer DEPTH = CH_ENTRIES * ROWS;
         localparam integer ADDR_W = $clog2(DEPTH);
         localparam [CH_IDX_W-1:0] COL = gj;
-        localparam [31:0] COL_HALF32 = gj / 2;
-        localparam [CH_IDX_W-1:0] COL_HALF = COL_HALF32[CH_IDX_W-1:0];
         localparam [31:0] ROWS32 = ROWS;
 
         wire wr_hit = wr_en && on_or_below(wr_row, gj) && (wr_row[0] == gp);
-        wire [CH_IDX_W-1:0] wr_word = (wr_row >> 1) - COL_HALF;
+        wire [CH_IDX_W-1:0] wr_word = row_word(wr_row, gj);
         wire rd_hit0 = (rd_j0 == COL) && (rd_i0[0] == gp);
         wire rd_hit1 = rd_ev1 && (rd_j1 == COL) && (rd_i1[0] == gp);
         wire [CH_IDX_W-1:0] rd_row = rd_hit1 ? rd_i1 : rd_i0;
-        wire [CH_IDX_W-1:0] rd_word = (rd_row >> 1) - COL_HALF;
+        wire [CH_IDX_W-1:0] rd_word = row_word(rd_row, gj);
 
         // Entry base plus word; the high bits are zero by construction.
         // verilator lint_off UNUSEDSIGNAL

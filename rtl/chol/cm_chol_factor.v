@@ -52,6 +52,19 @@ module cm_chol_factor #(
     end
   endfunction
 
+  // Word of a row in the bank of column col
+  function automatic [CH_IDX_W-1:0] row_word;
+    input [CH_IDX_W-1:0] row;
+    input integer col;
+    // verilator lint_off UNUSEDSIGNAL
+    reg [31:0] word;
+    // verilator lint_on UNUSEDSIGNAL
+    begin
+      word = ({{(32 - CH_IDX_W) {1'b0}}, row} >> 1) - (col / 2);
+      row_word = word[CH_IDX_W-1:0];
+    end
+  endfunction
+
   // READ ROW
   reg [CH_IDX_W-1:0] row_q;
 
@@ -72,16 +85,14 @@ module cm_chol_factor #(
         localparam integer DEPTH = (bank_rows(gj) > 1) ? bank_rows(gj) : 2;
         localparam integer ADDR_W = $clog2(DEPTH);
         localparam [CH_IDX_W-1:0] COL = gj;
-        localparam [31:0] COL_HALF32 = gj / 2;
-        localparam [CH_IDX_W-1:0] COL_HALF = COL_HALF32[CH_IDX_W-1:0];
 
         wire wr_hit0 = wr_en0 && (wr_j0 == COL) && (wr_i0[0] == gp);
         wire wr_hit1 = wr_en1 && (wr_j1 == COL) && (wr_i1[0] == gp);
         wire [CH_IDX_W-1:0] wr_row = wr_hit1 ? wr_i1 : wr_i0;
         // The word index is narrower than a row index.
         // verilator lint_off UNUSEDSIGNAL
-        wire [CH_IDX_W-1:0] wr_addr = (wr_row >> 1) - COL_HALF;
-        wire [CH_IDX_W-1:0] rd_addr = (rd_row >> 1) - COL_HALF;
+        wire [CH_IDX_W-1:0] wr_addr = row_word(wr_row, gj);
+        wire [CH_IDX_W-1:0] rd_addr = row_word(rd_row, gj);
         // verilator lint_on UNUSEDSIGNAL
 
         cm_ram_2p #(
