@@ -12,7 +12,8 @@ PNR_THREADS ?= 3
 # to M7, some 18 a micron of edge, and the rule leaves room for corners and power straps.
 PNR_UTILIZATION ?= 40
 PNR_EDGE_PER_PIN ?= 0.07
-PNR_UNITS ?= cm_gram cm_comb cm_fetch cm_demap cm_ctl cm_chol cm_cond cm_solve cm_tpd cm_wr
+# Largest first, so that a parallel run (make -j) does not end on one long layout
+PNR_UNITS ?= cm_solve cm_cond cm_wr cm_chol cm_tpd cm_demap cm_fetch cm_comb cm_ctl cm_gram
 
 # UNITS LAID OUT BY MODULE
 # A unit with a list PNR_BLOCKS_<unit> is laid out as those modules, each from its own
@@ -72,7 +73,6 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   PNR_PARAMS="$(PNR_SIZE_$(1))" PNR_RTL=$(PNR_RTL) NUM_CORES=$(PNR_THREADS)
 
 .PHONY: pnr pnr-flow pnr-table
-.NOTPARALLEL: pnr
 
 pnr-flow:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point at the flow scripts"; exit 1; }
