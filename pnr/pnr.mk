@@ -68,7 +68,8 @@ PNR_CHECK_LIBS = $(sort $(wildcard $(PNR_PLATFORM)/lib/NLDM/asap7sc7p5t_*_RVT_SS
 
 PNR_WORK = $(CM_ROOT)/$(PNR_BUILD)/$(1)
 PNR_RESULTS = $(call PNR_WORK,$(1))/results/asap7/$(1)/base
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# The flow runs its own steps one at a time, also under make -j.
+PNR_FLOW = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CM_ROOT)/pnr/config.mk WORK_HOME=$(call PNR_WORK,$(1)) DESIGN_NAME=$(1) \
   PNR_PARAMS="$(PNR_SIZE_$(1))" PNR_RTL=$(PNR_RTL) NUM_CORES=$(PNR_THREADS)
 
