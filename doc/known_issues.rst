@@ -36,13 +36,9 @@ Missed targets
 Sign-off steps not yet run
 --------------------------
 
-* Place and route. Every unit has a layout with every net routed, no DRC violation, no
-  negative setup or hold slack at WC and BC and a proved equivalence of the routed
-  netlist: eight laid out whole, ``cm_tpd`` in five modules and ``cm_wr`` in nine, and
-  ``make pnr-table`` passes over the 22 rows (``pnr/README.rst``). Nine rows were laid out
-  on the release candidate and 13 on earlier commits whose sources of those modules match
-  it. ``make pnr`` has not yet run on one commit from start to end. Paths that cross the
-  modules of ``cm_tpd`` or ``cm_wr`` are timed only by the synthesis of the whole unit.
+* Paths that cross the modules of ``cm_tpd`` or ``cm_wr`` are timed only by the synthesis
+  of the whole unit, because those two units are laid out module by module
+  (``pnr/README.rst``).
 * Whole-design synthesis runs at 4 layers, 8 antennas and 6 PRBs only (``make synth-top
   SYN_PARAMS="LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24"``), where it meets 2,500 ps with 24 ps
   to spare. At full size the whole design does not fit in 24 GB, so paths between units

@@ -105,7 +105,7 @@ and coverage. `make synth`, `make gatesim`, `make pnr`, `make accuracy`,
 | Fault scenario at full size (4 dead, 2 clipping, bursts on every fourth PRB), affected layers' BER against the double model with fault knowledge | 10% | 1.62% ± 0.87% worst per allocation, 3.19% ± 1.00% on burst symbols, every dead and clipping antenna flagged, 69 of 69 bursts counted, bit-exact | `make robustness` |
 | Line and branch coverage, small size | 90% each | 98.5% and 96.2%, every unit above 90%, every cover point of the test plan hit | `make coverage` |
 | Deliberate faults killed or proved equivalent | 30, at most 2 waived | 23 killed, 7 proved equivalent, none waived, none survive | `make mutants` |
-| Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every unit at reduced sizes: eight whole, `cm_tpd` in 5 modules and `cm_wr` in 9, least setup slack 128.9 ps and hold slack 10.0 ps, 22 of 22 rows passing | `make pnr` (`make pnr-table` over the rows of each module) |
+| Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every unit at reduced sizes: eight whole, `cm_tpd` in 5 modules and `cm_wr` in 9, least setup slack 128.9 ps and hold slack 10.0 ps, 22 of 22 rows passing in one run on commit 6951d1f | `make pnr` |
 | Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | every unit meets on the current RTL, the closest with 3 ps to spare (`cm_tpd`) | `make synth` |
 | Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +24 ps, latest path inside a `cm_tpd` lane | `make synth-top` |
 | Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | `top_qpsk_one` (784 bytes) and `top_hard_reset_mid` (28,496 bytes) exact in the same cycles as RTL, no unknown control output at 18,478 edges | `make gatesim-test`, `make gatesim-xcheck` |
@@ -114,6 +114,6 @@ and coverage. `make synth`, `make gatesim`, `make pnr`, `make accuracy`,
 The generated top-level tests compare every LLR and report byte with the integer model and check
 that each byte of each allocation is written exactly once, and a checker at the write
 port checks every slot's LLR and report bytes against its allocation table. The layout
-rows and their commits are in [pnr/README.rst](pnr/README.rst), the synthesis figures per
+rows are in [pnr/README.rst](pnr/README.rst), the synthesis figures per
 unit in [syn/README.rst](syn/README.rst), and the gate-level checks in
 [syn/gatesim.rst](syn/gatesim.rst).
