@@ -11,6 +11,7 @@ GATE_PARAMS ?= LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=24
 GATE_THREADS ?= 3
 GATE_EQUIV_WALL_S ?= 3600
 GATE_EQUIV_RSS_GB ?= 8
+GATE_JOBS ?= 1
 
 # Every step reads the sources from a snapshot of the last commit, taken by
 # gatesim-source (which gatesim-synth runs first), so that the netlist, the testbench
@@ -33,7 +34,7 @@ GATE_CELL_MODELS := $(addprefix $(ASAP7_VERILOG_DIR)/asap7sc7p5t_, \
 GATE_RUN_TESTS = GATE_NETLIST=$(GATE_SIM_NETLIST) python3 $(GATE_SOURCE)/dv/run_tests.py \
   --list $(GATE_SOURCE)/dv/gate/tests.list --sim "$(GATE_SIM)" \
   --sim-flags "$(GATE_SIM_FLAGS) $(addprefix -v ,$(GATE_CELL_MODELS))" \
-  --sim-seed "$(SIM_SEED)" --jobs 1 --work $(abspath $(GATE_BUILD))/tests --exact
+  --sim-seed "$(SIM_SEED)" --jobs $(GATE_JOBS) --work $(abspath $(GATE_BUILD))/tests --exact
 
 # Summary line of the known-value checker in a run log; a log without one fails
 GATE_XCHECK = awk '/^XCHECK [0-9]+ edges checked/ { found = 1; checked = $$2; unknown = $$5 } \
@@ -113,9 +114,17 @@ gatesim-models-check:
 
 gatesim-test gatesim-xcheck: gatesim-source-check gatesim-models-check $(GATE_SIM_NETLIST)
 
+# Top-level cases on the netlist. Each must pass and keep every control output known.
+GATE_TESTS ?= top_qpsk_one_gates
+
 gatesim-test:
-	$(GATE_RUN_TESTS) top_qpsk_one_gates
-	@echo "top_qpsk_one_gates: $$($(GATE_XCHECK) $(GATE_BUILD)/tests/top_qpsk_one_gates/run.log)"
+	@status=0; \
+	$(GATE_RUN_TESTS) $(GATE_TESTS) || status=1; \
+	for test in $(GATE_TESTS); do \
+	  result=$$($(GATE_XCHECK) $(GATE_BUILD)/tests/$$test/run.log) || status=1; \
+	  echo "$$test: $$result"; \
+	done; \
+	exit $$status
 
 # The verdict rests on the checker alone; each test's own result is printed above it.
 # Both cases leave reset three times: from the unknown power-up state, then after
