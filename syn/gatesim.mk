@@ -115,7 +115,8 @@ gatesim-models-check:
 gatesim-test gatesim-xcheck: gatesim-source-check gatesim-models-check $(GATE_SIM_NETLIST)
 
 # Top-level cases on the netlist. Each must pass and keep every control output known.
-GATE_TESTS ?= top_qpsk_one_gates
+GATE_TESTS ?= top_qpsk_one_gates top_abort_exact_gates top_tp_read_error_gates \
+  top_soft_reset_mid_gates top_rd_errors_gates
 
 gatesim-test:
 	@status=0; \
