@@ -116,7 +116,8 @@ gatesim-test gatesim-xcheck: gatesim-source-check gatesim-models-check $(GATE_SI
 
 # Top-level cases on the netlist. Each must pass and keep every control output known.
 GATE_TESTS ?= top_qpsk_one_gates top_abort_exact_gates top_tp_read_error_gates \
-  top_soft_reset_mid_gates top_rd_errors_gates
+  top_soft_reset_mid_gates top_rd_errors_gates top_exact_resets_gates \
+  top_reset_zero_fill_gates
 
 gatesim-test:
 	@status=0; \
