@@ -47,10 +47,15 @@ Sign-off steps not yet run
 * Gate-level equivalence of the whole design. ``make gatesim-equiv`` gives no answer for
   the synthesized ``cm_top`` at the small size, because the proof's 8 GB runs out within
   a minute. It was not run on the current netlist.
-* Gate-level simulation runs three small-size cases only (``make gatesim-test``, ``make
-  gatesim-xcheck``). They pass on the netlist of the current RTL, with every control
-  output known after reset. Synthesis turns 9,399 unreset register bits into constants,
-  so the X check does not cover them.
+* Gate-level simulation runs nine small-size cases only (``make gatesim-test``, ``make
+  gatesim-xcheck``): a clean slot, a deadline abort with zero-fill, DFT-s-OFDM with a
+  read error, read errors and time-outs, and soft and hard resets in traffic and during
+  zero-fill. They pass on the netlist of the current RTL with every control output known
+  after reset. No gate-level case runs a write error or a full completion queue.
+  Synthesis turns 9,399 unreset register bits into constants, which the X check does not
+  cover. A reading of the RTL of the 260 registers behind them found only data registers
+  written before they are read, but no check repeats that when the RTL changes
+  (``syn/gatesim.rst``).
 * Coverage exclusions name files and line numbers, so they must be moved by hand when a
   file changes above them. ``make coverage`` fails only when an exclusion lands on a line
   with no coverage point, not when it lands on another line that has one.

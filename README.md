@@ -108,7 +108,7 @@ and coverage. `make synth`, `make gatesim`, `make pnr`, `make accuracy`,
 | Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every unit at reduced sizes: eight whole, `cm_tpd` in 5 modules and `cm_wr` in 9, least setup slack 128.9 ps and hold slack 10.0 ps, 22 of 22 rows passing in one run on commit 6951d1f | `make pnr` |
 | Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | every unit meets on the current RTL, the closest with 3 ps to spare (`cm_tpd`) | `make synth` |
 | Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +24 ps, latest path inside a `cm_tpd` lane | `make synth-top` |
-| Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | `top_qpsk_one` (784 bytes) and `top_hard_reset_mid` (28,496 bytes) exact in the same cycles as RTL, no unknown control output at 18,478 edges | `make gatesim-test`, `make gatesim-xcheck` |
+| Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | nine cases pass in the same cycles as RTL (192,624 bytes, each written once, the six generated cases equal to the model), no unknown control output at 116,470 edges | `make gatesim-test`, `make gatesim-xcheck` |
 | Synthesized units equal to their RTL, small size | every unit | 6 of 11 proved whole, the other 5 only module by module (missed) | `make gatesim-equiv-units`, `make gatesim-equiv-modules` |
 
 The generated top-level tests compare every LLR and report byte with the integer model and check
