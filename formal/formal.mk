@@ -30,6 +30,9 @@ FORMAL_PROOFS := \
 	zf_addr:zf_addr:prove \
 	rpt_steps:rpt_steps:prove \
 	sum_grant:sum_grant:prove \
+	abort_ack:ctx_abort:ack \
+	abort_ack_cover:ctx_abort:ack_cover \
+	done_wait:ctx_abort:done \
 	zf_steps:zf_addr:steps \
 	zf_steps_cover:zf_addr:steps_cover \
 	gram_own:gram_own:prove \

@@ -1010,3 +1010,111 @@ bind cm_wr_sum cm_formal_sum_sva #(
     .rd_req   (rd_req),
     .rd_grant (rd_grant)
 );
+
+// ABORT CAPTURE IN THE SLOT CONTEXTS
+module cm_formal_ctx_sva #(
+    parameter integer CTX = 3,
+    parameter integer CTX_W = 2,
+    parameter integer DONE_GAP = 26
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire ctl_clear,
+    input wire [1:0] ctl_abort,
+    input wire [1:0] bank_ctx_valid,
+    input wire [2*CTX_W-1:0] bank_ctx,
+    input wire [1:0] wr_abort_ack,
+    input wire [CTX-1:0] live,
+    input wire [CTX-1:0] aborted,
+    input wire [CTX-1:0] finished,  // aborted, reports done, no mark, chunk or burst left
+    input wire [CTX-1:0] named,  // an event of the cycle names the context
+    input wire [CTX-1:0] done_ok,
+    input wire done_hs,
+    input wire [CTX_W-1:0] done_pick
+);
+
+  reg clear_late_q;
+  reg [CTX-1:0] kept_q;  // no event has named the context since it finished
+  reg [7:0] wait_q[0:CTX-1];
+  integer c;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_late_q <= 1'b0;
+      kept_q <= {CTX{1'b1}};
+      for (c = 0; c < CTX; c = c + 1) wait_q[c] <= 8'd0;
+    end else begin
+      clear_late_q <= ctl_clear;
+      for (c = 0; c < CTX; c = c + 1) begin
+        if (ctl_clear || !finished[c] || done_ok[c]) begin
+          wait_q[c] <= 8'd0;
+          kept_q[c] <= 1'b1;
+        end else begin
+          wait_q[c] <= wait_q[c] + 8'd1;
+          kept_q[c] <= kept_q[c] && !named[c];
+        end
+      end
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear || clear_late_q);
+
+  genvar gb, gc;
+  generate
+    for (gb = 0; gb < 2; gb = gb + 1) begin : g_bank
+      a_abort_mapped :
+      assert property ($rose(ctl_abort[gb]) |-> bank_ctx_valid[gb]);
+      a_abort_captured :
+      assert property (ctl_abort[gb] && bank_ctx_valid[gb] |=> wr_abort_ack[gb]
+          && aborted[$past(bank_ctx[gb*CTX_W+:CTX_W])]);
+    end
+    for (gc = 0; gc < CTX; gc = gc + 1) begin : g_ctx
+      a_abort_kept :
+      assert property (live[gc] && aborted[gc] && !(done_hs && done_pick == gc)
+          |=> live[gc] && aborted[gc]);
+      a_done_gap :
+      assert property (kept_q[gc] && !named[gc] |-> wait_q[gc] < DONE_GAP);
+      a_done_kept :
+      assert property (finished[gc] && done_ok[gc] && !named[gc] && !(done_hs && done_pick == gc)
+          |=> done_ok[gc]);
+    end
+  endgenerate
+
+endmodule
+
+bind cm_wr_ctx cm_formal_ctx_sva #(
+    .CTX     (WR_CTX),
+    .CTX_W   (WR_CTX_W),
+    .DONE_GAP(ALLOCS + 2)
+) u_cm_formal_ctx_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ctl_clear     (ctl_clear),
+    .ctl_abort     (ctl_abort),
+    .bank_ctx_valid(bank_ctx_valid),
+    .bank_ctx      (bank_ctx),
+    .wr_abort_ack  (wr_abort_ack),
+    .live          (live),
+    .aborted       (aborted),
+    .finished      ({
+      g_ctx[2].live_q && g_ctx[2].aborted_q && (&g_ctx[2].rpt_done) && !(|g_ctx[2].zf_pend)
+          && g_ctx[2].pend_q == 6'd0 && g_ctx[2].outst_q == 7'd0,
+      g_ctx[1].live_q && g_ctx[1].aborted_q && (&g_ctx[1].rpt_done) && !(|g_ctx[1].zf_pend)
+          && g_ctx[1].pend_q == 6'd0 && g_ctx[1].outst_q == 7'd0,
+      g_ctx[0].live_q && g_ctx[0].aborted_q && (&g_ctx[0].rpt_done) && !(|g_ctx[0].zf_pend)
+          && g_ctx[0].pend_q == 6'd0 && g_ctx[0].outst_q == 7'd0
+    }),
+    .named         ({
+      g_ctx[2].pend_up != 2'd0 || g_ctx[2].outst_up || g_ctx[2].outst_down
+          || (ev_rpd_valid && ev_rpd_ctx == 2'd2) || (ev_zfd_valid && ev_zfd_ctx == 2'd2),
+      g_ctx[1].pend_up != 2'd0 || g_ctx[1].outst_up || g_ctx[1].outst_down
+          || (ev_rpd_valid && ev_rpd_ctx == 2'd1) || (ev_zfd_valid && ev_zfd_ctx == 2'd1),
+      g_ctx[0].pend_up != 2'd0 || g_ctx[0].outst_up || g_ctx[0].outst_down
+          || (ev_rpd_valid && ev_rpd_ctx == 2'd0) || (ev_zfd_valid && ev_zfd_ctx == 2'd0)
+    }),
+    .done_ok       (done_ok),
+    .done_hs       (done_hs),
+    .done_pick     (done_pick)
+);
