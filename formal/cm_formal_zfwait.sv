@@ -196,6 +196,30 @@ module cm_formal_zfwait (
     end
   end
 
+`ifdef RPT
+  // A waiting report request is passed by no chunk source, and by at most one zero-fill
+  // grant more than the completion entry grants that pass it. The difference saturates
+  // at -4, which is enough to show the upper limit.
+  reg rpt_other_q;
+  reg signed [3:0] rpt_zf_q;
+  wire rpt_waiting = src_req_valid[WR_SRC_RPT] && !src_grant[WR_SRC_RPT];
+  wire chunk_grant = src_grant[WR_SRC_CP] || src_grant[WR_SRC_TP];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rpt_other_q <= 1'b0;
+      rpt_zf_q <= 4'sd0;
+    end else if (!rpt_waiting) begin
+      rpt_other_q <= 1'b0;
+      rpt_zf_q <= 4'sd0;
+    end else begin
+      rpt_other_q <= rpt_other_q || chunk_grant;
+      if (zf_grant) rpt_zf_q <= rpt_zf_q + 4'sd1;
+      else if (src_grant[WR_SRC_CQE] && rpt_zf_q != -4'sd4) rpt_zf_q <= rpt_zf_q - 4'sd1;
+    end
+  end
+
+`endif
 `ifdef GRANT
   // Helpers of the grant bound: every granted burst is being pushed, has its last beat in
   // the W FIFO, or waits for its B response.
@@ -249,6 +273,10 @@ module cm_formal_zfwait (
 `ifdef CQE
       assert (cqe_passed_q <= 3'd1);
       if (cqe_passed_q == 3'd1) assert (!(|src_grant) || src_grant[WR_SRC_CQE]);
+`endif
+`ifdef RPT
+      assert (rpt_other_q == 1'b0);
+      assert (rpt_zf_q <= 4'sd1);
 `endif
 `ifdef SHARE
       assert (passed_q <= 3'd3);

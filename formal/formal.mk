@@ -26,6 +26,7 @@ FORMAL_PROOFS := \
 	zf_grant:zf_wait:grant \
 	zf_share:zf_wait:share \
 	cqe_share:zf_wait:cqe \
+	rpt_share:zf_wait:rpt \
 	zf_mark:zf_mark:prove \
 	zf_addr:zf_addr:prove \
 	rpt_steps:rpt_steps:prove \

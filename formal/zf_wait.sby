@@ -3,6 +3,7 @@ push
 grant
 share
 cqe
+rpt
 
 [options]
 timeout 1800
@@ -13,6 +14,7 @@ grant: depth 14
 push: abc pdr
 share: abc pdr
 cqe: abc pdr
+rpt: abc pdr
 grant: smtbmc yices
 
 [script]
@@ -20,6 +22,7 @@ push: read_slang -I . -D PUSH cm_fifo.v cm_wr_axi.v cm_formal_zfwait.sv --top cm
 grant: read_slang -I . -D GRANT cm_fifo.v cm_wr_axi.v cm_formal_zfwait.sv --top cm_formal_zfwait
 share: read_slang -I . -D SHARE cm_fifo.v cm_wr_axi.v cm_formal_zfwait.sv --top cm_formal_zfwait
 cqe: read_slang -I . -D CQE cm_fifo.v cm_wr_axi.v cm_formal_zfwait.sv --top cm_formal_zfwait
+rpt: read_slang -I . -D RPT cm_fifo.v cm_wr_axi.v cm_formal_zfwait.sv --top cm_formal_zfwait
 prep -top cm_formal_zfwait
 push: cutpoint w:u_axi.bt_in_ready
 flatten

@@ -1084,6 +1084,51 @@ module cm_formal_ctx_sva #(
 
 endmodule
 
+// REPORT REQUEST PASSED BY OTHER SOURCES
+module cm_formal_rpt_share_sva (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       ctl_clear,
+    input wire [4:0] src_req_valid,
+    input wire [4:0] src_grant
+);
+
+  localparam integer CQE = 0;
+  localparam integer RPT = 1;
+  localparam integer CP = 2;
+  localparam integer TP = 3;
+  localparam integer ZF = 4;
+
+  reg chunk_passed_q;
+  reg signed [15:0] zf_lead_q;  // zero-fill grants less completion entry grants
+
+  wire waiting = src_req_valid[RPT] && !src_grant[RPT];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_passed_q <= 1'b0;
+      zf_lead_q <= 16'sd0;
+    end else if (ctl_clear || !waiting) begin
+      chunk_passed_q <= 1'b0;
+      zf_lead_q <= 16'sd0;
+    end else begin
+      chunk_passed_q <= chunk_passed_q || src_grant[CP] || src_grant[TP];
+      zf_lead_q <= zf_lead_q + (src_grant[ZF] ? 16'sd1 : 16'sd0)
+          - (src_grant[CQE] ? 16'sd1 : 16'sd0);
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_rpt_no_chunk_first :
+  assert property (!chunk_passed_q);
+  a_rpt_zf_share :
+  assert property (zf_lead_q <= 16'sd1);
+
+endmodule
+
 bind cm_wr_ctx cm_formal_ctx_sva #(
     .CTX     (WR_CTX),
     .CTX_W   (WR_CTX_W),
@@ -1117,4 +1162,12 @@ bind cm_wr_ctx cm_formal_ctx_sva #(
     .done_ok       (done_ok),
     .done_hs       (done_hs),
     .done_pick     (done_pick)
+);
+
+bind cm_wr_axi cm_formal_rpt_share_sva u_cm_formal_rpt_share_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ctl_clear    (ctl_clear),
+    .src_req_valid(src_req_valid),
+    .src_grant    (src_grant)
 );
