@@ -34,6 +34,7 @@ FORMAL_PROOFS := \
 	abort_ack:ctx_abort:ack \
 	abort_ack_cover:ctx_abort:ack_cover \
 	done_wait:ctx_abort:done \
+	b_drain:axi_resp:drain \
 	zf_steps:zf_addr:steps \
 	zf_steps_cover:zf_addr:steps_cover \
 	gram_own:gram_own:prove \

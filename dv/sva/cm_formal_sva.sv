@@ -1129,6 +1129,66 @@ module cm_formal_rpt_share_sva (
 
 endmodule
 
+// B RESPONSES DRAINING
+module cm_formal_bresp_sva #(
+    parameter integer GAP   = 4,
+    parameter integer B_GAP = 33
+) (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       ctl_clear,
+    input wire       waiting,  // the B tracker holds a burst that is not being pushed
+    input wire       popped,
+    input wire       awready,
+    input wire       wready,
+    input wire       w_end,
+    input wire       bvalid
+);
+
+  reg [15:0] drain_wait_q;
+  reg [15:0] due_q;
+  reg [15:0] aw_gap_q;
+  reg [15:0] w_gap_q;
+  reg [15:0] b_gap_q;
+  reg kept_q;  // the subordinate has kept to its gaps since the wait began
+
+  wire port_kept = (aw_gap_q < GAP - 1 || awready) && (w_gap_q < GAP - 1 || wready)
+      && (b_gap_q < GAP - 1 || due_q == 16'd0 || bvalid);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_wait_q <= 16'd0;
+      due_q <= 16'd0;
+      aw_gap_q <= 16'd0;
+      w_gap_q <= 16'd0;
+      b_gap_q <= 16'd0;
+      kept_q <= 1'b1;
+    end else if (ctl_clear) begin
+      drain_wait_q <= 16'd0;
+      due_q <= 16'd0;
+      aw_gap_q <= 16'd0;
+      w_gap_q <= 16'd0;
+      b_gap_q <= 16'd0;
+      kept_q <= 1'b1;
+    end else begin
+      drain_wait_q <= (waiting && !popped) ? drain_wait_q + 16'd1 : 16'd0;
+      kept_q <= (waiting && !popped) ? (kept_q && port_kept) : 1'b1;
+      due_q <= due_q + {15'd0, w_end} - {15'd0, bvalid && due_q != 16'd0};
+      aw_gap_q <= awready ? 16'd0 : aw_gap_q + 16'd1;
+      w_gap_q <= wready ? 16'd0 : w_gap_q + 16'd1;
+      b_gap_q <= (bvalid || due_q == 16'd0) ? 16'd0 : b_gap_q + 16'd1;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_b_drain_gap :
+  assert property (kept_q && port_kept |-> drain_wait_q < B_GAP);
+
+endmodule
+
 bind cm_wr_ctx cm_formal_ctx_sva #(
     .CTX     (WR_CTX),
     .CTX_W   (WR_CTX_W),
@@ -1170,4 +1230,16 @@ bind cm_wr_axi cm_formal_rpt_share_sva u_cm_formal_rpt_share_sva (
     .ctl_clear    (ctl_clear),
     .src_req_valid(src_req_valid),
     .src_grant    (src_grant)
+);
+
+bind cm_wr_axi cm_formal_bresp_sva u_cm_formal_bresp_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ctl_clear(ctl_clear),
+    .waiting  ({1'b0, bt_count} > {6'd0, pushing_q}),
+    .popped   (resp_valid),
+    .awready  (m_axi_w_awready),
+    .wready   (m_axi_w_wready),
+    .w_end    (m_axi_w_wvalid && m_axi_w_wready && m_axi_w_wlast),
+    .bvalid   (m_axi_w_bvalid)
 );
