@@ -35,6 +35,8 @@ FORMAL_PROOFS := \
 	abort_ack_cover:ctx_abort:ack_cover \
 	done_wait:ctx_abort:done \
 	b_drain:axi_resp:drain \
+	cqe_entry:cq_entry:prove \
+	cqe_entry_cover:cq_entry:cover \
 	zf_steps:zf_addr:steps \
 	zf_steps_cover:zf_addr:steps_cover \
 	gram_own:gram_own:prove \

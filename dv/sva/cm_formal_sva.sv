@@ -1189,6 +1189,95 @@ module cm_formal_bresp_sva #(
 
 endmodule
 
+// COMPLETION ENTRY AFTER WR_DONE
+module cm_formal_cq_sva #(
+    parameter integer ENTRY_W = 2,
+    parameter integer OWN_GAP = 14
+) (
+    input wire               clk,
+    input wire               rst_n,
+    input wire               clear,
+    input wire               wr_done_valid,
+    input wire               wr_done_ready,
+    input wire               run,
+    input wire               refuse,
+    input wire [ENTRY_W-1:0] done_entry,
+    input wire               pop,
+    input wire [ENTRY_W-1:0] pop_entry,
+    input wire               send,  // the completion entry handshake
+    input wire [ENTRY_W-1:0] current,
+    input wire               other_wait  // queue full, or an entry waiting for its response
+);
+
+  localparam integer ENTRIES = 1 << ENTRY_W;
+
+  reg [ENTRIES-1:0] armed_q;
+  reg [7:0] own_q[0:ENTRIES-1];
+  reg [3:0] ahead_q[0:ENTRIES-1];
+  integer e;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= {ENTRIES{1'b0}};
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        own_q[e] <= 8'd0;
+        ahead_q[e] <= 4'd0;
+      end
+    end else if (clear) begin
+      armed_q <= {ENTRIES{1'b0}};
+    end else begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        if (wr_done_valid && wr_done_ready && done_entry == e) begin
+          armed_q[e] <= 1'b1;
+          own_q[e] <= 8'd0;
+          ahead_q[e] <= 4'd0;
+        end else if (send && current == e) begin
+          armed_q[e] <= 1'b0;
+        end else if (armed_q[e]) begin
+          own_q[e] <= own_q[e] + {7'd0, !other_wait};
+          ahead_q[e] <= ahead_q[e] + {3'd0, pop && pop_entry != e};
+        end
+      end
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || clear);
+
+  a_done_taken :
+  assert property (wr_done_valid && run && !refuse |-> wr_done_ready);
+
+  genvar ge;
+  generate
+    for (ge = 0; ge < ENTRIES; ge = ge + 1) begin : g_entry
+      a_cqe_own_gap :
+      assert property (armed_q[ge] |-> own_q[ge] <= OWN_GAP);
+      a_cqe_ahead :
+      assert property (armed_q[ge] |-> ahead_q[ge] < ENTRIES);
+    end
+  endgenerate
+
+endmodule
+
+// COMPLETION ENTRY REQUEST
+module cm_formal_cqe_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire ctl_clear,
+    input wire load,
+    input wire req_valid
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_cqe_request :
+  assert property (load |=> req_valid);
+
+endmodule
+
 bind cm_wr_ctx cm_formal_ctx_sva #(
     .CTX     (WR_CTX),
     .CTX_W   (WR_CTX_W),
@@ -1242,4 +1331,30 @@ bind cm_wr_axi cm_formal_bresp_sva u_cm_formal_bresp_sva (
     .wready   (m_axi_w_wready),
     .w_end    (m_axi_w_wvalid && m_axi_w_wready && m_axi_w_wlast),
     .bvalid   (m_axi_w_bvalid)
+);
+
+bind cm_ctl_cq cm_formal_cq_sva #(
+    .ENTRY_W(ENTRY_W)
+) u_cm_formal_cq_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .clear        (clear),
+    .wr_done_valid(wr_done_valid),
+    .wr_done_ready(wr_done_ready),
+    .run          (run_q),
+    .refuse       (refuse),
+    .done_entry   (wr_done_slot),
+    .pop          (order_pop),
+    .pop_entry    (order_out),
+    .send         (ctl_cqe_valid && ctl_cqe_ready),
+    .current      (current_q),
+    .other_wait   (cq_wait || state_q == C_RESPONSE)
+);
+
+bind cm_wr_cqe cm_formal_cqe_sva u_cm_formal_cqe_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ctl_clear(ctl_clear),
+    .load     (cqe_hs),
+    .req_valid(req_valid)
 );
