@@ -37,6 +37,8 @@ FORMAL_PROOFS := \
 	b_drain:axi_resp:drain \
 	cqe_entry:cq_entry:prove \
 	cqe_entry_cover:cq_entry:cover \
+	abort_chain:abort_chain:prove \
+	abort_chain_cover:abort_chain:cover \
 	zf_steps:zf_addr:steps \
 	zf_steps_cover:zf_addr:steps_cover \
 	gram_own:gram_own:prove \
