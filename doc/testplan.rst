@@ -861,17 +861,27 @@ assumptions, engine, depth and run time, and what it leaves out.
        writer's acknowledgement, a zero-fill burst granted within 2,560 cycles and
        pushed within 192, at most 5 S cycles of the zero-fill unit's own per
        allocation, at most 47 of the report writer's own per report and 25 waiting for
-       its sums, and a completion entry granted within 896 cycles
+       its sums, a report burst passed by no chunk burst, the abort mapped in the writer
+       and acknowledged in the next cycle, a response at least once in 33 cycles while a
+       pushed burst waits, ``wr_done`` offered within 26 cycles of a finished aborted
+       slot, 14 cycles of the completion queue's own to the entry's request, and a
+       completion entry granted within 896 cycles
      - ``ctl_deadline``, ``ctl_abort``, ``ctl_release``, ``zf_mark``, ``zf_push``,
        ``zf_grant``, ``zf_share``, ``zf_steps``, ``rpt_steps``, ``sum_grant``,
-       ``cqe_share``
+       ``rpt_share``, ``abort_chain``, ``abort_ack``, ``b_drain``, ``done_wait``,
+       ``cqe_entry``, ``cqe_share``
      - ``cm_formal_deadline_sva``, the control checker, ``cm_formal_ctl_sva``,
        ``cm_formal_alloc_sva``, ``cm_formal_zfwait_sva``, ``a_zf_share``,
-       ``cm_formal_zfaddr_sva``, ``cm_formal_rpt_sva``, ``cm_formal_sum_sva``
+       ``cm_formal_zfaddr_sva``, ``cm_formal_rpt_sva``, ``cm_formal_sum_sva``,
+       ``cm_formal_rpt_share_sva``, ``cm_formal_ctx_sva``, ``cm_formal_bresp_sva``,
+       ``cm_formal_cq_sva``, ``cm_formal_cqe_sva``
 
-The bound from a deadline to the completion entry is proved in parts only. The writer's
-acknowledgement, the outstanding B responses, the slot's done and the completion queue
-are not proved. That each PRB and symbol is staged once per
+The bound from a deadline to the completion entry is composed from these proofs in the
+formal proofs' notes. Three of its quantities are not bounded by a proof: the completion
+entries of other slots that pass a report burst, the chunk bursts that a slot issued
+before its abort and that still wait for the write port after its zero-fill, and the
+other slots' completions that the writer's fixed priority lets go first. That each PRB
+and symbol is staged once per
 slot, and the DFT-s-OFDM path's LLR addresses, are not proved. The LDPC-side reader
 checks every LLR byte of every allocation in every top-level test.
 
