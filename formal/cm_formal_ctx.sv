@@ -246,7 +246,8 @@ module cm_formal_ctx (
   // COMPLETION OF A FINISHED CONTEXT
   // Once the watched context is aborted, every report is done, no zero-fill mark is up,
   // no chunk waits for its grant and no burst waits for its B response, the context offers
-  // its wr_done within DONE_GAP cycles and keeps offering it until the handshake. Its sources have finished, so no event names it any more.
+  // its wr_done within DONE_GAP cycles and keeps offering it until the handshake. While it
+  // offers and no slot starts, at most two other contexts are taken first. Its sources have finished, so no event names it any more.
   wire [WR_CTX-1:0] rpt_all;
   wire [WR_CTX-1:0] zf_any;
   wire [WR_CTX-1:0] quiet;
@@ -280,6 +281,7 @@ module cm_formal_ctx (
   reg [WR_CTX_W-1:0] watch_q;
   reg [5:0] wait_q;
   reg offered_q;  // offered in the last cycle and not taken
+  reg [1:0] passed_q;  // cycles with wr_done_ready in which another context was taken
 
   always @(posedge clk) begin
     watch_q <= watch_ctx;
@@ -291,6 +293,7 @@ module cm_formal_ctx (
       assume (watch_ctx < WR_CTX);
       assume (!ctl_clear);
       if (finished) assume (!named);
+      if (finished && u_ctx.done_ok[watch_ctx]) assume (!ctl_slot_valid);
     end
   end
 
@@ -298,10 +301,16 @@ module cm_formal_ctx (
     if (!rst_n) begin
       wait_q <= 6'd0;
       offered_q <= 1'b0;
+      passed_q <= 2'd0;
     end else begin
       wait_q <= (finished && !u_ctx.done_ok[watch_ctx]) ? wait_q + 6'd1 : 6'd0;
       offered_q <= finished && u_ctx.done_ok[watch_ctx]
           && !(done_hs && u_ctx.done_pick == watch_ctx);
+      if (!(finished && u_ctx.done_ok[watch_ctx]) || (done_hs && u_ctx.done_pick == watch_ctx)) begin
+        passed_q <= 2'd0;
+      end else if (wr_done_ready) begin
+        passed_q <= passed_q + 2'd1;
+      end
     end
   end
 
@@ -320,6 +329,10 @@ module cm_formal_ctx (
     if (!init_q) begin
       assert (wait_q < DONE_GAP);
       if (offered_q) assert (u_ctx.done_ok[watch_ctx]);
+      if (finished && u_ctx.done_ok[watch_ctx]) begin
+        assert ({1'b0, passed_q} + {2'd0, live[0] && watch_ctx != 2'd0}
+            + {2'd0, live[1] && watch_ctx != 2'd1} + {2'd0, live[2] && watch_ctx != 2'd2} <= 3'd2);
+      end
       if (finished && wait_q != 6'd0) begin
         if (walk != {ALLOCS{1'b0}}) begin
           assert (u_ctx.u_sum.walk_ctx_q == watch_ctx);

@@ -1030,22 +1030,37 @@ module cm_formal_ctx_sva #(
     input wire [CTX-1:0] named,  // an event of the cycle names the context
     input wire [CTX-1:0] done_ok,
     input wire done_hs,
-    input wire [CTX_W-1:0] done_pick
+    input wire [CTX_W-1:0] done_pick,
+    input wire done_ready,
+    input wire slot_start
 );
 
   reg clear_late_q;
   reg [CTX-1:0] kept_q;  // no event has named the context since it finished
   reg [7:0] wait_q[0:CTX-1];
+  reg [7:0] passed_q[0:CTX-1];  // other contexts taken while it offers
+  reg [CTX-1:0] quiet_q;  // no slot has started since it began to offer
   integer c;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_late_q <= 1'b0;
       kept_q <= {CTX{1'b1}};
-      for (c = 0; c < CTX; c = c + 1) wait_q[c] <= 8'd0;
+      quiet_q <= {CTX{1'b1}};
+      for (c = 0; c < CTX; c = c + 1) begin
+        wait_q[c] <= 8'd0;
+        passed_q[c] <= 8'd0;
+      end
     end else begin
       clear_late_q <= ctl_clear;
       for (c = 0; c < CTX; c = c + 1) begin
+        if (ctl_clear || !(finished[c] && done_ok[c]) || (done_hs && done_pick == c)) begin
+          passed_q[c] <= 8'd0;
+          quiet_q[c] <= 1'b1;
+        end else begin
+          passed_q[c] <= passed_q[c] + {7'd0, done_ready};
+          quiet_q[c] <= quiet_q[c] && !slot_start;
+        end
         if (ctl_clear || !finished[c] || done_ok[c]) begin
           wait_q[c] <= 8'd0;
           kept_q[c] <= 1'b1;
@@ -1076,6 +1091,9 @@ module cm_formal_ctx_sva #(
           |=> live[gc] && aborted[gc]);
       a_done_gap :
       assert property (kept_q[gc] && !named[gc] |-> wait_q[gc] < DONE_GAP);
+      a_done_passed :
+      assert property (quiet_q[gc] && !slot_start && finished[gc] && done_ok[gc]
+          |-> passed_q[gc] <= CTX - 1);
       a_done_kept :
       assert property (finished[gc] && done_ok[gc] && !named[gc] && !(done_hs && done_pick == gc)
           |=> done_ok[gc]);
@@ -1310,7 +1328,9 @@ bind cm_wr_ctx cm_formal_ctx_sva #(
     }),
     .done_ok       (done_ok),
     .done_hs       (done_hs),
-    .done_pick     (done_pick)
+    .done_pick     (done_pick),
+    .done_ready    (wr_done_ready),
+    .slot_start    (slot_hs)
 );
 
 bind cm_wr_axi cm_formal_rpt_share_sva u_cm_formal_rpt_share_sva (
