@@ -185,12 +185,8 @@ module cm_formal_ctx (
 
   // CONTEXT STATE
   wire [WR_CTX-1:0] live;
-  wire [WR_CTX-1:0] bank;
-  wire [WR_CTX-1:0] start;
 
   assign live = {u_ctx.g_ctx[2].live_q, u_ctx.g_ctx[1].live_q, u_ctx.g_ctx[0].live_q};
-  assign bank = {u_ctx.g_ctx[2].bank_q, u_ctx.g_ctx[1].bank_q, u_ctx.g_ctx[0].bank_q};
-  assign start = {u_ctx.g_ctx[2].start_c, u_ctx.g_ctx[1].start_c, u_ctx.g_ctx[0].start_c};
 
   wire done_hs = wr_done_valid && wr_done_ready;
 
@@ -201,7 +197,6 @@ module cm_formal_ctx (
   // handshake.
   reg [1:0] abort_seen_q;
   reg [WR_CTX_W-1:0] abort_ctx_q[0:1];
-  reg [WR_CTX-1:0] live_q;
   reg [WR_CTX-1:0] aborted_q;  // aborted and live
   reg [WR_CTX-1:0] left_q;  // left by its done handshake in the last cycle
   integer b, c;
@@ -211,7 +206,6 @@ module cm_formal_ctx (
       abort_seen_q[b] <= rst_n && !ctl_clear && ctl_abort[b] && bank_ctx_valid[b];
       abort_ctx_q[b]  <= bank_ctx[b*WR_CTX_W+:WR_CTX_W];
     end
-    live_q <= live;
     aborted_q <= ctx_aborted & live & {WR_CTX{!ctl_clear}};
     for (c = 0; c < WR_CTX; c = c + 1) begin
       left_q[c] <= done_hs && (u_ctx.done_pick == c);
@@ -247,7 +241,8 @@ module cm_formal_ctx (
   // Once the watched context is aborted, every report is done, no zero-fill mark is up,
   // no chunk waits for its grant and no burst waits for its B response, the context offers
   // its wr_done within DONE_GAP cycles and keeps offering it until the handshake. While it
-  // offers and no slot starts, at most two other contexts are taken first. Its sources have finished, so no event names it any more.
+  // offers and no slot starts, at most two other contexts are taken first. Its sources
+  // have finished, so no event names it any more.
   wire [WR_CTX-1:0] rpt_all;
   wire [WR_CTX-1:0] zf_any;
   wire [WR_CTX-1:0] quiet;
