@@ -26,10 +26,19 @@ FORMAL_PROOFS := \
 	zf_grant:zf_wait:grant \
 	zf_share:zf_wait:share \
 	cqe_share:zf_wait:cqe \
+	rpt_share:zf_wait:rpt \
 	zf_mark:zf_mark:prove \
 	zf_addr:zf_addr:prove \
 	rpt_steps:rpt_steps:prove \
 	sum_grant:sum_grant:prove \
+	abort_ack:ctx_abort:ack \
+	abort_ack_cover:ctx_abort:ack_cover \
+	done_wait:ctx_abort:done \
+	b_drain:axi_resp:drain \
+	cqe_entry:cq_entry:prove \
+	cqe_entry_cover:cq_entry:cover \
+	abort_chain:abort_chain:prove \
+	abort_chain_cover:abort_chain:cover \
 	zf_steps:zf_addr:steps \
 	zf_steps_cover:zf_addr:steps_cover \
 	gram_own:gram_own:prove \

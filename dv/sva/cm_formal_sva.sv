@@ -1010,3 +1010,371 @@ bind cm_wr_sum cm_formal_sum_sva #(
     .rd_req   (rd_req),
     .rd_grant (rd_grant)
 );
+
+// ABORT CAPTURE IN THE SLOT CONTEXTS
+module cm_formal_ctx_sva #(
+    parameter integer CTX = 3,
+    parameter integer CTX_W = 2,
+    parameter integer DONE_GAP = 26
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire ctl_clear,
+    input wire [1:0] ctl_abort,
+    input wire [1:0] bank_ctx_valid,
+    input wire [2*CTX_W-1:0] bank_ctx,
+    input wire [1:0] wr_abort_ack,
+    input wire [CTX-1:0] live,
+    input wire [CTX-1:0] aborted,
+    input wire [CTX-1:0] finished,  // aborted, reports done, no mark, chunk or burst left
+    input wire [CTX-1:0] named,  // an event of the cycle names the context
+    input wire [CTX-1:0] done_ok,
+    input wire done_hs,
+    input wire [CTX_W-1:0] done_pick,
+    input wire done_ready,
+    input wire slot_start
+);
+
+  reg clear_late_q;
+  reg [CTX-1:0] kept_q;  // no event has named the context since it finished
+  reg [7:0] wait_q[0:CTX-1];
+  reg [7:0] passed_q[0:CTX-1];  // other contexts taken while it offers
+  reg [CTX-1:0] quiet_q;  // no slot has started since it began to offer
+  integer c;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_late_q <= 1'b0;
+      kept_q <= {CTX{1'b1}};
+      quiet_q <= {CTX{1'b1}};
+      for (c = 0; c < CTX; c = c + 1) begin
+        wait_q[c] <= 8'd0;
+        passed_q[c] <= 8'd0;
+      end
+    end else begin
+      clear_late_q <= ctl_clear;
+      for (c = 0; c < CTX; c = c + 1) begin
+        if (ctl_clear || !(finished[c] && done_ok[c]) || (done_hs && done_pick == c)) begin
+          passed_q[c] <= 8'd0;
+          quiet_q[c] <= 1'b1;
+        end else begin
+          passed_q[c] <= passed_q[c] + {7'd0, done_ready};
+          quiet_q[c] <= quiet_q[c] && !slot_start;
+        end
+        if (ctl_clear || !finished[c] || done_ok[c]) begin
+          wait_q[c] <= 8'd0;
+          kept_q[c] <= 1'b1;
+        end else begin
+          wait_q[c] <= wait_q[c] + 8'd1;
+          kept_q[c] <= kept_q[c] && !named[c];
+        end
+      end
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear || clear_late_q);
+
+  genvar gb, gc;
+  generate
+    for (gb = 0; gb < 2; gb = gb + 1) begin : g_bank
+      a_abort_mapped :
+      assert property ($rose(ctl_abort[gb]) |-> bank_ctx_valid[gb]);
+      a_abort_captured :
+      assert property (ctl_abort[gb] && bank_ctx_valid[gb] |=> wr_abort_ack[gb]
+          && aborted[$past(bank_ctx[gb*CTX_W+:CTX_W])]);
+    end
+    for (gc = 0; gc < CTX; gc = gc + 1) begin : g_ctx
+      a_abort_kept :
+      assert property (live[gc] && aborted[gc] && !(done_hs && done_pick == gc)
+          |=> live[gc] && aborted[gc]);
+      a_done_gap :
+      assert property (kept_q[gc] && !named[gc] |-> wait_q[gc] < DONE_GAP);
+      a_done_passed :
+      assert property (quiet_q[gc] && !slot_start && finished[gc] && done_ok[gc]
+          |-> passed_q[gc] <= CTX - 1);
+      a_done_kept :
+      assert property (finished[gc] && done_ok[gc] && !named[gc] && !(done_hs && done_pick == gc)
+          |=> done_ok[gc]);
+    end
+  endgenerate
+
+endmodule
+
+// REPORT REQUEST PASSED BY OTHER SOURCES
+module cm_formal_rpt_share_sva (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       ctl_clear,
+    input wire [4:0] src_req_valid,
+    input wire [4:0] src_grant
+);
+
+  localparam integer CQE = 0;
+  localparam integer RPT = 1;
+  localparam integer CP = 2;
+  localparam integer TP = 3;
+  localparam integer ZF = 4;
+
+  reg chunk_passed_q;
+  reg signed [15:0] zf_lead_q;  // zero-fill grants less completion entry grants
+
+  wire waiting = src_req_valid[RPT] && !src_grant[RPT];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_passed_q <= 1'b0;
+      zf_lead_q <= 16'sd0;
+    end else if (ctl_clear || !waiting) begin
+      chunk_passed_q <= 1'b0;
+      zf_lead_q <= 16'sd0;
+    end else begin
+      chunk_passed_q <= chunk_passed_q || src_grant[CP] || src_grant[TP];
+      zf_lead_q <= zf_lead_q + (src_grant[ZF] ? 16'sd1 : 16'sd0)
+          - (src_grant[CQE] ? 16'sd1 : 16'sd0);
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_rpt_no_chunk_first :
+  assert property (!chunk_passed_q);
+  a_rpt_zf_share :
+  assert property (zf_lead_q <= 16'sd1);
+
+endmodule
+
+// B RESPONSES DRAINING
+module cm_formal_bresp_sva #(
+    parameter integer GAP   = 4,
+    parameter integer B_GAP = 33
+) (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       ctl_clear,
+    input wire       waiting,  // the B tracker holds a burst that is not being pushed
+    input wire       popped,
+    input wire       awready,
+    input wire       wready,
+    input wire       w_end,
+    input wire       bvalid
+);
+
+  reg [15:0] drain_wait_q;
+  reg [15:0] due_q;
+  reg [15:0] aw_gap_q;
+  reg [15:0] w_gap_q;
+  reg [15:0] b_gap_q;
+  reg kept_q;  // the subordinate has kept to its gaps since the wait began
+
+  wire port_kept = (aw_gap_q < GAP - 1 || awready) && (w_gap_q < GAP - 1 || wready)
+      && (b_gap_q < GAP - 1 || due_q == 16'd0 || bvalid);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_wait_q <= 16'd0;
+      due_q <= 16'd0;
+      aw_gap_q <= 16'd0;
+      w_gap_q <= 16'd0;
+      b_gap_q <= 16'd0;
+      kept_q <= 1'b1;
+    end else if (ctl_clear) begin
+      drain_wait_q <= 16'd0;
+      due_q <= 16'd0;
+      aw_gap_q <= 16'd0;
+      w_gap_q <= 16'd0;
+      b_gap_q <= 16'd0;
+      kept_q <= 1'b1;
+    end else begin
+      drain_wait_q <= (waiting && !popped) ? drain_wait_q + 16'd1 : 16'd0;
+      kept_q <= (waiting && !popped) ? (kept_q && port_kept) : 1'b1;
+      due_q <= due_q + {15'd0, w_end} - {15'd0, bvalid && due_q != 16'd0};
+      aw_gap_q <= awready ? 16'd0 : aw_gap_q + 16'd1;
+      w_gap_q <= wready ? 16'd0 : w_gap_q + 16'd1;
+      b_gap_q <= (bvalid || due_q == 16'd0) ? 16'd0 : b_gap_q + 16'd1;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_b_drain_gap :
+  assert property (kept_q && port_kept |-> drain_wait_q < B_GAP);
+
+endmodule
+
+// COMPLETION ENTRY AFTER WR_DONE
+module cm_formal_cq_sva #(
+    parameter integer ENTRY_W = 2,
+    parameter integer OWN_GAP = 14
+) (
+    input wire               clk,
+    input wire               rst_n,
+    input wire               clear,
+    input wire               wr_done_valid,
+    input wire               wr_done_ready,
+    input wire               run,
+    input wire               refuse,
+    input wire [ENTRY_W-1:0] done_entry,
+    input wire               pop,
+    input wire [ENTRY_W-1:0] pop_entry,
+    input wire               send,  // the completion entry handshake
+    input wire [ENTRY_W-1:0] current,
+    input wire               other_wait  // queue full, or an entry waiting for its response
+);
+
+  localparam integer ENTRIES = 1 << ENTRY_W;
+
+  reg [ENTRIES-1:0] armed_q;
+  reg [7:0] own_q[0:ENTRIES-1];
+  reg [3:0] ahead_q[0:ENTRIES-1];
+  integer e;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= {ENTRIES{1'b0}};
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        own_q[e] <= 8'd0;
+        ahead_q[e] <= 4'd0;
+      end
+    end else if (clear) begin
+      armed_q <= {ENTRIES{1'b0}};
+    end else begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        if (wr_done_valid && wr_done_ready && done_entry == e) begin
+          armed_q[e] <= 1'b1;
+          own_q[e] <= 8'd0;
+          ahead_q[e] <= 4'd0;
+        end else if (send && current == e) begin
+          armed_q[e] <= 1'b0;
+        end else if (armed_q[e]) begin
+          own_q[e] <= own_q[e] + {7'd0, !other_wait};
+          ahead_q[e] <= ahead_q[e] + {3'd0, pop && pop_entry != e};
+        end
+      end
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || clear);
+
+  a_done_taken :
+  assert property (wr_done_valid && run && !refuse |-> wr_done_ready);
+
+  genvar ge;
+  generate
+    for (ge = 0; ge < ENTRIES; ge = ge + 1) begin : g_entry
+      a_cqe_own_gap :
+      assert property (armed_q[ge] |-> own_q[ge] <= OWN_GAP);
+      a_cqe_ahead :
+      assert property (armed_q[ge] |-> ahead_q[ge] < ENTRIES);
+    end
+  endgenerate
+
+endmodule
+
+// COMPLETION ENTRY REQUEST
+module cm_formal_cqe_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire ctl_clear,
+    input wire load,
+    input wire req_valid
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_cqe_request :
+  assert property (load |=> req_valid);
+
+endmodule
+
+bind cm_wr_ctx cm_formal_ctx_sva #(
+    .CTX     (WR_CTX),
+    .CTX_W   (WR_CTX_W),
+    .DONE_GAP(ALLOCS + 2)
+) u_cm_formal_ctx_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ctl_clear     (ctl_clear),
+    .ctl_abort     (ctl_abort),
+    .bank_ctx_valid(bank_ctx_valid),
+    .bank_ctx      (bank_ctx),
+    .wr_abort_ack  (wr_abort_ack),
+    .live          (live),
+    .aborted       (aborted),
+    .finished      ({
+      g_ctx[2].live_q && g_ctx[2].aborted_q && (&g_ctx[2].rpt_done) && !(|g_ctx[2].zf_pend)
+          && g_ctx[2].pend_q == 6'd0 && g_ctx[2].outst_q == 7'd0,
+      g_ctx[1].live_q && g_ctx[1].aborted_q && (&g_ctx[1].rpt_done) && !(|g_ctx[1].zf_pend)
+          && g_ctx[1].pend_q == 6'd0 && g_ctx[1].outst_q == 7'd0,
+      g_ctx[0].live_q && g_ctx[0].aborted_q && (&g_ctx[0].rpt_done) && !(|g_ctx[0].zf_pend)
+          && g_ctx[0].pend_q == 6'd0 && g_ctx[0].outst_q == 7'd0
+    }),
+    .named         ({
+      g_ctx[2].pend_up != 2'd0 || g_ctx[2].outst_up || g_ctx[2].outst_down
+          || (ev_rpd_valid && ev_rpd_ctx == 2'd2) || (ev_zfd_valid && ev_zfd_ctx == 2'd2),
+      g_ctx[1].pend_up != 2'd0 || g_ctx[1].outst_up || g_ctx[1].outst_down
+          || (ev_rpd_valid && ev_rpd_ctx == 2'd1) || (ev_zfd_valid && ev_zfd_ctx == 2'd1),
+      g_ctx[0].pend_up != 2'd0 || g_ctx[0].outst_up || g_ctx[0].outst_down
+          || (ev_rpd_valid && ev_rpd_ctx == 2'd0) || (ev_zfd_valid && ev_zfd_ctx == 2'd0)
+    }),
+    .done_ok       (done_ok),
+    .done_hs       (done_hs),
+    .done_pick     (done_pick),
+    .done_ready    (wr_done_ready),
+    .slot_start    (slot_hs)
+);
+
+bind cm_wr_axi cm_formal_rpt_share_sva u_cm_formal_rpt_share_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ctl_clear    (ctl_clear),
+    .src_req_valid(src_req_valid),
+    .src_grant    (src_grant)
+);
+
+bind cm_wr_axi cm_formal_bresp_sva u_cm_formal_bresp_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ctl_clear(ctl_clear),
+    .waiting  ({1'b0, bt_count} > {6'd0, pushing_q}),
+    .popped   (resp_valid),
+    .awready  (m_axi_w_awready),
+    .wready   (m_axi_w_wready),
+    .w_end    (m_axi_w_wvalid && m_axi_w_wready && m_axi_w_wlast),
+    .bvalid   (m_axi_w_bvalid)
+);
+
+bind cm_ctl_cq cm_formal_cq_sva #(
+    .ENTRY_W(ENTRY_W)
+) u_cm_formal_cq_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .clear        (clear),
+    .wr_done_valid(wr_done_valid),
+    .wr_done_ready(wr_done_ready),
+    .run          (run_q),
+    .refuse       (refuse),
+    .done_entry   (wr_done_slot),
+    .pop          (order_pop),
+    .pop_entry    (order_out),
+    .send         (ctl_cqe_valid && ctl_cqe_ready),
+    .current      (current_q),
+    .other_wait   (cq_wait || state_q == C_RESPONSE)
+);
+
+bind cm_wr_cqe cm_formal_cqe_sva u_cm_formal_cqe_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ctl_clear(ctl_clear),
+    .load     (cqe_hs),
+    .req_valid(req_valid)
+);
