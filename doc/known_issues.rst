@@ -9,11 +9,16 @@ Missed targets
 --------------
 
 * Formal proofs at 4 layers by 8 antennas. The bound from a deadline to the completion
-  entry is proved in parts (``ctl_deadline``, ``zf_mark``, ``zf_steps``, ``zf_push``,
-  ``zf_grant``, ``zf_share``, ``rpt_steps``, ``sum_grant``, ``cqe_share``). The writer's
-  abort acknowledgement, the outstanding B responses, ``wr_done`` and the completion
-  queue are not proved, so the whole bound is not. In simulation ``cm_slot_sva`` checks a
-  bound from the deadline to the completion entry in every top-level test (largest count
+  entry is composed from proofs (``ctl_deadline``, ``abort_chain``, ``abort_ack``,
+  ``zf_mark``, ``zf_steps``, ``zf_push``, ``zf_grant``, ``zf_share``, ``b_drain``,
+  ``rpt_steps``, ``sum_grant``, ``rpt_share``, ``done_wait``, ``cqe_entry``,
+  ``cqe_share``): 989,362 cycles at the small size for the slot with the most bursts,
+  with the write port ready one cycle in four, plus the wait for software
+  (``formal/README.rst``). Two quantities in it are not bounded by a proof: completion
+  entries of other slots that pass a report burst, and chunk bursts issued before the
+  abort that still wait for the write port after the zero-fill. In simulation
+  ``cm_slot_sva`` checks a bound from the deadline to the completion entry in every
+  top-level test (largest count
   10,335 of 27,932 cycles, ``top_abort_random``). Exactly-once LLR writes are proved for
   the zero-fill side only, in chunks (``zf_addr``). The chunk-address proof
   ``wr_chunk_addr`` is undecided after 900 s and is not in ``make formal``. Not proved:
@@ -137,6 +142,16 @@ Weaknesses found by reasoning or by probes
 * A soft reset completes only once every outstanding read has returned, as AXI requires
   of a manager. A subordinate that never answers breaks AXI, and only ``rst_n`` then
   clears the block.
+* The writer takes finished contexts for ``wr_done`` in a fixed priority, so by reasoning
+  slots that keep starting and finishing in a lower context could hold back a finished
+  one without bound. ``done_wait`` proves at most two are taken first while no slot
+  starts. No test reaches such a stream.
+* Completion entries go first at the write arbiter, so by reasoning refused slots that
+  keep adding entries, together with another slot's zero-fill, could hold back a report
+  burst without bound. No test reaches this.
+* ``a_done_gap`` ran without meeting a wait in ``top_abort_partial``,
+  ``top_abort_random_seed3`` and ``top_abort_random_hang``, so no test shows that it
+  fires.
 * Design-review finding B4 is accepted: update symbols 1 and 2 make the combiner wait on
   W, measured in ``top_mu_mix``.
 * The reset checks of ``cm_axi_sva`` and the unit checkers skip the first clock edge of
