@@ -84,6 +84,48 @@ def case_completion_order(case, rng):
     gen.host_finish(case, 5, aborted=1)
 
 
+# ZERO-FILL BEHIND OTHER WRITE BURSTS
+def case_zf_wait(case, rng, ready=100):
+    # Two slots whose deadlines have passed before they start zero-fill while the slot in
+    # front of each writes its chunks and reports, so zero-fill bursts wait behind them at
+    # the arbiter. The zero-fill checks assume a port that is ready at least one cycle in
+    # four and answers within four, and are disarmed through any wait in which it is not.
+    # At 100% every wait stays armed. At 90% nearly every wait does, and the W FIFO fills,
+    # so the push check is armed as well.
+    regs = extra.slot_regs()
+    quad = [0, 1, 2, 3]
+    running = lay.Slot(slot_id=0xD70, nupd=2, s0=2, s1=11, allocs=[
+        gen.alloc_at(0, 0, 0, 6, [0, 1], lay.MOD_QAM256, gen.DATA13),
+        gen.alloc_at(0, 1, 0, 6, [2, 3], lay.MOD_QAM64, gen.DATA13)])
+    first_aborted = lay.Slot(slot_id=0xD71, nupd=1, s0=2, deadline=1, allocs=[
+        gen.alloc_at(1, 0, 0, 6, [0, 1], lay.MOD_QAM256, gen.DATA13),
+        gen.alloc_at(1, 1, 0, 6, [2, 3], lay.MOD_QAM256, gen.DATA13)])
+    many = lay.Slot(slot_id=0xD72, nupd=1, s0=2, allocs=[
+        gen.alloc_at(2, index, index % 6, 1, [quad[index // 6]], lay.MOD_QAM16, gen.DATA13)
+        for index in range(24)])
+    second_aborted = lay.Slot(slot_id=0xD73, nupd=1, s0=2, deadline=1, allocs=[
+        gen.alloc_at(3, 0, 0, 6, quad, lay.MOD_QAM256, gen.DATA13)])
+    case.config(f"WREADY {ready}")
+    case.config(f"AWREADY {ready}")
+    case.config("BLAT 0 1")
+    case.config("MAXCYCLES 400000")
+    wseq = 0
+    for number, slot in enumerate((running, first_aborted, many, second_aborted)):
+        if slot.deadline:
+            extra.write_aborted_slot(case, slot, number, number)
+            continue
+        # completion entries are posted in completion order, which the aborts make free
+        plan = gen.SlotPlan(slot, number, chan.SlotConfig(snr_db=16.0), check_cqe=False)
+        wseq = gen.write_slot(case, plan, rng, number, number, wseq, regs)
+    program(case)
+    case.reg_write("RING_HEAD", 4)
+    gen.host_finish(case, 4, aborted=2)
+
+
+def case_zf_wait_gaps(case, rng):
+    case_zf_wait(case, rng, ready=90)
+
+
 # DEPRECODER
 def tp(number, index, p0, nprb, layer, mod, bitmap=gen.DATA13):
     return gen.alloc_at(number, index, p0, nprb, [layer], mod, bitmap, tp=True)
@@ -263,6 +305,8 @@ def case_tpd_resets(case, rng):
 
 CASES = {
     "completion_order": case_completion_order,
+    "zf_wait": case_zf_wait,
+    "zf_wait_gaps": case_zf_wait_gaps,
     "tpd_lengths": case_tpd_lengths,
     "tpd_faults": case_tpd_faults,
     "tpd_mixed_updates": case_tpd_mixed_updates,
