@@ -38,3 +38,21 @@ $(COV_BIN): $(COV_SOURCES) cov/report.py
 coverage-run: $(COV_BIN)
 	python3 cov/run.py --binary $(COV_BIN) --out $(COV_DIR)/runs --params "$(COV_CASE_SIZE)" \
 	  --jobs $(COV_JOBS)
+
+# Deprecoder states of the deprecoder cases, to place their deadlines again when its
+# timing changes (cov/make_cases.py)
+TIMING_DIR := $(COV_DIR)/timing
+TIMING_CASES := tpd_timing tpd_abort tpd_head_abort
+TIMING_SIM = $(SIM) $(SIM_FLAGS) -f dv/tb/tb.f cov/tpd_timing.sv --top tb_top $(COV_PARAMS) \
+  $(subst {module},cm_top,$(subst {seed},1,$(SIM_RANDOM_STATE))) $(subst {seed},1,$(SIM_SEED))
+
+.PHONY: tpd-timing
+tpd-timing:
+	@mkdir -p $(TIMING_DIR)
+	python3 cov/make_cases.py tpd_timing --out $(TIMING_DIR)
+	@for name in $(TIMING_CASES); do \
+	  case=$(TIMING_DIR)/cov_$$name.txt; [ $$name = tpd_timing ] || case=dv/tests/cases/cov_$$name.txt; \
+	  CM_ROOT=$(CURDIR) $(TIMING_SIM) +case=$(CURDIR)/$$case > $(TIMING_DIR)/$$name.log 2>&1; \
+	  grep -q '^TPD ' $(TIMING_DIR)/$$name.log || { echo "$$name: no monitor output"; exit 1; }; \
+	  echo "$$name:"; python3 cov/make_cases.py $$name --timing $(TIMING_DIR)/$$name.log || exit 1; \
+	done

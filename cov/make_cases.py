@@ -226,14 +226,31 @@ def case_tpd_timing(case, rng):
     gen.host_finish(case, 4)
 
 
-# Cycles of the block counter, placed from runs of the same slots without deadlines (LAT
-# 200 200). Slot k rings SLOT_PERIOD k cycles after the first. The deprecoder's states last
-# tens of cycles and fall a little differently in the two simulators, so deadlines at several
-# points of a slot's input, passes, drain, weights, readout and chunk heads are used.
-SLOT_PERIOD = SPACING + 84
-FIRST_PASS = 6400  # no transform has started before this many cycles into a slot
-ABORT_IN_SLOT = (6500, 4480, 7215, 7490, 7700, 7900, 8250, 8550, 6450, 7750)
-ABORT_AT = tuple(number * SLOT_PERIOD + offset for number, offset in enumerate(ABORT_IN_SLOT))
+# Deadlines in cycles of the block counter, placed with the monitor of cov/tpd_timing.sv
+# (make tpd-timing). Everything the deprecoder does follows the start of a slot's input by
+# a fixed number of cycles, which tpd_timing gives. The start itself, counted from the
+# slot's doorbell, moves by up to 160 cycles with the reads of the slots before, so it is
+# taken from a run of tpd_abort itself and placed again until every deadline stays put.
+# The doorbells are SPACING + 2 cycles apart and the first is at counter 33.
+FIRST_DOORBELL = 33
+DOORBELL_PERIOD = SPACING + 2
+INPUT_START = (2361, 2367, 2312, 2364, 2308, 2366, 2394, 2269, 2350, 2430)
+FIRST_PASS = 4000  # no transform starts before this many cycles into the input
+ABORT_STATES = (
+    (2139, "input, early PRBs stored"),
+    (3889, "input, last PRBs stored"),
+    (4053, "first pass of the first transform"),
+    (4095, "drain between passes"),
+    (4120, "after the last pass, before the readout"),
+    (4439, "readout of the first transform"),
+    (4730, "next transform picked, before its first pass"),
+    (4784, "second pass of the second transform"),
+    (5639, "readout of the third transform"),
+    (6424, "chunk head waiting in the last readout"),
+)
+ABORT_IN_SLOT = tuple(offset for offset, _ in ABORT_STATES)
+ABORT_AT = tuple(FIRST_DOORBELL + number * DOORBELL_PERIOD + start + offset
+                 for number, (start, offset) in enumerate(zip(INPUT_START, ABORT_IN_SLOT)))
 RESET_DELAY = 7120  # doorbell to soft reset, inside the second transform's passes
 
 
@@ -245,43 +262,69 @@ def abort_expectations(case, slot, number, rng, regs):
     return plan, result, int_llrs
 
 
+def aborted_busy_slot(case, slot, number, rng, regs, wseq, started, full_check):
+    # Each LLR byte of a slot aborted during a transform is its model value or zero. The
+    # value-or-zero records are large, so only slots with full_check carry them, and the
+    # others are checked for count and single writes.
+    plan, result, int_llrs = abort_expectations(case, slot, number, rng, regs)
+    wseq = gen.write_slot(case, plan, rng, number, number, wseq, regs)
+    for index, alloc in enumerate(slot.allocs):
+        count = result.results[index].count
+        if not started:
+            # no transform has started, so nothing but zero-fill reaches memory
+            case.zero(alloc.llr_base, count)
+            case.exact(alloc.report_addr, lay.pack_words((slot.slot_id | (index << 16) | (lay.RS_ABORTED << 24),)))
+            extra.aborted_flags(case, alloc)
+            case.exact(alloc.report_addr + 0x08, lay.pack_words((count, count)))
+            continue
+        if full_check:
+            extra.either_value_or_zero(case, alloc.llr_base, int_llrs[index])
+        # A report written before the deadline keeps reason 0, so the reason byte may be 0 or 32.
+        case.exact(alloc.report_addr, lay.pack_words((slot.slot_id | (index << 16),))[:3])
+        case.expect.append(f"E T {alloc.report_addr + 3:x} {lay.RS_ABORTED // 2} {lay.RS_ABORTED // 2:02x}")
+        extra.aborted_flags(case, alloc, reason_known=False)
+        case.exact(alloc.report_addr + 0x08, lay.pack_words((count,)))
+    return wseq
+
+
+def clean_busy_slot(case, slot, number, rng, regs, wseq):
+    plan = gen.SlotPlan(slot, number, chan.SlotConfig(snr_db=16.0), check_cqe=False)
+    return gen.write_slot(case, plan, rng, number, number, wseq, regs)
+
+
 def case_tpd_abort(case, rng):
-    # Deadlines at several points of the deprecoder's work, then one clean slot. Each LLR
-    # byte of a slot aborted during a transform is its model value or zero.
+    # Deadlines at several points of the deprecoder's work, then one clean slot.
     regs = extra.slot_regs()
     case.config("LAT 200 200")
     case.config("MAXCYCLES 300000")
     wseq = 0
     slots = len(ABORT_AT) + 1
     for number in range(slots):
-        deadline = ABORT_AT[number] if number < len(ABORT_AT) else 0
-        slot = busy_slot(number, 0xD50 + number, deadline)
-        if not deadline:
-            plan = gen.SlotPlan(slot, number, chan.SlotConfig(snr_db=16.0), check_cqe=False)
-            wseq = gen.write_slot(case, plan, rng, number, number, wseq, regs)
+        if number == len(ABORT_AT):
+            wseq = clean_busy_slot(case, busy_slot(number, 0xD50 + number), number, rng, regs, wseq)
             continue
-        plan, result, int_llrs = abort_expectations(case, slot, number, rng, regs)
-        wseq = gen.write_slot(case, plan, rng, number, number, wseq, regs)
-        for index, alloc in enumerate(slot.allocs):
-            count = result.results[index].count
-            if ABORT_IN_SLOT[number] < FIRST_PASS:
-                # no transform has started, so nothing but zero-fill reaches memory
-                case.zero(alloc.llr_base, count)
-                case.exact(alloc.report_addr, lay.pack_words((slot.slot_id | (index << 16) | (lay.RS_ABORTED << 24),)))
-                extra.aborted_flags(case, alloc)
-                case.exact(alloc.report_addr + 0x08, lay.pack_words((count, count)))
-                continue
-            # The value-or-zero records are large, so two slots carry them and the others
-            # are checked for count and single writes only.
-            if number in (0, 3):
-                extra.either_value_or_zero(case, alloc.llr_base, int_llrs[index])
-            # A report written before the deadline keeps reason 0, so the reason byte may be 0 or 32.
-            case.exact(alloc.report_addr, lay.pack_words((slot.slot_id | (index << 16),))[:3])
-            case.expect.append(f"E T {alloc.report_addr + 3:x} {lay.RS_ABORTED // 2} {lay.RS_ABORTED // 2:02x}")
-            extra.aborted_flags(case, alloc, reason_known=False)
-            case.exact(alloc.report_addr + 0x08, lay.pack_words((count,)))
+        slot = busy_slot(number, 0xD50 + number, ABORT_AT[number])
+        wseq = aborted_busy_slot(case, slot, number, rng, regs, wseq, ABORT_IN_SLOT[number] >= FIRST_PASS,
+                                 number in (5, 9))
     ring_apart(case, slots, SPACING)
     gen.host_finish(case, slots, aborted=len(ABORT_AT))
+
+
+# A write port ready one cycle in ten keeps each chunk head of the readout waiting for
+# about as long as its chunk takes to leave. The deadline falls in the middle of a wait
+# of 141 cycles in the readout of the first transform (make tpd-timing).
+HEAD_ABORT_AT = FIRST_DOORBELL + 7446
+
+
+def case_tpd_head_abort(case, rng):
+    regs = extra.slot_regs()
+    case.config("LAT 200 200")
+    case.config("WREADY 10")
+    case.config("MAXCYCLES 400000")
+    wseq = aborted_busy_slot(case, busy_slot(0, 0xD90, HEAD_ABORT_AT), 0, rng, regs, 0, True, True)
+    clean_busy_slot(case, busy_slot(1, 0xD91), 1, rng, regs, wseq)
+    ring_apart(case, 2, SPACING)
+    gen.host_finish(case, 2, aborted=1)
 
 
 def case_tpd_resets(case, rng):
@@ -311,6 +354,7 @@ CASES = {
     "tpd_faults": case_tpd_faults,
     "tpd_mixed_updates": case_tpd_mixed_updates,
     "tpd_abort": case_tpd_abort,
+    "tpd_head_abort": case_tpd_head_abort,
     "tpd_resets": case_tpd_resets,
 }
 
@@ -321,12 +365,83 @@ CALIBRATION = {
 }
 
 
+# DEPRECODER STATES FROM A MONITORED RUN
+STATE_NAMES = {"I": "store write", "P": "pass", "R": "readout", "H": "head waits", "D": "item waits"}
+
+
+def read_timing(path):
+    offset, doorbells, events = 0, [], []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if words[:1] == ["TPD_OFFSET"]:
+                offset = int(words[1])
+            elif words[:1] == ["DOORBELL"]:
+                doorbells.append(int(words[1]))
+            elif words[:1] == ["TPD"]:
+                events.append((int(words[1]), words[2]))
+    return [cycle - offset for cycle in doorbells], events
+
+
+def state_at(events, cycle):
+    flags = "------"
+    for start, value in events:
+        if start > cycle:
+            break
+        flags = value
+    return flags
+
+
+def describe(flags):
+    named = [name for letter, name in STATE_NAMES.items() if letter in flags]
+    if named:
+        return ", ".join(named)
+    return "between steps" if "B" in flags else "idle"
+
+
+def timing_report(path, deadlines):
+    # Per slot: input start after the doorbell, then each transform's passes, readout and
+    # longest head wait, counted from the input start.
+    doorbells, events = read_timing(path)
+    for number, doorbell in enumerate(doorbells):
+        end = doorbells[number + 1] if number + 1 < len(doorbells) else events[-1][0] + 1
+        own = [(cycle - doorbell, flags) for cycle, flags in events if doorbell <= cycle < end]
+        busy = [cycle for cycle, flags in own if "B" in flags]
+        if not busy:
+            continue
+        start = busy[0]
+        spans, current = [], None
+        for (cycle, flags), (following, _) in zip(own, own[1:] + [(end - doorbell, "")]):
+            kind = "pass" if "P" in flags else ("readout" if set("RDH") & set(flags) else None)
+            if kind is None:
+                continue
+            if current and current[0] == kind and cycle - current[2] < 40:
+                current[2] = following
+                if "H" in flags:
+                    current[3] = max(current[3], following - cycle)
+            else:
+                current = [kind, cycle, following, following - cycle if "H" in flags else 0]
+                spans.append(current)
+        text = " ".join(f"{kind} {first - start}-{last - start}" + (f" (head wait up to {wait})" if wait else "")
+                        for kind, first, last, wait in spans)
+        print(f"slot {number}: doorbell at {doorbell}, input from {start}: {text}")
+    for number, deadline in enumerate(deadlines):
+        if deadline:
+            print(f"slot {number}: deadline {deadline}, {describe(state_at(events, deadline))} "
+                  f"(then {describe(state_at(events, deadline + 3))} three cycles later)")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("names", nargs="*", help="cases to write, all by default")
     parser.add_argument("--out", default=CASE_DIR)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--timing", metavar="LOG", help="print the deprecoder states of a run with cov/tpd_timing.sv")
     args = parser.parse_args()
+    if args.timing:
+        deadlines = {"tpd_abort": ABORT_AT, "tpd_head_abort": (HEAD_ABORT_AT,)}
+        timing_report(args.timing, deadlines.get(args.names[0], ()) if args.names else ())
+        return 0
     for name in args.names or sorted(CASES):
         case = gen.Case(lay.SMALL, args.seed)
         {**CASES, **CALIBRATION}[name](case, np.random.default_rng(args.seed))
