@@ -163,22 +163,30 @@ streams, the heads and their flags, the clip masks, the manager of every PRB-sym
 splits, ID reuse, reads under abort or erase, descriptor reads, quiesce to idle and a
 clear in mid-traffic. The checker ``dv/sva/cm_fetch_sva.sv`` is bound in both benches.
 
-After the random traffic, three directed phases drive cases that random traffic seldom
+After the random traffic, four directed phases drive cases that random traffic seldom
 meets:
 
 * Timeout edge. With a timeout of 600 cycles, the last beat of every PRB burst is held
   until 8 cycles before to 40 cycles after the burst's deadline. A last beat that lands
   at least 32 cycles after the deadline erases its PRB, one that lands before it does
-  not, and in between either outcome is accepted. The bench does not steer a beat onto
-  the cycle in which the scan visits its entry. It relies on numbers instead: at small
-  seeds 1 to 40 each run puts 56 to 89 last beats into the 32-cycle window, so a few of
-  them meet the scan. If both the beat and the expiry were taken, the PRB's outstanding
-  count would drop twice and the unit would stall, which the bench's progress watchdog
-  reports.
+  not, and in between either outcome is accepted. At small seeds 1 to 40 each run puts
+  56 to 89 last beats into the 32-cycle window.
 * Clip count of the last beat. A PRB with one data symbol is read from a region in which
   no sample is at full scale except the last sample beat, whose burst returns after every
   other beat of the PRB. The clip threshold is 2, so only that beat sets the clip flags,
   and the estimate head must carry them.
+* Last beat on the expiry. With a timeout of 600 cycles and the streams always ready, a
+  PRB of two data symbols is read at fixed addresses, so the burst with its final sample
+  beat always gets the same manager and ID, and that burst returns last. A first PRB
+  gives the head latency after such a last beat. In a second PRB the burst never returns
+  in time, and its head less that latency gives the cycle in which a last beat would meet
+  the expiry of the entry (598 to 629 cycles after the AR at small seeds 1 to 12). The
+  scan visits an entry every 32 cycles, so a later burst on that entry whose AR comes a
+  whole number of rounds later meets its expiry in the cycle shifted by as much. Its last
+  beat is taken in that cycle, and the PRB must be clean, and in a further PRB one cycle
+  later, and that PRB must be erased. If both the beat and the expiry were taken, the
+  PRB's outstanding count would drop twice and the unit would stall, which the bench's
+  progress watchdog reports.
 * Abort released early. Both streams and every ``arready`` are held while a full slot of
   commands is taken. The abort rises in the cycle in which the managers take their
   waiting ARs and falls 20 to 60 cycles later, before any PRB has left. Every PRB of the
@@ -195,7 +203,8 @@ after the one in which ``ctl_abort`` rose.
      - Small
      - Production
    * - Seeds run with the directed phases, all passing
-     - 1 to 40, each also from a random start state
+     - 1 to 40, each also from a random start state, before the last-beat case was added;
+       1 to 12 with it
      - 1, from a random start state (``fetch_unit_prod``)
    * - Last beats that land in the scan window after their deadline, per run
      - 56 to 89
@@ -243,6 +252,8 @@ there by the random traffic too, and by the clip case at every seed run.
      - abort released early, reads after the abort rose
    * - the skip condition loses the live ``ctl_abort`` term (``cm_fetch_ctx``)
      - abort released early, reads under abort
+
+These faults were run before the last-beat case was added and have not been run with it.
 
 A shorter wait of one or two cycles before the estimate head is no fault. The counts of
 a beat that arrives on the tracker output in cycle T are final in cycle T + 2 and their

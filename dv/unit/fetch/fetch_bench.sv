@@ -255,6 +255,7 @@ module fetch_bench #(
     int beats_done;
     int beats_total;
     bit clip_check;  // directed clip case: the mask must not be zero
+    longint head_at;  // cycle of its first head on either stream, or -1
   } cmd_t;
 
   cmd_t cmds[$];
@@ -306,6 +307,7 @@ module fetch_bench #(
     longint last_at;  // earliest cycle of its last beat
     bit aimed;  // last beat aimed at the timeout
     bit held;  // carries the final sample beat of a directed clip case
+    bit scan;  // carries the final sample beat of a directed scan case
   } burst_t;
 
   burst_t outq[3][$];
@@ -326,6 +328,23 @@ module fetch_bench #(
   int edge_window = 0;
   int edge_late = 0;
   bit prev_quiesce = 0;
+
+  // Directed scan case. The burst with a PRB's final sample beat returns last. With
+  // scan_hang its last beat waits until released. With scan_aim set, a burst on the
+  // reference manager and ID whose AR came a whole number of scan rounds after the
+  // reference AR has its last beat taken in cycle scan_aim plus that distance; any other
+  // burst returns at once and is counted as missed.
+  bit scan_mode = 0;
+  bit scan_hang = 0;
+  longint scan_aim = -1;
+  int scan_ref_manager = -1;
+  int scan_ref_id = -1;
+  longint scan_ref_ar = -1;
+  int scan_manager = -1;  // manager, ID and first AR cycle of the latest such burst
+  int scan_id = -1;
+  longint scan_ar = -1;
+  bit scan_aimed = 0;  // whether the latest such burst was aimed
+  longint scan_taken = -1;  // cycle in which its last beat was taken
 
   function automatic bit in_range(input longint unsigned a, input int beats,
                                   input longint unsigned lo, input longint unsigned bytes);
@@ -369,6 +388,7 @@ module fetch_bench #(
     if (b.ready_at > cycle) return 0;
     if (b.beat == b.len && b.last_at > cycle) return 0;
     if (b.held && cmds[b.cmd].beats_done + (b.len + 1 - b.beat) < cmds[b.cmd].beats_total) return 0;
+    if (b.scan && b.beat == b.len && b.last_at < 0) return 0;
     return 1;
   endfunction
 
@@ -430,9 +450,20 @@ module fetch_bench #(
     b.aimed = edge_mode && (i >= 0);
     b.held = 0;
     if (b.aimed) b.last_at = b.t_new + rd_timeout + $urandom_range(0, 48) - 8;
-    if (clip_mode && i >= 0 && m < 2) begin
+    b.scan = 0;
+    if ((clip_mode || scan_mode) && i >= 0 && m < 2) begin
       longint unsigned final_beat = final_sample_beat(i);
       b.held = (final_beat >= b.addr) && (final_beat < b.addr + (b.len + 1) * NA);
+    end
+    if (scan_mode && b.held) begin
+      b.scan = 1;
+      scan_manager = m;
+      scan_id = b.id;
+      scan_ar = b.t_new;
+      scan_aimed = scan_aim >= 0 && m == scan_ref_manager && b.id == scan_ref_id &&
+          (b.t_new - scan_ref_ar) % 32 == 0;
+      // The responder presents a beat in the cycle after it becomes ready.
+      b.last_at = scan_hang ? -1 : scan_aimed ? scan_aim + (b.t_new - scan_ref_ar) - 1 : 0;
     end
     // With the timeout off a hung burst is only late. Below the least latency every
     // burst times out before its first beat.
@@ -479,6 +510,7 @@ module fetch_bench #(
           automatic burst_t b = outq[m][cur[m]];
           if (b.cmd >= 0) cmds[b.cmd].beats_done++;
           if (b.beat == b.len && b.aimed) edge_landed(b);
+          if (b.beat == b.len && b.scan) scan_taken = cycle;
           if (b.beat == b.len) begin
             if (b.fault != 3 && rd_timeout == TIMEOUT[15:0] && cycle - b.t_issue > TIMEOUT - 64)
               fail("responder latency came within 64 cycles of the timeout");
@@ -564,7 +596,9 @@ module fetch_bench #(
       fail($sformatf("PRB %0d not aborted although no head of it had left", cmds[i].prb));
     // A burst aimed at the timeout that is still out when the head leaves has expired.
     for (int m = 0; m < 3; m++)
-      foreach (outq[m][k]) if (outq[m][k].aimed && outq[m][k].cmd == i) cmds[i].err = 1;
+      foreach (outq[m][k])
+        if ((outq[m][k].aimed || outq[m][k].scan) && outq[m][k].cmd == i) cmds[i].err = 1;
+    if (cmds[i].head_at < 0) cmds[i].head_at = cycle;
     expect_hdr[CM_HDR_RDERR] = cmds[i].err || (cmds[i].err_maybe && got[CM_HDR_RDERR]);
     expect_hdr[CM_HDR_ABORT] = aborted;
     expect_hdr[CM_HDR_ERASE] = cmds[i].hdr[CM_HDR_ERASE] || expect_hdr[CM_HDR_RDERR] || aborted;
@@ -895,6 +929,7 @@ module fetch_bench #(
       c.beats_done = 0;
       c.beats_total = 49 * popcount(sym) + REC * (upd[0] + upd[1]);
       c.clip_check = 0;
+      c.head_at = -1;
       // Valid stays high between back-to-back commands; it drops only for a gap.
       gap = (first_at_once && k == 0) ? 0 : $urandom_range(0, full_load ? 0 : 40);
       if (sent == abort_after || sent == quiesce_after || gap > 0) ctl_cmd_valid <= 1'b0;
@@ -980,6 +1015,7 @@ module fetch_bench #(
     c.beats_done = 0;
     c.beats_total = 49 * popcount(sym) + REC * (upd[0] + upd[1]);
     c.clip_check = 0;
+    c.head_at = -1;
     ctl_cmd_hdr <= c.hdr;
     ctl_cmd_valid <= 1'b1;
     wait_handshake(0);
@@ -1041,6 +1077,90 @@ module fetch_bench #(
     repeat ($urandom_range(100, 400)) @(posedge clk);
     est_hold = 0;
     wait_slot_done(s);
+  endtask
+
+  // One PRB of two data symbols at the same addresses every time, so its final sample beat
+  // is read on the same manager and ID. It is sent a whole number of scan rounds after
+  // ref_cycle and returns once the AR of that beat's burst has been taken.
+  longint unsigned scan_base[3];
+
+  task automatic scan_command(input int s, input longint ref_cycle, output int index);
+    int bank = s % 2;
+    ctl_tab[bank*CM_BANK_W+CM_SR_SMPBASE_LO+:40] = scan_base[0][39:0];
+    ctl_tab[bank*CM_BANK_W+CM_SR_EXPBASE_LO+:40] = scan_base[1][39:0];
+    ctl_tab[bank*CM_BANK_W+CM_SR_ESTBASE_LO+:40] = scan_base[2][39:0];
+    while ((cycle - ref_cycle) % 32 != 0) @(posedge clk);
+    scan_ar = -1;
+    send_command(s, PRBS - 1, 14'h0041, 2'b01, 1, 1, scan_base[0], scan_base[1], scan_base[2],
+                 index);
+    while (scan_ar < 0) @(posedge clk);
+  endtask
+
+  // A last beat and the timeout of its tracker entry in the same cycle. A burst that has
+  // to time out gives the cycle in which the scan expires its entry, seen at the port as
+  // its PRB's head less the head latency of a burst that ends with its last beat. The scan
+  // visits an entry every 32 cycles, so a later burst on the same entry whose AR comes a
+  // whole number of rounds later meets its expiry in the same cycle shifted by as much.
+  // The last beat of such a burst is taken in that cycle, where it wins, and in the next
+  // cycle, where the entry has expired. Both PRBs must carry the matching flags, and a beat
+  // taken together with the expiry would stall the unit.
+  task automatic run_scan_case(input int s);
+    longint ref_cycle;
+    longint latency;
+    longint expiry;
+    int index;
+    program_bank(s, scan_base[0], scan_base[1], scan_base[2]);
+    scan_mode = 1;
+    ref_cycle = cycle;
+
+    // head latency of a burst that ends with its last beat
+    scan_command(s, ref_cycle, index);
+    wait_slot_done(s);
+    latency = cmds[index].head_at - scan_taken;
+    wait_quiet();
+
+    // expiry of a burst that never ends in time
+    scan_hang = 1;
+    scan_command(s + 2, ref_cycle, index);
+    cmds[index].err = 1;
+    wait_slot_done(s + 2);
+    scan_hang = 0;
+    scan_ref_manager = scan_manager;
+    scan_ref_id = scan_id;
+    scan_ref_ar = scan_ar;
+    expiry = cmds[index].head_at - latency;
+    for (int m = 0; m < 2; m++)
+      foreach (outq[m][k]) if (outq[m][k].scan) outq[m][k].last_at = cycle;
+    wait_quiet();
+    $display("scan case: AR at %0d on manager %0d ID %0d, expiry seen as a last beat at %0d, head latency %0d",
+             scan_ref_ar, scan_ref_manager, scan_ref_id, expiry, latency);
+    // A beat reaches the tracker a few cycles after the port, so the expiry seen at the
+    // port can come slightly before the timeout.
+    if (expiry - scan_ref_ar < rd_timeout - 4 || expiry - scan_ref_ar > rd_timeout + 36)
+      fail($sformatf("scan case: expiry %0d cycles after the AR, timeout %0d", expiry - scan_ref_ar,
+                     rd_timeout));
+
+    for (int late = 0; late < 2; late++) begin
+      int tries = 0;
+      scan_aim = expiry + late;
+      do begin
+        s += 2;
+        scan_command(s + 2, ref_cycle, index);
+        cmds[index].err = late && scan_aimed;
+        tries++;
+        wait_slot_done(s + 2);
+        wait_quiet();
+      end while (!scan_aimed && tries < 8);
+      if (!scan_aimed) fail("scan case: no burst on the reference entry a whole number of rounds later");
+      else if (scan_taken != scan_aim + scan_ar - scan_ref_ar)
+        fail($sformatf("scan case: last beat taken at %0d, aimed at %0d", scan_taken,
+                       scan_aim + scan_ar - scan_ref_ar));
+      else
+        $display("scan case: last beat %0d cycles after the expiry cycle, %0d rounds later, PRB %s",
+                 late, (scan_ar - scan_ref_ar) / 32, cmds[index].seen_hdr[CM_HDR_RDERR] ? "erased" : "clean");
+    end
+    scan_aim = -1;
+    scan_mode = 0;
   endtask
 
   real rate;
@@ -1206,6 +1326,15 @@ module fetch_bench #(
     // abort raised and dropped again before any PRB of the slot has left
     run_abort_release(SLOTS + 14);
     wait_quiet();
+
+    // a last beat in the cycle in which the scan expires its entry
+    ready_full = 1;
+    ar_ready_pct = 100;
+    r_gap_pct = 0;
+    rd_timeout = 16'd600;
+    run_scan_case(SLOTS + 15);
+    rd_timeout = TIMEOUT[15:0];
+    ready_full = 0;
     faults_on = 1;
     ar_ready_pct = 70;
     r_gap_pct = 15;
