@@ -16,8 +16,16 @@ COV_SOURCES := $(wildcard rtl/cm_top.f rtl/*/files.f rtl/*/*.v rtl/include/*.vh 
 # one-time setup code (coverage point tables) at -O0, because the build, not the runs,
 # takes most of the target's time.
 COV_VFLAGS := --binary --coverage-line --coverage-user --assert --timing \
-  -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-IMPLICIT --top-module tb_top $(COV_PARAMS) \
+  -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-IMPLICIT --top-module tb_top \
   -j $(COV_BUILD_JOBS) -MAKEFLAGS "OPT_FAST=$(COV_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(COV_OPT)"
+
+# A second build at 69 PRBs runs the cases that the coverage size cannot hold (the
+# transform-precoding size and store capacity rules). Its hits are added to the points of
+# the coverage build that have the same file, line and instance, and nothing else of it
+# is counted.
+COV_WIDE_PARAMS := -GLAYERS=4 -GANTENNAS=8 -GPRBS=69 -GALLOCS=24
+COV_WIDE_CASE_SIZE := 4 8 69 24
+COV_WIDE_BIN := $(COV_DIR)/obj_wide/tb_top
 
 .PHONY: coverage coverage-build coverage-run
 
@@ -25,19 +33,28 @@ coverage: coverage-run
 	python3 cov/report.py $(COV_DIR)/runs/merged.info --points $(COV_DIR)/runs/merged.dat \
 	  --threshold $(COV_THRESHOLD)
 
-coverage-build: $(COV_BIN)
+coverage-build: $(COV_BIN) $(COV_WIDE_BIN)
 
 # The control file must come before the sources it applies to.
 $(COV_BIN): $(COV_SOURCES) cov/report.py
 	@mkdir -p $(COV_DIR)
 	rm -rf $(COV_DIR)/obj
 	python3 cov/report.py --write-control $(COV_CONTROL)
-	CM_ROOT=$(CURDIR) verilator $(COV_VFLAGS) $(COV_CONTROL) -f dv/tb/tb.f cov/cm_cover.sv \
+	CM_ROOT=$(CURDIR) verilator $(COV_VFLAGS) $(COV_PARAMS) $(COV_CONTROL) -f dv/tb/tb.f cov/cm_cover.sv \
 	  --Mdir $(COV_DIR)/obj -o tb_top > $(COV_DIR)/build.log 2>&1 || (tail -40 $(COV_DIR)/build.log; exit 1)
 
-coverage-run: $(COV_BIN)
-	python3 cov/run.py --binary $(COV_BIN) --out $(COV_DIR)/runs --params "$(COV_CASE_SIZE)" \
+$(COV_WIDE_BIN): $(COV_SOURCES) cov/report.py
+	@mkdir -p $(COV_DIR)
+	rm -rf $(COV_DIR)/obj_wide
+	python3 cov/report.py --write-control $(COV_CONTROL)
+	CM_ROOT=$(CURDIR) verilator $(COV_VFLAGS) $(COV_WIDE_PARAMS) $(COV_CONTROL) -f dv/tb/tb.f cov/cm_cover.sv \
+	  --Mdir $(COV_DIR)/obj_wide -o tb_top > $(COV_DIR)/build_wide.log 2>&1 || (tail -40 $(COV_DIR)/build_wide.log; exit 1)
+
+coverage-run: $(COV_BIN) $(COV_WIDE_BIN)
+	python3 cov/run.py --binary $(COV_WIDE_BIN) --out $(COV_DIR)/runs_wide --params "$(COV_WIDE_CASE_SIZE)" \
 	  --jobs $(COV_JOBS)
+	python3 cov/run.py --binary $(COV_BIN) --out $(COV_DIR)/runs --params "$(COV_CASE_SIZE)" \
+	  --jobs $(COV_JOBS) --add $(COV_DIR)/runs_wide/merged.dat
 
 # Deprecoder states of the deprecoder cases, to place their deadlines again when its
 # timing changes (cov/make_cases.py)

@@ -195,6 +195,29 @@ def case_tpd_mixed_updates(case, rng):
     gen.build(case, [gen.SlotPlan(slot, 0, chan.SlotConfig(snr_db=14.0))], rng)
 
 
+# TRANSFORM-PRECODING SIZE AND CAPACITY
+# At 6 PRBs every PRB count is of the form 2^a 3^b 5^c, and the admitted transform-precoded
+# PRBs of a slot stay below LAYERS x PRBS = 24, so both rejections need a wider build. At 69
+# PRBs four layers hold 276 PRBs, just past the store's 273.
+WIDE = lay.Params(4, 8, 69, 24)
+
+
+def case_tp_limits(case, rng):
+    # A 7-PRB allocation is rejected for its size (reason 20) and does not count against the
+    # store, then four 64-PRB and three 5-PRB allocations fill it to 271 PRBs, and a last
+    # 5-PRB allocation passes 273 and is rejected for capacity (reason 21). One data symbol
+    # each keeps the transforms short. Every LLR and report byte is checked.
+    symbol = gen.bitmap_of([3])
+    allocs = [tp(0, 0, 0, 7, 0, lay.MOD_QPSK, symbol)]
+    allocs += [tp(0, 1 + layer, 0, 64, layer, lay.MOD_QPSK, symbol) for layer in range(4)]
+    allocs += [tp(0, 5 + layer, 64, 5, layer, lay.MOD_QAM16, symbol) for layer in range(4)]
+    slot = lay.Slot(slot_id=0xDA0, nupd=1, s0=2, allocs=allocs)
+    reasons = [r.reason for r in lay.validate(slot, case.params).results]
+    assert reasons == [lay.RS_TP_SIZE] + [lay.RS_OK] * 7 + [lay.RS_TP_CAPACITY], reasons
+    case.config("MAXCYCLES 400000")
+    gen.build(case, [gen.SlotPlan(slot, 0, chan.SlotConfig(snr_db=16.0))], rng)
+
+
 def busy_slot(number, slot_id, deadline=0):
     # four transforms that end on PRBs 4 and 5, so passes and readout overlap the input
     return lay.Slot(slot_id=slot_id, nupd=1, s0=2, deadline=deadline, allocs=[
@@ -355,8 +378,11 @@ CASES = {
     "tpd_mixed_updates": case_tpd_mixed_updates,
     "tpd_abort": case_tpd_abort,
     "tpd_head_abort": case_tpd_head_abort,
+    "tp_limits": case_tp_limits,
     "tpd_resets": case_tpd_resets,
 }
+
+SIZES = {"tp_limits": WIDE}
 
 # The slots of tpd_abort without deadlines, to place ABORT_AT and RESET_DELAY again when the
 # deprecoder's timing changes
@@ -443,7 +469,7 @@ def main():
         timing_report(args.timing, deadlines.get(args.names[0], ()) if args.names else ())
         return 0
     for name in args.names or sorted(CASES):
-        case = gen.Case(lay.SMALL, args.seed)
+        case = gen.Case(SIZES.get(name, lay.SMALL), args.seed)
         {**CASES, **CALIBRATION}[name](case, np.random.default_rng(args.seed))
         path = os.path.join(args.out, f"cov_{name}.txt")
         with open(path, "w") as handle:

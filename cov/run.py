@@ -74,6 +74,37 @@ def collect(args):
     return cases
 
 
+def point_key(key):
+    """A coverage point without its page, which names the parameters of its module."""
+    fields = key.split("\x01")
+    return "\x01".join(field for field in fields if not field.startswith("page\x02"))
+
+
+def add_hits(merged, extra):
+    """Add the hits of another build's coverage file to the points of this build that have
+    the same file, line, column, kind and instance. Points of the other build that this
+    build does not have are dropped, so they cannot change what is counted."""
+    hits = {}
+    with open(extra, errors="surrogateescape") as handle:
+        for line in handle:
+            if line.startswith("C '"):
+                key, count = line.rsplit("' ", 1)
+                hits[point_key(key[3:])] = hits.get(point_key(key[3:]), 0) + int(count)
+    lines, added = [], 0
+    with open(merged, errors="surrogateescape") as handle:
+        for line in handle:
+            if line.startswith("C '"):
+                key, count = line.rsplit("' ", 1)
+                extra_count = hits.get(point_key(key[3:]), 0)
+                if extra_count:
+                    added += 1
+                    line = f"{key}' {int(count) + extra_count}\n"
+            lines.append(line)
+    with open(merged, "w", errors="surrogateescape") as handle:
+        handle.writelines(lines)
+    return added
+
+
 def run_case(case, args):
     name, case_file, scenario, seed, size = case
     work = os.path.join(args.out, name)
@@ -134,6 +165,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--only", nargs="*", default=[])
+    parser.add_argument("--add", help="coverage file of another build whose hits are added to matching points")
     args = parser.parse_args()
     args.out = os.path.abspath(args.out)
     args.binary = os.path.abspath(args.binary)
@@ -165,6 +197,11 @@ def main():
         return 1
     inputs = [os.path.join(args.out, name, "coverage.dat") for name in finished]
     subprocess.run(["verilator_coverage", "--write", merged] + inputs, check=True)
+    if args.add:
+        if not os.path.isfile(args.add):
+            print(f"coverage file {args.add} is missing")
+            return 1
+        print(f"{add_hits(merged, args.add)} points also hit in {os.path.relpath(args.add, args.out)}")
     subprocess.run(["verilator_coverage", "--write-info", merged_info, merged], check=True)
 
     skipped = sorted(name for name, status in results if status == "other size")
