@@ -126,6 +126,97 @@ def case_zf_wait_gaps(case, rng):
     case_zf_wait(case, rng, ready=90)
 
 
+# FLAGS OF ALLOCATIONS NOT ADMITTED IN AN ABORTED SLOT
+def not_admitted_report(case, slot, index, alloc, res):
+    # Reason, zero-filled and malformed flags and counts as the interface gives them. The
+    # interface does not say whether such a report carries the aborted flag, so bit 0 is
+    # left unchecked, and the slot checker prints every flags word of the aborted slots.
+    case.written(alloc.report_addr, lay.REPORT_BYTES)
+    malformed = res.cls == lay.MALFORMED
+    flags = lay.RF_MALFORMED if malformed else lay.RF_ZFILL
+    count = 0 if malformed else res.count
+    case.exact(alloc.report_addr, lay.pack_words((slot.slot_id | (index << 16) | (res.reason << 24),)))
+    case.masked(alloc.report_addr + 0x04, lay.pack_words((flags,)), lay.pack_words((0xFFFFFFFF ^ lay.RF_ABORTED,)))
+    case.exact(alloc.report_addr + 0x08, lay.pack_words((count, count)))
+    if malformed:
+        return
+    case.written(alloc.llr_base, res.count)
+    case.zero(alloc.llr_base, res.count)
+    per_layer = [res.count // alloc.nu if position < alloc.nu else 0 for position in range(4)]
+    case.exact(alloc.report_addr + 0x10, bytes(0x40) + lay.pack_words(per_layer) + bytes(0x20))
+
+
+def aborted_at_start(case, slot, number):
+    params = case.params
+    gen.place_slot(slot, number)
+    result = lay.validate(slot, params)
+    case.comment(f"slot {slot.slot_id}: status {result.status}, classes "
+                 + " ".join(f"{r.cls}:{r.reason}" for r in result.results))
+    case.mem(lay.ring_entry_address(gen.RING_BASE, number, 16, lay.DESC_BYTES), lay.encode_descriptor(slot, params))
+    case.mem(slot.health_address, bytes(8))
+    for index, (alloc, res) in enumerate(zip(slot.allocs, result.results)):
+        if res.cls != lay.ACTIVE:
+            not_admitted_report(case, slot, index, alloc, res)
+            continue
+        case.written(alloc.llr_base, res.count)
+        case.zero(alloc.llr_base, res.count)
+        case.written(alloc.report_addr, lay.REPORT_BYTES)
+        words = lay.report_header_words(slot.slot_id, index, lay.RS_ABORTED, lay.RF_ABORTED, res.count, res.count)
+        per_layer = [res.count // alloc.nu if position < alloc.nu else 0 for position in range(4)]
+        case.exact(alloc.report_addr, lay.pack_words(words) + bytes(0x40) + lay.pack_words(per_layer) + bytes(0x20))
+    case.written(lay.ring_entry_address(gen.CQ_BASE, number, 16, lay.CQE_BYTES), lay.CQE_BYTES)
+
+
+def case_abort_flags(case, rng):
+    # A slot whose deadline falls with PRBs in flight, then rejected and malformed
+    # allocations beside an admitted one in a slot whose deadline has passed when it starts,
+    # and the same in a slot whose header is also invalid. In the first slot the first
+    # rejected allocation is small and is zero-filled at once, the second waits behind the
+    # chunks.
+    regs = extra.slot_regs()
+    mixed = lambda number, slot_id, nupd, deadline: lay.Slot(
+        slot_id=slot_id, nupd=nupd, s0=2, s1=11, deadline=deadline, allocs=[
+            gen.alloc_at(number, 0, 0, 6, [0, 1], lay.MOD_QPSK, gen.DATA13),
+            gen.alloc_at(number, 1, 0, 3, [2, 2], lay.MOD_QAM16, gen.DATA13),
+            gen.alloc_at(number, 2, 2, 4, [1], lay.MOD_QAM64, gen.DATA13),
+            gen.alloc_at(number, 3, 3, 3, [2, 3], lay.MOD_PI2BPSK, gen.DATA13),
+            gen.alloc_at(number, 4, 0, 2, [3, 2], lay.MOD_QPSK, gen.DATA13, tp=True),
+            gen.alloc_at(number, 5, 0, 6, [3], 5, gen.DATA13)])
+    in_flight = lay.Slot(slot_id=0xDB0, nupd=1, s0=2, deadline=7000, allocs=[
+        gen.alloc_at(0, 0, 0, 1, [1, 1], lay.MOD_QPSK, gen.bitmap_of([0])),
+        gen.alloc_at(0, 1, 0, 6, [0, 1], lay.MOD_QAM256, gen.DATA13),
+        gen.alloc_at(0, 2, 0, 6, [2, 3], lay.MOD_QAM256, gen.DATA13),
+        gen.alloc_at(0, 3, 1, 4, [3, 3], lay.MOD_QAM64, gen.DATA13),
+        gen.alloc_at(0, 4, 0, 6, [1], 7, gen.DATA13)])
+    case.config("WREADY 50")
+    case.config("MAXCYCLES 400000")
+    plan = gen.SlotPlan(in_flight, 0, chan.SlotConfig(snr_db=16.0), check_llr=False, check_report=False,
+                        check_cqe=False)
+    gen.write_slot(case, plan, rng, 0, 0, 0, regs)
+    aborted_at_start(case, mixed(1, 0xDB1, 1, 1), 1)
+    aborted_at_start(case, mixed(2, 0xDB2, 3, 1), 2)
+    result = lay.validate(in_flight, case.params)
+    for index, (alloc, res) in enumerate(zip(in_flight.allocs, result.results)):
+        if res.cls != lay.ACTIVE:
+            case.expect[:] = [line for line in case.expect if not line.startswith(f"E B {alloc.report_addr:x} ")]
+            flags = lay.RF_MALFORMED if res.cls == lay.MALFORMED else lay.RF_ZFILL
+            case.exact(alloc.report_addr, lay.pack_words((in_flight.slot_id | (index << 16) | (res.reason << 24),)))
+            case.masked(alloc.report_addr + 0x04, lay.pack_words((flags,)), lay.pack_words((0xFFFFFFFF ^ lay.RF_ABORTED,)))
+            continue
+        case.exact(alloc.report_addr, lay.pack_words((in_flight.slot_id | (index << 16),))[:3])
+        case.expect.append(f"E T {alloc.report_addr + 3:x} {lay.RS_ABORTED // 2} {lay.RS_ABORTED // 2:02x}")
+        extra.aborted_flags(case, alloc, reason_known=False)
+    # Every slot is aborted and has rejected and malformed allocations, so each entry has
+    # status 1 and the aborted, zero-filled and malformed flags, in whatever order they come.
+    for position in range(3):
+        entry = lay.ring_entry_address(gen.CQ_BASE, position, 16, lay.CQE_BYTES)
+        case.masked(entry, [0, 0, lay.ST_ABORTED, 0, 0, 0, 0, 0, lay.CF_ABORTED | lay.CF_ZFILL | lay.CF_MALFORMED],
+                    [0, 0, 0xFF, 0, 0, 0, 0, 0, 0xFF])
+    program(case)
+    case.reg_write("RING_HEAD", 3)
+    gen.host_finish(case, 3, aborted=3)
+
+
 # DEPRECODER
 def tp(number, index, p0, nprb, layer, mod, bitmap=gen.DATA13):
     return gen.alloc_at(number, index, p0, nprb, [layer], mod, bitmap, tp=True)
@@ -373,6 +464,7 @@ CASES = {
     "completion_order": case_completion_order,
     "zf_wait": case_zf_wait,
     "zf_wait_gaps": case_zf_wait_gaps,
+    "abort_flags": case_abort_flags,
     "tpd_lengths": case_tpd_lengths,
     "tpd_faults": case_tpd_faults,
     "tpd_mixed_updates": case_tpd_mixed_updates,
