@@ -694,6 +694,138 @@ instead of passing on weaker expectations.
   and zero-filled clear where a report may have been written before the deadline with
   reason 0.
 
+Cases from the coverage generator
+---------------------------------
+
+``cov/make_cases.py`` writes the ``cov_*`` cases into ``dv/tests/cases`` from the case
+generator and the integer model, and they are committed with it. They run in ``make
+test`` as ``top_cov_*`` and in ``make coverage``. The following were added to reach
+checks and states that the other cases leave out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``top_cov_zf_wait``
+     - two slots whose deadlines have passed when they start zero-fill behind the chunks
+       and reports of the slots ahead of them (one with 24 allocations), with both ready
+       signals always high and B responses within a cycle, so the zero-fill checks of
+       ``cm_formal_zfwait_sva`` stay armed; exact LLRs and reports of the running slots,
+       zero LLRs, reason 32 and the aborted flag alone in the aborted ones
+     - Order where requests meet (write port), B2, ``zf_grant``
+   * - ``top_cov_zf_wait_gaps``
+     - the same with both ready signals at 90%, so the W FIFO fills and the push check is
+       armed as well
+     - the same
+   * - ``top_cov_tpd_head_abort``
+     - a deadline while a chunk head of the deprecoder's readout waits behind a write port
+       ready one cycle in ten, then a clean slot; every LLR of the aborted slot its model
+       value or zero, the clean slot exact
+     - L1, DFT-s-OFDM path
+   * - ``top_cov_tp_limits``
+     - at 69 PRBs, a 7-PRB transform-precoded allocation rejected for its size (reason
+       20), four 64-PRB and three 5-PRB ones admitted (271 PRBs), and a last 5-PRB one
+       rejected for the store capacity (reason 21); every LLR and report exact
+     - Validation
+   * - ``top_cov_abort_flags``
+     - rejected (reasons 16 to 19), header-zero-filled (22) and malformed allocations in
+       three aborted slots, one with PRBs in flight; reason, zero-filled and malformed
+       flags and counts of their reports, zero LLRs, status 1 and completion flags 0x31
+       in every entry. The aborted flag of these reports is not checked (below)
+     - Report, L1
+
+Zero-fill checks at the write port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checks of ``cm_formal_zfwait_sva`` assume a port that is ready at least one cycle
+in four and answers within four cycles, and each is disarmed for the rest of a wait in
+which the port does not. In ``top_cov_zf_wait`` 441 of 448 zero-fill waits stay armed to
+their end, the longest 41 cycles, and in ``top_cov_zf_wait_gaps`` 453 of 455, the
+longest 49 cycles, with push waits of up to 3 cycles. We planted limits in a copy of the
+checker, never in the product, and ran both cases against it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Limit planted in the copy
+     - Result
+   * - zero-fill wait (``a_zf_wait_bound``) at 40 cycles
+     - ``top_cov_zf_wait`` fails twice
+   * - zero-fill wait at 1 cycle
+     - ``top_cov_zf_wait`` fails in 10,958 cycles, and ``top_abort_partial`` in 497
+   * - push wait (``a_zf_push_gap``) at 3 cycles
+     - ``top_cov_zf_wait_gaps`` fails 11 times, ``top_cov_zf_wait`` passes
+   * - grant wait (``a_zf_grant_gap``) at 1 cycle
+     - both pass
+
+The grant check counts cycles in which a source requests, nothing is pushed and no
+grant is made. No such cycle occurred in either case, in ``top_abort_partial`` or with
+both ready signals at 75%, armed or not, so the grant bound holds with a wait of zero and
+no limit planted at the ports can make it fail.
+
+Deprecoder states of ``cov_tpd_abort``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make tpd-timing`` runs ``tpd_timing`` (the slots of ``cov_tpd_abort`` without
+deadlines), ``cov_tpd_abort`` and ``cov_tpd_head_abort`` with a monitor bound into
+``cm_tpd`` (``cov/tpd_timing.sv``) and prints, per slot, the passes, readouts and head
+waits counted from the start of its input, and the state at every deadline. The
+deprecoder's steps follow the start of the input by the same number of cycles in every
+slot, but the start moves by up to 160 cycles with the reads of the slots before, so the
+deadlines of ``cov_tpd_abort`` are taken from the starts in its own run. When the
+deprecoder's timing changes, the offsets in ``cov/make_cases.py`` are placed again from
+the ``tpd_timing`` output and the starts from the ``cov_tpd_abort`` output, until the
+deadlines stay put. In the simulator of ``make test`` the ten deadlines land as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Deadline after the input start (cycles)
+     - State
+   * - 0
+     - 2,139
+     - input, early PRBs being stored
+   * - 1
+     - 3,889
+     - input, last PRBs being stored
+   * - 2
+     - 4,053
+     - first pass of the first transform
+   * - 3
+     - 4,095
+     - drain between two passes
+   * - 4
+     - 4,120
+     - after the last pass, before the readout
+   * - 5
+     - 4,439
+     - readout of the first transform
+   * - 6
+     - 4,730
+     - next transform picked, before its first pass
+   * - 7
+     - 4,784
+     - second pass of the second transform
+   * - 8
+     - 5,639
+     - readout of the third transform, a chunk head about to wait
+   * - 9
+     - 6,424
+     - chunk head waiting in the readout of the last transform
+
+Aborted allocations that were not admitted
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interface does not say whether the report of a rejected allocation, or of one of a
+slot with an invalid header, has the aborted flag when its slot is aborted.
+``top_cov_abort_flags`` leaves that bit unchecked and the slot checker prints every
+flags word. The block writes 0x3 (aborted and zero-filled) for every rejected and
+header-zero-filled allocation, in the slot aborted with PRBs in flight as in the two
+aborted when they start, and 0x4 (malformed alone) for every malformed allocation.
+
 Accuracy and robustness at full size
 ------------------------------------
 
