@@ -84,6 +84,139 @@ def case_completion_order(case, rng):
     gen.host_finish(case, 5, aborted=1)
 
 
+# ZERO-FILL BEHIND OTHER WRITE BURSTS
+def case_zf_wait(case, rng, ready=100):
+    # Two slots whose deadlines have passed before they start zero-fill while the slot in
+    # front of each writes its chunks and reports, so zero-fill bursts wait behind them at
+    # the arbiter. The zero-fill checks assume a port that is ready at least one cycle in
+    # four and answers within four, and are disarmed through any wait in which it is not.
+    # At 100% every wait stays armed. At 90% nearly every wait does, and the W FIFO fills,
+    # so the push check is armed as well.
+    regs = extra.slot_regs()
+    quad = [0, 1, 2, 3]
+    running = lay.Slot(slot_id=0xD70, nupd=2, s0=2, s1=11, allocs=[
+        gen.alloc_at(0, 0, 0, 6, [0, 1], lay.MOD_QAM256, gen.DATA13),
+        gen.alloc_at(0, 1, 0, 6, [2, 3], lay.MOD_QAM64, gen.DATA13)])
+    first_aborted = lay.Slot(slot_id=0xD71, nupd=1, s0=2, deadline=1, allocs=[
+        gen.alloc_at(1, 0, 0, 6, [0, 1], lay.MOD_QAM256, gen.DATA13),
+        gen.alloc_at(1, 1, 0, 6, [2, 3], lay.MOD_QAM256, gen.DATA13)])
+    many = lay.Slot(slot_id=0xD72, nupd=1, s0=2, allocs=[
+        gen.alloc_at(2, index, index % 6, 1, [quad[index // 6]], lay.MOD_QAM16, gen.DATA13)
+        for index in range(24)])
+    second_aborted = lay.Slot(slot_id=0xD73, nupd=1, s0=2, deadline=1, allocs=[
+        gen.alloc_at(3, 0, 0, 6, quad, lay.MOD_QAM256, gen.DATA13)])
+    case.config(f"WREADY {ready}")
+    case.config(f"AWREADY {ready}")
+    case.config("BLAT 0 1")
+    case.config("MAXCYCLES 400000")
+    wseq = 0
+    for number, slot in enumerate((running, first_aborted, many, second_aborted)):
+        if slot.deadline:
+            extra.write_aborted_slot(case, slot, number, number)
+            continue
+        # completion entries are posted in completion order, which the aborts make free
+        plan = gen.SlotPlan(slot, number, chan.SlotConfig(snr_db=16.0), check_cqe=False)
+        wseq = gen.write_slot(case, plan, rng, number, number, wseq, regs)
+    program(case)
+    case.reg_write("RING_HEAD", 4)
+    gen.host_finish(case, 4, aborted=2)
+
+
+def case_zf_wait_gaps(case, rng):
+    case_zf_wait(case, rng, ready=90)
+
+
+# FLAGS OF ALLOCATIONS NOT ADMITTED IN AN ABORTED SLOT
+def not_admitted_report(case, slot, index, alloc, res):
+    # Reason, zero-filled and malformed flags and counts as the interface gives them. The
+    # interface does not say whether such a report carries the aborted flag, so bit 0 is
+    # left unchecked, and the slot checker prints every flags word of the aborted slots.
+    case.written(alloc.report_addr, lay.REPORT_BYTES)
+    malformed = res.cls == lay.MALFORMED
+    flags = lay.RF_MALFORMED if malformed else lay.RF_ZFILL
+    count = 0 if malformed else res.count
+    case.exact(alloc.report_addr, lay.pack_words((slot.slot_id | (index << 16) | (res.reason << 24),)))
+    case.masked(alloc.report_addr + 0x04, lay.pack_words((flags,)), lay.pack_words((0xFFFFFFFF ^ lay.RF_ABORTED,)))
+    case.exact(alloc.report_addr + 0x08, lay.pack_words((count, count)))
+    if malformed:
+        return
+    case.written(alloc.llr_base, res.count)
+    case.zero(alloc.llr_base, res.count)
+    per_layer = [res.count // alloc.nu if position < alloc.nu else 0 for position in range(4)]
+    case.exact(alloc.report_addr + 0x10, bytes(0x40) + lay.pack_words(per_layer) + bytes(0x20))
+
+
+def aborted_at_start(case, slot, number):
+    params = case.params
+    gen.place_slot(slot, number)
+    result = lay.validate(slot, params)
+    case.comment(f"slot {slot.slot_id}: status {result.status}, classes "
+                 + " ".join(f"{r.cls}:{r.reason}" for r in result.results))
+    case.mem(lay.ring_entry_address(gen.RING_BASE, number, 16, lay.DESC_BYTES), lay.encode_descriptor(slot, params))
+    case.mem(slot.health_address, bytes(8))
+    for index, (alloc, res) in enumerate(zip(slot.allocs, result.results)):
+        if res.cls != lay.ACTIVE:
+            not_admitted_report(case, slot, index, alloc, res)
+            continue
+        case.written(alloc.llr_base, res.count)
+        case.zero(alloc.llr_base, res.count)
+        case.written(alloc.report_addr, lay.REPORT_BYTES)
+        words = lay.report_header_words(slot.slot_id, index, lay.RS_ABORTED, lay.RF_ABORTED, res.count, res.count)
+        per_layer = [res.count // alloc.nu if position < alloc.nu else 0 for position in range(4)]
+        case.exact(alloc.report_addr, lay.pack_words(words) + bytes(0x40) + lay.pack_words(per_layer) + bytes(0x20))
+    case.written(lay.ring_entry_address(gen.CQ_BASE, number, 16, lay.CQE_BYTES), lay.CQE_BYTES)
+
+
+def case_abort_flags(case, rng):
+    # A slot whose deadline falls with PRBs in flight, then rejected and malformed
+    # allocations beside an admitted one in a slot whose deadline has passed when it starts,
+    # and the same in a slot whose header is also invalid. In the first slot the first
+    # rejected allocation is small and is zero-filled at once, the second waits behind the
+    # chunks.
+    regs = extra.slot_regs()
+    mixed = lambda number, slot_id, nupd, deadline: lay.Slot(
+        slot_id=slot_id, nupd=nupd, s0=2, s1=11, deadline=deadline, allocs=[
+            gen.alloc_at(number, 0, 0, 6, [0, 1], lay.MOD_QPSK, gen.DATA13),
+            gen.alloc_at(number, 1, 0, 3, [2, 2], lay.MOD_QAM16, gen.DATA13),
+            gen.alloc_at(number, 2, 2, 4, [1], lay.MOD_QAM64, gen.DATA13),
+            gen.alloc_at(number, 3, 3, 3, [2, 3], lay.MOD_PI2BPSK, gen.DATA13),
+            gen.alloc_at(number, 4, 0, 2, [3, 2], lay.MOD_QPSK, gen.DATA13, tp=True),
+            gen.alloc_at(number, 5, 0, 6, [3], 5, gen.DATA13)])
+    in_flight = lay.Slot(slot_id=0xDB0, nupd=1, s0=2, deadline=7000, allocs=[
+        gen.alloc_at(0, 0, 0, 1, [1, 1], lay.MOD_QPSK, gen.bitmap_of([0])),
+        gen.alloc_at(0, 1, 0, 6, [0, 1], lay.MOD_QAM256, gen.DATA13),
+        gen.alloc_at(0, 2, 0, 6, [2, 3], lay.MOD_QAM256, gen.DATA13),
+        gen.alloc_at(0, 3, 1, 4, [3, 3], lay.MOD_QAM64, gen.DATA13),
+        gen.alloc_at(0, 4, 0, 6, [1], 7, gen.DATA13)])
+    case.config("WREADY 50")
+    case.config("MAXCYCLES 400000")
+    plan = gen.SlotPlan(in_flight, 0, chan.SlotConfig(snr_db=16.0), check_llr=False, check_report=False,
+                        check_cqe=False)
+    gen.write_slot(case, plan, rng, 0, 0, 0, regs)
+    aborted_at_start(case, mixed(1, 0xDB1, 1, 1), 1)
+    aborted_at_start(case, mixed(2, 0xDB2, 3, 1), 2)
+    result = lay.validate(in_flight, case.params)
+    for index, (alloc, res) in enumerate(zip(in_flight.allocs, result.results)):
+        if res.cls != lay.ACTIVE:
+            case.expect[:] = [line for line in case.expect if not line.startswith(f"E B {alloc.report_addr:x} ")]
+            flags = lay.RF_MALFORMED if res.cls == lay.MALFORMED else lay.RF_ZFILL
+            case.exact(alloc.report_addr, lay.pack_words((in_flight.slot_id | (index << 16) | (res.reason << 24),)))
+            case.masked(alloc.report_addr + 0x04, lay.pack_words((flags,)), lay.pack_words((0xFFFFFFFF ^ lay.RF_ABORTED,)))
+            continue
+        case.exact(alloc.report_addr, lay.pack_words((in_flight.slot_id | (index << 16),))[:3])
+        case.expect.append(f"E T {alloc.report_addr + 3:x} {lay.RS_ABORTED // 2} {lay.RS_ABORTED // 2:02x}")
+        extra.aborted_flags(case, alloc, reason_known=False)
+    # Every slot is aborted and has rejected and malformed allocations, so each entry has
+    # status 1 and the aborted, zero-filled and malformed flags, in whatever order they come.
+    for position in range(3):
+        entry = lay.ring_entry_address(gen.CQ_BASE, position, 16, lay.CQE_BYTES)
+        case.masked(entry, [0, 0, lay.ST_ABORTED, 0, 0, 0, 0, 0, lay.CF_ABORTED | lay.CF_ZFILL | lay.CF_MALFORMED],
+                    [0, 0, 0xFF, 0, 0, 0, 0, 0, 0xFF])
+    program(case)
+    case.reg_write("RING_HEAD", 3)
+    gen.host_finish(case, 3, aborted=3)
+
+
 # DEPRECODER
 def tp(number, index, p0, nprb, layer, mod, bitmap=gen.DATA13):
     return gen.alloc_at(number, index, p0, nprb, [layer], mod, bitmap, tp=True)
@@ -153,6 +286,29 @@ def case_tpd_mixed_updates(case, rng):
     gen.build(case, [gen.SlotPlan(slot, 0, chan.SlotConfig(snr_db=14.0))], rng)
 
 
+# TRANSFORM-PRECODING SIZE AND CAPACITY
+# At 6 PRBs every PRB count is of the form 2^a 3^b 5^c, and the admitted transform-precoded
+# PRBs of a slot stay below LAYERS x PRBS = 24, so both rejections need a wider build. At 69
+# PRBs four layers hold 276 PRBs, just past the store's 273.
+WIDE = lay.Params(4, 8, 69, 24)
+
+
+def case_tp_limits(case, rng):
+    # A 7-PRB allocation is rejected for its size (reason 20) and does not count against the
+    # store, then four 64-PRB and three 5-PRB allocations fill it to 271 PRBs, and a last
+    # 5-PRB allocation passes 273 and is rejected for capacity (reason 21). One data symbol
+    # each keeps the transforms short. Every LLR and report byte is checked.
+    symbol = gen.bitmap_of([3])
+    allocs = [tp(0, 0, 0, 7, 0, lay.MOD_QPSK, symbol)]
+    allocs += [tp(0, 1 + layer, 0, 64, layer, lay.MOD_QPSK, symbol) for layer in range(4)]
+    allocs += [tp(0, 5 + layer, 64, 5, layer, lay.MOD_QAM16, symbol) for layer in range(4)]
+    slot = lay.Slot(slot_id=0xDA0, nupd=1, s0=2, allocs=allocs)
+    reasons = [r.reason for r in lay.validate(slot, case.params).results]
+    assert reasons == [lay.RS_TP_SIZE] + [lay.RS_OK] * 7 + [lay.RS_TP_CAPACITY], reasons
+    case.config("MAXCYCLES 400000")
+    gen.build(case, [gen.SlotPlan(slot, 0, chan.SlotConfig(snr_db=16.0))], rng)
+
+
 def busy_slot(number, slot_id, deadline=0):
     # four transforms that end on PRBs 4 and 5, so passes and readout overlap the input
     return lay.Slot(slot_id=slot_id, nupd=1, s0=2, deadline=deadline, allocs=[
@@ -184,14 +340,31 @@ def case_tpd_timing(case, rng):
     gen.host_finish(case, 4)
 
 
-# Cycles of the block counter, placed from runs of the same slots without deadlines (LAT
-# 200 200). Slot k rings SLOT_PERIOD k cycles after the first. The deprecoder's states last
-# tens of cycles and fall a little differently in the two simulators, so deadlines at several
-# points of a slot's input, passes, drain, weights, readout and chunk heads are used.
-SLOT_PERIOD = SPACING + 84
-FIRST_PASS = 6400  # no transform has started before this many cycles into a slot
-ABORT_IN_SLOT = (6500, 4480, 7215, 7490, 7700, 7900, 8250, 8550, 6450, 7750)
-ABORT_AT = tuple(number * SLOT_PERIOD + offset for number, offset in enumerate(ABORT_IN_SLOT))
+# Deadlines in cycles of the block counter, placed with the monitor of cov/tpd_timing.sv
+# (make tpd-timing). Everything the deprecoder does follows the start of a slot's input by
+# a fixed number of cycles, which tpd_timing gives. The start itself, counted from the
+# slot's doorbell, moves by up to 160 cycles with the reads of the slots before, so it is
+# taken from a run of tpd_abort itself and placed again until every deadline stays put.
+# The doorbells are SPACING + 2 cycles apart and the first is at counter 33.
+FIRST_DOORBELL = 33
+DOORBELL_PERIOD = SPACING + 2
+INPUT_START = (2361, 2367, 2312, 2364, 2308, 2366, 2394, 2269, 2350, 2430)
+FIRST_PASS = 4000  # no transform starts before this many cycles into the input
+ABORT_STATES = (
+    (2139, "input, early PRBs stored"),
+    (3889, "input, last PRBs stored"),
+    (4053, "first pass of the first transform"),
+    (4095, "drain between passes"),
+    (4120, "after the last pass, before the readout"),
+    (4439, "readout of the first transform"),
+    (4730, "next transform picked, before its first pass"),
+    (4784, "second pass of the second transform"),
+    (5639, "readout of the third transform"),
+    (6424, "chunk head waiting in the last readout"),
+)
+ABORT_IN_SLOT = tuple(offset for offset, _ in ABORT_STATES)
+ABORT_AT = tuple(FIRST_DOORBELL + number * DOORBELL_PERIOD + start + offset
+                 for number, (start, offset) in enumerate(zip(INPUT_START, ABORT_IN_SLOT)))
 RESET_DELAY = 7120  # doorbell to soft reset, inside the second transform's passes
 
 
@@ -203,43 +376,69 @@ def abort_expectations(case, slot, number, rng, regs):
     return plan, result, int_llrs
 
 
+def aborted_busy_slot(case, slot, number, rng, regs, wseq, started, full_check):
+    # Each LLR byte of a slot aborted during a transform is its model value or zero. The
+    # value-or-zero records are large, so only slots with full_check carry them, and the
+    # others are checked for count and single writes.
+    plan, result, int_llrs = abort_expectations(case, slot, number, rng, regs)
+    wseq = gen.write_slot(case, plan, rng, number, number, wseq, regs)
+    for index, alloc in enumerate(slot.allocs):
+        count = result.results[index].count
+        if not started:
+            # no transform has started, so nothing but zero-fill reaches memory
+            case.zero(alloc.llr_base, count)
+            case.exact(alloc.report_addr, lay.pack_words((slot.slot_id | (index << 16) | (lay.RS_ABORTED << 24),)))
+            extra.aborted_flags(case, alloc)
+            case.exact(alloc.report_addr + 0x08, lay.pack_words((count, count)))
+            continue
+        if full_check:
+            extra.either_value_or_zero(case, alloc.llr_base, int_llrs[index])
+        # A report written before the deadline keeps reason 0, so the reason byte may be 0 or 32.
+        case.exact(alloc.report_addr, lay.pack_words((slot.slot_id | (index << 16),))[:3])
+        case.expect.append(f"E T {alloc.report_addr + 3:x} {lay.RS_ABORTED // 2} {lay.RS_ABORTED // 2:02x}")
+        extra.aborted_flags(case, alloc, reason_known=False)
+        case.exact(alloc.report_addr + 0x08, lay.pack_words((count,)))
+    return wseq
+
+
+def clean_busy_slot(case, slot, number, rng, regs, wseq):
+    plan = gen.SlotPlan(slot, number, chan.SlotConfig(snr_db=16.0), check_cqe=False)
+    return gen.write_slot(case, plan, rng, number, number, wseq, regs)
+
+
 def case_tpd_abort(case, rng):
-    # Deadlines at several points of the deprecoder's work, then one clean slot. Each LLR
-    # byte of a slot aborted during a transform is its model value or zero.
+    # Deadlines at several points of the deprecoder's work, then one clean slot.
     regs = extra.slot_regs()
     case.config("LAT 200 200")
     case.config("MAXCYCLES 300000")
     wseq = 0
     slots = len(ABORT_AT) + 1
     for number in range(slots):
-        deadline = ABORT_AT[number] if number < len(ABORT_AT) else 0
-        slot = busy_slot(number, 0xD50 + number, deadline)
-        if not deadline:
-            plan = gen.SlotPlan(slot, number, chan.SlotConfig(snr_db=16.0), check_cqe=False)
-            wseq = gen.write_slot(case, plan, rng, number, number, wseq, regs)
+        if number == len(ABORT_AT):
+            wseq = clean_busy_slot(case, busy_slot(number, 0xD50 + number), number, rng, regs, wseq)
             continue
-        plan, result, int_llrs = abort_expectations(case, slot, number, rng, regs)
-        wseq = gen.write_slot(case, plan, rng, number, number, wseq, regs)
-        for index, alloc in enumerate(slot.allocs):
-            count = result.results[index].count
-            if ABORT_IN_SLOT[number] < FIRST_PASS:
-                # no transform has started, so nothing but zero-fill reaches memory
-                case.zero(alloc.llr_base, count)
-                case.exact(alloc.report_addr, lay.pack_words((slot.slot_id | (index << 16) | (lay.RS_ABORTED << 24),)))
-                extra.aborted_flags(case, alloc)
-                case.exact(alloc.report_addr + 0x08, lay.pack_words((count, count)))
-                continue
-            # The value-or-zero records are large, so two slots carry them and the others
-            # are checked for count and single writes only.
-            if number in (0, 3):
-                extra.either_value_or_zero(case, alloc.llr_base, int_llrs[index])
-            # A report written before the deadline keeps reason 0, so the reason byte may be 0 or 32.
-            case.exact(alloc.report_addr, lay.pack_words((slot.slot_id | (index << 16),))[:3])
-            case.expect.append(f"E T {alloc.report_addr + 3:x} {lay.RS_ABORTED // 2} {lay.RS_ABORTED // 2:02x}")
-            extra.aborted_flags(case, alloc, reason_known=False)
-            case.exact(alloc.report_addr + 0x08, lay.pack_words((count,)))
+        slot = busy_slot(number, 0xD50 + number, ABORT_AT[number])
+        wseq = aborted_busy_slot(case, slot, number, rng, regs, wseq, ABORT_IN_SLOT[number] >= FIRST_PASS,
+                                 number in (5, 9))
     ring_apart(case, slots, SPACING)
     gen.host_finish(case, slots, aborted=len(ABORT_AT))
+
+
+# A write port ready one cycle in ten keeps each chunk head of the readout waiting for
+# about as long as its chunk takes to leave. The deadline falls in the middle of a wait
+# of 141 cycles in the readout of the first transform (make tpd-timing).
+HEAD_ABORT_AT = FIRST_DOORBELL + 7446
+
+
+def case_tpd_head_abort(case, rng):
+    regs = extra.slot_regs()
+    case.config("LAT 200 200")
+    case.config("WREADY 10")
+    case.config("MAXCYCLES 400000")
+    wseq = aborted_busy_slot(case, busy_slot(0, 0xD90, HEAD_ABORT_AT), 0, rng, regs, 0, True, True)
+    clean_busy_slot(case, busy_slot(1, 0xD91), 1, rng, regs, wseq)
+    ring_apart(case, 2, SPACING)
+    gen.host_finish(case, 2, aborted=1)
 
 
 def case_tpd_resets(case, rng):
@@ -263,12 +462,19 @@ def case_tpd_resets(case, rng):
 
 CASES = {
     "completion_order": case_completion_order,
+    "zf_wait": case_zf_wait,
+    "zf_wait_gaps": case_zf_wait_gaps,
+    "abort_flags": case_abort_flags,
     "tpd_lengths": case_tpd_lengths,
     "tpd_faults": case_tpd_faults,
     "tpd_mixed_updates": case_tpd_mixed_updates,
     "tpd_abort": case_tpd_abort,
+    "tpd_head_abort": case_tpd_head_abort,
+    "tp_limits": case_tp_limits,
     "tpd_resets": case_tpd_resets,
 }
+
+SIZES = {"tp_limits": WIDE}
 
 # The slots of tpd_abort without deadlines, to place ABORT_AT and RESET_DELAY again when the
 # deprecoder's timing changes
@@ -277,14 +483,85 @@ CALIBRATION = {
 }
 
 
+# DEPRECODER STATES FROM A MONITORED RUN
+STATE_NAMES = {"I": "store write", "P": "pass", "R": "readout", "H": "head waits", "D": "item waits"}
+
+
+def read_timing(path):
+    offset, doorbells, events = 0, [], []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if words[:1] == ["TPD_OFFSET"]:
+                offset = int(words[1])
+            elif words[:1] == ["DOORBELL"]:
+                doorbells.append(int(words[1]))
+            elif words[:1] == ["TPD"]:
+                events.append((int(words[1]), words[2]))
+    return [cycle - offset for cycle in doorbells], events
+
+
+def state_at(events, cycle):
+    flags = "------"
+    for start, value in events:
+        if start > cycle:
+            break
+        flags = value
+    return flags
+
+
+def describe(flags):
+    named = [name for letter, name in STATE_NAMES.items() if letter in flags]
+    if named:
+        return ", ".join(named)
+    return "between steps" if "B" in flags else "idle"
+
+
+def timing_report(path, deadlines):
+    # Per slot: input start after the doorbell, then each transform's passes, readout and
+    # longest head wait, counted from the input start.
+    doorbells, events = read_timing(path)
+    for number, doorbell in enumerate(doorbells):
+        end = doorbells[number + 1] if number + 1 < len(doorbells) else events[-1][0] + 1
+        own = [(cycle - doorbell, flags) for cycle, flags in events if doorbell <= cycle < end]
+        busy = [cycle for cycle, flags in own if "B" in flags]
+        if not busy:
+            continue
+        start = busy[0]
+        spans, current = [], None
+        for (cycle, flags), (following, _) in zip(own, own[1:] + [(end - doorbell, "")]):
+            kind = "pass" if "P" in flags else ("readout" if set("RDH") & set(flags) else None)
+            if kind is None:
+                continue
+            if current and current[0] == kind and cycle - current[2] < 40:
+                current[2] = following
+                if "H" in flags:
+                    current[3] = max(current[3], following - cycle)
+            else:
+                current = [kind, cycle, following, following - cycle if "H" in flags else 0]
+                spans.append(current)
+        text = " ".join(f"{kind} {first - start}-{last - start}" + (f" (head wait up to {wait})" if wait else "")
+                        for kind, first, last, wait in spans)
+        print(f"slot {number}: doorbell at {doorbell}, input from {start}: {text}")
+    for number, deadline in enumerate(deadlines):
+        if deadline:
+            print(f"slot {number}: deadline {deadline}, {describe(state_at(events, deadline))} "
+                  f"(then {describe(state_at(events, deadline + 3))} three cycles later)")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("names", nargs="*", help="cases to write, all by default")
     parser.add_argument("--out", default=CASE_DIR)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--timing", metavar="LOG", help="print the deprecoder states of a run with cov/tpd_timing.sv")
     args = parser.parse_args()
+    if args.timing:
+        deadlines = {"tpd_abort": ABORT_AT, "tpd_head_abort": (HEAD_ABORT_AT,)}
+        timing_report(args.timing, deadlines.get(args.names[0], ()) if args.names else ())
+        return 0
     for name in args.names or sorted(CASES):
-        case = gen.Case(lay.SMALL, args.seed)
+        case = gen.Case(SIZES.get(name, lay.SMALL), args.seed)
         {**CASES, **CALIBRATION}[name](case, np.random.default_rng(args.seed))
         path = os.path.join(args.out, f"cov_{name}.txt")
         with open(path, "w") as handle:
