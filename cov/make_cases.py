@@ -128,15 +128,14 @@ def case_zf_wait_gaps(case, rng):
 
 # FLAGS OF ALLOCATIONS NOT ADMITTED IN AN ABORTED SLOT
 def not_admitted_report(case, slot, index, alloc, res):
-    # Reason, zero-filled and malformed flags and counts as the interface gives them. The
-    # interface does not say whether such a report carries the aborted flag, so bit 0 is
-    # left unchecked, and the slot checker prints every flags word of the aborted slots.
+    # Reason, zero-filled, malformed and aborted flags and counts as the interface gives
+    # them for a slot aborted before it starts, so every report is written after the abort.
     case.written(alloc.report_addr, lay.REPORT_BYTES)
     malformed = res.cls == lay.MALFORMED
-    flags = lay.RF_MALFORMED if malformed else lay.RF_ZFILL
+    flags = lay.RF_MALFORMED if malformed else lay.RF_ZFILL | lay.RF_ABORTED
     count = 0 if malformed else res.count
     case.exact(alloc.report_addr, lay.pack_words((slot.slot_id | (index << 16) | (res.reason << 24),)))
-    case.masked(alloc.report_addr + 0x04, lay.pack_words((flags,)), lay.pack_words((0xFFFFFFFF ^ lay.RF_ABORTED,)))
+    case.exact(alloc.report_addr + 0x04, lay.pack_words((flags,)))
     case.exact(alloc.report_addr + 0x08, lay.pack_words((count, count)))
     if malformed:
         return
@@ -199,6 +198,7 @@ def case_abort_flags(case, rng):
     for index, (alloc, res) in enumerate(zip(in_flight.allocs, result.results)):
         if res.cls != lay.ACTIVE:
             case.expect[:] = [line for line in case.expect if not line.startswith(f"E B {alloc.report_addr:x} ")]
+            # A report written before the deadline has no aborted flag, so bit 0 is free here.
             flags = lay.RF_MALFORMED if res.cls == lay.MALFORMED else lay.RF_ZFILL
             case.exact(alloc.report_addr, lay.pack_words((in_flight.slot_id | (index << 16) | (res.reason << 24),)))
             case.masked(alloc.report_addr + 0x04, lay.pack_words((flags,)), lay.pack_words((0xFFFFFFFF ^ lay.RF_ABORTED,)))

@@ -536,7 +536,10 @@ An admitted allocation that is aborted at the deadline before its report is writ
 This holds also when the abort came before any of its LLRs were written and every byte of
 it was zero-filled. The zero-filled flag marks only allocations zero-filled at validation,
 which are the rejected allocations and those of a slot with an invalid header (reason
-codes 16 to 22).
+codes 16 to 22). In an aborted slot, every report written after the abort has the aborted
+flag, except that of a malformed allocation, which has nothing to abort. Rejected and
+header-zero-filled allocations keep their own reason code and the zero-filled flag
+beside it.
 
 .. list-table:: Reason codes
    :header-rows: 1

@@ -67,9 +67,10 @@ Sign-off steps not yet run
 * ``make coverage`` runs at the small size only and leaves out the production-size cases
   and the unit benches (``cov/README.rst``). A Cholesky rerun after a failed pivot is not
   reached in the coverage build (it is reached at production size by
-  ``top_guard_raise_prod`` and ``top_guard_drop_prod``). An abort while a deprecoder
-  chunk head waits and the transform-precoding size and capacity rejections are not
-  reached.
+  ``top_guard_raise_prod`` and ``top_guard_drop_prod``). The transform-precoding size
+  and capacity rejections are reached only by ``top_cov_tp_limits`` in the 69-PRB
+  coverage run, whose points are all hit at the small size already, so line and branch
+  coverage cannot show them. The test checks their reason codes.
 
 Weaknesses found by reasoning or by probes
 ------------------------------------------
@@ -114,22 +115,22 @@ Weaknesses found by reasoning or by probes
 * Synthesis warns that reads of the Cholesky entry banks, whose depths are not powers of
   two, can pass the end of the array. Reads are enabled only for valid rows, so this
   cannot happen, but an equivalence check must allow any value there.
-* The zero-fill grant and wait checks in the top-level tests are armed only while the
-  write subordinate answers within 4 cycles. A one-cycle grant bound planted in a copy
-  did not fire in ``top_abort_partial``, so no test exercises the grant bound.
-* The fetch bench reaches a last beat and a timeout of one tracker entry in the same
-  cycle only by numbers (56 to 89 last beats per small run land in the 32-cycle scan
-  window), so a single seed may miss it.
+* The zero-fill grant check (``a_zf_grant_gap``) is met with a wait of zero: no request
+  waited a cycle for a grant in any top-level case, so no limit planted at the ports can
+  make it fail. The wait and push checks are armed in ``top_cov_zf_wait`` and
+  ``top_cov_zf_wait_gaps`` and fail with planted limits (``doc/testplan.rst``).
+* The fetch bench's directed last-beat case assumes that a last beat and a timeout reach
+  the PRB's head with the same latency. A last beat in the expiry cycle leaves the PRB
+  clean and one a cycle later erases it, at seeds 1 to 12.
 * In a paired radix-3 pass of the deprecoder only two of eight banks are free for a store
   write. ``tpd_unit_prod`` measures items lagging at most 2 cycles behind their offer,
   and a tail of 6,627 cycles from the last store write.
-* ``cov_tpd_abort`` places its deadlines from runs of the deprecoder before its passes
-  were paired, so its aborts may land in other states than intended
-  (``make_cases.py tpd_timing`` gives the new times).
-* The interface does not say whether a rejected allocation, or one of a slot with an
-  invalid header, sets the aborted flag when its slot is aborted, and no test checks its
-  flags. Reports of aborts with PRBs in flight, whose reason may be 0 or 32, are checked
-  only for a clear zero-filled flag.
+* ``cov_tpd_abort`` counts its deadlines from each slot's input start as seen in its own
+  run, so a change to the read path or the deprecoder's timing moves them, and ``make
+  tpd-timing`` places them again.
+* Reports of aborts with PRBs in flight, whose reason may be 0 or 32, are checked only
+  for a clear zero-filled flag, and the aborted flag of a rejected allocation in such a
+  slot is left unchecked, because its report may be written before the deadline.
 * Dead antennas still count in the column norms and column exponents of their PRB,
   because the dead mask is known only after the first pass over the estimate.
 * The demapper's distance-check flag is carried per PRB-symbol as an OR over layers, so

@@ -188,8 +188,9 @@ Rules where the shared documents are silent
 * EXOKAY counts as a write error, as every response other than OKAY does.
 * An allocation uses a W set when it owns the set's lead layer (first list layer) and at
   least one of its data symbols selects the set's update. Erased sets are excluded.
-* Every report of an aborted slot has the aborted flag. Reason 32 replaces the reason
-  of admitted allocations only. A report written before the abort is not rewritten.
+* Every report of an aborted slot has the aborted flag, except that of a malformed
+  allocation. Reason 32 replaces the reason of admitted allocations only. A report
+  written before the abort is not rewritten.
 * ``wr_done_flags`` bit 3 is the OR of the dropped-layer flags, bit 4 is set when the
   slot has a rejected (zero-filled) allocation and bit 5 when it has a malformed one.
 * ``sol_rpt`` and ``cond_rpt`` are taken one record at a time and matched to a context
