@@ -533,6 +533,119 @@ module cm_formal_solve_hbuf_sva (
 
 endmodule
 
+// SETS THROUGH THE CHOLESKY ARRAY
+module cm_formal_chol_order_sva #(
+    parameter integer LAYERS = 16,
+    parameter integer INFO_W = 135
+) (
+    input wire              clk,
+    input wire              rst_n,
+    input wire              ctl_clear,
+    input wire              in_head,
+    input wire [INFO_W-1:0] in_info,
+    input wire              out_valid,
+    input wire              out_take,
+    input wire [       1:0] out_kind,
+    input wire [INFO_W-1:0] out_info
+);
+
+  localparam [7:0] LAST_ITEM = LAYERS[7:0];
+  localparam [1:0] KIND_HEAD = 2'd0;
+  localparam [1:0] KIND_DATA = 2'd2;
+
+  wire out_head = out_take && out_kind == KIND_HEAD;
+
+  // Records of the heads taken and not yet sent, oldest first
+  reg [INFO_W-1:0] held_q[0:7];
+  reg [3:0] held_count_q;
+  reg [7:0] out_item_q;
+  integer h;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_count_q <= 4'd0;
+      out_item_q   <= 8'd0;
+    end else if (ctl_clear) begin
+      held_count_q <= 4'd0;
+      out_item_q   <= 8'd0;
+    end else begin
+      if (out_take) out_item_q <= (out_item_q == LAST_ITEM) ? 8'd0 : out_item_q + 8'd1;
+      if (out_head) begin
+        for (h = 0; h < 7; h = h + 1) held_q[h] <= held_q[h+1];
+      end
+      if (in_head) held_q[held_count_q[2:0]-{2'd0, out_head}] <= in_info;
+      held_count_q <= held_count_q + {3'd0, in_head} - {3'd0, out_head};
+    end
+  end
+
+  // Counters jump back at a soft reset, so checks that look back skip the cycle after it.
+  reg clear_late_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) clear_late_q <= 1'b0;
+    else clear_late_q <= ctl_clear;
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear || clear_late_q);
+
+  a_chol_set_order :
+  assert property (out_head |-> held_count_q != 4'd0 && out_info == held_q[0]);
+  a_chol_sets_held :
+  assert property (held_count_q <= 4'd5);
+  a_chol_out_frame :
+  assert property (out_valid |-> out_kind == ((out_item_q == 8'd0) ? KIND_HEAD : KIND_DATA));
+
+endmodule
+
+// SOLVER HEADS, AND COMMITS AFTER THE H~ FREES
+module cm_formal_solve_retire_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire ctl_clear,
+    input wire free,
+    input wire commit,
+    input wire head,
+    input wire store_head
+);
+
+  reg [15:0] freed_q;
+  reg [15:0] committed_q;
+  wire [15:0] ahead = freed_q - committed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freed_q     <= 16'd0;
+      committed_q <= 16'd0;
+    end else if (ctl_clear) begin
+      freed_q     <= 16'd0;
+      committed_q <= 16'd0;
+    end else begin
+      freed_q     <= freed_q + {15'd0, free};
+      committed_q <= committed_q + {15'd0, commit};
+    end
+  end
+
+  // Counters jump back at a soft reset, so checks that look back skip the cycle after it.
+  reg clear_late_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) clear_late_q <= 1'b0;
+    else clear_late_q <= ctl_clear;
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear || clear_late_q);
+
+  a_solve_retire_after_free :
+  assert property (commit |-> ahead != 16'd0);
+  a_solve_freed_ahead :
+  assert property (ahead <= 16'd4);
+  a_solve_store_head :
+  assert property (store_head == head);
+
+endmodule
+
 // ZERO-FILL MARK OF AN ALLOCATION
 module cm_formal_alloc_sva (
     input wire clk,
@@ -928,6 +1041,31 @@ bind cm_solve cm_formal_solve_hbuf_sva u_cm_formal_solve_hbuf_sva (
     .hrd_set  (sol_hrd_set),
     .free     (sol_hset_free),
     .free_idx (sol_hset_free_idx)
+);
+
+bind cm_chol cm_formal_chol_order_sva #(
+    .LAYERS(LAYERS),
+    .INFO_W(CM_INFO_W)
+) u_cm_formal_chol_order_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ctl_clear(ctl_clear),
+    .in_head  (gram_a_valid && gram_a_ready && sol_adv && gram_a_kind == CM_KIND_HEAD),
+    .in_info  (gram_a_info),
+    .out_valid(chol_l_valid),
+    .out_take (chol_l_valid && chol_l_ready && sol_adv),
+    .out_kind (chol_l_kind),
+    .out_info (chol_l_info)
+);
+
+bind cm_solve cm_formal_solve_retire_sva u_cm_formal_solve_retire_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ctl_clear (ctl_clear),
+    .free      (sol_hset_free),
+    .commit    (sol_w_sc_we),
+    .head      (chol_l_valid && chol_l_ready && chol_l_kind == CM_KIND_HEAD),
+    .store_head(u_store.rx_head)
 );
 
 bind cm_wr_zf cm_formal_zfaddr_sva u_cm_formal_zfaddr_sva (
