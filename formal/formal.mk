@@ -10,6 +10,9 @@ FORMAL_PROOFS := \
 	comb_commit_cover:comb_commit:cover \
 	solve_commit:solve_commit:prove \
 	solve_columns:solve_commit:columns \
+	solve_retire:solve_retire:prove \
+	solve_retire_cover:solve_retire:cover \
+	solve_frame:solve_retire:frame \
 	ctl_abort:ctl_abort:prove \
 	ctl_release:ctl_release:prove \
 	ctl_release_cover:ctl_release:cover \
@@ -52,3 +55,4 @@ formal:
 	  fi; \
 	done; \
 	test -z "$$failed" || { echo "formal proofs failed:$$failed"; exit 1; }
+
