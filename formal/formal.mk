@@ -13,6 +13,9 @@ FORMAL_PROOFS := \
 	solve_retire:solve_retire:prove \
 	solve_retire_cover:solve_retire:cover \
 	solve_frame:solve_retire:frame \
+	chol_order:chol_order:prove \
+	chol_order_cover:chol_order:cover \
+	chol_frame:chol_order:frame \
 	ctl_abort:ctl_abort:prove \
 	ctl_release:ctl_release:prove \
 	ctl_release_cover:ctl_release:cover \
@@ -55,4 +58,3 @@ formal:
 	  fi; \
 	done; \
 	test -z "$$failed" || { echo "formal proofs failed:$$failed"; exit 1; }
-
