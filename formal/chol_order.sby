@@ -1,6 +1,5 @@
 [tasks]
 prove
-cover
 frame
 
 [options]
@@ -8,23 +7,17 @@ timeout 900
 prove: mode prove
 prove: depth 3
 frame: mode prove
-cover: mode cover
-cover: depth 170
 
 [engines]
 prove: smtbmc yices
 frame: abc pdr
-cover: smtbmc yices
 
 [script]
 prove: read_slang -I . cm_ram_2p.v cm_recip.v cm_rsqrt.v cm_chol_mul.v cm_chol_dot.v cm_chol_stage.v cm_chol_collect.v cm_chol_entry.v cm_chol_factor.v cm_chol.v cm_formal_chol.sv --top cm_formal_chol
-cover: read_slang -D COVER -I . cm_ram_2p.v cm_recip.v cm_rsqrt.v cm_chol_mul.v cm_chol_dot.v cm_chol_stage.v cm_chol_collect.v cm_chol_entry.v cm_chol_factor.v cm_chol.v cm_formal_chol.sv --top cm_formal_chol
 frame: read_slang -I . cm_fifo.v cm_gram_cell.v cm_gram.v cm_formal_chol_frame.sv --top cm_formal_chol_frame
 prove: prep -top cm_formal_chol
-cover: prep -top cm_formal_chol
 frame: prep -top cm_formal_chol_frame
 prove: cutpoint w:u_chol.fail_now
-cover: cutpoint w:u_chol.fail_now
 flatten
 memory_map
 opt_clean

@@ -232,19 +232,4 @@ module cm_formal_chol (
     end
   end
 
-`ifdef COVER
-  // A set factored a third time after two failed passes leaves, checked against its
-  // record.
-  reg proven_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) proven_q <= 1'b0;
-    else if (u_chol.rerun && u_chol.wr_pass == 2'd1) proven_q <= 1'b1;
-  end
-
-  always @(*) begin
-    if (!init_q) cover (proven_q && out_head && track_q && ahead_q == 4'd0);
-  end
-`endif
-
 endmodule

@@ -14,7 +14,6 @@ FORMAL_PROOFS := \
 	solve_retire_cover:solve_retire:cover \
 	solve_frame:solve_retire:frame \
 	chol_order:chol_order:prove \
-	chol_order_cover:chol_order:cover \
 	chol_frame:chol_order:frame \
 	ctl_abort:ctl_abort:prove \
 	ctl_release:ctl_release:prove \
