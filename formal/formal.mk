@@ -57,3 +57,12 @@ formal:
 	  fi; \
 	done; \
 	test -z "$$failed" || { echo "formal proofs failed:$$failed"; exit 1; }
+
+# Bounded runs over 5 minutes, kept out of make formal
+FORMAL_LONG_PROOFS := \
+	solve_columns_long:solve_commit:columns_long
+
+.PHONY: formal-long
+
+formal-long:
+	@$(MAKE) --no-print-directory formal FORMAL_PROOFS="$(FORMAL_LONG_PROOFS)"
