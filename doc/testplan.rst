@@ -847,8 +847,10 @@ assumptions, engine, depth and run time, and what it leaves out.
      - ``cm_formal_comb_sva``, ``cm_formal_solve_sva``
    * - Exclusive ownership of the table banks and the H~ buffer entries, from allocation
        through the Gram array and the solver to the free
-     - ``ctl_own``, ``hbuf_own``, ``gram_own``, ``solve_own``
+     - ``ctl_own``, ``hbuf_own``, ``gram_own``, ``chol_frame``, ``chol_order``,
+       ``solve_frame``, ``solve_retire``, ``solve_own``
      - the control checker, ``cm_formal_hbuf_sva``, ``cm_formal_gram_sva``,
+       ``a_kind_order``, ``cm_formal_chol_order_sva``, ``cm_formal_solve_retire_sva``,
        ``cm_formal_solve_hbuf_sva``
    * - Nothing lost or duplicated: each chunk issued once at base + (j N + n) x chunk,
        its bytes strobed exactly, and each unwritten LLR byte of an allocation
