@@ -10,6 +10,11 @@ FORMAL_PROOFS := \
 	comb_commit_cover:comb_commit:cover \
 	solve_commit:solve_commit:prove \
 	solve_columns:solve_commit:columns \
+	solve_retire:solve_retire:prove \
+	solve_retire_cover:solve_retire:cover \
+	solve_frame:solve_retire:frame \
+	chol_order:chol_order:prove \
+	chol_frame:chol_order:frame \
 	ctl_abort:ctl_abort:prove \
 	ctl_release:ctl_release:prove \
 	ctl_release_cover:ctl_release:cover \
@@ -61,3 +66,12 @@ formal:
 	  fi; \
 	done; \
 	test -z "$$failed" || { echo "formal proofs failed:$$failed"; exit 1; }
+
+# Bounded runs over 5 minutes, kept out of make formal
+FORMAL_LONG_PROOFS := \
+	solve_columns_long:solve_commit:columns_long
+
+.PHONY: formal-long
+
+formal-long:
+	@$(MAKE) --no-print-directory formal FORMAL_PROOFS="$(FORMAL_LONG_PROOFS)"
