@@ -109,9 +109,17 @@ Weaknesses found by reasoning or by probes
   allocation and writer context, about 8,400 flops at full size.
 * ``ctl_tab`` keeps its 24-record layout (10,704 bits) at every ``ALLOCS``, with the
   records past ``ALLOCS`` tied to zero, so unit layouts still carry those port bits.
-* The ``solve_columns`` proof is bounded at depth 80, but at 4 layers by 8 antennas the
-  first commit of a set that is not erased comes at step 101, so its column-count
-  property is only checked on erased sets. A run to step 101 took 14 minutes.
+* The ``solve_columns`` proof in ``make formal`` is bounded at depth 80 and sees erased
+  sets only, because the first commit of a set that is not erased comes at step 101.
+  ``make formal-long`` runs it to depth 110 (``solve_columns_long``, pass, 2,037 s). An
+  inductive form gave no answer after 900 s.
+* ``chol_order`` has no cover. A cover of a set leaving after two failed passes reached
+  only step 19 of 170 in 37 s. Its fault check (a guard that takes stale pairs) fails
+  the induction only, and a bounded run of that fault gave no counterexample up to step
+  59 in 900 s.
+* The helper invariants of ``chol_order``, ``solve_retire`` and ``m27_wr_tp_drop_reset``
+  name internal registers, so a pipeline register added to those modules breaks the
+  induction until it is listed.
 * Synthesis warns that reads of the Cholesky entry banks, whose depths are not powers of
   two, can pass the end of the array. Reads are enabled only for valid rows, so this
   cannot happen, but an equivalence check must allow any value there.

@@ -72,6 +72,7 @@ make lint       # Verilator -Wall and slang at the production, small and two-lay
 make elab       # elaboration check: no latch, loop, undriven or multiply driven net
 make test       # regression: unit benches, top-level cases and Python model tests
 make formal     # SymbiYosys proofs at 4 layers by 8 antennas
+make formal-long  # bounded proofs over 5 minutes, kept out of make formal
 make mutants    # thirty deliberate one-line faults, each on a copy of the RTL
 make coverage   # line and branch coverage under Verilator, with the test plan's cover points
 make eqy        # equivalence proofs of deliberate faults that no test can reach
