@@ -18,6 +18,8 @@ FORMAL_PROOFS := \
 	ctl_own_cover:ctl_own:cover \
 	wr_chunk:wr_chunk:prove \
 	wr_chunk_cover:wr_chunk:cover \
+	wr_chunk_addr:wr_addr:prove \
+	wr_chunk_addr_cover:wr_addr:cover \
 	wr_burst:wr_burst:prove \
 	wr_burst_cover:wr_burst:cover \
 	hbuf_own:hbuf_own:prove \

@@ -1,14 +1,11 @@
 [tasks]
 prove
 cover
-addr
 
 [options]
 timeout 900
 prove: mode prove
 prove: depth 3
-addr: mode prove
-addr: depth 2
 cover: mode cover
 cover: depth 14
 
@@ -17,7 +14,6 @@ smtbmc yices
 
 [script]
 prove: read_slang -I . cm_wr_burst.v cm_wr_pack.v cm_wr_sched.v cm_wr_img.v cm_wr_chunk.v cm_formal_chunk.sv --top cm_formal_chunk
-addr: read_slang -D CHUNK_ADDR -I . cm_wr_burst.v cm_wr_pack.v cm_wr_sched.v cm_wr_img.v cm_wr_chunk.v cm_formal_chunk.sv --top cm_formal_chunk
 cover: read_slang -D COVER -I . cm_wr_burst.v cm_wr_pack.v cm_wr_sched.v cm_wr_img.v cm_wr_chunk.v cm_formal_chunk.sv --top cm_formal_chunk
 prep -top cm_formal_chunk
 cutpoint cm_wr_pack
