@@ -20,6 +20,8 @@ FORMAL_PROOFS := \
 	wr_chunk_cover:wr_chunk:cover \
 	wr_chunk_addr:wr_addr:prove \
 	wr_chunk_addr_cover:wr_addr:cover \
+	wr_counts:wr_counts:prove \
+	wr_counts_cover:wr_counts:cover \
 	wr_burst:wr_burst:prove \
 	wr_burst_cover:wr_burst:cover \
 	hbuf_own:hbuf_own:prove \

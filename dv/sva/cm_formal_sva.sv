@@ -1,5 +1,5 @@
 // Concurrent forms of the formal proofs: W set ownership, commit columns, abort release, chunks, bytes,
-// H~ buffer ownership, zero-fill wait.
+// chunk counts, H~ buffer ownership, zero-fill wait.
 
 // W SETS READ BY THE COMBINER
 module cm_formal_comb_sva (
@@ -621,6 +621,47 @@ module cm_formal_rpt_sva (
 
 endmodule
 
+// CHUNK COUNTS OF ONE ALLOCATION
+// Chunks arrive in staging order, so the k-th chunk since the start is symbol k mod S
+// of PRB k div S, and the counts name exactly the chunks issued.
+module cm_formal_counts_sva (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       ctl_clear,
+    input wire       start,
+    input wire       active,
+    input wire       tp,
+    input wire [8:0] n_prb,
+    input wire [3:0] n_sym,
+    input wire       hit,
+    input wire [3:0] hit_j,
+    input wire [8:0] ndone,
+    input wire [3:0] jdone
+);
+
+  reg [12:0] issued_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) issued_q <= 13'd0;
+    else if (ctl_clear || start) issued_q <= 13'd0;
+    else if (hit) issued_q <= issued_q + 13'd1;
+  end
+
+  wire cp = active && !tp;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_chunk_order :
+  assert property (hit && cp |-> hit_j == jdone && ndone < n_prb);
+  a_counts_issued :
+  assert property (cp |-> {4'd0, ndone} * {9'd0, n_sym} + {9'd0, jdone} == issued_q);
+  a_counts_range :
+  assert property (cp |-> ndone <= n_prb && jdone < n_sym && (ndone != n_prb || jdone == 4'd0));
+
+endmodule
+
 // ZERO-FILL RANGES AND OWN CYCLES OF ONE ALLOCATION
 // Symbol j of a CP-OFDM allocation holds PRBs 0 to N - 1 of chunk bytes each, and the
 // chunk path has written the PRBs below ndone, plus PRB ndone on symbols below jdone.
@@ -1009,4 +1050,19 @@ bind cm_wr_sum cm_formal_sum_sva #(
     .ctl_clear(ctl_clear),
     .rd_req   (rd_req),
     .rd_grant (rd_grant)
+);
+
+bind cm_wr_alloc cm_formal_counts_sva u_cm_formal_counts_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ctl_clear(ctl_clear),
+    .start    (start),
+    .active   (active),
+    .tp       (tp),
+    .n_prb    (n_prb),
+    .n_sym    (n_sym),
+    .hit      (hit_chunk),
+    .hit_j    (ev_chunk_j),
+    .ndone    (ndone_q),
+    .jdone    (jdone_q)
 );
