@@ -662,6 +662,37 @@ module cm_formal_counts_sva (
 
 endmodule
 
+// DFT-S-OFDM CHUNK ADDRESS
+// A kept head's chunk j is loaded into the planner at base + j x chunk with the chunk's
+// size, and j is below the allocation's data symbols.
+module cm_formal_tpaddr_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        ctl_clear,
+    input wire        load,
+    input wire [39:0] load_addr,
+    input wire [14:0] load_bytes,
+    input wire [ 3:0] j,
+    input wire [14:0] chunk,
+    input wire [39:0] base,
+    input wire [ 3:0] n_sym
+);
+
+  wire [47:0] offset = {44'd0, j} * {33'd0, chunk};
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_tp_chunk_addr :
+  assert property (load |-> {8'd0, load_addr} == {8'd0, base} + offset);
+  a_tp_chunk_bytes :
+  assert property (load |-> load_bytes == chunk);
+  a_tp_chunk_inside :
+  assert property (load |-> j < n_sym);
+
+endmodule
+
 // ZERO-FILL RANGES AND OWN CYCLES OF ONE ALLOCATION
 // Symbol j of a CP-OFDM allocation holds PRBs 0 to N - 1 of chunk bytes each, and the
 // chunk path has written the PRBs below ndone, plus PRB ndone on symbols below jdone.
@@ -1065,4 +1096,17 @@ bind cm_wr_alloc cm_formal_counts_sva u_cm_formal_counts_sva (
     .hit_j    (ev_chunk_j),
     .ndone    (ndone_q),
     .jdone    (jdone_q)
+);
+
+bind cm_wr_tp cm_formal_tpaddr_sva u_cm_formal_tpaddr_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ctl_clear (ctl_clear),
+    .load      (pl_load),
+    .load_addr (base_q + {21'd0, off_q}),
+    .load_bytes(chunk_q),
+    .j         (j_q),
+    .chunk     (ctl_tab[bank_q*CM_BANK_W+CM_SR_W+alloc_q*CM_AR_W+CM_AR_CHUNK_LO+:15]),
+    .base      (ctl_tab[bank_q*CM_BANK_W+CM_SR_W+alloc_q*CM_AR_W+CM_AR_LLRBASE_LO+:40]),
+    .n_sym     (ctl_tab[bank_q*CM_BANK_W+CM_SR_W+alloc_q*CM_AR_W+CM_AR_NSYM_LO+:4])
 );
