@@ -693,6 +693,74 @@ module cm_formal_tpaddr_sva (
 
 endmodule
 
+// PRB ORDER OF A SLOT
+// Commands carry strictly ascending PRBs, each with exactly the allocations that cover
+// it, and no covered PRB lies between two commands or after the last.
+module cm_formal_order_sva #(
+    parameter integer ALLOCS = 24
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 clear,
+    input wire                 go_live,
+    input wire                 fire,
+    input wire [          8:0] prb,
+    input wire [   ALLOCS-1:0] amap,
+    input wire                 first,
+    input wire                 last,
+    input wire [   ALLOCS-1:0] active,
+    input wire [          8:0] first_prb[0:ALLOCS-1],
+    input wire [          9:0] end_prb  [0:ALLOCS-1]
+);
+
+  reg seen_q;
+  reg [8:0] last_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seen_q <= 1'b0;
+    else if (clear || go_live) seen_q <= 1'b0;
+    else if (fire) seen_q <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (fire) last_q <= prb;
+  end
+
+  reg [ALLOCS-1:0] covers;
+  reg [ALLOCS-1:0] gap_free;
+  reg [ALLOCS-1:0] none_above;
+  reg [9:0] gap_lo;
+  reg [9:0] gap_hi;
+  wire [9:0] low = seen_q ? {1'b0, last_q} + 10'd1 : 10'd0;
+  integer a;
+
+  always @(*) begin
+    for (a = 0; a < ALLOCS; a = a + 1) begin
+      covers[a] = active[a] && first_prb[a] <= prb && {1'b0, prb} < end_prb[a];
+      gap_lo = {1'b0, first_prb[a]} > low ? {1'b0, first_prb[a]} : low;
+      gap_hi = end_prb[a] < {1'b0, prb} ? end_prb[a] : {1'b0, prb};
+      gap_free[a] = !active[a] || gap_lo >= gap_hi;
+      none_above[a] = !active[a] || end_prb[a] <= {1'b0, prb} + 10'd1;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || clear);
+
+  a_order_first :
+  assert property (fire |-> first == !seen_q);
+  a_order_ascending :
+  assert property (fire && seen_q |-> prb > last_q);
+  a_order_amap :
+  assert property (fire |-> amap == covers && amap != {ALLOCS{1'b0}});
+  a_order_no_gap :
+  assert property (fire |-> &gap_free);
+  a_order_last :
+  assert property (fire && last |-> &none_above);
+
+endmodule
+
 // ZERO-FILL RANGES AND OWN CYCLES OF ONE ALLOCATION
 // Symbol j of a CP-OFDM allocation holds PRBs 0 to N - 1 of chunk bytes each, and the
 // chunk path has written the PRBs below ndone, plus PRB ndone on symbols below jdone.
@@ -1109,4 +1177,21 @@ bind cm_wr_tp cm_formal_tpaddr_sva u_cm_formal_tpaddr_sva (
     .chunk     (ctl_tab[bank_q*CM_BANK_W+CM_SR_W+alloc_q*CM_AR_W+CM_AR_CHUNK_LO+:15]),
     .base      (ctl_tab[bank_q*CM_BANK_W+CM_SR_W+alloc_q*CM_AR_W+CM_AR_LLRBASE_LO+:40]),
     .n_sym     (ctl_tab[bank_q*CM_BANK_W+CM_SR_W+alloc_q*CM_AR_W+CM_AR_NSYM_LO+:4])
+);
+
+bind cm_ctl_sched cm_formal_order_sva #(
+    .ALLOCS(ALLOCS)
+) u_cm_formal_order_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .clear    (clear),
+    .go_live  (go_live),
+    .fire     (cmd_fire),
+    .prb      (hdr_q[CM_HDR_PRB_LO+:9]),
+    .amap     (hdr_q[CM_HDR_AMAP_LO+:ALLOCS]),
+    .first    (hdr_q[CM_HDR_FIRST]),
+    .last     (hdr_q[CM_HDR_LAST]),
+    .active   (active_q),
+    .first_prb(first_prb_q),
+    .end_prb  (end_prb_q)
 );
