@@ -10,7 +10,8 @@ module cm_formal_order (
     abort,
     ctl_slot_ready,
     ctl_cmd_ready,
-    track
+    track,
+    track_alloc
 );
 
   localparam integer ALLOCS = 24;
@@ -30,6 +31,7 @@ module cm_formal_order (
   input wire ctl_slot_ready;
   input wire ctl_cmd_ready;
   input wire [8:0] track;  // one PRB, chosen when the slot goes live
+  input wire [4:0] track_alloc;  // one allocation, chosen likewise
 
   // UNIT UNDER PROOF
   wire go_live;
@@ -78,6 +80,7 @@ module cm_formal_order (
   always @(*) begin
     if (init_q) assume (!rst_n);
     else assume (rst_n);
+    if (go_live) assume (track_alloc < ALLOCS);
     if (u_sched.state_q == 3'd1) begin
       for (v = 0; v < ALLOCS; v = v + 1) begin
         if (live_tab[CM_SR_W+v*CM_AR_W+CM_AR_ACTIVE]) begin
@@ -90,6 +93,7 @@ module cm_formal_order (
   end
 
   reg [8:0] track_q;
+  reg [4:0] track_alloc_q;
   reg seen_q;  // a command of this slot has been issued
   reg [8:0] last_q;  // its PRB
   reg track_done_q;  // the tracked PRB has been commanded
@@ -117,7 +121,7 @@ module cm_formal_order (
     end
   end
 
-  wire track_covered = cover_track != {ALLOCS{1'b0}};
+  wire track_covered = cover_track[track_alloc_q];
 
   // COMMAND HISTORY OF THE SLOT
   always @(posedge clk or negedge rst_n) begin
@@ -134,7 +138,10 @@ module cm_formal_order (
   end
 
   always @(posedge clk) begin
-    if (go_live) track_q <= track;
+    if (go_live) begin
+      track_q <= track;
+      track_alloc_q <= track_alloc;
+    end
     if (fire) last_q <= cmd_prb;
   end
 
@@ -162,6 +169,8 @@ module cm_formal_order (
   reg next_ok;
   reg group_hit;
   reg next_hit;
+  reg next_least;
+  reg next_taken;
   reg gap_free;
   reg [9:0] gap_lo;
   reg [9:0] gap_hi;
@@ -172,11 +181,13 @@ module cm_formal_order (
   // than a second minimum tree.
   always @(*) begin
     ranges_ok = 1'b1;
-    gap_free  = 1'b1;
+    gap_free = 1'b1;
+    next_least = 1'b1;
+    next_taken = next == NONE;
     for (a = 0; a < ALLOCS; a = a + 1) begin
       gap_lo = ({1'b0, u_sched.first_prb_q[a]} > low) ? {1'b0, u_sched.first_prb_q[a]} : low;
       gap_hi = (u_sched.end_prb_q[a] < {1'b0, prb}) ? u_sched.end_prb_q[a] : {1'b0, prb};
-      gap_free = gap_free && (!u_sched.active_q[a] || gap_lo >= gap_hi);
+      if (a == track_alloc_q) gap_free = !u_sched.active_q[a] || gap_lo >= gap_hi;
       cover_prb[a] = u_sched.active_q[a] && u_sched.first_prb_q[a] <= prb
           && {1'b0, prb} < u_sched.end_prb_q[a];
       candidate = NONE;
@@ -184,6 +195,8 @@ module cm_formal_order (
         candidate = ({1'b0, u_sched.first_prb_q[a]} > from) ? {1'b0, u_sched.first_prb_q[a]} : from;
       end
       candidates_ok[a] = u_sched.candidate_q[a] == candidate;
+      next_least = next_least && next <= candidate;
+      next_taken = next_taken || next == candidate;
       if (u_sched.active_q[a]) begin
         ranges_ok = ranges_ok && {1'b0, u_sched.first_prb_q[a]} < u_sched.end_prb_q[a]
             && u_sched.end_prb_q[a] <= 10'd273;
@@ -214,25 +227,36 @@ module cm_formal_order (
   wire next_due = state == S_ISSUE || (state == S_FIRST && wait_count >= 2'd2)
       || (state == S_BUILD && wait_count == 2'd3);
 
+  // The search and the order are proved apart. The search proof shows that next_q is
+  // the least candidate whenever it is due, and the order proof takes that as given with
+  // next_q cut free, which keeps the minimum tree out of it.
   always @(*) begin
     if (rst_n && !init_q && !clear) begin
       assert (state <= S_ISSUE);
       if (state != S_IDLE && state != S_LOAD) assert (ranges_ok);
+      if (state == S_FIRST) assert (u_sched.active_q != {ALLOCS{1'b0}});
+`ifndef ORDER
+      if (candidates_due) assert (candidates_ok == {ALLOCS{1'b1}});
+      if (groups_due) assert (groups_ok);
+      if (next_due) assert (next_ok && next_least && next_taken);
+`else
+      if (next_due) assume (next_least && next_taken);
+`endif
+`ifndef SEARCH
       if (state == S_LOAD) assert (!seen_q && !track_done_q);
+      if (state != S_IDLE) assert (track_alloc_q < ALLOCS);
       if (state == S_SLOT || state == S_FIRST) begin
         assert (from == 10'd0 && !seen_q && !track_done_q);
       end
-      if (state == S_FIRST) assert (u_sched.first_q && u_sched.active_q != {ALLOCS{1'b0}});
-      if (candidates_due) assert (candidates_ok == {ALLOCS{1'b1}});
-      if (groups_due) assert (groups_ok);
-      if (next_due) assert (next_ok);
+      if (state == S_FIRST) assert (u_sched.first_q);
       if (state == S_BUILD || state == S_ISSUE) begin
         assert (from == {1'b0, prb} + 10'd1);
         assert (cover_prb != {ALLOCS{1'b0}});
         assert (u_sched.first_q == !seen_q);
         if (seen_q) assert (last_q < prb);
         assert (gap_free);
-        assert (track_done_q == (seen_q && track_covered && track_q <= last_q));
+        if (track_covered) assert (track_done_q == (seen_q && track_q <= last_q));
+        if (track_done_q) assert (seen_q && track_q <= last_q);
         if (state == S_BUILD && wait_count != 2'd0) assert (u_sched.covered_q == cover_prb);
       end
       if (state == S_ISSUE) begin
@@ -242,6 +266,7 @@ module cm_formal_order (
         assert (u_sched.hdr_q[CM_HDR_FIRST] == u_sched.first_q);
         assert (u_sched.hdr_q[CM_HDR_LAST] == (next == NONE));
       end
+`endif
     end
   end
 
@@ -250,6 +275,7 @@ module cm_formal_order (
   // carries exactly the allocations that cover its PRB, the first is marked first, and no
   // covered PRB is passed over or left after the last.
   always @(*) begin
+`ifndef SEARCH
     if (rst_n && !init_q && !clear && fire) begin
       assert (cmd_first == !seen_q);
       if (seen_q) assert (cmd_prb > last_q);
@@ -257,6 +283,13 @@ module cm_formal_order (
       if (track_covered && track_q < cmd_prb) assert (track_done_q);
       if (track_covered && cmd_last) assert (track_done_q || track_q == cmd_prb);
     end
+`endif
   end
+
+`ifdef COVER
+  always @(*) begin
+    if (rst_n && !init_q) cover (fire && cmd_last && seen_q && track_done_q);
+  end
+`endif
 
 endmodule

@@ -16,6 +16,9 @@ FORMAL_PROOFS := \
 	ctl_deadline:ctl_release:deadline \
 	ctl_own:ctl_own:prove \
 	ctl_own_cover:ctl_own:cover \
+	ctl_order_search:ctl_order:search \
+	ctl_order:ctl_order:order \
+	ctl_order_cover:ctl_order:cover \
 	wr_chunk:wr_chunk:prove \
 	wr_chunk_cover:wr_chunk:cover \
 	wr_chunk_addr:wr_addr:prove \
