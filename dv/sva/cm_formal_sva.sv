@@ -1,5 +1,5 @@
 // Concurrent forms of the formal proofs: W set ownership, commit columns, abort release, chunks, bytes,
-// chunk counts, H~ buffer ownership, zero-fill wait.
+// chunk counts and addresses, PRB order, H~ buffer ownership, zero-fill wait.
 
 // W SETS READ BY THE COMBINER
 module cm_formal_comb_sva (
