@@ -25,6 +25,8 @@ FORMAL_PROOFS := \
 	wr_chunk_addr_cover:wr_addr:cover \
 	wr_counts:wr_counts:prove \
 	wr_counts_cover:wr_counts:cover \
+	wr_stage:wr_stage:prove \
+	wr_stage_cover:wr_stage:cover \
 	wr_tp_addr:wr_tp_addr:prove \
 	wr_tp_addr_cover:wr_tp_addr:cover \
 	wr_burst:wr_burst:prove \

@@ -1,5 +1,5 @@
 // Concurrent forms of the formal proofs: W set ownership, commit columns, abort release, chunks, bytes,
-// chunk counts and addresses, PRB order, H~ buffer ownership, zero-fill wait.
+// chunk counts and addresses, PRB order, staged jobs, H~ buffer ownership, zero-fill wait.
 
 // W SETS READ BY THE COMBINER
 module cm_formal_comb_sva (
@@ -761,6 +761,57 @@ module cm_formal_order_sva #(
 
 endmodule
 
+// STAGED JOBS
+// The reader sees a job exactly while one is staged and not released, the oldest one,
+// and a job is staged only into a free buffer.
+module cm_formal_stage_sva #(
+    parameter integer JOB_W = 122
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire             ctl_clear,
+    input wire             staged,
+    input wire [JOB_W-1:0] job_next,
+    input wire             rd_release,
+    input wire             rd_full,
+    input wire [JOB_W-1:0] rd_job
+);
+
+  reg [2:0] staged_q;
+  reg [2:0] released_q;
+  reg [JOB_W-1:0] ref_q[0:1];
+  wire [2:0] held = staged_q - released_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_q   <= 3'd0;
+      released_q <= 3'd0;
+    end else if (ctl_clear) begin
+      staged_q   <= 3'd0;
+      released_q <= 3'd0;
+    end else begin
+      if (staged) staged_q <= staged_q + 3'd1;
+      if (rd_release) released_q <= released_q + 3'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (staged) ref_q[staged_q[0]] <= job_next;
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_stage_presented :
+  assert property (rd_full == (held != 3'd0));
+  a_stage_order :
+  assert property (rd_full |-> rd_job == ref_q[released_q[0]]);
+  a_stage_free :
+  assert property (staged |-> held != 3'd2);
+
+endmodule
+
 // ZERO-FILL RANGES AND OWN CYCLES OF ONE ALLOCATION
 // Symbol j of a CP-OFDM allocation holds PRBs 0 to N - 1 of chunk bytes each, and the
 // chunk path has written the PRBs below ndone, plus PRB ndone on symbols below jdone.
@@ -1194,4 +1245,17 @@ bind cm_ctl_sched cm_formal_order_sva #(
     .active   (active_q),
     .first_prb(first_prb_q),
     .end_prb  (end_prb_q)
+);
+
+bind cm_wr_stage cm_formal_stage_sva #(
+    .JOB_W(JOB_W)
+) u_cm_formal_stage_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ctl_clear (ctl_clear),
+    .staged    (take_side),
+    .job_next  (job_next),
+    .rd_release(rd_release),
+    .rd_full   (rd_full),
+    .rd_job    (rd_job)
 );
