@@ -21,8 +21,19 @@ FORMAL_PROOFS := \
 	ctl_deadline:ctl_release:deadline \
 	ctl_own:ctl_own:prove \
 	ctl_own_cover:ctl_own:cover \
+	ctl_order_search:ctl_order:search \
+	ctl_order:ctl_order:order \
+	ctl_order_cover:ctl_order:cover \
 	wr_chunk:wr_chunk:prove \
 	wr_chunk_cover:wr_chunk:cover \
+	wr_chunk_addr:wr_addr:prove \
+	wr_chunk_addr_cover:wr_addr:cover \
+	wr_counts:wr_counts:prove \
+	wr_counts_cover:wr_counts:cover \
+	wr_stage:wr_stage:prove \
+	wr_stage_cover:wr_stage:cover \
+	wr_tp_addr:wr_tp_addr:prove \
+	wr_tp_addr_cover:wr_tp_addr:cover \
 	wr_burst:wr_burst:prove \
 	wr_burst_cover:wr_burst:cover \
 	hbuf_own:hbuf_own:prove \

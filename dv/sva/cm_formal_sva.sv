@@ -1,5 +1,5 @@
 // Concurrent forms of the formal proofs: W set ownership, commit columns, abort release, chunks, bytes,
-// H~ buffer ownership, zero-fill wait.
+// chunk counts and addresses, PRB order, staged jobs, H~ buffer ownership, zero-fill wait.
 
 // W SETS READ BY THE COMBINER
 module cm_formal_comb_sva (
@@ -731,6 +731,197 @@ module cm_formal_rpt_sva (
 
   a_rpt_own_steps :
   assert property (done |-> own_q <= 7'd47);
+
+endmodule
+
+// CHUNK COUNTS OF ONE ALLOCATION
+// Chunks arrive in staging order, so the k-th chunk since the start is symbol k mod S
+// of PRB k div S, and the counts name exactly the chunks issued.
+module cm_formal_counts_sva (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       ctl_clear,
+    input wire       start,
+    input wire       active,
+    input wire       tp,
+    input wire [8:0] n_prb,
+    input wire [3:0] n_sym,
+    input wire       hit,
+    input wire [3:0] hit_j,
+    input wire [8:0] ndone,
+    input wire [3:0] jdone
+);
+
+  reg [12:0] issued_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) issued_q <= 13'd0;
+    else if (ctl_clear || start) issued_q <= 13'd0;
+    else if (hit) issued_q <= issued_q + 13'd1;
+  end
+
+  wire cp = active && !tp;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_chunk_order :
+  assert property (hit && cp |-> hit_j == jdone && ndone < n_prb);
+  a_counts_issued :
+  assert property (cp |-> {4'd0, ndone} * {9'd0, n_sym} + {9'd0, jdone} == issued_q);
+  a_counts_range :
+  assert property (cp |-> ndone <= n_prb && jdone < n_sym && (ndone != n_prb || jdone == 4'd0));
+
+endmodule
+
+// DFT-S-OFDM CHUNK ADDRESS
+// A kept head's chunk j is loaded into the planner at base + j x chunk with the chunk's
+// size, and j is below the allocation's data symbols.
+module cm_formal_tpaddr_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        ctl_clear,
+    input wire        load,
+    input wire [39:0] load_addr,
+    input wire [14:0] load_bytes,
+    input wire [ 3:0] j,
+    input wire [14:0] chunk,
+    input wire [39:0] base,
+    input wire [ 3:0] n_sym
+);
+
+  wire [47:0] offset = {44'd0, j} * {33'd0, chunk};
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_tp_chunk_addr :
+  assert property (load |-> {8'd0, load_addr} == {8'd0, base} + offset);
+  a_tp_chunk_bytes :
+  assert property (load |-> load_bytes == chunk);
+  a_tp_chunk_inside :
+  assert property (load |-> j < n_sym);
+
+endmodule
+
+// PRB ORDER OF A SLOT
+// Commands carry strictly ascending PRBs, each with exactly the allocations that cover
+// it, and no covered PRB lies between two commands or after the last.
+module cm_formal_order_sva #(
+    parameter integer ALLOCS = 24
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 clear,
+    input wire                 go_live,
+    input wire                 fire,
+    input wire [          8:0] prb,
+    input wire [   ALLOCS-1:0] amap,
+    input wire                 first,
+    input wire                 last,
+    input wire [   ALLOCS-1:0] active,
+    input wire [          8:0] first_prb[0:ALLOCS-1],
+    input wire [          9:0] end_prb  [0:ALLOCS-1]
+);
+
+  reg seen_q;
+  reg [8:0] last_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seen_q <= 1'b0;
+    else if (clear || go_live) seen_q <= 1'b0;
+    else if (fire) seen_q <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (fire) last_q <= prb;
+  end
+
+  reg [ALLOCS-1:0] covers;
+  reg [ALLOCS-1:0] gap_free;
+  reg [ALLOCS-1:0] none_above;
+  reg [9:0] gap_lo;
+  reg [9:0] gap_hi;
+  wire [9:0] low = seen_q ? {1'b0, last_q} + 10'd1 : 10'd0;
+  integer a;
+
+  always @(*) begin
+    for (a = 0; a < ALLOCS; a = a + 1) begin
+      covers[a] = active[a] && first_prb[a] <= prb && {1'b0, prb} < end_prb[a];
+      gap_lo = {1'b0, first_prb[a]} > low ? {1'b0, first_prb[a]} : low;
+      gap_hi = end_prb[a] < {1'b0, prb} ? end_prb[a] : {1'b0, prb};
+      gap_free[a] = !active[a] || gap_lo >= gap_hi;
+      none_above[a] = !active[a] || end_prb[a] <= {1'b0, prb} + 10'd1;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || clear);
+
+  a_order_first :
+  assert property (fire |-> first == !seen_q);
+  a_order_ascending :
+  assert property (fire && seen_q |-> prb > last_q);
+  a_order_amap :
+  assert property (fire |-> amap == covers && amap != {ALLOCS{1'b0}});
+  a_order_no_gap :
+  assert property (fire |-> &gap_free);
+  a_order_last :
+  assert property (fire && last |-> &none_above);
+
+endmodule
+
+// STAGED JOBS
+// The reader sees a job exactly while one is staged and not released, the oldest one,
+// and a job is staged only into a free buffer.
+module cm_formal_stage_sva #(
+    parameter integer JOB_W = 122
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire             ctl_clear,
+    input wire             staged,
+    input wire [JOB_W-1:0] job_next,
+    input wire             rd_release,
+    input wire             rd_full,
+    input wire [JOB_W-1:0] rd_job
+);
+
+  reg [2:0] staged_q;
+  reg [2:0] released_q;
+  reg [JOB_W-1:0] ref_q[0:1];
+  wire [2:0] held = staged_q - released_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_q   <= 3'd0;
+      released_q <= 3'd0;
+    end else if (ctl_clear) begin
+      staged_q   <= 3'd0;
+      released_q <= 3'd0;
+    end else begin
+      if (staged) staged_q <= staged_q + 3'd1;
+      if (rd_release) released_q <= released_q + 3'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (staged) ref_q[staged_q[0]] <= job_next;
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_stage_presented :
+  assert property (rd_full == (held != 3'd0));
+  a_stage_order :
+  assert property (rd_full |-> rd_job == ref_q[released_q[0]]);
+  a_stage_free :
+  assert property (staged |-> held != 3'd2);
 
 endmodule
 
@@ -1515,4 +1706,62 @@ bind cm_wr_cqe cm_formal_cqe_sva u_cm_formal_cqe_sva (
     .ctl_clear(ctl_clear),
     .load     (cqe_hs),
     .req_valid(req_valid)
+);
+
+bind cm_wr_alloc cm_formal_counts_sva u_cm_formal_counts_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ctl_clear(ctl_clear),
+    .start    (start),
+    .active   (active),
+    .tp       (tp),
+    .n_prb    (n_prb),
+    .n_sym    (n_sym),
+    .hit      (hit_chunk),
+    .hit_j    (ev_chunk_j),
+    .ndone    (ndone_q),
+    .jdone    (jdone_q)
+);
+
+bind cm_wr_tp cm_formal_tpaddr_sva u_cm_formal_tpaddr_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ctl_clear (ctl_clear),
+    .load      (pl_load),
+    .load_addr (base_q + {21'd0, off_q}),
+    .load_bytes(chunk_q),
+    .j         (j_q),
+    .chunk     (ctl_tab[bank_q*CM_BANK_W+CM_SR_W+alloc_q*CM_AR_W+CM_AR_CHUNK_LO+:15]),
+    .base      (ctl_tab[bank_q*CM_BANK_W+CM_SR_W+alloc_q*CM_AR_W+CM_AR_LLRBASE_LO+:40]),
+    .n_sym     (ctl_tab[bank_q*CM_BANK_W+CM_SR_W+alloc_q*CM_AR_W+CM_AR_NSYM_LO+:4])
+);
+
+bind cm_ctl_sched cm_formal_order_sva #(
+    .ALLOCS(ALLOCS)
+) u_cm_formal_order_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .clear    (clear),
+    .go_live  (go_live),
+    .fire     (cmd_fire),
+    .prb      (hdr_q[CM_HDR_PRB_LO+:9]),
+    .amap     (hdr_q[CM_HDR_AMAP_LO+:ALLOCS]),
+    .first    (hdr_q[CM_HDR_FIRST]),
+    .last     (hdr_q[CM_HDR_LAST]),
+    .active   (active_q),
+    .first_prb(first_prb_q),
+    .end_prb  (end_prb_q)
+);
+
+bind cm_wr_stage cm_formal_stage_sva #(
+    .JOB_W(JOB_W)
+) u_cm_formal_stage_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ctl_clear (ctl_clear),
+    .staged    (take_side),
+    .job_next  (job_next),
+    .rd_release(rd_release),
+    .rd_full   (rd_full),
+    .rd_job    (rd_job)
 );
