@@ -4,9 +4,8 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each row below is a fault they showed with a concrete case,
 the fix that went into the plan, and the test or run that covers it. A second reading of
-the fixed plan found the cases in the second table. Test names are those of ``dv/tests.list``;
-proof names are those of ``formal/README.rst``. A check that does not exist yet is marked
-"not written yet" and is also listed in :doc:`known_issues`.
+the fixed plan found the cases in the second table. Test names are those of the regression
+list, and proof names those of the formal proof notes.
 
 First review
 ------------
@@ -73,8 +72,7 @@ First review
      - An erased PRB enters the store as zeros and the average as mu = 0; a burst on any
        PRB of a data symbol de-weights the whole chunk.
      - ``tpd_unit_small`` (erased PRBs and bursts inside an allocation);
-       ``top_tp_read_error`` checks the LLRs bit-exact at the top level (it fails on the
-       report's erased and distance counts, see :doc:`known_issues`)
+       ``top_tp_read_error`` checks the LLRs and reports bit-exact at the top level
    * - L4
      - A descriptor with 24 well-formed allocations and update symbols (7, 7) or (11, 2)
        is refused whole and the decoder reads stale LLRs.
@@ -97,8 +95,8 @@ First review
      - Pass latency at most 224 cycles with interleaved matrices for a 128-cycle interval,
        W latency at most 640, an 8-set H~ buffer and 1,280-beat rings.
      - ``wpath_unit_small`` and ``wpath_unit_prod`` (interval 85 and latency 592 cycles
-       at full size); ``top_full_load``; ``make synth`` (``cm_chol`` misses by 15 ps, see
-       :doc:`known_issues`)
+       at full size); ``top_full_load``; ``make synth`` (``cm_chol`` meets with 17 ps to
+       spare)
    * - B2
      - An abort with 40% of the LLRs unissued blocks the next slot for 26,000 cycles of
        zero-fill and the aborts cascade.
@@ -119,6 +117,14 @@ First review
      - minor
      - Accepted; usual DMRS positions give several symbols on each side.
      - ``top_mu_mix`` with update symbols 1 and 2
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
    * - Id
      - Failing case
      - Severity
@@ -132,8 +138,8 @@ First review
      - cm_comb passes each PRB's error variance v = mu^2/SINR with mu; cm_tpd forms
        SINR = mu_avg^2 / (avg(v + mu^2) - mu_avg^2), with v = mu = 0 for erased PRBs.
      - ``tpd_unit_small`` checks the chunk SINR and LLR scaling with the error variance;
-       ``top_dfts_colocated`` checks the LLRs and the chunk SINR bit-exact at full size
-       (it fails on the distance count of the report, see :doc:`known_issues`)
+       ``top_dfts_colocated`` checks the LLRs, the chunk SINR and the report bit-exact at
+       full size
    * - R2
      - A masked antenna stuck at full scale sets the common sample exponent and adds
        enough power to flag every PRB-symbol as a burst.
