@@ -2,11 +2,8 @@ Interface specification
 =======================
 
 Cantaloupe-MIMO is controlled through an AXI4-Lite register port and moves all data
-through shared memory with three AXI4 read managers and one AXI4 write manager. This
-document gives everything that can be seen at those ports: the ports themselves, the
-registers, every memory layout, the order of events where requests meet on one address
-or resource, and what each reset does. Numeric formats inside the block are in
-:doc:`numerics`.
+through shared memory with three AXI4 read managers and one AXI4 write manager. Numeric
+formats inside the block are in :doc:`numerics`.
 
 All multi-byte fields in memory are little endian. Addresses are byte addresses of
 ``CM_ADDR_W`` = 40 bits.
@@ -88,12 +85,11 @@ Ports
      - level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` nonzero
 
 Every read burst is INCR with ``arsize`` equal to the full data width, at most 256 beats,
-aligned to the beat, and never crosses a 4 KB boundary. Read managers A and B keep up to
-32 bursts outstanding each and C up to 32. Read data may return in any ID order and may
-interleave beats of different IDs. Write bursts are INCR, full width, never cross 4 KB,
-and use byte strobes on partial beats. Write data follows the order of the write
-addresses. A manager never holds ``wvalid`` for a burst whose address has not been
-issued.
+aligned to the beat, and never crosses a 4 KB boundary. Each read manager keeps up to 32
+bursts outstanding. Read data may return in any ID order and may interleave beats of
+different IDs. Write bursts are INCR, full width, never cross 4 KB, and use byte strobes
+on partial beats. Write data follows the order of the write addresses. A manager never
+holds ``wvalid`` for a burst whose address has not been issued.
 
 Registers
 ---------
@@ -408,15 +404,15 @@ report and the allocation count of a completion entry keep their widths in every
    * - 2
      - [13:0]
      - data-symbol bitmap, bit ``l`` for symbol ``l``
+   * - 3
+     -
+     - reserved
    * - 4, 5
      - [39:0]
      - LLR base, 64-byte aligned
    * - 6, 7
      - [39:0]
      - report address, 64-byte aligned
-   * - 3
-     -
-     - reserved
 
 With modulation order ``Qm`` (1, 2, 4, 6, 8) and ``S`` data symbols, the LLR count of an
 allocation is ``L = 12 x N x nu x Qm x S`` bytes.
@@ -457,9 +453,11 @@ LLRs
 
 LLRs are 8-bit two's complement values, saturated to [-127, 127], in units of 1/4 of a
 natural-log likelihood ratio. A positive LLR favours bit 0. An allocation's codeword is
-written frequency first, then time, with layers interleaved per RE, as 38.211 maps
-layers and REs. The LLRs of data symbol ``j`` (0 to ``S - 1``, counting the allocation's
-data symbols in ascending order) and PRB ``p`` form one chunk of ``12 nu Qm`` bytes at
+written frequency first, then time, with layers interleaved per RE, in the order of
+*NR; Physical channels and modulation*, sections 6.3.1.3 (layer mapping) and 6.3.1.6
+(mapping to virtual resource blocks). The LLRs of data symbol ``j`` (0 to ``S - 1``,
+counting the allocation's data symbols in ascending order) and PRB ``p`` form one chunk
+of ``12 nu Qm`` bytes at
 
   ``LLR base + (j x N + (p - p0)) x 12 nu Qm``
 
@@ -596,9 +594,9 @@ count above ``ALLOCS``, 4 invalid header (allocations zero-filled). An aborted s
 with an invalid header reports 1. The allocation-count field holds the low five bits of
 the descriptor's count. The second cycle stamp is taken when the writer reports the
 slot's last write response. A completion entry whose own write fails still advances
-``CQ_TAIL``. The entry is written
-only after every LLR and report write of its slot has its B response. ``CQ_TAIL``
-advances and ``IRQ_STATUS.CQ`` is set only after the entry's own B response.
+``CQ_TAIL``. The entry is written only after every LLR and report write of its slot has
+its B response. ``CQ_TAIL`` advances and ``IRQ_STATUS.CQ`` is set only after the entry's
+own B response.
 
 Order where requests meet
 -------------------------
@@ -621,9 +619,10 @@ Order where requests meet
   read returns the value before the write.
 * Deadline. When the cycle counter reaches a running slot's deadline, the slot is
   aborted, unless the writer has already reported its last write response. A deadline
-  that passed before the slot started aborts it as soon as it starts. No more of its PRBs are issued, PRBs in flight are erased, every unwritten LLR
-  byte of every allocation is written as zero, reports say aborted, and the completion
-  status is 1. Bytes written before the abort keep their values.
+  that passed before the slot started aborts it as soon as it starts. No more of its
+  PRBs are issued, PRBs in flight are erased, every unwritten LLR byte of every
+  allocation is written as zero, reports say aborted, and the completion status is 1.
+  Bytes written before the abort keep their values.
 * Read errors. A read burst that ends with SLVERR or DECERR, or times out, erases the PRB
   it belongs to. All LLRs of the allocations' chunks on that PRB are written as zero and
   counted. An error on a descriptor read refuses the slot; an error on the health-mask
@@ -652,6 +651,6 @@ Configuration registers (``CTRL.ENABLE``, bases, sizes, thresholds, ``IRQ_ENABLE
 keep their values. ``RING_HEAD``, ``RING_TAIL``, ``CQ_HEAD``, ``CQ_TAIL``,
 ``IRQ_STATUS``, the slot counters and ``LAST_DURATION`` return to zero, and writes to
 ``RING_HEAD`` and ``CQ_HEAD`` are ignored until the reset is done. The cycle counter
-keeps running. ``STATUS.READY`` and the clearing
-of ``CTRL.SOFT_RESET`` show that the block accepts doorbells again. The register port
+keeps running. ``STATUS.READY`` and the clearing of ``CTRL.SOFT_RESET`` show that the
+block accepts doorbells again. The register port
 stays live throughout.

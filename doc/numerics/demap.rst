@@ -16,8 +16,9 @@ Scale of the LLR
 ----------------
 
 The equalized symbol ``x`` (int16 I and Q, Q4.11) is unbiased and on the absolute scale
-of the 38.211 constellation of unit average energy, with noise variance ``1/SINR`` per
-complex symbol. The real max-log LLR of bit ``i`` is
+of the constellation of unit average energy in *NR; Physical channels and modulation*
+(section 5.1), with noise variance ``1/SINR`` per complex symbol. The real max-log LLR of
+bit ``i`` is
 
 .. code-block:: text
 
@@ -32,8 +33,9 @@ Steps
 -----
 
 1. Derotation (pi/2-BPSK only). With rotation index ``i``, an odd ``i`` maps
-   ``(xI, xQ)`` to ``(xQ, -xI)``, which removes the factor ``j`` of 38.211. Even ``i``
-   leaves the symbol unchanged. The values are 17 bits signed after this step.
+   ``(xI, xQ)`` to ``(xQ, -xI)``, which removes the factor ``j`` of the pi/2-BPSK
+   mapping. Even ``i`` leaves the symbol unchanged. The values are 17 bits signed after
+   this step.
 2. Grid scaling. ``uI = (xI K + 2^13) >> 14`` and likewise ``uQ``, where ``K`` is the
    constant of the modulation below. ``u`` is the grid coordinate in units of ``2^-11``,
    so the constellation points sit at ``U (2n + 1)``.
@@ -83,8 +85,8 @@ Distance difference
 
 Bit ``b`` of the RE (byte ``b`` of the layer's 64-bit lane) is bit ``c_j`` of the I
 dimension when ``b = 2j`` and bit ``c_j`` of the Q dimension when ``b = 2j + 1``. The
-38.211 mapping gives each dimension the labels below, listed from the most negative level
-to the most positive, as ``c_0 c_1 ... c_(m-1)``.
+modulation mapping of section 5.1 gives each dimension the labels below, listed from the
+most negative level to the most positive, as ``c_0 c_1 ... c_(m-1)``.
 
 .. list-table:: Labels of the levels -(2^m - 1) ... -1, 1 ... 2^m - 1
    :header-rows: 1
