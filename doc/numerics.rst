@@ -77,5 +77,4 @@ Formats at unit boundaries
      - ``cm_demap``
      - int8, saturated to +-127, 1/4 natural-log unit per LSB, positive favours bit 0
 
-The sections that follow give each unit's steps in order. A unit's section is written
-before its RTL.
+Each unit's numerics note gives its steps in order, and its RTL follows that note.

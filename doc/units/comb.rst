@@ -4,8 +4,7 @@ Combiner and demappers
 ``cm_comb`` turns whitened sample beats into equalized symbols, ``cm_demap`` turns the
 CP-OFDM symbols into LLRs, and ``cm_demap_tp`` does the same for the DFT-s-OFDM chunks
 that ``cm_tpd`` produces. The integer steps of all three are in the combiner and
-demapper numerics notes. These notes cover structure, flow control and the rules that
-the shared documents leave open.
+demapper numerics notes.
 
 Combiner
 --------
@@ -194,7 +193,7 @@ The synthesis figures are from ``make synth SYN_UNITS=<unit> SYN_THREADS=3`` on 
 Rules decided here
 ------------------
 
-These points are open in the shared documents and are decided as follows.
+The interface and architecture leave these points open, and we decide them as follows.
 
 * The side item of ``comb_x`` and ``comb_t`` carries ``sym`` and ``lvalid`` as on the
   data items. On head items ``sym`` and ``lvalid`` are zero, and ``hdr`` is zero on every

@@ -1,10 +1,10 @@
 Cholesky and solve
 ==================
 
-These notes cover ``cm_chol`` and ``cm_solve``, the back half of the W path. The integer
-steps that both units compute are defined in the Cholesky and solve numerics; here we
-describe how the work is scheduled, how matrices share the pipelines, how the pivot guard
-reruns a matrix, and how W sets are committed to the combiner.
+``cm_chol`` and ``cm_solve`` are the back half of the W path. They take the loaded Gram
+matrix of each H~ set from ``cm_gram``, factor it, and commit W and the per-layer scalars
+to the combiner. The integer steps of both units are defined in the Cholesky and solve
+numerics.
 
 Cholesky pipeline
 -----------------
@@ -219,10 +219,16 @@ which depends on ``comb_release_count`` in the same cycle.
 Synthesis
 ---------
 
-Each module was synthesized alone for ASAP7 at the slow corner (RVT, 2,500 ps clock,
-zero input delay) with speed as the goal. The layout estimate of the synthesis run is
-below; the plain timing report of the same netlists without placement is pessimistic
-for the two largest modules, so the figures need a placed run before sign-off.
+Both units meet 2,500 ps when synthesized whole at full size by ``make synth`` at its
+default medium effort. Their cells, slack and latest paths are in the synthesis notes
+(Results per unit).
+
+The module rows below show where the time goes. ``cm_solve_stage`` is the six-cycle
+stage, from ``make synth SYN_UNITS=cm_solve_stage SYN_PARAMS="LAYERS=16 ANTENNAS=64
+K=15 BACK=1"`` at medium effort with the unit constraints of ``syn/cm_top.sdc``. The
+other rows were synthesized alone at speed effort with zero input delay, on RTL of these
+modules that has not changed since. The pivot stage and the scalar pipeline have changed
+since their module runs, so they are left out here.
 
 .. list-table::
    :header-rows: 1
@@ -232,11 +238,6 @@ for the two largest modules, so the figures need a placed run before sign-off.
      - Registers
      - Layout estimate
      - Timing report without placement
-   * - ``cm_chol_stage`` (pivot 0)
-     - 67,585
-     - 5,203
-     - 1,034 ps
-     - met
    * - ``cm_chol_collect``
      - 21,051
      - 2,814
@@ -247,30 +248,21 @@ for the two largest modules, so the figures need a placed run before sign-off.
      - 16,710
      - met with 3 ps
      - -267 ps (a 17 x 17 partial product behind the scaled pivot, which loads 60 inputs)
-   * - ``cm_solve_scalar``
-     - 242,864
-     - 18,363
-     - 1,018 ps
-     - met
    * - ``cm_recip`` (48 bits), ``cm_rsqrt``
      - 3,101, 3,973
      - 216, 316
      - 1,041 ps, 905 ps
      - met
 
-At medium effort the final adders of the partial products are built as ripple chains and
-the pivot stage misses by 264 ps, so the synthesis script must ask for speed.
-
-The ``cm_solve_stage`` row is of the six-cycle stage, from ``make synth
-SYN_UNITS=cm_solve_stage SYN_PARAMS="LAYERS=16 ANTENNAS=64 K=15 BACK=1"`` at the default
-medium effort and with the unit constraints of ``syn/cm_top.sdc``. Synthesis spends the
-spare time of a path on area, so the estimate of a path that meets is close to zero.
+Synthesis spends the spare time of a path on area, so the estimate of a path that meets
+is close to zero. The timing report without placement is pessimistic for the larger
+modules and is not the figure we sign off on.
 
 Design decisions
 ----------------
 
-These points are not fixed by the shared contract. We chose the smallest rule that works
-and list them here until the shared documents take them over.
+The interface and architecture leave these points open. We chose the smallest rule that
+works.
 
 * The Cholesky pass latency is counted from the last matrix row accepted to the last
   factor row sent, because no column can start before the whole lower triangle has

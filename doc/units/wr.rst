@@ -128,22 +128,23 @@ step reads the word, and in the next cycle adds the set's scalars in list order 
 the flags) and writes it back. A new record is taken only when the walk and the update
 stage are empty, and a walk visits distinct allocations, so a read never meets a write of
 the same word and the stage needs no forwarding. A bit per word marks it as not written
-since its slot started, and such a word reads as zero. The bit is taken with the read,
-so its select stays off the path into the RAM's write data. Sol and cond records take turns. The OR of the dropped-layer flags of each context is kept in a flop
-for the completion flags.
+since its slot started, and such a word reads as zero. The bit is taken with the read, so
+its select stays off the path into the RAM's write data. Sol and cond records take turns.
+The OR of the dropped-layer flags of each context is kept in a flop for the completion
+flags.
 
-A report is built when the allocation is complete (or malformed), no chunk of the
-context is between the scheduler and the arbiter, and every LLR and zero-fill burst of
-the context has its B response. The last condition makes the write error count final.
-The count of chunks in flight takes a CP-OFDM chunk and a DFT-s-OFDM head of the same
-context in one cycle as two. The builder reads the allocation's sums word when no record
-is being walked (record intake waits for that read), runs eight restoring dividers in
-parallel for 43 cycles, assembles the 128 bytes and writes them as one or two bursts.
-The sums of a set are written one cycle per allocation hit, plus a few cycles, after
-the records ahead of it. The report relies on ordering here, as it did with the sums in flops: the allocation's
-chunks on the set's PRB are combined only after the set's commit, then demapped, staged,
-written and answered, which takes far longer, so the report starts after its sets are
-summed. No check enforces this ordering.
+A report is built when the allocation is complete (or malformed), no chunk of the context
+is between the scheduler and the arbiter, and every LLR and zero-fill burst of the
+context has its B response. The last condition makes the write error count final. The
+count of chunks in flight takes a CP-OFDM chunk and a DFT-s-OFDM head of the same context
+in one cycle as two. The builder reads the allocation's sums word when no record is being
+walked (record intake waits for that read), runs eight restoring dividers in parallel for
+43 cycles, assembles the 128 bytes and writes them as one or two bursts. The sums of a
+set are written one cycle per allocation hit, plus a few cycles, after the records ahead
+of it. The report relies on ordering here, as it did with the sums in flops: the
+allocation's chunks on the set's PRB are combined only after the set's commit, then
+demapped, staged, written and answered, which takes far longer, so the report starts
+after its sets are summed. No check enforces this ordering.
 
 The context presents ``wr_done`` when its last PRB is retired (or the slot is empty or
 aborted), every report is written, no zero-fill is pending, no record of the context is
@@ -174,8 +175,8 @@ data, so the W FIFO drains and the tracker collects the B responses. ``wr_idle``
 when the AW register, the push path, the W FIFO and the tracker are empty.
 ``ctl_clear`` returns every register to its reset value.
 
-Rules where the shared documents are silent
--------------------------------------------
+Rules decided here
+------------------
 
 * ``dm_llr_zero`` and ``dt_llr_zero`` count LLR bytes forced to zero. On a PRB with the
   erase bit the unit counts ``12 Qm`` per layer and chunk instead of ``dm_llr_zero``.
@@ -192,11 +193,11 @@ Rules where the shared documents are silent
   of admitted allocations only. A report written before the abort is not rewritten.
 * ``wr_done_flags`` bit 3 is the OR of the dropped-layer flags, bit 4 is set when the
   slot has a rejected (zero-filled) allocation and bit 5 when it has a malformed one.
-* ``sol_rpt`` and ``cond_rpt`` are taken one record at a time and matched to a context
-  by bank and slot number when they are taken. ``sol_rpt_ready`` and ``cond_rpt_ready``
-  are low while the allocations of the previous record are updated (one cycle per
-  allocation hit, plus two) and while the report builder reads a sums word. Items of aborted or unknown
-  slots are dropped.
+* ``sol_rpt`` and ``cond_rpt`` are taken one record at a time and matched to a context by
+  bank and slot number when they are taken. ``sol_rpt_ready`` and ``cond_rpt_ready`` are
+  low while the allocations of the previous record are updated (one cycle per allocation
+  hit, plus two) and while the report builder reads a sums word. Items of aborted or
+  unknown slots are dropped.
 * A DFT-s-OFDM allocation counts PRB-symbols flagged by the power check (0x10) from the
   CP-OFDM demapper's side items, as a CP-OFDM allocation does. The scheduler walks it on
   each staged symbol with the power flag, and the power flag of its chunks is not used.
