@@ -87,7 +87,7 @@ Budgets
      - 624 cycles
      - 13 x 12 REs x 4 beats
    * - Slot target
-     - 190,000 cycles from the descriptor read to the completion entry
+     - 190,000 cycles from the doorbell to the completion entry
      - leaves about 19,600 cycles for start-up, stalls and drain
    * - W path initiation interval
      - 128 cycles per channel update per PRB
@@ -414,16 +414,16 @@ after the first issues two butterflies a cycle:
   through a second shift-only output, and its other outputs use the twiddle multipliers
   that a radix-3 or radix-2 butterfly leaves free.
 
-This takes the passes of 3,240 points from 7,398 to 4,428 butterfly cycles, with the
-same arithmetic, so every output is bit-exact as before. The tail measured in the unit
-bench falls from 12,811 to 9,841 cycles (``make test``, ``tpd_unit_prod``), and the
-full-load slot whose 270-PRB allocation is transform-precoded completes in 189,342 cycles
-from its doorbell, against 192,275 before (``make test``, ``top_dfts_long_prod``). Two other ways were weighed by
-estimate only, not built. A readout of 16 REs a cycle would save
-about 2,300 cycles in a 16QAM slot, because the write port then limits it, but it widens
-the chunk demapper and the writer's packer. Issuing the PRBs of transform-precoded
-allocations first helps only where other PRBs remain to be combined, three in the
-270-PRB case, and changes the scheduler's PRB order.
+This takes the passes of 3,240 points from 7,398 to 4,428 butterfly cycles, with the same
+arithmetic, so every output is bit-exact as before. The tail measured in the unit bench
+falls from 12,811 to 9,841 cycles (``make test``, ``tpd_unit_prod``), and the full-load
+slot whose 270-PRB allocation is transform-precoded completes in 189,342 cycles from its
+doorbell, against 192,275 before (``make test``, ``top_dfts_long_prod``). Two other ways
+were weighed by estimate only, not built. A readout of 16 REs a cycle would save about
+2,300 cycles in a 16QAM slot, because the write port then limits it, but it widens the
+chunk demapper and the writer's packer. Issuing the PRBs of transform-precoded
+allocations first helps only where other PRBs remain to be combined, three in the 270-PRB
+case, and changes the scheduler's PRB order.
 
 The store is sized by the build. Validation admits transform-precoded allocations of up
 to 273 PRBs in total, each one layer wide, and no two share a layer on a PRB, so a build

@@ -379,7 +379,8 @@ included.
      - ``identical_columns``
      - two layers with identical columns at 30 dB beside two clean layers, exact LLRs and
        reports; generation fails if a SINR misses the double model by 0.3 dB or more, or
-       if an LLR is confident where the double model erases; largest SINR gap 0.147 dB; the guard did not fire
+       if an LLR is confident where the double model erases; largest SINR gap 0.147 dB;
+       the guard did not fire
      - O3, L2
    * - ``top_few_antennas``
      - ``few_antennas``
@@ -389,12 +390,14 @@ included.
    * - ``top_burst_high_snr``
      - ``burst_high_snr``
      - production size, 8 PRBs, 16 layers of 256QAM at 30 dB, a 20 dB burst on symbol 5
-       of PRBs 0 and 4; exact LLRs and reports; both bursts found by the distance check alone
+       of PRBs 0 and 4; exact LLRs and reports; both bursts found by the distance check
+       alone
      - second review case 4 (R4), O4
    * - ``top_back_to_back_prod_short``
      - ``back_to_back_prod_short``
      - three production slots of 64 PRBs and 16 layers rung at once, deadlines one scaled
-       slot period apart, exact LLRs, no abort; 126,373 cycles for the three slots, limit 133,627
+       slot period apart, exact LLRs, no abort; 126,373 cycles for the three slots, limit
+       133,627
      - Targets (back-to-back slots)
    * - ``top_exact_resets``
      - ``exact_resets``

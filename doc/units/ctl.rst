@@ -74,9 +74,10 @@ products, count, decide, write), so a descriptor with 24 records is validated in
 cycles. Records at or above the allocation count are written as zero. The conflict check
 compares the current record with every admitted record at once: each admitted record
 keeps its layer mask and PRB range in a side table, and the ``ALLOCS`` range-and-mask
-compares are registered before they are ORed. The admitted transform-precoded PRBs are summed for the store capacity
-check and give the store offsets (12 N per admitted allocation, in admission order). A
-PRB count of the form 2^a 3^b 5^c is checked against a 512-bit constant table.
+compares are registered before they are ORed. The admitted transform-precoded PRBs are
+summed for the store capacity check and give the store offsets (12 N per admitted
+allocation, in admission order). A PRB count of the form 2^a 3^b 5^c is checked against a
+512-bit constant table.
 
 When several rules apply, the lowest reason code wins, among the malformed codes (1 to
 5) and among the rejected codes (16 to 21). Malformed rules are checked first, then the
@@ -171,11 +172,11 @@ Soft reset
 Writing ``CTRL.SOFT_RESET`` raises ``ctl_quiesce`` and clears ``STATUS.READY``. No
 descriptor is taken, no new slot starts and no new command is built. Writes of
 ``RING_HEAD`` and ``CQ_HEAD`` are ignored. Once ``fet_idle`` and ``wr_idle`` have been
-high for two cycles in a row, ``ctl_clear`` pulses for one cycle. It returns every state machine, both banks' states,
-the bookkeeping entries, the slot number and the W sequence number to zero, and clears
-``RING_HEAD``, ``RING_TAIL``, ``CQ_HEAD``, ``CQ_TAIL``, ``IRQ_STATUS``, ``SLOTS_DONE``,
-``SLOTS_ABORTED`` and ``LAST_DURATION``. ``SOFT_RESET`` clears in the next cycle. The
-cycle counter keeps running.
+high for two cycles in a row, ``ctl_clear`` pulses for one cycle. It returns every state
+machine, both banks' states, the bookkeeping entries, the slot number and the W sequence
+number to zero, and clears ``RING_HEAD``, ``RING_TAIL``, ``CQ_HEAD``, ``CQ_TAIL``,
+``IRQ_STATUS``, ``SLOTS_DONE``, ``SLOTS_ABORTED`` and ``LAST_DURATION``. ``SOFT_RESET``
+clears in the next cycle. The cycle counter keeps running.
 
 Decisions beyond the interface
 ------------------------------

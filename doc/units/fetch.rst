@@ -59,10 +59,10 @@ the exponent beat followed by the 48 sample beats and reserves 49 consecutive ri
 that many slots of the estimate ring. A job waits until its ring has the space, so the
 rings fill as far ahead as the consumer allows.
 
-The splitter cuts each contiguous part of a job into bursts of ``min(beats left, beats to the 4 KB page,
-256)``. It takes two cycles per burst, which is far above the rate needed (about three
-bursts per 49 beats). Descriptor bursts are arbitrated ahead of estimate bursts at every
-burst boundary.
+The splitter cuts each contiguous part of a job into bursts of
+``min(beats left, beats to the 4 KB page, 256)``. It takes two cycles per burst, which is
+far above the rate needed (about three bursts per 49 beats). Descriptor bursts are
+arbitrated ahead of estimate bursts at every burst boundary.
 
 Trackers and IDs
 ----------------
@@ -79,14 +79,14 @@ Timeout rule
 ------------
 
 A scan checks one tracker entry per cycle. An entry whose burst has been outstanding for
-at least ``ctl_cfg_rd_timeout`` cycles, counted from the cycle it entered the AR register,
-is marked timed out, so a hung burst is detected at most 32 cycles after its deadline. A timeout of zero
-disables the scan. When the last beat of a burst reaches the tracker in the cycle in which
-the scan would expire its entry, the last beat wins and the burst does not count as timed
-out. A timed-out entry counts as finished for its PRB at once, and the PRB
-is erased with ``CM_HDR_RDERR``. The entry and its ID stay busy until the last beat
-arrives, and every late beat is dropped before the ring. SLVERR or DECERR on any beat
-erases the PRB in the same way, and the beat still lands.
+at least ``ctl_cfg_rd_timeout`` cycles, counted from the cycle it entered the AR
+register, is marked timed out, so a hung burst is detected at most 32 cycles after its
+deadline. A timeout of zero disables the scan. When the last beat of a burst reaches the
+tracker in the cycle in which the scan would expire its entry, the last beat wins and the
+burst does not count as timed out. A timed-out entry counts as finished for its PRB at
+once, and the PRB is erased with ``CM_HDR_RDERR``. The entry and its ID stay busy until
+the last beat arrives, and every late beat is dropped before the ring. SLVERR or DECERR
+on any beat erases the PRB in the same way, and the beat still lands.
 
 Ring reservation
 ----------------
@@ -154,14 +154,15 @@ Verification
 
 The unit testbench (``dv/unit/fetch``) runs at the small size (``tb_fetch_small``), at
 the size that is laid out (``tb_fetch_layout``, the small size with
-``RING_TILE_DEPTH_MAX`` at 64) and at the production size (``tb_fetch_prod``). Each manager has its own responder with a latency
-of 150 to 400 cycles, random ``arready``, out-of-order and interleaved IDs, ``rvalid``
-gaps, and SLVERR, DECERR and hung bursts (a hung burst returns after the timeout plus 300
-to 1,500 cycles). Memory words are a hash of their address, so the expected items come
-from the layouts of the interface specification. The bench checks every item of both
-streams, the heads and their flags, the clip masks, the manager of every PRB-symbol, 4 KB
-splits, ID reuse, reads under abort or erase, descriptor reads, quiesce to idle and a
-clear in mid-traffic. The checker ``dv/sva/cm_fetch_sva.sv`` is bound in both benches.
+``RING_TILE_DEPTH_MAX`` at 64) and at the production size (``tb_fetch_prod``). Each
+manager has its own responder with a latency of 150 to 400 cycles, random ``arready``,
+out-of-order and interleaved IDs, ``rvalid`` gaps, and SLVERR, DECERR and hung bursts (a
+hung burst returns after the timeout plus 300 to 1,500 cycles). Memory words are a hash
+of their address, so the expected items come from the layouts of the interface
+specification. The bench checks every item of both streams, the heads and their flags,
+the clip masks, the manager of every PRB-symbol, 4 KB splits, ID reuse, reads under abort
+or erase, descriptor reads, quiesce to idle and a clear in mid-traffic. The checker
+``dv/sva/cm_fetch_sva.sv`` is bound in both benches.
 
 After the random traffic, three directed phases drive cases that random traffic seldom
 meets:

@@ -102,26 +102,27 @@ q_P``) and its time index after the last pass as ``t = q_1 + 4 u`` with ``u = q_
 
 at row ``floor(t / 8)`` of the allocation. The legs of a butterfly differ in one digit
 only, and the values ``0 .. r - 1`` of that digit give ``r`` different banks for every
-radix. The twin of a pair has ``L`` two higher and the same rows, so the ``2 r`` legs of a
-radix-2 or radix-3 pair lie in different banks too. The eight samples of an output item are ``u = 2g`` and ``u = 2g + 1``, whose ``B``
-differ, so an item reads one row of all eight banks. The checker asserts the first property
-on every butterfly of the unit testbench, which runs all 53 lengths.
+radix. The twin of a pair has ``L`` two higher and the same rows, so the ``2 r`` legs of
+a radix-2 or radix-3 pair lie in different banks too. The eight samples of an output item
+are ``u = 2g`` and ``u = 2g + 1``, whose ``B`` differ, so an item reads one row of all
+eight banks. The checker asserts the first property on every butterfly of the unit
+testbench, which runs all 53 lengths.
 
 Allocations are packed by their store offsets, which are multiples of 4, so a row holds
-four REs of each of two neighbours when the offset is an odd multiple of 4. Such an allocation
-starts at row ``ceil(store_off / 8)`` and keeps its last ``u`` group (four REs) in the half
-row below, with ``B`` inverted when needed so that this group lies in banks 4 to 7. The
-last half row of an allocation always lies in banks 0 to 3, so neighbours never meet and
-each bank needs ``ceil(12 S / 8)`` rows for a store of ``S`` PRBs. ``S`` is the smallest of
-273 (what validation admits), ``LAYERS x PRBS`` and ``ALLOCS x PRBS``, because
-transform-precoded allocations are one layer wide and never share a layer on a PRB: 410
-rows at full size and 36 at the small size. A bank has a whole multiple of 128 rows
-(512 at full size, 128 at the small size), because a bank of fewer rows would be built of
-flops and cost far more cells than the macros. It is tiled from 64-word register files,
-two for every 128 rows. The 128-word register file would take less area, but the router
-cannot reach many of its pins without a spacing fault (the RAM wrapper notes, "Pin
-access"). The input computes the digits of each frequency index by
-multiplying with ``2^14 / r`` for the radices from the last pass down, and ``u`` by
+four REs of each of two neighbours when the offset is an odd multiple of 4. Such an
+allocation starts at row ``ceil(store_off / 8)`` and keeps its last ``u`` group (four
+REs) in the half row below, with ``B`` inverted when needed so that this group lies in
+banks 4 to 7. The last half row of an allocation always lies in banks 0 to 3, so
+neighbours never meet and each bank needs ``ceil(12 S / 8)`` rows for a store of ``S``
+PRBs. ``S`` is the smallest of 273 (what validation admits), ``LAYERS x PRBS`` and
+``ALLOCS x PRBS``, because transform-precoded allocations are one layer wide and never
+share a layer on a PRB: 410 rows at full size and 36 at the small size. A bank has a
+whole multiple of 128 rows (512 at full size, 128 at the small size), because a bank of
+fewer rows would be built of flops and cost far more cells than the macros. It is tiled
+from 64-word register files, two for every 128 rows. The 128-word register file would
+take less area, but the router cannot reach many of its pins without a spacing fault (the
+RAM wrapper notes, "Pin access"). The input computes the digits of each frequency index
+by multiplying with ``2^14 / r`` for the radices from the last pass down, and ``u`` by
 Horner's rule on the way.
 
 .. list-table:: Latency of a 3,240-point, 13-symbol allocation, measured in the unit
@@ -197,11 +198,11 @@ full-scale inputs, an all-erased symbol, aborts in the transform and in the read
 clear and a reset in the transform, two allocations sharing their PRBs on two layers, and
 an allocation of the other bank that arrives while the first is still read out (its first
 store write must follow the first allocation's last item), and a 270-PRB allocation
-followed by an erased 3-PRB allocation of the same bank whose store writes arrive while the
-first transforms (every erased chunk must have the LLR scale of a zero SINR and zero REs,
-and no item may still wait when the combiner offers the item two after it). Expected REs come from
-NumPy's IFFT with the bound of the numerics, and the LLR scale and flags from an integer
-model of the scalar steps.
+followed by an erased 3-PRB allocation of the same bank whose store writes arrive while
+the first transforms (every erased chunk must have the LLR scale of a zero SINR and zero
+REs, and no item may still wait when the combiner offers the item two after it). Expected
+REs come from NumPy's IFFT with the bound of the numerics, and the LLR scale and flags
+from an integer model of the scalar steps.
 
 .. list-table:: Results
    :header-rows: 1
