@@ -923,9 +923,9 @@ Design review findings
    * - O3 SINR from the full inverse
      - ``top_identical_columns``, ``top_guard_raise_prod``, ``top_guard_drop_prod``
    * - O4 expected power counts layers with data on the symbol
-     - ``top_fault_scenario``, ``top_burst_256qam``
+     - ``top_fault_scenario``, ``top_burst_high_snr``
    * - L1 abort never drops a header or W set
-     - ``top_abort``, ``top_abort_bank_reuse``, ``top_abort_bank_reuse_exact``,
+     - ``top_abort``, ``top_abort_bank_reuse``, ``top_abort_exact``,
        ``top_abort_random``, ``top_abort_random_hang``, ``top_abort_cq_full``; the
        proofs ``ctl_abort`` and ``ctl_release``
    * - L2 failing layer stays in A
