@@ -29,7 +29,7 @@ Units
                   |              cm_comb <--W-- cm_solve <-- cm_chol <-- cm_gram
                   |        x (CP-OFDM) |    \ x (DFT-s layers)
                   |                    v     v
-                  |              cm_demap   cm_tpd --> cm_demap (second instance)
+                  |              cm_demap   cm_tpd --> cm_demap_tp
                   |                    \     /
                   +--reports, CQ---->  cm_wr --> wr (LLRs, reports, completion entries)
 
@@ -59,8 +59,9 @@ Units
    * - ``cm_tpd``
      - DFT-s-OFDM store and mixed-radix IDFT, two butterflies a cycle in radix-2 and
        radix-3 passes
-   * - ``cm_demap``
+   * - ``cm_demap``, ``cm_demap_tp``
      - max-log LLRs, requantization, de-weighting, saturation, erasure, distance check
+       (``cm_demap_tp`` on the DFT-s-OFDM chunks, eight REs a cycle)
    * - ``cm_wr``
      - layer demapping into codeword order, write manager, reports, zero-fill,
        completion entries
@@ -180,7 +181,7 @@ values and set flags.
      - head; then for each symbol of ``sym_map`` one side item with the signed block
        exponent ``cond_smp_sexp`` and expected power ``cond_smp_epow``, and 48 beats of
        whitened, aligned mantissas (masked antennas zero)
-   * - ``comb_x`` (comb to the first demap)
+   * - ``comb_x`` (comb to ``cm_demap``)
      - head; then for each symbol of ``sym_map`` 12 data items, one per subcarrier, each
        with ``NL`` equalized symbols (``comb_x_lvalid`` marks the CP-OFDM layers whose
        allocation has data on the symbol), then one side item with the symbol's flags
@@ -189,7 +190,7 @@ values and set flags.
      - head; then for each symbol of ``sym_map`` on which a transform-precoded
        allocation of the PRB has data, 12 data items of biased estimates and one side
        item with per-layer mu, error variance and flags
-   * - ``dm_llr`` (first demap to wr)
+   * - ``dm_llr`` (``cm_demap`` to wr)
      - head; then for each symbol of ``sym_map`` 12 data items of ``NL x 8`` LLR bytes
        and one side item with per-layer saturation and zero counts and the burst flags
    * - ``tpd_x``, ``dt_llr``
