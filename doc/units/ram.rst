@@ -158,7 +158,19 @@ two-port.
      - ``fakeregfile_64x64``
      - 8 x 1
      - 1,835
+   * - Writer report sums, set part (``u_wr.u_ctx.u_sum.u_ram_sets``)
+     - 1
+     - 72 x 286
+     - ``fakeregfile_32x46``
+     - 3 x 7
+     - 1,731
+   * - Writer report sums, antenna flags (``u_wr.u_ctx.u_sum.u_ram_flags``)
+     - 1
+     - 72 x 192
+     - ``fakeregfile_32x46``
+     - 3 x 5
+     - 1,236
 
-This comes to 1,689 macros and about 324,900 um2 of macro area. At 4 layers and 8 antennas
+This comes to 1,725 macros and about 327,900 um2 of macro area. At 4 layers and 8 antennas
 the conditioning arrays fit in flops, while the rings, the demapper buffer and the
 symbol stores still use macros.

@@ -440,14 +440,14 @@ the current RTL. Two blocks are past the 40,000 cells that a layout is meant to 
 the image slots (12,544 bits of chunk images) and the contexts. Both met every check.
 
 The first layout of the contexts (commit ee69130) routed with no DRC violation and met
-setup, but missed hold by 326.1 ps at WC and 179.0 ps at BC on the paths from
-``ctl_tab`` into the table copies. The report sums were then one RAM of 12 words of 478
-bits, past the memory limit, so they were eleven register-file macros. Clock tree
-synthesis balanced the flops against the macros' clock pins and gave them 440 to 495 ps
-of latency, while an input may change 50 ps after the clock edge, and hold repair stopped
-at its limit of 13,275 buffers. The sums RAM is now split in two, each under the limit at
-4 allocations, and the contexts take only the table records that they read (9,939 pins
-instead of 18,419). The flops then see about 256 ps of latency and hold repair clears
-every path. At 24 allocations the two RAMs are still eight macros, so a layout there
-would meet the same problem. It comes from the port budget, which ignores the clock
-latency inside the block, and not from the logic.
+setup, but missed hold by 326.1 ps at WC and 179.0 ps at BC on the paths from ``ctl_tab``
+into the table copies. The report sums were then one RAM of 12 words of 478 bits, past
+the memory limit, so they were eleven register-file macros. Clock tree synthesis balanced
+the flops against the macros' clock pins and gave them 440 to 495 ps of latency, while an
+input may change 50 ps after the clock edge, and hold repair stopped at its limit of
+13,275 buffers. The sums RAM is now split in two, each under the limit at 4 allocations,
+and the contexts take only the table records that they read (9,939 pins instead of
+18,419). The flops then see about 256 ps of latency and hold repair clears every path. At
+24 allocations the two RAMs are 36 macros (``make synth``), so a layout there would meet
+the same problem. It comes from the port budget, which ignores the clock latency inside
+the block, and not from the logic.
