@@ -645,12 +645,11 @@ A soft reset (``CTRL.SOFT_RESET``) resets the block alone while the system runs.
 ``STATUS.READY`` drops, the block stops taking descriptors and issuing read or write
 addresses, sends the data beats of every write burst whose address was issued (with
 ``wstrb`` zero where it has no data), accepts every outstanding R and B beat, and then
-clears all processing state. A read that never returns keeps the block in soft reset,
-and only ``rst_n`` recovers it. Slots in flight are abandoned without completion entries.
-Configuration registers (``CTRL.ENABLE``, bases, sizes, thresholds, ``IRQ_ENABLE``)
-keep their values. ``RING_HEAD``, ``RING_TAIL``, ``CQ_HEAD``, ``CQ_TAIL``,
-``IRQ_STATUS``, the slot counters and ``LAST_DURATION`` return to zero, and writes to
-``RING_HEAD`` and ``CQ_HEAD`` are ignored until the reset is done. The cycle counter
-keeps running. ``STATUS.READY`` and the clearing of ``CTRL.SOFT_RESET`` show that the
-block accepts doorbells again. The register port
-stays live throughout.
+clears all processing state. A read that never returns keeps the block in soft reset, and
+only ``rst_n`` recovers it. Slots in flight are abandoned without completion entries.
+Configuration registers (``CTRL.ENABLE``, bases, sizes, thresholds, ``IRQ_ENABLE``) keep
+their values. ``RING_HEAD``, ``RING_TAIL``, ``CQ_HEAD``, ``CQ_TAIL``, ``IRQ_STATUS``, the
+slot counters and ``LAST_DURATION`` return to zero, and writes to ``RING_HEAD`` and
+``CQ_HEAD`` are ignored until the reset is done. The cycle counter keeps running.
+``STATUS.READY`` and the clearing of ``CTRL.SOFT_RESET`` show that the block accepts
+doorbells again. The register port stays live throughout.

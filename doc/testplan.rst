@@ -874,9 +874,9 @@ assumptions, engine, depth and run time, and what it leaves out.
 
 The bound from a deadline to the completion entry is proved in parts only. The writer's
 acknowledgement, the outstanding B responses, the slot's done and the completion queue
-are not proved. That each PRB and symbol is staged once per
-slot, and the DFT-s-OFDM path's LLR addresses, are not proved. The LDPC-side reader
-checks every LLR byte of every allocation in every top-level test.
+are not proved. That each PRB and symbol is staged once per slot, and the DFT-s-OFDM
+path's LLR addresses, are not proved. The LDPC-side reader checks every LLR byte of every
+allocation in every top-level test.
 
 Cover points
 ------------

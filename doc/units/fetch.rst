@@ -128,13 +128,12 @@ Abort, quiesce and clear
 
 While ``ctl_abort`` is high for a PRB's bank, no further burst of that PRB is issued (a
 burst still waiting for an ID is dropped), its returning beats are dropped before the
-ring, the PRB's flags get ``CM_HDR_ABORT``, and it
-leaves as erased once its outstanding bursts have finished or timed out. A PRB whose head
-has already been sent is not changed. The abort of a PRB holds once it is set: if
-``ctl_abort`` falls before the PRB has left, the PRB still issues no burst, drops its
-beats and leaves aborted. Under ``ctl_quiesce`` no new AR is presented, every
-R beat is still accepted, and ``fet_idle`` rises when no tracker entry is busy.
-``ctl_clear`` returns all state to reset.
+ring, the PRB's flags get ``CM_HDR_ABORT``, and it leaves as erased once its outstanding
+bursts have finished or timed out. A PRB whose head has already been sent is not changed.
+The abort of a PRB holds once it is set: if ``ctl_abort`` falls before the PRB has left,
+the PRB still issues no burst, drops its beats and leaves aborted. Under ``ctl_quiesce``
+no new AR is presented, every R beat is still accepted, and ``fet_idle`` rises when no
+tracker entry is busy. ``ctl_clear`` returns all state to reset.
 
 Rules this unit adds to the contract
 ------------------------------------
