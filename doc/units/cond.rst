@@ -111,18 +111,15 @@ at the reader, so ``NA`` must be at least 5.
 Results
 -------
 
-Synthesis figures are estimates at the slow corner with a 2,500 ps clock, before layout.
+Both units meet 2,500 ps at the slow corner when synthesized alone at full size by
+``make synth``, ``cm_gram`` with 4 ps and ``cm_cond`` with 44 ps to spare. Their cells,
+registers, macros and latest paths are in the synthesis notes (Results per unit).
 
 .. list-table::
    :header-rows: 1
 
    * - Item
      - Result
-   * - ``cm_gram``, 16 layers by 64 antennas
-     - 397,078 cells, 45,400 registers, clock met with 66 ps to spare
-   * - ``cm_cond``, 16 layers by 64 antennas, RAMs left as black boxes
-     - 293,245 cells, 60,657 registers, clock met with 19 ps to spare; the slowest path
-       is the 11 x 32 product of ``cm_cond_rsqrt``
    * - H~ set interval of ``cm_cond``, production size, no backpressure
      - 92 cycles
    * - ``cm_gram`` set interval, production size
@@ -136,8 +133,8 @@ Build limits
 * ``LAYERS`` is even and from 4 to 16.
 * ``cm_solve`` frees H~ sets in the order it receives them.
 
-Contract notes
---------------
+Rules decided here
+------------------
 
 * An abort seen at the estimate head sets ``CM_HDR_ERASE`` and ``CM_HDR_ABORT`` in the
   header that leaves on ``cond_smp`` and ``cond_rpt``, and the tag's erase bit.

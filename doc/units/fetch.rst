@@ -212,17 +212,13 @@ after the one in which ``ctl_abort`` rose.
 
 Before the directed phases were added, the production bench also passed seeds 2 to 10.
 
-Line coverage of ``rtl/fetch`` over small seeds 1 to 3 was 98.4% (614 of 624 lines),
-measured before the directed phases were added and before the unit was split into
-``cm_fetch_ctx`` and ``cm_fetch_mgr``. The misses were FSM defaults and PRBs with an
-empty symbol or update mask.
+The line and branch coverage of ``rtl/fetch`` in the top-level coverage build is in the
+coverage notes.
 
-Synthesis of the unit alone at the production size, with the three rings left as boxes,
-gave about 72,000 cells (21,000 registers) and met 2,500 ps at the slow corner with 14 ps
-to spare by the layout estimate, on the RTL before the split. The worst paths are the
-timeout scan and the tracker read of ``cm_fetch_rdm``. At the small size ``make synth``
-gives 40,278 cells (10,171 registers), 24 of them ``fakeregfile_128x64`` macros (ten per
-sample ring and four for the estimate ring).
+Synthesized alone at the production size by ``make synth``, the unit is 93,562 cells
+(21,114 registers) with 384 ``fakeregfile_64x64`` macros and meets 2,500 ps with 238 ps
+to spare (synthesis notes, Results per unit). At the small size its rings take 48 such
+macros, 20 for each sample ring and 8 for the estimate ring.
 
 Four faults, each applied to a copy of the RTL, show what the directed phases reach. Each
 is caught at small seeds 1 and 2 (seed 2 from a random start state). Without the directed
