@@ -110,7 +110,7 @@ First review
      - major
      - Clip counts are taken as beats land and power is summed on the combine path, so
        each ring has one write and one read.
-     - ``top_full_load`` (178,252 cycles); ring assertions in the fetch checker
+     - ``top_full_load`` (178,271 cycles); ring assertions in the fetch checker
    * - B4
      - Update symbols 1 and 2 leave fewer than two symbols on one side, and the combiner
        waits up to about 64 cycles per PRB.

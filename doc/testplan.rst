@@ -396,7 +396,7 @@ included.
    * - ``top_back_to_back_prod_short``
      - ``back_to_back_prod_short``
      - three production slots of 64 PRBs and 16 layers rung at once, deadlines one scaled
-       slot period apart, exact LLRs, no abort; 126,373 cycles for the three slots, limit
+       slot period apart, exact LLRs, no abort; 126,445 cycles for the three slots, limit
        133,627
      - Targets (back-to-back slots)
    * - ``top_exact_resets``
