@@ -35,7 +35,7 @@ and adds the pass loading to each diagonal element as it leaves the store. One p
 occupies the issuer for 69 cycles. The entry store and the factor buffer are banked by
 column and row parity (see the RAM section of the architecture).
 
-.. list-table:: Cholesky timing at 16 layers (bring-up bench)
+.. list-table:: Cholesky timing at 16 layers
    :header-rows: 1
 
    * - Figure
@@ -43,9 +43,10 @@ column and row parity (see the RAM section of the architecture).
    * - Stage delays, pivots 0 to 14
      - 8 cycles for pivots 0 to 11, then 9, 10, 10 (125 in all)
    * - Last matrix row accepted to last factor row sent
-     - 224 cycles (bound 224)
+     - 224 cycles (bound 224), in an earlier bench that no make target runs
    * - Factors sent back to back
-     - one every 78 cycles (bound 128), 9 of them the row hold below
+     - one every 83 cycles over the throughput run of ``wpath_unit_prod`` (``make
+       test``), bound 128
    * - Entries
      - 4
 
@@ -58,9 +59,8 @@ per cycle. Rows are read from the buffer while the next pass is already writing 
 avoid overwriting a row that has not been sent, the issuer, the stages and the collector
 hold when the collector is about to write a row at or after the next unsent one. The next
 pass writes column 0, which touches every row, in its first pairs, so the hold costs about
-9 cycles per set at 16 layers. That is the difference between the 69 cycles of a pass and
-the 78 of the measured interval. A second factor buffer would remove it at the cost of
-9,216 flops.
+9 cycles per set at 16 layers, most of the difference between the 69 cycles of a pass and
+the measured interval. A second factor buffer would remove it at the cost of 9,216 flops.
 
 Enables
 ~~~~~~~
