@@ -827,7 +827,7 @@ Results
      - ``make test`` (``top_fault_prod_short``)
    * - Ten back-to-back full-load slots, doorbell to last completion
      - 1,900,000 cycles, no abort
-     - 1,750,726 cycles, no abort
+     - 1,750,744 cycles, no abort
      - ``make ten-slots``
 
 Formal proofs
