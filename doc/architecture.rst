@@ -29,7 +29,7 @@ Units
                   |              cm_comb <--W-- cm_solve <-- cm_chol <-- cm_gram
                   |        x (CP-OFDM) |    \ x (DFT-s layers)
                   |                    v     v
-                  |              cm_demap   cm_tpd --> cm_demap (second instance)
+                  |              cm_demap   cm_tpd --> cm_demap_tp
                   |                    \     /
                   +--reports, CQ---->  cm_wr --> wr (LLRs, reports, completion entries)
 
@@ -59,8 +59,9 @@ Units
    * - ``cm_tpd``
      - DFT-s-OFDM store and mixed-radix IDFT, two butterflies a cycle in radix-2 and
        radix-3 passes
-   * - ``cm_demap``
+   * - ``cm_demap``, ``cm_demap_tp``
      - max-log LLRs, requantization, de-weighting, saturation, erasure, distance check
+       (``cm_demap_tp`` on the DFT-s-OFDM chunks, eight REs a cycle)
    * - ``cm_wr``
      - layer demapping into codeword order, write manager, reports, zero-fill,
        completion entries
@@ -87,7 +88,7 @@ Budgets
      - 624 cycles
      - 13 x 12 REs x 4 beats
    * - Slot target
-     - 190,000 cycles from the descriptor read to the completion entry
+     - 190,000 cycles from the doorbell to the completion entry
      - leaves about 19,600 cycles for start-up, stalls and drain
    * - W path initiation interval
      - 128 cycles per channel update per PRB
@@ -180,7 +181,7 @@ values and set flags.
      - head; then for each symbol of ``sym_map`` one side item with the signed block
        exponent ``cond_smp_sexp`` and expected power ``cond_smp_epow``, and 48 beats of
        whitened, aligned mantissas (masked antennas zero)
-   * - ``comb_x`` (comb to the first demap)
+   * - ``comb_x`` (comb to ``cm_demap``)
      - head; then for each symbol of ``sym_map`` 12 data items, one per subcarrier, each
        with ``NL`` equalized symbols (``comb_x_lvalid`` marks the CP-OFDM layers whose
        allocation has data on the symbol), then one side item with the symbol's flags
@@ -189,7 +190,7 @@ values and set flags.
      - head; then for each symbol of ``sym_map`` on which a transform-precoded
        allocation of the PRB has data, 12 data items of biased estimates and one side
        item with per-layer mu, error variance and flags
-   * - ``dm_llr`` (first demap to wr)
+   * - ``dm_llr`` (``cm_demap`` to wr)
      - head; then for each symbol of ``sym_map`` 12 data items of ``NL x 8`` LLR bytes
        and one side item with per-layer saturation and zero counts and the burst flags
    * - ``tpd_x``, ``dt_llr``
@@ -414,16 +415,16 @@ after the first issues two butterflies a cycle:
   through a second shift-only output, and its other outputs use the twiddle multipliers
   that a radix-3 or radix-2 butterfly leaves free.
 
-This takes the passes of 3,240 points from 7,398 to 4,428 butterfly cycles, with the
-same arithmetic, so every output is bit-exact as before. The tail measured in the unit
-bench falls from 12,811 to 9,841 cycles (``make test``, ``tpd_unit_prod``), and the
-full-load slot whose 270-PRB allocation is transform-precoded completes in 189,342 cycles
-from its doorbell, against 192,275 before (``make test``, ``top_dfts_long_prod``). Two other ways were weighed by
-estimate only, not built. A readout of 16 REs a cycle would save
-about 2,300 cycles in a 16QAM slot, because the write port then limits it, but it widens
-the chunk demapper and the writer's packer. Issuing the PRBs of transform-precoded
-allocations first helps only where other PRBs remain to be combined, three in the
-270-PRB case, and changes the scheduler's PRB order.
+This takes the passes of 3,240 points from 7,398 to 4,428 butterfly cycles, with the same
+arithmetic, so every output is bit-exact as before. The tail measured in the unit bench
+falls from 12,811 to 9,841 cycles (``make test``, ``tpd_unit_prod``), and the full-load
+slot whose 270-PRB allocation is transform-precoded completes in 189,387 cycles from its
+doorbell, against 192,275 before (``make test``, ``top_dfts_long_prod``). Two other ways
+were weighed by estimate only, not built. A readout of 16 REs a cycle would save about
+2,300 cycles in a 16QAM slot, because the write port then limits it, but it widens the
+chunk demapper and the writer's packer. Issuing the PRBs of transform-precoded
+allocations first helps only where other PRBs remain to be combined, three in the 270-PRB
+case, and changes the scheduler's PRB order.
 
 The store is sized by the build. Validation admits transform-precoded allocations of up
 to 273 PRBs in total, each one layer wide, and no two share a layer on a PRB, so a build

@@ -379,7 +379,8 @@ included.
      - ``identical_columns``
      - two layers with identical columns at 30 dB beside two clean layers, exact LLRs and
        reports; generation fails if a SINR misses the double model by 0.3 dB or more, or
-       if an LLR is confident where the double model erases; largest SINR gap 0.147 dB; the guard did not fire
+       if an LLR is confident where the double model erases; largest SINR gap 0.147 dB;
+       the guard did not fire
      - O3, L2
    * - ``top_few_antennas``
      - ``few_antennas``
@@ -389,12 +390,14 @@ included.
    * - ``top_burst_high_snr``
      - ``burst_high_snr``
      - production size, 8 PRBs, 16 layers of 256QAM at 30 dB, a 20 dB burst on symbol 5
-       of PRBs 0 and 4; exact LLRs and reports; both bursts found by the distance check alone
+       of PRBs 0 and 4; exact LLRs and reports; both bursts found by the distance check
+       alone
      - second review case 4 (R4), O4
    * - ``top_back_to_back_prod_short``
      - ``back_to_back_prod_short``
      - three production slots of 64 PRBs and 16 layers rung at once, deadlines one scaled
-       slot period apart, exact LLRs, no abort; 126,373 cycles for the three slots, limit 133,627
+       slot period apart, exact LLRs, no abort; 126,445 cycles for the three slots, limit
+       133,627
      - Targets (back-to-back slots)
    * - ``top_exact_resets``
      - ``exact_resets``
@@ -925,8 +928,7 @@ Results
      - ``make accuracy-sinr``
    * - The same at 30 dB
      - 0.3 dB
-     - 0.711 dB (missed): 79 layers at the SINR ceiling of 48.16 dB; 0.072 dB for
-       the other layers
+     - 0.072 dB (i.i.d. Rayleigh), 521 channels, no layer at the SINR ceiling of 60.2 dB
      - ``make accuracy-sinr``
    * - Channels judged, and those between 27 and 30 dB
      - 10 per SNR near 30 dB (sweep rule)
@@ -957,7 +959,7 @@ Results
      - ``make test`` (``top_fault_prod_short``)
    * - Ten back-to-back full-load slots, doorbell to last completion
      - 1,900,000 cycles, no abort
-     - 1,750,726 cycles, no abort
+     - 1,750,744 cycles, no abort
      - ``make ten-slots``
 
 Formal proofs
@@ -1014,10 +1016,11 @@ The bound from a deadline to the completion entry is composed from these proofs 
 formal proofs' notes. Three of its quantities are not bounded by a proof: the completion
 entries of other slots that pass a report burst, the chunk bursts that a slot issued
 before its abort and that still wait for the write port after its zero-fill, and the
-other slots' completions that the writer's fixed priority lets go first. That each PRB
-and symbol is staged once per
-slot, and the DFT-s-OFDM path's LLR addresses, are not proved. The LDPC-side reader
-checks every LLR byte of every allocation in every top-level test.
+other slots' completions that the writer's fixed priority lets go first while slots keep
+starting. Staging once per PRB and symbol and the DFT-s-OFDM chunk addresses are proved
+(``ctl_order``, ``wr_stage``, ``wr_tp_addr``), but the path from a PRB command to the
+staging buffer is not. The LDPC-side reader checks every LLR byte of every allocation in
+every top-level test.
 
 Cover points
 ------------
@@ -1064,9 +1067,9 @@ Design review findings
    * - O3 SINR from the full inverse
      - ``top_identical_columns``, ``top_guard_raise_prod``, ``top_guard_drop_prod``
    * - O4 expected power counts layers with data on the symbol
-     - ``top_fault_scenario``, ``top_burst_256qam``
+     - ``top_fault_scenario``, ``top_burst_high_snr``
    * - L1 abort never drops a header or W set
-     - ``top_abort``, ``top_abort_bank_reuse``, ``top_abort_bank_reuse_exact``,
+     - ``top_abort``, ``top_abort_bank_reuse``, ``top_abort_exact``,
        ``top_abort_random``, ``top_abort_random_hang``, ``top_abort_cq_full``; the
        proofs ``ctl_abort`` and ``ctl_release``
    * - L2 failing layer stays in A

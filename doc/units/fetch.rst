@@ -59,10 +59,10 @@ the exponent beat followed by the 48 sample beats and reserves 49 consecutive ri
 that many slots of the estimate ring. A job waits until its ring has the space, so the
 rings fill as far ahead as the consumer allows.
 
-The splitter cuts each contiguous part of a job into bursts of ``min(beats left, beats to the 4 KB page,
-256)``. It takes two cycles per burst, which is far above the rate needed (about three
-bursts per 49 beats). Descriptor bursts are arbitrated ahead of estimate bursts at every
-burst boundary.
+The splitter cuts each contiguous part of a job into bursts of
+``min(beats left, beats to the 4 KB page, 256)``. It takes two cycles per burst, which is
+far above the rate needed (about three bursts per 49 beats). Descriptor bursts are
+arbitrated ahead of estimate bursts at every burst boundary.
 
 Trackers and IDs
 ----------------
@@ -79,14 +79,14 @@ Timeout rule
 ------------
 
 A scan checks one tracker entry per cycle. An entry whose burst has been outstanding for
-at least ``ctl_cfg_rd_timeout`` cycles, counted from the cycle it entered the AR register,
-is marked timed out, so a hung burst is detected at most 32 cycles after its deadline. A timeout of zero
-disables the scan. When the last beat of a burst reaches the tracker in the cycle in which
-the scan would expire its entry, the last beat wins and the burst does not count as timed
-out. A timed-out entry counts as finished for its PRB at once, and the PRB
-is erased with ``CM_HDR_RDERR``. The entry and its ID stay busy until the last beat
-arrives, and every late beat is dropped before the ring. SLVERR or DECERR on any beat
-erases the PRB in the same way, and the beat still lands.
+at least ``ctl_cfg_rd_timeout`` cycles, counted from the cycle it entered the AR
+register, is marked timed out, so a hung burst is detected at most 32 cycles after its
+deadline. A timeout of zero disables the scan. When the last beat of a burst reaches the
+tracker in the cycle in which the scan would expire its entry, the last beat wins and the
+burst does not count as timed out. A timed-out entry counts as finished for its PRB at
+once, and the PRB is erased with ``CM_HDR_RDERR``. The entry and its ID stay busy until
+the last beat arrives, and every late beat is dropped before the ring. SLVERR or DECERR
+on any beat erases the PRB in the same way, and the beat still lands.
 
 Ring reservation
 ----------------
@@ -128,13 +128,12 @@ Abort, quiesce and clear
 
 While ``ctl_abort`` is high for a PRB's bank, no further burst of that PRB is issued (a
 burst still waiting for an ID is dropped), its returning beats are dropped before the
-ring, the PRB's flags get ``CM_HDR_ABORT``, and it
-leaves as erased once its outstanding bursts have finished or timed out. A PRB whose head
-has already been sent is not changed. The abort of a PRB holds once it is set: if
-``ctl_abort`` falls before the PRB has left, the PRB still issues no burst, drops its
-beats and leaves aborted. Under ``ctl_quiesce`` no new AR is presented, every
-R beat is still accepted, and ``fet_idle`` rises when no tracker entry is busy.
-``ctl_clear`` returns all state to reset.
+ring, the PRB's flags get ``CM_HDR_ABORT``, and it leaves as erased once its outstanding
+bursts have finished or timed out. A PRB whose head has already been sent is not changed.
+The abort of a PRB holds once it is set: if ``ctl_abort`` falls before the PRB has left,
+the PRB still issues no burst, drops its beats and leaves aborted. Under ``ctl_quiesce``
+no new AR is presented, every R beat is still accepted, and ``fet_idle`` rises when no
+tracker entry is busy. ``ctl_clear`` returns all state to reset.
 
 Rules this unit adds to the contract
 ------------------------------------
@@ -154,14 +153,15 @@ Verification
 
 The unit testbench (``dv/unit/fetch``) runs at the small size (``tb_fetch_small``), at
 the size that is laid out (``tb_fetch_layout``, the small size with
-``RING_TILE_DEPTH_MAX`` at 64) and at the production size (``tb_fetch_prod``). Each manager has its own responder with a latency
-of 150 to 400 cycles, random ``arready``, out-of-order and interleaved IDs, ``rvalid``
-gaps, and SLVERR, DECERR and hung bursts (a hung burst returns after the timeout plus 300
-to 1,500 cycles). Memory words are a hash of their address, so the expected items come
-from the layouts of the interface specification. The bench checks every item of both
-streams, the heads and their flags, the clip masks, the manager of every PRB-symbol, 4 KB
-splits, ID reuse, reads under abort or erase, descriptor reads, quiesce to idle and a
-clear in mid-traffic. The checker ``dv/sva/cm_fetch_sva.sv`` is bound in both benches.
+``RING_TILE_DEPTH_MAX`` at 64) and at the production size (``tb_fetch_prod``). Each
+manager has its own responder with a latency of 150 to 400 cycles, random ``arready``,
+out-of-order and interleaved IDs, ``rvalid`` gaps, and SLVERR, DECERR and hung bursts (a
+hung burst returns after the timeout plus 300 to 1,500 cycles). Memory words are a hash
+of their address, so the expected items come from the layouts of the interface
+specification. The bench checks every item of both streams, the heads and their flags,
+the clip masks, the manager of every PRB-symbol, 4 KB splits, ID reuse, reads under abort
+or erase, descriptor reads, quiesce to idle and a clear in mid-traffic. The checker
+``dv/sva/cm_fetch_sva.sv`` is bound in both benches.
 
 After the random traffic, four directed phases drive cases that random traffic seldom
 meets:
@@ -221,17 +221,13 @@ after the one in which ``ctl_abort`` rose.
 
 Before the directed phases were added, the production bench also passed seeds 2 to 10.
 
-Line coverage of ``rtl/fetch`` over small seeds 1 to 3 was 98.4% (614 of 624 lines),
-measured before the directed phases were added and before the unit was split into
-``cm_fetch_ctx`` and ``cm_fetch_mgr``. The misses were FSM defaults and PRBs with an
-empty symbol or update mask.
+The line and branch coverage of ``rtl/fetch`` in the top-level coverage build is in the
+coverage notes.
 
-Synthesis of the unit alone at the production size, with the three rings left as boxes,
-gave about 72,000 cells (21,000 registers) and met 2,500 ps at the slow corner with 14 ps
-to spare by the layout estimate, on the RTL before the split. The worst paths are the
-timeout scan and the tracker read of ``cm_fetch_rdm``. At the small size ``make synth``
-gives 40,278 cells (10,171 registers), 24 of them ``fakeregfile_128x64`` macros (ten per
-sample ring and four for the estimate ring).
+Synthesized alone at the production size by ``make synth``, the unit is 93,562 cells
+(21,114 registers) with 384 ``fakeregfile_64x64`` macros and meets 2,500 ps with 238 ps
+to spare (synthesis notes, Results per unit). At the small size its rings take 48 such
+macros, 20 for each sample ring and 8 for the estimate ring.
 
 Four faults, each applied to a copy of the RTL, show what the directed phases reach. Each
 is caught at small seeds 1 and 2 (seed 2 from a random start state). Without the directed
