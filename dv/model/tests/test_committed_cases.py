@@ -24,7 +24,7 @@ MAKE_CASES = coverage_cases()
 @pytest.mark.parametrize("name", sorted(MAKE_CASES.CASES))
 def test_coverage_case_matches_its_generator(name):
     # the committed case must be what the generator writes from the current models
-    case = gen_case.Case(lay.SMALL, 1)
+    case = gen_case.Case(MAKE_CASES.SIZES.get(name, lay.SMALL), 1)
     MAKE_CASES.CASES[name](case, np.random.default_rng(1))
     with open(os.path.join(CASE_DIR, f"cov_{name}.txt")) as handle:
         assert handle.read() == case.text(), f"cov_{name}.txt is stale; run cov/make_cases.py {name}"
