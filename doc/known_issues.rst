@@ -8,27 +8,30 @@ and weakness found by a probe or by reasoning, one line and a reason each. No te
 Missed targets
 --------------
 
-* Formal proofs at 4 layers by 8 antennas. The bound from a deadline to the completion
-  entry is composed from proofs (``ctl_deadline``, ``abort_chain``, ``abort_ack``,
-  ``zf_mark``, ``zf_steps``, ``zf_push``, ``zf_grant``, ``zf_share``, ``b_drain``,
-  ``rpt_steps``, ``sum_grant``, ``rpt_share``, ``done_wait``, ``cqe_entry``,
-  ``cqe_share``): 989,362 cycles at the small size for the slot with the most bursts,
-  with the write port ready one cycle in four, plus the wait for software
-  (``formal/README.rst``). Two quantities in it are not bounded by a proof: completion
-  entries of other slots that pass a report burst, and chunk bursts issued before the
-  abort that still wait for the write port after the zero-fill. In simulation
+* Formal proofs at 4 layers by 8 antennas, abort bound. The bound from a deadline to the
+  completion entry is composed from proofs (``ctl_deadline``, ``abort_chain``,
+  ``abort_ack``, ``zf_mark``, ``zf_steps``, ``zf_push``, ``zf_grant``, ``zf_share``,
+  ``b_drain``, ``rpt_steps``, ``sum_grant``, ``rpt_share``, ``done_wait``,
+  ``cqe_entry``, ``cqe_share``): 989,362 cycles at the small size for the slot with the
+  most bursts, with the write port ready one cycle in four, plus the wait for software
+  (``formal/README.rst``, Abort bound). Two quantities in it are not bounded by a proof:
+  completion entries of other slots that pass a report burst, and chunk bursts issued
+  before the abort that still wait for the write port after the zero-fill. In simulation
   ``cm_slot_sva`` checks a bound from the deadline to the completion entry in every
-  top-level test (largest count
-  10,335 of 27,932 cycles, ``top_abort_random``). Exactly-once LLR writes are proved for
-  the zero-fill side only, in chunks (``zf_addr``). The chunk-address proof
-  ``wr_chunk_addr`` is undecided after 900 s and is not in ``make formal``. Not proved:
-  single staging per PRB and symbol, the ``ndone`` and ``jdone`` counts, and the
-  DFT-s-OFDM addresses; ``cm_slot_sva`` checks per slot, at the write port, that every LLR
-  and report byte is written exactly once before the completion entry. H~ ownership is
-  proved through conditioning, Gram and solver (``hbuf_own``, ``gram_own``,
-  ``solve_own``), resting on two unproved assumptions: the Cholesky array passes each
-  entry on once and in order, and a factor retires only after its walk frees its entry
-  (``formal/README.rst``).
+  top-level test (largest count 10,335 of 27,932 cycles, ``top_abort_random``).
+* Formal proofs at 4 layers by 8 antennas, exactly-once writes. They are proved link by
+  link (``ctl_order``, ``wr_stage``, ``wr_chunk``, ``wr_chunk_addr``, ``wr_burst``,
+  ``wr_counts``, ``zf_addr``, ``wr_tp_addr``), except that each PRB command reaches the
+  staging buffer as one head and one side item per data symbol in order (through fetch,
+  conditioning, combining and demapping) and that deprecoding sends one head per data
+  symbol. ``a_chunk_order`` and ``a_tp_chunk_inside`` check these in the top-level tests,
+  and ``cm_slot_sva`` checks per slot, at the write port, that every LLR and report byte
+  is written exactly once before the completion entry. H~ ownership is proved unit by
+  unit from allocation to free (``hbuf_own``, ``gram_own``, ``chol_frame``,
+  ``chol_order``, ``solve_frame``, ``solve_retire``, ``solve_own``) and composed by
+  reasoning, which rests on every unit taking the same ``ctl_clear`` and ``sol_adv`` and
+  on ``hbuf_own``'s model of the first conditioning pass (``formal/README.rst``, H~
+  buffer ownership).
 * Equivalence of the synthesized units with their RTL. ``cm_demap``, ``cm_demap_tp``,
   ``cm_solve``, ``cm_tpd`` and ``cm_wr`` give no answer as whole units (``cm_wr``: 1,500 s,
   8 GB), which is a failure. Each is proved module by module (``make
