@@ -27,4 +27,5 @@ def test_coverage_case_matches_its_generator(name):
     case = gen_case.Case(MAKE_CASES.SIZES.get(name, lay.SMALL), 1)
     MAKE_CASES.CASES[name](case, np.random.default_rng(1))
     with open(os.path.join(CASE_DIR, f"cov_{name}.txt")) as handle:
-        assert handle.read() == case.text(), f"cov_{name}.txt is stale; run cov/make_cases.py {name}"
+        assert handle.read() == MAKE_CASES.generated_header(name) + case.text(), \
+            f"cov_{name}.txt is stale; run cov/make_cases.py {name}"
