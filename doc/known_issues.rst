@@ -85,7 +85,7 @@ Weaknesses found by reasoning or by probes
   the fixed-point error only. The integer BER is slightly above the double model's at 47
   of 57 judged points (+0.27% on average), inside the 5% bound.
 * The full-size fault case (``make robustness``) runs at one operating point (per-layer
-  SNR from -12 to +9 dB), where the power check catches every burst. Dead and clipping
+  SNR from -9 to +9 dB), where the power check catches every burst. Dead and clipping
   antennas at high SNR run only at the small size.
 * A raised loading of 0x8200 on 16 identical columns brings layers 1 to 15 to gain 0, so
   their LLRs are zero and carry no information, but the report does not flag them as
@@ -123,9 +123,14 @@ Weaknesses found by reasoning or by probes
 * The helper invariants of ``chol_order``, ``solve_retire`` and ``m27_wr_tp_drop_reset``
   name internal registers, so a pipeline register added to those modules breaks the
   induction until it is listed.
-* Synthesis warns that reads of the Cholesky entry banks, whose depths are not powers of
-  two, can pass the end of the array. Reads are enabled only for valid rows, so this
-  cannot happen, but an equivalence check must allow any value there.
+* Synthesis and ``make elab`` warn of about 40 indexed reads that can pass the end of an
+  array whose depth is not a power of two (``cm_chol``, the flop arrays of
+  ``cm_ram_2p``, ``cm_cond_rx``, ``cm_solve_store``, ``cm_tpd_in``, ``cm_tpd_pass``,
+  ``cm_tpd_seq`` and ``cm_tpd_out``), and of two write indices in ``cm_tpd_in`` wider
+  than their array. Only the Cholesky reads have been reasoned safe (they are enabled
+  only for valid rows). The others rely on their indices staying in range, which the
+  tests exercise but no proof shows, and an equivalence check must let those reads take
+  any value.
 * The zero-fill grant check (``a_zf_grant_gap``) is met with a wait of zero: no request
   waited a cycle for a grant in any top-level case, so no limit planted at the ports can
   make it fail. The wait and push checks are armed in ``top_cov_zf_wait`` and
@@ -164,6 +169,13 @@ Weaknesses found by reasoning or by probes
 * ``a_done_gap`` ran without meeting a wait in ``top_abort_partial``,
   ``top_abort_random_seed3`` and ``top_abort_random_hang``, so no test shows that it
   fires.
+* ``rtl/top/cm_top.v`` has 739 lines of logic, past the 600-line guide, although it holds
+  only the wiring of the units (no ``assign`` or ``always``). ``cm_comb.v`` is at 600.
+* Three coverage points stay unreached: the de-weighting threshold saturation in
+  ``cm_comb``, the read timeout of manager C in ``cm_fetch_drd`` and scalar shifts above
+  8 in ``cm_solve_scalar``.
+* The first line of ``cm_wr_sum.v`` says the sums sit in one RAM; there are two. The
+  comment was left because the RTL was frozen for the layout run.
 * Design-review finding B4 is accepted: update symbols 1 and 2 make the combiner wait on
   W, measured in ``top_mu_mix``.
 * The reset checks of ``cm_axi_sva`` and the unit checkers skip the first clock edge of
