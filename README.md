@@ -95,16 +95,18 @@ and coverage. `make synth`, `make gatesim`, `make pnr`, `make accuracy`,
 |---|---|---|---|
 | Full-load slot (16 layers, 64 antennas, 273 PRBs, 13 data symbols), doorbell to completion | 190,000 cycles | 178,271 cycles | `make test` (`top_full_load`) |
 | Full-load slot whose 270-PRB allocation is transform-precoded | 190,000 cycles | 189,387 cycles | `make test` (`top_dfts_long_prod`) |
-| Three back-to-back production slots of 64 PRBs | 133,627 cycles | 126,445 cycles | `make test` (`top_back_to_back_prod_short`) |
-| Ten back-to-back full-load slots | no missed deadline, 1,900,000 cycles | 1,750,744 cycles, no missed deadline, every byte exact | `make ten-slots` |
+| Three back-to-back production slots of 64 PRBs | no missed deadline (190,000 cycles a slot, scaled to 64 PRBs: 133,627) | 126,445 cycles | `make test` (`top_back_to_back_prod_short`) |
+| Ten back-to-back full-load slots | no missed deadline | 1,750,744 cycles, no missed deadline, every byte exact | `make ten-slots` |
 | W path interval per channel update, full size | 128 cycles | 85 cycles | `make test` (`wpath_unit_prod`) |
-| W latency, H~ to W committed, empty pipeline, full size | 640 cycles | 592 cycles | `make test` (`wpath_unit_prod`) |
-| DFT-s-OFDM tail, 270 PRBs, 13 symbols, last store write to last output | 16,000 cycles | 9,841 cycles, 6,627 with store writes during the transform | `make test` (`tpd_unit_prod`) |
+| W latency, H~ to W committed, empty pipeline, full size | 640 cycles (architecture budget) | 592 cycles | `make test` (`wpath_unit_prod`) |
+| DFT-s-OFDM tail, 270 PRBs, 13 symbols, last store write to last output | 16,000 cycles (architecture budget) | 9,841 cycles, and 6,627 for a 3-PRB allocation stored during the transform, from its own last store write | `make test` (`tpd_unit_prod`) |
 | Per-layer SINR against double-precision MMSE, 16 layers by 64 antennas, -5 to 30 dB, condition up to 30 dB | 0.3 dB | 0.072 dB worst over 4,161 channels (Rayleigh, correlated, co-located), no layer saturated | `make accuracy-sinr` (shorter version in `make test`) |
 | Uncoded BER against double-precision max-log where BER > 1e-3, pi/2-BPSK to 256QAM, 16 layers by 64 antennas | 5% | 1.32% ± 1.65% worst on Rayleigh channels, 0.95% ± 1.18% on correlated arrays, 36.2 million bits | `make accuracy-ber` (shorter version in `make test`) |
 | One accuracy slot through the RTL at full size, bit-exact | BER within 5% | bit-exact, BER within 0.36% ± 0.88% for all five modulations, SINR within 0.003 dB over 273 W sets | `make accuracy-slot` |
 | Fault scenario at full size (4 dead, 2 clipping, bursts on every fourth PRB), affected layers' BER against the double model with fault knowledge | 10% | 1.62% ± 0.87% worst per allocation, 3.19% ± 1.00% on burst symbols, every dead and clipping antenna flagged, 69 of 69 bursts counted, bit-exact | `make robustness` |
 | Line and branch coverage, small size | 90% each | 98.5% and 96.3%, every unit above 90%, every cover point of the test plan hit, 53 runs at the small size and one at 69 PRBs | `make coverage` |
+| Formal proofs at 4 layers by 8 antennas: commit ordering, exclusive ownership, LLR count and address uniqueness | proved, a bounded proof stating its depth | proved unit by unit and link by link, except that a PRB command reaches the writer's staging as one head per data symbol (missed, checked in every top-level test) | `make formal` |
+| Formal proof at 4 layers by 8 antennas: deadline abort to completion entry within a bound | proved bound | 989,362 cycles for the largest slot at this size plus the wait for software, composed from 15 proofs; two waits in it are not bounded by a proof (missed) | `make formal` |
 | Deliberate faults killed or proved equivalent | 30, at most 2 waived | 23 killed, 7 proved equivalent, none waived, none survive | `make mutants` |
 | Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every unit at reduced sizes: eight whole, `cm_tpd` in 5 modules and `cm_wr` in 9, least setup slack 128.9 ps and hold slack 10.0 ps, 22 of 22 rows passing in one run on commit 6951d1f | `make pnr` |
 | Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | every unit meets on the current RTL, the closest with 3 ps to spare (`cm_tpd`) | `make synth` |
