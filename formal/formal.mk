@@ -62,21 +62,29 @@ FORMAL_PROOFS := \
 	solve_own:solve_own:prove \
 	solve_own_cover:solve_own:cover
 
+FORMAL_NAMES = $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
+formal_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
+
 .PHONY: formal
 
-formal:
-	@mkdir -p $(FORMAL_BUILD)
+# Each proof leaves PASS or FAIL in its status file and never stops the others, so
+# make -j runs them side by side. The summary fails if any proof did not pass.
+formal: $(addprefix formal-run-,$(FORMAL_NAMES))
 	@failed=""; \
-	for proof in $(FORMAL_PROOFS); do \
-	  name=$${proof%%:*}; rest=$${proof#*:}; file=$${rest%%:*}; task=$${rest#*:}; \
-	  if (cd $(FORMAL_DIR) && sby -f -d $(FORMAL_BUILD)/$$name $$file.sby $$task \
-	      > $(FORMAL_BUILD)/$$name.log 2>&1); then \
-	    echo "PASS  $$name"; \
-	  else \
-	    echo "FAIL  $$name  ($(FORMAL_BUILD)/$$name.log)"; failed="$$failed $$name"; \
-	  fi; \
+	for name in $(FORMAL_NAMES); do \
+	  grep -qx PASS $(FORMAL_BUILD)/$$name.status 2>/dev/null || failed="$$failed $$name"; \
 	done; \
 	test -z "$$failed" || { echo "formal proofs failed:$$failed"; exit 1; }
+
+formal-run-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@rm -f $(FORMAL_BUILD)/$*.status; \
+	if (cd $(FORMAL_DIR) && sby -f -d $(FORMAL_BUILD)/$* $(call formal_field,$*,2).sby \
+	    $(call formal_field,$*,3) > $(FORMAL_BUILD)/$*.log 2>&1); then \
+	  echo PASS > $(FORMAL_BUILD)/$*.status; echo "PASS  $*"; \
+	else \
+	  echo FAIL > $(FORMAL_BUILD)/$*.status; echo "FAIL  $*  ($(FORMAL_BUILD)/$*.log)"; \
+	fi
 
 # Bounded runs over 5 minutes, kept out of make formal
 FORMAL_LONG_PROOFS := \
