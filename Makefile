@@ -1,5 +1,3 @@
-# Cantaloupe-MIMO build targets. Tool commands come from tools/flow.mk.
-
 export CM_ROOT := $(CURDIR)
 include tools/flow.mk
 include syn/synth.mk

@@ -1,5 +1,3 @@
-// Cover points of the test plan, bound into the design for the coverage build only.
-
 // READ MANAGER ORDER AND DEPTH
 module cm_cover_rd (
     input wire       clk,

@@ -1,5 +1,3 @@
-# Line and branch coverage of the RTL with Verilator, at the small size.
-
 COV_DIR ?= build/cov
 COV_JOBS ?= 2
 COV_BUILD_JOBS ?= $(shell nproc)

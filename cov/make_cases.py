@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Write the coverage cases dv/tests/cases/cov_*.txt with the case generator and the models."""
-
 import argparse
 import os
 import sys
@@ -554,7 +552,7 @@ def generated_header(name):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser()
     parser.add_argument("names", nargs="*", help="cases to write, all by default")
     parser.add_argument("--out", default=CASE_DIR)
     parser.add_argument("--seed", type=int, default=1)

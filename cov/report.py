@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Per-unit line and branch coverage of the RTL from a merged Verilator coverage file."""
-
 import argparse
 import collections
 import os
@@ -123,7 +121,7 @@ def ranges(numbers):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser()
     parser.add_argument("info", nargs="?", help="merged coverage in lcov form (verilator_coverage --write-info)")
     parser.add_argument("--points", help="merged coverage data (.dat) holding the cover properties")
     parser.add_argument("--exclusions", default=os.path.join(ROOT, "cov", "exclusions"))

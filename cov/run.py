@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Run the top-level cases on the coverage build of tb_top and merge their coverage files."""
-
 import argparse
 import concurrent.futures
 import glob
@@ -157,7 +155,7 @@ def run_case(case, args):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser()
     parser.add_argument("--binary", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--params", default="4 8 6 24")

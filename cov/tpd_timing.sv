@@ -1,4 +1,3 @@
-// Prints the deprecoder's activity at every change, to place deadlines in its states.
 module cm_tpd_timing (
     input wire       clk,
     input wire       rst_n,
