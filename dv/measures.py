@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Print the named MEASURE lines of a test log and fail when one is missing."""
-
 import argparse
 import sys
 

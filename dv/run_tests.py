@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Run the regression list in dv/tests.list and print one line per test."""
-
 import argparse
 import concurrent.futures
 import os

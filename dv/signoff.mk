@@ -1,6 +1,3 @@
-# Long runs outside CI. The top-level cases are listed in dv/signoff.list. Each target fails
-# on a miss, a crash, a wall-clock limit or a missing figure, and prints its figures.
-
 SIGNOFF_LIST ?= dv/signoff.list
 SIGNOFF_WORK ?= $(BUILD)/signoff
 SIGNOFF_TIMEOUT ?= 7200

@@ -1,4 +1,3 @@
-// Known-value check of the control outputs of cm_top from the first clock edge after reset.
 module cm_gate_x_check (
     input wire clk,
     input wire rst_n,

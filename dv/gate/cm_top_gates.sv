@@ -1,4 +1,3 @@
-// Synthesized cm_top behind the parameters of the RTL top, for the top-level testbench.
 module cm_top #(
     parameter integer LAYERS = 16,
     parameter integer ANTENNAS = 64,

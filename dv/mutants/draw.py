@@ -1,12 +1,4 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults for mutation testing and append them to mutants.tsv.
-
-Lines are drawn with shuf from a fixed random source, half from control logic and half
-from datapath logic, across the unit folders. Each drawn line gets the first fault of
-OPERATORS that applies to it. Rows already in the table are kept; new draws only add
-rows, and a line that is already in the table is not drawn again.
-"""
-
 import argparse
 import hashlib
 import os

@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Apply each fault of mutants.tsv to a copy of the RTL and run its test or its eqy proof."""
-
 import argparse
 import concurrent.futures
 import os

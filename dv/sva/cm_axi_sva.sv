@@ -1,4 +1,3 @@
-// AXI4 and AXI4-Lite protocol checks on the ports of cm_top.
 module cm_axi_sva #(
     parameter integer LAYERS = 16,
     parameter integer ANTENNAS = 64,

@@ -1,4 +1,3 @@
-// Bound checks of cm_chol: output handshake, set order, freeze, guard outcome and cell ranges.
 /* verilator lint_off SYNCASYNCNET */
 module cm_chol_sva #(
     parameter integer LAYERS = 16

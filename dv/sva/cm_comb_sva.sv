@@ -1,4 +1,3 @@
-// Bound checks of cm_comb: stream handshakes, counts per PRB and the W commit protocol.
 module cm_comb_sva #(
     parameter integer LAYERS = 16,
     parameter integer X_W = 64,

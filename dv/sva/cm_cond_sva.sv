@@ -1,4 +1,3 @@
-// Bound checker of cm_cond: handshakes, counts per PRB, H~ buffer ownership and set order.
 /* verilator lint_off SYNCASYNCNET */
 module cm_cond_sva #(
     parameter integer LAYERS   = 16,

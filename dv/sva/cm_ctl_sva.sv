@@ -1,4 +1,3 @@
-// Bound checker of cm_ctl: register port, stream handshakes, table banks, abort and release.
 // Properties sample the reset that the design uses asynchronously, as checkers must.
 /* verilator lint_off SYNCASYNCNET */
 module cm_ctl_sva #(

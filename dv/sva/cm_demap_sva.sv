@@ -1,4 +1,3 @@
-// Bound checks of cm_demap and cm_demap_tp: handshakes, counts and queue credits.
 module cm_demap_sva #(
     parameter integer OUT_W = 64
 ) (

@@ -1,6 +1,3 @@
-// Concurrent forms of the formal proofs: W set ownership, commit columns, abort release, chunks, bytes,
-// chunk counts and addresses, PRB order, staged jobs, H~ buffer ownership, zero-fill wait.
-
 // W SETS READ BY THE COMBINER
 module cm_formal_comb_sva (
     input wire        clk,

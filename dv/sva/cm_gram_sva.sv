@@ -1,4 +1,3 @@
-// Bound checker of cm_gram: handshakes, freeze, item counts, row reads and set order.
 /* verilator lint_off SYNCASYNCNET */
 module cm_gram_sva #(
     parameter integer LAYERS   = 16,

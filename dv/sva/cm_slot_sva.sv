@@ -1,4 +1,3 @@
-// Slot checks at the ports of cm_top: abort progress and LLR bytes written once.
 module cm_slot_sva #(
     parameter integer LAYERS = 16,
     parameter integer ANTENNAS = 64,

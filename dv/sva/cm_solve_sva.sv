@@ -1,4 +1,3 @@
-// Bound checks of cm_solve: W commit protocol, write order, freeze, report handshake, inverse rows, cell ranges.
 /* verilator lint_off SYNCASYNCNET */
 module cm_solve_sva #(
     parameter integer LAYERS = 16,

@@ -1,4 +1,3 @@
-// Bound checks of cm_tpd: handshakes, chunk framing, store bank sharing and bank ownership.
 module cm_tpd_sva (
     input wire clk,
     input wire rst_n,

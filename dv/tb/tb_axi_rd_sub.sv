@@ -1,4 +1,3 @@
-// Read side of the shared memory for one manager of the block.
 module tb_axi_rd_sub #(
     parameter integer DW = 512,
     parameter string PORT = "a"

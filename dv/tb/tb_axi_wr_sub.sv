@@ -1,4 +1,3 @@
-// Write side of the shared memory, feeding every accepted beat to the scoreboard.
 module tb_axi_wr_sub #(
     parameter integer DW = 512
 ) (

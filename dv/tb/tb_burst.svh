@@ -1,4 +1,3 @@
-// One AXI burst as the memory model holds it.
 class tb_burst;
   int unsigned id;
   longint unsigned address;

@@ -1,4 +1,3 @@
-// Case file reader. M records go straight into memory, the rest are kept by kind.
 class tb_case;
   string path;
   int unsigned layers, antennas, prbs, allocs;

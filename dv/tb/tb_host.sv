@@ -1,4 +1,3 @@
-// Host processor: runs the H records of the case on the register port.
 module tb_host (
     input  logic        clk,
     output logic        rst_n,

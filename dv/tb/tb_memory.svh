@@ -1,4 +1,3 @@
-// Sparse byte memory kept as 64-byte lines; unwritten bytes read as zero.
 class tb_memory;
   local bit [511:0] lines[longint unsigned];
 

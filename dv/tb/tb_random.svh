@@ -1,4 +1,3 @@
-// Xorshift generator, so every simulator draws the same sequence from a case seed.
 class tb_random;
   local longint unsigned state;
 
@@ -7,6 +6,7 @@ class tb_random;
     if (state == 0) state = 64'h1;
   endfunction
 
+  // Xorshift, so every simulator draws the same sequence from a case seed
   function longint unsigned next();
     state = state ^ (state << 13);
     state = state ^ (state >> 7);

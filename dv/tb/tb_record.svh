@@ -1,4 +1,3 @@
-// One parsed record of a case file.
 class tb_record;
   string kind;  // "H W", "E B", "F SLVERR" and so on
   int unsigned line;

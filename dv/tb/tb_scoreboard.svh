@@ -1,7 +1,6 @@
-// LDPC-side reader: every byte the block writes against the E W ranges of the case.
-// Counts are kept per 64-byte line as masks; only bytes covered or written more than
-// once get an entry of their own.
 class tb_scoreboard;
+  // Counts are kept per 64-byte line as masks. Only bytes covered or written more than
+  // once get an entry of their own.
   local bit [63:0] expected[longint unsigned];
   local int unsigned expected_extra[longint unsigned];
   local bit [63:0] written[longint unsigned];

@@ -1,4 +1,3 @@
-// Top-level testbench: the block between its memory, its host and the LDPC-side reader.
 module tb_top #(
     parameter integer LAYERS = 16,
     parameter integer ANTENNAS = 64,

@@ -1,4 +1,3 @@
-// Unit testbench of cm_tpd: every transform length bit-exact against the model and within the IFFT bound.
 module tb_tpd;
 
   `include "cm_defs.vh"

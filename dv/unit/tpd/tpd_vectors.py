@@ -1,12 +1,4 @@
 #!/usr/bin/env python3
-"""Vectors and expected results for the deprecoder unit testbench.
-
-Every case is one transform-precoded allocation. The expected REs come from NumPy's
-double-precision IFFT, with the error bound of the deprecoding numerics for each chunk.
-The bit-exact deprecoder model of dv/model gives the LLR scalars and the exact output
-REs, and checks itself against the IFFT and the bound. Usage: tpd_vectors.py OUT [--seed N].
-"""
-
 import argparse
 import math
 import os

@@ -1,4 +1,3 @@
-// W path bench tops at the small and the production size.
 module tb_wpath_small;
   wpath_bench #(
       .LAYERS  (4),

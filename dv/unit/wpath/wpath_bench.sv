@@ -1,4 +1,3 @@
-// W path bench: cm_gram, cm_chol and cm_solve against integer-model vectors.
 module wpath_bench #(
     parameter integer LAYERS = 4,
     parameter integer ANTENNAS = 8
