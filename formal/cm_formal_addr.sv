@@ -1,4 +1,3 @@
-// Proof harness of the chunk address pipeline: base + (j N + n) x chunk for every CP-OFDM chunk.
 module cm_formal_addr (
     clk,
     rst_n,

@@ -1,4 +1,3 @@
-// Proof harness of an allocation's zero-fill mark after an abort.
 module cm_formal_alloc (
     clk,
     rst_n,

@@ -1,4 +1,3 @@
-// Proof harness of the release of an aborted table bank.
 module cm_formal_bank (
     input wire        clk,
     input wire        rst_n,

@@ -1,4 +1,3 @@
-// Proof harness of the drain of outstanding B responses.
 module cm_formal_bresp (
     clk,
     rst_n,

@@ -1,4 +1,3 @@
-// Proof harness of the write burst planner: every byte of a chunk once, bursts inside 4 KB pages.
 module cm_formal_burst (
     input wire clk,
     input wire rst_n,

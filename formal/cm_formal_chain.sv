@@ -1,4 +1,3 @@
-// Proof harness of the abort path across the bank lifecycle and the writer's slot contexts.
 module cm_formal_chain (
     clk,
     rst_n,

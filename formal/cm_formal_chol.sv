@@ -1,4 +1,3 @@
-// Proof harness of the Cholesky array's set order.
 module cm_formal_chol (
     clk,
     rst_n,

@@ -1,4 +1,3 @@
-// Proof harness of the frames that the Gram array sends to the Cholesky array.
 module cm_formal_chol_frame (
     clk,
     rst_n,

@@ -1,4 +1,3 @@
-// Proof harness of the chunk scheduler: every chunk of a staged symbol issued exactly once.
 module cm_formal_chunk (
     clk,
     rst_n,

@@ -1,4 +1,3 @@
-// Proof harness of the combiner's side of the W commit protocol.
 module cm_formal_comb (
     clk,
     rst_n,

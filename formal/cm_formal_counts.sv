@@ -1,4 +1,3 @@
-// Proof harness of an allocation's chunk counts: ndone and jdone name exactly the chunks issued.
 module cm_formal_counts (
     clk,
     rst_n,

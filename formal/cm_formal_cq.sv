@@ -1,4 +1,3 @@
-// Proof harness of the completion queue from a slot's wr_done to its entry's write request.
 module cm_formal_cq (
     input wire        clk,
     input wire        rst_n,

@@ -1,4 +1,3 @@
-// Proof harness of the scheduler and bank lifecycle: no PRB command of an aborted slot.
 module cm_formal_ctl (
     clk,
     rst_n,

@@ -1,4 +1,3 @@
-// Proof harness of the slot contexts' abort capture and completion.
 module cm_formal_ctx (
     clk,
     rst_n,

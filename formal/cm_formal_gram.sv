@@ -1,4 +1,3 @@
-// Proof harness of H~ buffer ownership on the Gram array's side.
 module cm_formal_gram (
     clk,
     rst_n,

@@ -1,4 +1,3 @@
-// Proof harness of H~ buffer ownership on the conditioning side.
 module cm_formal_hbuf (
     clk,
     rst_n,

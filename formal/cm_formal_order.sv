@@ -1,4 +1,3 @@
-// Proof harness of the PRB order: each covered PRB of a slot commanded once, in ascending order.
 module cm_formal_order (
     clk,
     rst_n,

@@ -1,4 +1,3 @@
-// Proof harness of table bank ownership: a bank is written only while it is being filled.
 module cm_formal_own (
     clk,
     rst_n,

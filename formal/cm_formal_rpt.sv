@@ -1,4 +1,3 @@
-// Proof harness of the report writer's own cycles per report.
 module cm_formal_rpt (
     clk,
     rst_n,

@@ -1,4 +1,3 @@
-// Proof harness of the producer's side of the W commit protocol.
 module cm_formal_solve (
     clk,
     rst_n,

@@ -1,4 +1,3 @@
-// Proof harness of the frames that the solver's factor store reads.
 module cm_formal_solve_frame (
     clk,
     rst_n,

@@ -1,4 +1,3 @@
-// Proof harness of H~ buffer ownership on the solver's side.
 module cm_formal_solve_hbuf (
     clk,
     rst_n,

@@ -1,4 +1,3 @@
-// Proof harness of the solver's retire order against the H~ frees of its column walk.
 module cm_formal_solve_retire (
     clk,
     rst_n,

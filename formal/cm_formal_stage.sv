@@ -1,4 +1,3 @@
-// Proof harness of the staging buffers: every staged job presented once, in staging order.
 module cm_formal_stage (
     clk,
     rst_n,

@@ -1,4 +1,3 @@
-// Proof harness of the report sums read grant.
 module cm_formal_sum (
     clk,
     rst_n,

@@ -1,4 +1,3 @@
-// Proof harness of the DFT-s-OFDM chunk addresses: base + j x chunk for every kept head.
 module cm_formal_tpaddr (
     clk,
     rst_n,

@@ -1,4 +1,3 @@
-// Proof harness of the zero-fill ranges: every unwritten LLR byte of an allocation once.
 module cm_formal_zfaddr (
     clk,
     rst_n,

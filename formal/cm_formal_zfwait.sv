@@ -1,4 +1,3 @@
-// Proof harness of the write arbiter's bound on a waiting zero-fill request.
 module cm_formal_zfwait (
     clk,
     rst_n,

@@ -1,6 +1,3 @@
-# Formal proofs at the small size (LAYERS=4, ANTENNAS=8, PRBS=6, ALLOCS=24).
-# Every proof runs, and the target fails if any proof fails, errors or stays undecided.
-
 FORMAL_DIR := $(CM_ROOT)/formal
 FORMAL_BUILD := $(CM_ROOT)/build/formal
 

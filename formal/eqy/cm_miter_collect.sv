@@ -1,4 +1,3 @@
-// Reset-value miter of the Cholesky column scaling against a copy with one fault applied.
 module cm_miter_collect (
     clk,
     rst_n,

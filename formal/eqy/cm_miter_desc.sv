@@ -1,4 +1,3 @@
-// Reset-value miter of the descriptor reader against a copy with one fault applied.
 module cm_miter_desc (
     clk,
     rst_n,

@@ -1,4 +1,3 @@
-// Reset-value miter of the H~ buffer against a copy with one fault applied.
 module cm_miter_hbuf (
     clk,
     rst_n,

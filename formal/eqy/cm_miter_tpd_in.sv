@@ -1,4 +1,3 @@
-// Reset-value miter of the deprecoder input against a copy with one fault applied.
 module cm_miter_tpd_in (
     clk,
     rst_n,
@@ -223,6 +222,7 @@ module cm_miter_tpd_in (
 
   // EQUAL FLAGS
   // No other output has a path from the erased flags.
+  // The sequencer reads the flags only after the last PRB of an allocation.
   integer k;
 
   always @(*) begin

@@ -1,4 +1,3 @@
-// Reset-value miter of the W double buffer against a copy with one fault applied.
 module cm_miter_wbuf (
     clk,
     rst_n,

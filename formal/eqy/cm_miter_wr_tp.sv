@@ -1,4 +1,3 @@
-// Reset-value miter of the DFT-s-OFDM chunk writer against a copy with one fault applied.
 module cm_miter_wr_tp (
     clk,
     rst_n,

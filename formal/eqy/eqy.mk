@@ -1,6 +1,3 @@
-# Equivalence proofs of deliberate faults that no test can reach (dv/mutants/mutants.tsv).
-# Each proof applies its row's fault to a copy of rtl/ and compares the copy with rtl/.
-
 EQY_PROOFS := m15_comb_threshold m17_hbuf_zero_clear m20_wbuf_tag_reset m24_desc_addr_reset m19_collect_pair_reset m27_wr_tp_drop_reset m16_tpd_erased_reset
 EQY_BUILD := $(CM_ROOT)/build/eqy
 

@@ -1,7 +1,3 @@
-# M15: the power threshold saturates at ex_left >= CM_CB_TQ_W. At ex_left == CM_CB_TQ_W the
-# shifted value has its top CM_CB_RHS_W bits equal to a nonzero ex_rhs_q, so the else branch
-# saturates too. Only the comparison changes, so the unit is proved with matched registers.
-
 [options]
 insbuf off
 
@@ -13,6 +9,9 @@ prep -top cm_comb
 read_slang -I @GATE@/rtl/include -G LAYERS=4 -G ANTENNAS=8 @GATE@/rtl/common/cm_skid.v @GATE@/rtl/common/cm_fifo.v @GATE@/rtl/common/cm_ram_1p.v @GATE@/rtl/common/cm_ram_2p.v @GATE@/rtl/comb/cm_comb_wbuf.v @GATE@/rtl/comb/cm_comb_mac.v @GATE@/rtl/comb/cm_comb_scale.v @GATE@/rtl/comb/cm_comb.v --top cm_comb
 prep -top cm_comb
 
+# At ex_left == CM_CB_TQ_W the shifted value has its top CM_CB_RHS_W bits equal to a
+# nonzero ex_rhs_q, so the else branch saturates too. Only the comparison changes, so
+# the unit is proved with matched registers.
 [strategy sat]
 use sat
 depth 2

@@ -1,7 +1,3 @@
-# M16: the reset value of the erased flags of the deprecoder input. The first PRB of an
-# allocation writes each flag without reading it, and the sequencer reads the flags only
-# after the last PRB, so the two copies are compared from reset with each flag qualified.
-
 [options]
 mode prove
 depth 2

@@ -1,7 +1,3 @@
-# M17: the clear value of the erased flag taken with a read on port 1. The flag is loaded
-# by every read, and the Gram array samples the port only after a read that followed the
-# last clear, so the two copies are compared from reset with the read data qualified.
-
 [options]
 mode prove
 timeout 900

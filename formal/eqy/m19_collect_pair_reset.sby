@@ -1,7 +1,3 @@
-# M19: the clear value of the column scaling's output pair. A pair is taken only where it
-# is valid and of the consumer's generation, which is 0 from reset or clear until the first
-# enabled cycle, so the two copies are compared from reset with the pair qualified.
-
 [options]
 mode prove
 timeout 900

@@ -1,7 +1,3 @@
-# M20: the reset value of the tag of W set 1. The combiner reads a set's tag only once
-# the set is committed (proof comb_commit), and the producer writes the tag with its
-# commit, so the two copies are compared from reset with the tag qualified.
-
 [options]
 mode prove
 timeout 900

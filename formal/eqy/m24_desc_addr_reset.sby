@@ -1,7 +1,3 @@
-# M24: the reset value of the descriptor read address. The address is loaded in every
-# transition into a state that presents a read, and the fetch unit samples it only with
-# its valid, so the two copies are compared from reset with the address qualified.
-
 [options]
 mode prove
 timeout 900

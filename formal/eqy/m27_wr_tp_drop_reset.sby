@@ -1,8 +1,3 @@
-# M27: the reset value of the drop flag of the DFT-s-OFDM chunk writer. The flag is loaded
-# with every head it takes, and before the first head the window holds fewer bytes than a
-# beat, so the flag reaches no output. The two copies are compared from reset on every
-# output, by k-induction with the state of both copies held equal but for the flag.
-
 [options]
 mode prove
 depth 2

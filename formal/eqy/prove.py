@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Prove surviving mutants equivalent to the product RTL, with eqy or a miter under SymbiYosys."""
-
 import argparse
 import importlib.util
 import os
