@@ -1,5 +1,3 @@
-# Tool commands come from tools/pnr.mk.
-
 include $(CM_ROOT)/tools/pnr.mk
 
 PNR_BUILD ?= build/pnr

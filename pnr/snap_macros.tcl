@@ -1,8 +1,3 @@
-# Move every macro by less than one pitch so that its signal pins sit on routing tracks.
-# The macros' M4 pins lie on a 0.144 um pitch from a 0.060 um offset, which meets the
-# 0.048 um M4 tracks only when the macro's origin is on that pitch too. Off the tracks the
-# router reaches each pin with a jog, and every jog breaks the spacing to the next pin.
-
 proc track_pattern {block layer direction} {
   set grid [$block findTrackGrid $layer]
   if {$grid eq "NULL"} {
@@ -77,6 +72,9 @@ foreach inst [$block getInsts] {
     set dy [track_offset $center_y [track_pattern $block $across HORIZONTAL]]
   }
 
+  # The M4 pins lie on a 0.144 um pitch from a 0.060 um offset, which meets the 0.048 um
+  # tracks only when the macro's origin is on that pitch too. Off the tracks the router
+  # reaches each pin with a jog, and every jog breaks the spacing to the next pin.
   if {$dx != 0 || $dy != 0} {
     set x [[$inst getBBox] xMin]
     set y [[$inst getBBox] yMin]

@@ -1,5 +1,3 @@
-# Gate-level checks of cm_top at the small size. Tool commands come from tools/gates.mk.
-
 # A command line that names this file beside the top Makefile reads it twice, so the
 # second reading is skipped.
 ifndef GATE_MK_READ
