@@ -1,6 +1,3 @@
-# Tool commands of the flow. Everything that names the simulator, synthesis,
-# layout or equivalence tool lives here.
-
 SIM ?= poppy sim
 SIM_FLAGS ?= --timescale 1ns/1ps
 SIM_SEED ?= --seed {seed}

@@ -1,5 +1,3 @@
-# Tool commands of the gate-level checks (syn/gatesim.mk)
-
 GATE_SYNTH_RUN ?= gatesyn $(GATE_SOURCE)/tools/gates_synth.tcl
 GATE_SIM ?= poppy sim
 GATE_SIM_FLAGS ?= --timescale 1ns/1ps -nospecify

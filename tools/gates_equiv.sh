@@ -1,10 +1,4 @@
 #!/usr/bin/env bash
-# Equivalence of a synthesized netlist with its RTL.
-# Usage: gates_equiv.sh FOLDER TOP NETLIST STAGES
-# The environment gives EQUIV_FILE_LIST, EQUIV_PARAMS, EQUIV_BOXES, EQUIV_LIBS,
-# EQUIV_THREADS, EQUIV_WALL_S and EQUIV_RSS_GB, and EQUIV_MODULE_BOXES (modules
-# synthesized as black boxes, named by their parameters). The exit code is that of
-# eqcheck, so only 0 passes. The proof's time and memory go to used.txt in FOLDER.
 set -euo pipefail
 
 folder=$1
@@ -116,4 +110,5 @@ import json, sys
 resources = json.load(open(sys.argv[1]))["resources"]
 print("%d s, %.1f GB" % (round(resources["wall_s"]), resources["peak_rss_mb"] / 1000.0))
 ' report.json > used.txt 2>/dev/null || echo "no report" > used.txt
+# The exit code is eqcheck's own, so only 0 passes.
 exit $status

@@ -1,5 +1,3 @@
-# Synthesis, layout and equivalence commands of make pnr (pnr/pnr.mk)
-
 PNR_ROUTER ?= $(shell command -v laypnr)
 PNR_CHECKER ?= eqcheck
 PNR_CHECK_WALL ?= 1800

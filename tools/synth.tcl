@@ -1,9 +1,3 @@
-# Synthesis of one top level with per-unit figures.
-# Inputs come from the environment (syn/synth.mk sets them):
-#   SYNTH_TOP, SYNTH_FILE_LIST, SYNTH_SKIP_LISTS, SYNTH_PARAMS, SYNTH_LIBS,
-#   SYNTH_DONT_USE, SYNTH_SDC, SYNTH_UNITS, SYNTH_OUT, SYNTH_THREADS, SYNTH_EFFORT,
-#   SYNTH_MEMORY_MAX_BITS, SYNTH_KEEP
-
 proc env_or {name default} {
   if {[info exists ::env($name)] && $::env($name) ne ""} {
     return $::env($name)
