@@ -3,7 +3,7 @@
 # Usage: gates_equiv.sh FOLDER TOP NETLIST STAGES
 # The environment gives EQUIV_FILE_LIST, EQUIV_PARAMS, EQUIV_BOXES, EQUIV_LIBS,
 # EQUIV_THREADS, EQUIV_WALL_S and EQUIV_RSS_GB, and EQUIV_MODULE_BOXES (modules
-# synthesized as black boxes, named by their parameters). The exit code is that of
+# synthesized as black boxes, named by their parameters) and EQUIV_RESET. The exit code is that of
 # eqcheck, so only 0 passes. The proof's time and memory go to used.txt in FOLDER.
 set -euo pipefail
 
@@ -83,6 +83,17 @@ if grep -q -E '^(x|undriven|full_case|parallel_case)\b' "$folder/in/findings.txt
   golden_x=dont_care
 fi
 
+# A reset given as NAME=VALUE pairs is held for EQUIV_RESET_CYCLES ticks, and the claim
+# then starts after it. Without one every register powers up freely.
+reset=""
+for pair in ${EQUIV_RESET:-}; do
+  reset="$reset${reset:+, }${pair%%=*}: ${pair#*=}"
+done
+if [ -n "$reset" ]; then
+  reset="reset: {$reset}
+reset_cycles: ${EQUIV_RESET_CYCLES:-2}"
+fi
+
 # JOB
 libs=""
 for lib in $EQUIV_LIBS; do
@@ -97,6 +108,7 @@ verilog_design2_top: '$top'
 liberty_files: [$libs]
 mode: replace
 golden_x: $golden_x
+$reset
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
