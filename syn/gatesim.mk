@@ -12,6 +12,13 @@ GATE_THREADS ?= 3
 GATE_EQUIV_WALL_S ?= 3600
 GATE_EQUIV_RSS_GB ?= 8
 
+# Proofs of units and modules start from every power-up state unless a reset is named
+# (NAME=VALUE pairs, held for two cycles). A kept netlist is proved again without a new
+# synthesis when GATE_EQUIV_RESYNTH is no and its synthesis inputs match the snapshot.
+GATE_EQUIV_RESET ?=
+GATE_EQUIV_RESYNTH ?= yes
+gate_comma := ,
+
 # Every step reads the sources from a snapshot of the last commit, taken by
 # gatesim-source (which gatesim-synth runs first), so that the netlist, the testbench
 # and the reference agree while the working tree moves on.
@@ -165,11 +172,17 @@ gatesim-equiv-units gatesim-equiv-modules: SYN_MEMORY_MAX_BITS = 100000000
 # $boxes into $out, leaving one verdict line named $label with the proof's limits, time
 # and memory. The sizes go to the module where it declares them.
 define GATE_PROVE
-rm -rf $$out; mkdir -p $$out; \
 verdict=proved; \
-(cd $(GATE_SOURCE) && $(SYN_ENV) SYNTH_PARAMS="$(GATE_PARAMS) $$extra" SYNTH_BOXES="$$boxes" \
-  CM_ROOT=$(GATE_SOURCE) SYNTH_TOP=$$top SYNTH_OUT=$$out SYNTH_STAGES=$$out/stages \
-  $(GATE_SYNTH_RUN)) > $$out/synth.log 2>&1 || verdict="synthesis failed"; \
+if [ "$(GATE_EQUIV_RESYNTH)" = no ] && [ -f $$out/$$top.v ] && [ -f $$out/commit ] \
+  && git diff --quiet $$(cat $$out/commit) $$(cat $(GATE_SOURCE)/commit) -- $(GATE_SYNTH_INPUTS); then \
+  echo "$$label: netlist of commit $$(cat $$out/commit) kept"; \
+else \
+  rm -rf $$out; mkdir -p $$out; \
+  (cd $(GATE_SOURCE) && $(SYN_ENV) SYNTH_PARAMS="$(GATE_PARAMS) $$extra" SYNTH_BOXES="$$boxes" \
+    CM_ROOT=$(GATE_SOURCE) SYNTH_TOP=$$top SYNTH_OUT=$$out SYNTH_STAGES=$$out/stages \
+    $(GATE_SYNTH_RUN)) > $$out/synth.log 2>&1 && cp $(GATE_SOURCE)/commit $$out/commit \
+    || verdict="synthesis failed"; \
+fi; \
 if [ "$$verdict" = proved ]; then \
   CM_ROOT=$(GATE_SOURCE) EQUIV_FILE_LIST=$(GATE_SOURCE)/rtl/cm_top.f \
     EQUIV_PARAMS="$$(for p in $(GATE_PARAMS) $$extra; do \
@@ -177,14 +190,15 @@ if [ "$$verdict" = proved ]; then \
       && echo $$p; done)" \
     EQUIV_BOXES="$(SYN_MACROS)" EQUIV_MODULE_BOXES="$$boxes" EQUIV_LIBS="$(SYN_CELL_LIBS)" \
     EQUIV_THREADS=$(GATE_THREADS) EQUIV_WALL_S=$(GATE_EQUIV_WALL_S) \
-    EQUIV_RSS_GB=$(GATE_EQUIV_RSS_GB) \
+    EQUIV_RSS_GB=$(GATE_EQUIV_RSS_GB) EQUIV_RESET="$(GATE_EQUIV_RESET)" \
     $(GATE_EQUIV_RUN) $$out/equiv $$top $$out/$$top.v $$out/stages \
     || verdict="not proved, exit $$?"; \
 fi; \
 cells=$$(tail -n +2 $$out/units.tsv 2>/dev/null | cut -f2); \
 used=$$(cat $$out/equiv/used.txt 2>/dev/null); \
 printf "%s\t%s\t%s\t%s\t%s\n" $$label "$${cells:-none}" "$$verdict" \
-  "$(GATE_EQUIV_WALL_S) s, $(GATE_EQUIV_RSS_GB) GB" "$${used:-not run}" > $$out/verdict.tsv; \
+  "$(GATE_EQUIV_WALL_S) s, $(GATE_EQUIV_RSS_GB) GB$(if $(GATE_EQUIV_RESET),$(gate_comma) reset $(GATE_EQUIV_RESET))" \
+  "$${used:-not run}" > $$out/verdict.tsv; \
 echo "$$label: $$verdict"; \
 [ "$$verdict" = proved ] || status=1
 endef
