@@ -50,7 +50,7 @@ GATE_XCHECK = awk '/^XCHECK [0-9]+ edges checked/ { found = 1; checked = $$2; un
 
 .PHONY: gatesim gatesim-source gatesim-synth gatesim-test gatesim-xcheck gatesim-equiv \
   gatesim-snapshot-check gatesim-source-check gatesim-models-check gatesim-equiv-units \
-  gatesim-equiv-modules gatesim-equiv-table
+  gatesim-equiv-modules gatesim-equiv-table gatesim-dsec-units
 
 # Every step runs, and the target fails if any of them fails
 gatesim:
@@ -230,6 +230,43 @@ gatesim-equiv-modules: gatesim-snapshot-check synth-libs
 	  GATE_EQUIV_MODULES="$(GATE_EQUIV_MODULES)"; \
 	exit $$status
 
+# Where the checker gives no answer, Yosys and ABC prove the netlist that
+# gatesim-equiv-units kept for the unit, against the RTL of the same snapshot, with the
+# macros compared at their pins. Both designs start with every register at 0 and hold
+# rst_n low for two cycles, and the claim starts after that (syn/gatesim.rst).
+GATE_DSEC_UNITS ?= cm_wr
+GATE_DSEC_WALL_S ?= 1800
+GATE_DSEC_RSS_GB ?= 6
+
+gatesim-dsec-units: gatesim-snapshot-check synth-libs
+	@status=0; \
+	for unit in $(GATE_DSEC_UNITS); do \
+	  out=$(abspath $(GATE_BUILD))/units/$$unit; \
+	  if [ -f $$out/$$unit.v ] && [ -f $$out/commit ] \
+	    && git diff --quiet $$(cat $$out/commit) $$(cat $(GATE_SOURCE)/commit) -- $(GATE_SYNTH_INPUTS); then \
+	    verdict=proved; \
+	    CM_ROOT=$(GATE_SOURCE) DSEC_FILE_LIST=$(GATE_SOURCE)/rtl/cm_top.f \
+	      DSEC_PARAMS="$$(for p in $(GATE_PARAMS); do \
+	        grep -q "parameter integer $${p%%=*}\b" $$(grep -l "^module $$unit\b" -r $(GATE_SOURCE)/rtl) \
+	        && echo $$p; done)" \
+	      DSEC_BOXES="$(SYN_MACROS)" DSEC_BOX_LIBS="$(SYN_MACRO_LIBS)" \
+	      DSEC_CELL_LIBS="$(SYN_CELL_LIBS)" DSEC_RESET=rst_n \
+	      DSEC_WALL_S=$(GATE_DSEC_WALL_S) DSEC_RSS_GB=$(GATE_DSEC_RSS_GB) \
+	      $(GATE_SOURCE)/syn/gate_dsec.sh $$out/dsec $$unit $$out/$$unit.v \
+	      || verdict="not proved, exit $$?"; \
+	  else \
+	    mkdir -p $$out/dsec; verdict="no netlist of this RTL, run gatesim-equiv-units"; \
+	  fi; \
+	  used=$$(cat $$out/dsec/used.txt 2>/dev/null); \
+	  printf "%s\t%s\t%s\t%s\t%s\n" "$$unit (Yosys, ABC)" \
+	    "$$(tail -n +2 $$out/units.tsv 2>/dev/null | cut -f2)" "$$verdict" \
+	    "$(GATE_DSEC_WALL_S) s, $(GATE_DSEC_RSS_GB) GB" "$${used:-not run}" > $$out/dsec/verdict.tsv; \
+	  echo "$$unit: $$verdict ($$(cat $$out/dsec/verdict.txt 2>/dev/null))"; \
+	  [ "$$verdict" = proved ] || status=1; \
+	done; \
+	$(MAKE) --no-print-directory gatesim-equiv-table GATE_EQUIV_MODULES=; \
+	exit $$status
+
 # Verdicts run so far, one line each; an entry without one is listed as not run
 gatesim-equiv-table:
 	@mkdir -p $(GATE_BUILD)/units
@@ -237,6 +274,9 @@ gatesim-equiv-table:
 	  for unit in $(GATE_EQUIV_UNITS); do \
 	    cat $(GATE_BUILD)/units/$$unit/verdict.tsv 2>/dev/null \
 	      || printf "%s\t-\tnot run\t-\t-\n" $$unit; \
+	  done; \
+	  for unit in $(GATE_DSEC_UNITS); do \
+	    cat $(GATE_BUILD)/units/$$unit/dsec/verdict.tsv 2>/dev/null; \
 	  done; \
 	  for entry in $(GATE_EQUIV_MODULES); do \
 	    spec=$${entry%%:*}; \

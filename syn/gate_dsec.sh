@@ -1,0 +1,148 @@
+#!/usr/bin/env bash
+# Sequential equivalence of a synthesized netlist with its RTL, by Yosys and ABC.
+# Usage: gate_dsec.sh FOLDER TOP NETLIST
+# The environment gives DSEC_FILE_LIST, DSEC_PARAMS, DSEC_BOXES (macro modules),
+# DSEC_BOX_LIBS, DSEC_CELL_LIBS, DSEC_RESET (an active-low reset input, or empty),
+# DSEC_WALL_S and DSEC_RSS_GB. Only exit code 0 passes. The verdict line of ABC goes
+# to verdict.txt and the proof's time and memory to used.txt in FOLDER.
+set -euo pipefail
+
+folder=$1
+top=$2
+netlist=$(readlink -f "$3")
+
+rm -rf "$folder"
+mkdir -p "$folder"
+cd "$folder"
+export TMPDIR=/tmp
+
+params=""
+for param in $DSEC_PARAMS; do
+  params="$params -G $param"
+done
+blackboxes=""
+box_cells=""
+for box in $DSEC_BOXES; do
+  blackboxes="$blackboxes --blackboxed-module $box"
+  box_cells="$box_cells t:$box"
+done
+
+# REFERENCE AND NETLIST
+# Both sides keep the macros as black boxes, and expose -evert turns each box into
+# inputs (its outputs) and outputs (its inputs) named after the instance, so the miter
+# compares the boxes at their pins. Memories of the reference are built from flops, as
+# in synthesis. Where the reference holds x, opt -full takes the other input of a
+# select and the rest become 0.
+#
+# Every register powers up as 0 in both. The platform's flops store the complement of
+# D, so their state starts as 1, which the netlist reads as 0.
+cat > miter.ys <<SCRIPT
+read_liberty -lib $DSEC_BOX_LIBS
+read_slang -f $DSEC_FILE_LIST $params --top $top $blackboxes
+hierarchy -top $top
+proc
+flatten
+memory -nomap
+opt -full
+memory_map
+opt -full
+setundef -zero
+setundef -init -zero
+expose -evert$box_cells
+rename $top gold
+design -stash gold
+
+read_liberty -ignore_miss_func $DSEC_CELL_LIBS
+setattr -set init 1'1 */w:IQN
+read_liberty -lib $DSEC_BOX_LIBS
+read_verilog $netlist
+hierarchy -top $top
+flatten
+opt_clean
+setundef -undriven -zero
+setundef -init -zero
+expose -evert$box_cells
+rename $top gate
+design -stash gate
+
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten gold gate miter
+hierarchy -top miter
+tee -q -o ports.txt portlist miter
+write_rtlil miter.il
+SCRIPT
+
+# RESET
+# The wrapper holds the reset low for the first two cycles and hides the miter's
+# output until then.
+write_wrapper() {
+  local reset=$1
+  echo "module proof ("
+  awk '$1 == "input" { printf "  input %s \\%s ,\n", (NF == 3) ? $2 : "", $NF }' ports.txt
+  echo "  output bad);"
+  echo "  reg [1:0] count = 2'd0;"
+  echo "  wire done = count[1];"
+  echo "  always @(posedge \\in_clk ) if (!done) count <= count + 2'd1;"
+  echo "  wire trigger;"
+  echo "  miter u_miter ("
+  awk -v reset="in_$reset" '$1 == "input" {
+    if ($NF == reset) printf "    .\\%s (\\%s  & done),\n", $NF, $NF
+    else printf "    .\\%s (\\%s ),\n", $NF, $NF
+  }' ports.txt
+  echo "    .trigger(trigger));"
+  echo "  assign bad = trigger & done;"
+  echo "endmodule"
+}
+
+start=$(date +%s)
+status=0
+(
+  ulimit -v $((DSEC_RSS_GB * 1024 * 1024))
+  /usr/bin/time -f "%e %M" -o miter.time yosys -q -l miter.log miter.ys > /dev/null 2>&1
+) || status=5
+if [ $status = 0 ]; then
+  write_wrapper "${DSEC_RESET:-}" > proof.v
+  cat > proof.ys <<SCRIPT
+read_rtlil miter.il
+read_verilog proof.v
+hierarchy -top proof
+proc
+flatten
+async2sync
+techmap
+opt -fast
+dffunmap
+setundef -zero
+aigmap
+opt_clean
+stat
+write_aiger -zinit proof.aig
+SCRIPT
+  (
+    ulimit -v $((DSEC_RSS_GB * 1024 * 1024))
+    /usr/bin/time -f "%e %M" -o proof.time yosys -q -l proof.log proof.ys > /dev/null 2>&1
+  ) || status=5
+fi
+
+# PROOF
+if [ $status = 0 ]; then
+  (
+    ulimit -v $((DSEC_RSS_GB * 1024 * 1024))
+    /usr/bin/time -f "%e %M" -o abc.time timeout "$DSEC_WALL_S" \
+      yosys-abc -c "read_aiger proof.aig; print_stats; dprove -v" > abc.log 2>&1
+  ) || true
+  if grep -q "Networks are equivalent" abc.log; then
+    status=0
+  elif grep -q -i "Networks are not equivalent" abc.log; then
+    status=1
+  else
+    status=2
+  fi
+fi
+grep -i -E "Networks are|undecided" abc.log 2>/dev/null | tail -1 > verdict.txt || true
+
+# Time of the whole run, and the peak memory of its largest step
+peak=$(cat ./*.time 2>/dev/null | awk 'NF == 2 { if ($2 > peak) peak = $2 } END { print peak + 0 }')
+echo "$(($(date +%s) - start)) s, $(awk -v kb="$peak" 'BEGIN { printf "%.1f", kb / 1e6 }') GB" > used.txt
+exit $status
