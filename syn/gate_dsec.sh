@@ -36,7 +36,9 @@ done
 #
 # Every register powers up as 0 in both. The platform's flops store the complement of
 # D, so their state starts as 1, which the netlist reads as 0.
-cat > miter.ys <<SCRIPT
+#
+# Each design is read in a Yosys run of its own to keep the peak memory down.
+cat > gold.ys <<SCRIPT
 read_liberty -lib $DSEC_BOX_LIBS
 read_slang -f $DSEC_FILE_LIST $params --top $top $blackboxes
 hierarchy -top $top
@@ -50,8 +52,11 @@ setundef -zero
 setundef -init -zero
 expose -evert$box_cells
 rename $top gold
-design -stash gold
+select gold
+write_rtlil -selected gold.il
+SCRIPT
 
+cat > gate.ys <<SCRIPT
 read_liberty -ignore_miss_func $DSEC_CELL_LIBS
 setattr -set init 1'1 */w:IQN
 read_liberty -lib $DSEC_BOX_LIBS
@@ -63,10 +68,13 @@ setundef -undriven -zero
 setundef -init -zero
 expose -evert$box_cells
 rename $top gate
-design -stash gate
+select gate
+write_rtlil -selected gate.il
+SCRIPT
 
-design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
+cat > miter.ys <<SCRIPT
+read_rtlil gold.il
+read_rtlil gate.il
 miter -equiv -flatten gold gate miter
 hierarchy -top miter
 tee -q -o ports.txt portlist miter
@@ -95,12 +103,30 @@ write_wrapper() {
   echo "endmodule"
 }
 
+# Each step runs under the memory budget, taken on its resident size, and leaves its
+# time and peak memory in NAME.time.
+run_step() {
+  local name=$1
+  shift
+  /usr/bin/time -f "%e %M" -o "$name.time" "$@" > "$name.out" 2>&1 &
+  local pid=$!
+  local rss
+  while kill -0 $pid 2>/dev/null; do
+    rss=$(ps -o rss= --ppid $pid | awk '{ total += $1 } END { print total + 0 }')
+    if [ "$rss" -gt $((DSEC_RSS_GB * 1000000)) ]; then
+      echo "$name: memory budget of $DSEC_RSS_GB GB ran out" > over.txt
+      pkill -P $pid
+    fi
+    sleep 1
+  done
+  wait $pid
+}
+
 start=$(date +%s)
 status=0
-(
-  ulimit -v $((DSEC_RSS_GB * 1024 * 1024))
-  /usr/bin/time -f "%e %M" -o miter.time yosys -q -l miter.log miter.ys > /dev/null 2>&1
-) || status=5
+for step in gold gate miter; do
+  run_step $step yosys -q -l $step.log $step.ys || { status=5; break; }
+done
 if [ $status = 0 ]; then
   write_wrapper "${DSEC_RESET:-}" > proof.v
   cat > proof.ys <<SCRIPT
@@ -119,28 +145,23 @@ opt_clean
 stat
 write_aiger -zinit proof.aig
 SCRIPT
-  (
-    ulimit -v $((DSEC_RSS_GB * 1024 * 1024))
-    /usr/bin/time -f "%e %M" -o proof.time yosys -q -l proof.log proof.ys > /dev/null 2>&1
-  ) || status=5
+  run_step proof yosys -q -l proof.log proof.ys || status=5
 fi
 
 # PROOF
 if [ $status = 0 ]; then
-  (
-    ulimit -v $((DSEC_RSS_GB * 1024 * 1024))
-    /usr/bin/time -f "%e %M" -o abc.time timeout "$DSEC_WALL_S" \
-      yosys-abc -c "read_aiger proof.aig; print_stats; dprove -v" > abc.log 2>&1
-  ) || true
-  if grep -q "Networks are equivalent" abc.log; then
+  run_step abc timeout "$DSEC_WALL_S" yosys-abc -c "read_aiger proof.aig; print_stats; dprove -v" \
+    || true
+  if grep -q "Networks are equivalent" abc.out; then
     status=0
-  elif grep -q -i "Networks are not equivalent" abc.log; then
+  elif grep -q -i "Networks are not equivalent" abc.out; then
     status=1
   else
     status=2
   fi
 fi
-grep -i -E "Networks are|undecided" abc.log 2>/dev/null | tail -1 > verdict.txt || true
+{ cat over.txt 2>/dev/null; grep -i -E "Networks are|undecided" abc.out 2>/dev/null | tail -1; } \
+  > verdict.txt || true
 
 # Time of the whole run, and the peak memory of its largest step
 peak=$(cat ./*.time 2>/dev/null | awk 'NF == 2 { if ($2 > peak) peak = $2 } END { print peak + 0 }')
