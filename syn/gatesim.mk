@@ -234,7 +234,7 @@ gatesim-equiv-modules: gatesim-snapshot-check synth-libs
 # gatesim-equiv-units kept for the unit, against the RTL of the same snapshot, with the
 # macros compared at their pins. Both designs start with every register at 0 and hold
 # rst_n low for two cycles, and the claim starts after that (syn/gatesim.rst).
-GATE_DSEC_UNITS ?= cm_wr
+GATE_DSEC_UNITS ?= cm_demap cm_demap_tp cm_solve cm_wr cm_tpd
 GATE_DSEC_WALL_S ?= 1800
 GATE_DSEC_RSS_GB ?= 6
 
