@@ -103,8 +103,18 @@ write_wrapper() {
   echo "endmodule"
 }
 
-# Each step runs under the memory budget, taken on its resident size, and leaves its
-# time and peak memory in NAME.time.
+# Each step runs under the memory budget, taken on the resident size of all its
+# processes, and leaves its time and peak memory in NAME.time.
+tree_rss() {
+  local pids=$1
+  local all=$1
+  while [ -n "$pids" ]; do
+    pids=$(pgrep -d ' ' -P "${pids// /,}" || true)
+    all="$all $pids"
+  done
+  ps -o rss= -p "$(echo $all | tr ' ' ',')" | awk '{ total += $1 } END { print total + 0 }'
+}
+
 run_step() {
   local name=$1
   shift
@@ -112,7 +122,7 @@ run_step() {
   local pid=$!
   local rss
   while kill -0 $pid 2>/dev/null; do
-    rss=$(ps -o rss= --ppid $pid | awk '{ total += $1 } END { print total + 0 }')
+    rss=$(tree_rss $pid)
     if [ "$rss" -gt $((DSEC_RSS_GB * 1000000)) ]; then
       echo "$name: memory budget of $DSEC_RSS_GB GB ran out" > over.txt
       pkill -P $pid
