@@ -11,6 +11,13 @@ GATE_EQUIV_WALL_S ?= 3600
 GATE_EQUIV_RSS_GB ?= 8
 GATE_JOBS ?= 1
 
+# Proofs of units and modules start from every power-up state unless a reset is named
+# (NAME=VALUE pairs, held for two cycles). A kept netlist is proved again without a new
+# synthesis when GATE_EQUIV_RESYNTH is no and its synthesis inputs match the snapshot.
+GATE_EQUIV_RESET ?=
+GATE_EQUIV_RESYNTH ?= yes
+gate_comma := ,
+
 # Every step reads the sources from a snapshot of the last commit, taken by
 # gatesim-source (which gatesim-synth runs first), so that the netlist, the testbench
 # and the reference agree while the working tree moves on.
@@ -42,7 +49,7 @@ GATE_XCHECK = awk '/^XCHECK [0-9]+ edges checked/ { found = 1; checked = $$2; un
 
 .PHONY: gatesim gatesim-source gatesim-synth gatesim-test gatesim-xcheck gatesim-equiv \
   gatesim-snapshot-check gatesim-source-check gatesim-models-check gatesim-equiv-units \
-  gatesim-equiv-modules gatesim-equiv-table
+  gatesim-equiv-modules gatesim-equiv-table gatesim-dsec-units
 
 # Every step runs, and the target fails if any of them fails
 gatesim:
@@ -174,11 +181,17 @@ gatesim-equiv-units gatesim-equiv-modules: SYN_MEMORY_MAX_BITS = 100000000
 # $boxes into $out, leaving one verdict line named $label with the proof's limits, time
 # and memory. The sizes go to the module where it declares them.
 define GATE_PROVE
-rm -rf $$out; mkdir -p $$out; \
 verdict=proved; \
-(cd $(GATE_SOURCE) && $(SYN_ENV) SYNTH_PARAMS="$(GATE_PARAMS) $$extra" SYNTH_BOXES="$$boxes" \
-  CM_ROOT=$(GATE_SOURCE) SYNTH_TOP=$$top SYNTH_OUT=$$out SYNTH_STAGES=$$out/stages \
-  $(GATE_SYNTH_RUN)) > $$out/synth.log 2>&1 || verdict="synthesis failed"; \
+if [ "$(GATE_EQUIV_RESYNTH)" = no ] && [ -f $$out/$$top.v ] && [ -f $$out/commit ] \
+  && git diff --quiet $$(cat $$out/commit) $$(cat $(GATE_SOURCE)/commit) -- $(GATE_SYNTH_INPUTS); then \
+  echo "$$label: netlist of commit $$(cat $$out/commit) kept"; \
+else \
+  rm -rf $$out; mkdir -p $$out; \
+  (cd $(GATE_SOURCE) && $(SYN_ENV) SYNTH_PARAMS="$(GATE_PARAMS) $$extra" SYNTH_BOXES="$$boxes" \
+    CM_ROOT=$(GATE_SOURCE) SYNTH_TOP=$$top SYNTH_OUT=$$out SYNTH_STAGES=$$out/stages \
+    $(GATE_SYNTH_RUN)) > $$out/synth.log 2>&1 && cp $(GATE_SOURCE)/commit $$out/commit \
+    || verdict="synthesis failed"; \
+fi; \
 if [ "$$verdict" = proved ]; then \
   CM_ROOT=$(GATE_SOURCE) EQUIV_FILE_LIST=$(GATE_SOURCE)/rtl/cm_top.f \
     EQUIV_PARAMS="$$(for p in $(GATE_PARAMS) $$extra; do \
@@ -186,14 +199,15 @@ if [ "$$verdict" = proved ]; then \
       && echo $$p; done)" \
     EQUIV_BOXES="$(SYN_MACROS)" EQUIV_MODULE_BOXES="$$boxes" EQUIV_LIBS="$(SYN_CELL_LIBS)" \
     EQUIV_THREADS=$(GATE_THREADS) EQUIV_WALL_S=$(GATE_EQUIV_WALL_S) \
-    EQUIV_RSS_GB=$(GATE_EQUIV_RSS_GB) \
+    EQUIV_RSS_GB=$(GATE_EQUIV_RSS_GB) EQUIV_RESET="$(GATE_EQUIV_RESET)" \
     $(GATE_EQUIV_RUN) $$out/equiv $$top $$out/$$top.v $$out/stages \
     || verdict="not proved, exit $$?"; \
 fi; \
 cells=$$(tail -n +2 $$out/units.tsv 2>/dev/null | cut -f2); \
 used=$$(cat $$out/equiv/used.txt 2>/dev/null); \
 printf "%s\t%s\t%s\t%s\t%s\n" $$label "$${cells:-none}" "$$verdict" \
-  "$(GATE_EQUIV_WALL_S) s, $(GATE_EQUIV_RSS_GB) GB" "$${used:-not run}" > $$out/verdict.tsv; \
+  "$(GATE_EQUIV_WALL_S) s, $(GATE_EQUIV_RSS_GB) GB$(if $(GATE_EQUIV_RESET),$(gate_comma) reset $(GATE_EQUIV_RESET))" \
+  "$${used:-not run}" > $$out/verdict.tsv; \
 echo "$$label: $$verdict"; \
 [ "$$verdict" = proved ] || status=1
 endef
@@ -225,6 +239,43 @@ gatesim-equiv-modules: gatesim-snapshot-check synth-libs
 	  GATE_EQUIV_MODULES="$(GATE_EQUIV_MODULES)"; \
 	exit $$status
 
+# Where the checker gives no answer, Yosys and ABC prove the netlist that
+# gatesim-equiv-units kept for the unit, against the RTL of the same snapshot, with the
+# macros compared at their pins. Both designs start with every register at 0 and hold
+# rst_n low for two cycles, and the claim starts after that (syn/gatesim.rst).
+GATE_DSEC_UNITS ?= cm_demap cm_demap_tp cm_solve cm_wr cm_tpd
+GATE_DSEC_WALL_S ?= 1800
+GATE_DSEC_RSS_GB ?= 6
+
+gatesim-dsec-units: gatesim-snapshot-check synth-libs
+	@status=0; \
+	for unit in $(GATE_DSEC_UNITS); do \
+	  out=$(abspath $(GATE_BUILD))/units/$$unit; \
+	  if [ -f $$out/$$unit.v ] && [ -f $$out/commit ] \
+	    && git diff --quiet $$(cat $$out/commit) $$(cat $(GATE_SOURCE)/commit) -- $(GATE_SYNTH_INPUTS); then \
+	    verdict=proved; \
+	    CM_ROOT=$(GATE_SOURCE) DSEC_FILE_LIST=$(GATE_SOURCE)/rtl/cm_top.f \
+	      DSEC_PARAMS="$$(for p in $(GATE_PARAMS); do \
+	        grep -q "parameter integer $${p%%=*}\b" $$(grep -l "^module $$unit\b" -r $(GATE_SOURCE)/rtl) \
+	        && echo $$p; done)" \
+	      DSEC_BOXES="$(SYN_MACROS)" DSEC_BOX_LIBS="$(SYN_MACRO_LIBS)" \
+	      DSEC_CELL_LIBS="$(SYN_CELL_LIBS)" DSEC_RESET=rst_n \
+	      DSEC_WALL_S=$(GATE_DSEC_WALL_S) DSEC_RSS_GB=$(GATE_DSEC_RSS_GB) \
+	      $(GATE_SOURCE)/syn/gate_dsec.sh $$out/dsec $$unit $$out/$$unit.v \
+	      || verdict="not proved, exit $$?"; \
+	  else \
+	    mkdir -p $$out/dsec; verdict="no netlist of this RTL, run gatesim-equiv-units"; \
+	  fi; \
+	  used=$$(cat $$out/dsec/used.txt 2>/dev/null); \
+	  printf "%s\t%s\t%s\t%s\t%s\n" "$$unit (Yosys, ABC)" \
+	    "$$(tail -n +2 $$out/units.tsv 2>/dev/null | cut -f2)" "$$verdict" \
+	    "$(GATE_DSEC_WALL_S) s, $(GATE_DSEC_RSS_GB) GB" "$${used:-not run}" > $$out/dsec/verdict.tsv; \
+	  echo "$$unit: $$verdict ($$(cat $$out/dsec/verdict.txt 2>/dev/null))"; \
+	  [ "$$verdict" = proved ] || status=1; \
+	done; \
+	$(MAKE) --no-print-directory gatesim-equiv-table GATE_EQUIV_MODULES=; \
+	exit $$status
+
 # Verdicts run so far, one line each; an entry without one is listed as not run
 gatesim-equiv-table:
 	@mkdir -p $(GATE_BUILD)/units
@@ -232,6 +283,9 @@ gatesim-equiv-table:
 	  for unit in $(GATE_EQUIV_UNITS); do \
 	    cat $(GATE_BUILD)/units/$$unit/verdict.tsv 2>/dev/null \
 	      || printf "%s\t-\tnot run\t-\t-\n" $$unit; \
+	  done; \
+	  for unit in $(GATE_DSEC_UNITS); do \
+	    cat $(GATE_BUILD)/units/$$unit/dsec/verdict.tsv 2>/dev/null; \
 	  done; \
 	  for entry in $(GATE_EQUIV_MODULES); do \
 	    spec=$${entry%%:*}; \

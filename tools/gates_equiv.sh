@@ -77,6 +77,17 @@ if grep -q -E '^(x|undriven|full_case|parallel_case)\b' "$folder/in/findings.txt
   golden_x=dont_care
 fi
 
+# A reset given as NAME=VALUE pairs is held for EQUIV_RESET_CYCLES ticks, and the claim
+# then starts after it. Without one every register powers up freely.
+reset=""
+for pair in ${EQUIV_RESET:-}; do
+  reset="$reset${reset:+, }${pair%%=*}: ${pair#*=}"
+done
+if [ -n "$reset" ]; then
+  reset="reset: {$reset}
+reset_cycles: ${EQUIV_RESET_CYCLES:-2}"
+fi
+
 # JOB
 libs=""
 for lib in $EQUIV_LIBS; do
@@ -91,6 +102,7 @@ verilog_design2_top: '$top'
 liberty_files: [$libs]
 mode: replace
 golden_x: $golden_x
+$reset
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
