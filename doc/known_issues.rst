@@ -33,13 +33,18 @@ Missed targets
   on ``hbuf_own``'s model of the first conditioning pass (``formal/README.rst``, H~
   buffer ownership).
 * Equivalence of the synthesized units with their RTL. ``cm_demap``, ``cm_demap_tp``,
-  ``cm_solve``, ``cm_tpd`` and ``cm_wr`` give no answer as whole units (``cm_wr``: 1,500 s,
-  8 GB), which is a failure. Each is proved module by module (``make
-  gatesim-equiv-modules``), ``cm_wr_ctx`` only with an 8 GB budget, which proves the
-  modules' netlists and not the unit's. ``cm_fetch``, ``cm_comb``, ``cm_cond`` and
-  ``cm_chol`` are proved whole on the current RTL, and ``cm_gram`` and ``cm_ctl`` on older
-  RTL that has not changed since (``syn/gatesim.rst``). The routed netlist of every laid-out
-  unit and module is proved equal (``make pnr``).
+  ``cm_solve``, ``cm_tpd`` and ``cm_wr`` give no answer as whole units, which is a
+  failure. With ``rst_n`` named as a reset (``make gatesim-equiv-units
+  GATE_EQUIV_RESET=rst_n=0``, 3 GB) ``cm_demap`` still gave no answer in 1,800 s and
+  ``cm_solve`` in 900 s, and ``cm_demap_tp``, ``cm_wr`` and ``cm_tpd`` ran out of memory.
+  The stand-in proof by Yosys and ABC (``make gatesim-dsec-units``) ran out of 3 GB on
+  ``cm_demap`` before the proof and was not run on the others. Each unit is proved module
+  by module (``make gatesim-equiv-modules``), ``cm_wr_ctx`` only with an 8 GB budget,
+  which proves the modules' netlists and not the unit's. ``cm_fetch``, ``cm_comb`` and
+  ``cm_cond`` are proved whole on the current RTL, ``cm_chol`` on the RTL before its bank
+  row was widened, and ``cm_gram`` and ``cm_ctl`` on older RTL that has not changed since
+  (``syn/gatesim.rst``). The routed netlist of every laid-out unit and module, ``cm_chol``
+  included, is proved equal on the current RTL (``make pnr``).
 
 Sign-off steps not yet run
 --------------------------
@@ -54,7 +59,8 @@ Sign-off steps not yet run
   with 3 ps to spare (``make synth``, ``syn/README.rst``).
 * Gate-level equivalence of the whole design. ``make gatesim-equiv`` gives no answer for
   the synthesized ``cm_top`` at the small size, because the proof's 8 GB runs out within
-  a minute. It was not run on the current netlist.
+  a minute. It was not run on the current netlist, with a named reset or by Yosys and
+  ABC, because no run could use more than 3 GB while the layout run held three slots.
 * Gate-level simulation runs nine small-size cases only (``make gatesim-test``, ``make
   gatesim-xcheck``): a clean slot, a deadline abort with zero-fill, DFT-s-OFDM with a
   read error, read errors and time-outs, and soft and hard resets in traffic and during
