@@ -59,8 +59,8 @@ Sign-off steps not yet run
   with 3 ps to spare (``make synth``, ``syn/README.rst``).
 * Gate-level equivalence of the whole design. ``make gatesim-equiv`` gives no answer for
   the synthesized ``cm_top`` at the small size, because the proof's 8 GB runs out within
-  a minute. It was not run on the current netlist, with a named reset or by Yosys and
-  ABC, because no run could use more than 3 GB while the layout run held three slots.
+  a minute. It was not run on the current netlist, nor with a named reset or by Yosys
+  and ABC.
 * Gate-level simulation runs nine small-size cases only (``make gatesim-test``, ``make
   gatesim-xcheck``): a clean slot, a deadline abort with zero-fill, DFT-s-OFDM with a
   read error, read errors and time-outs, and soft and hard resets in traffic and during

@@ -47,10 +47,12 @@ written in Verilog-2005 for one 400 MHz clock on ASAP7.
 
 This is release 1.0. Every feature above is in the RTL and tested at the top level, every
 unit is laid out with every net routed, no DRC violation, no negative slack at either
-corner and its routed netlist proved equal to its RTL (`make pnr`), and the known-issues
-list holds no data corruption or hang. The targets that are still missed (parts of the
-formal proofs, and whole-unit equivalence of five synthesized units) and every other open
-item are listed in [doc/known_issues.rst](doc/known_issues.rst).
+corner and its routed netlist proved equal to its RTL (`make pnr`, one run over all 22
+blocks on commit 6951d1f), and the known-issues list holds no data corruption or hang.
+The targets that are still missed (two waits of the abort bound and one link of the
+exactly-once writes in the formal proofs, and whole-unit equivalence of five synthesized
+units) and every other open item are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
 
 ## Layout
 
