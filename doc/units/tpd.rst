@@ -247,83 +247,10 @@ layout. Each block takes the parameters that ``cm_tpd`` gives it at the small si
 layers, 6 PRBs, 24 allocations), which for the lane is a store of 128 rows per bank, the
 least a bank is built of. The sizes are listed in ``pnr/pnr.mk`` (``PNR_BLOCKS_cm_tpd``).
 
-.. list-table:: Blocks routed with ``make pnr-<block>`` on an export of commit 6dfef31
-   (the lane) and 5764039 (the others, whose sources are the same in both), sizes from
-   ``pnr/pnr.mk``, slack in ps
-   :header-rows: 1
-
-   * - Block
-     - Size
-     - Cells after synthesis
-     - Cells routed
-     - Area (um2)
-     - DRC
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - Equivalence
-   * - ``cm_tpd_lane``
-     - ``ROWS=128``
-     - 33,428 (16 macros)
-     - 40,573
-     - 9,340.0
-     - 0
-     - 296.3
-     - 38.8
-     - 1355.5
-     - 10.0
-     - equal
-   * - ``cm_tpd_seq``
-     - ``PRBS=6 ALLOCS=24``
-     - 40,981
-     - 48,871
-     - 6,613.8
-     - 0
-     - 330.3
-     - 30.7
-     - 1135.7
-     - 11.8
-     - equal
-   * - ``cm_tpd_out``
-     - none
-     - 30,815
-     - 38,906
-     - 5,058.3
-     - 0
-     - 382.8
-     - 35.6
-     - 1468.7
-     - 13.3
-     - equal
-   * - ``cm_tpd_in``
-     - ``LAYERS=4 ALLOCS=24``
-     - 19,381
-     - 31,656
-     - 3,830.5
-     - 0
-     - 419.9
-     - 55.1
-     - 1111.4
-     - 21.8
-     - equal
-   * - ``cm_tpd_addr``
-     - ``PRBS=6``
-     - 3,583
-     - 4,224
-     - 581.8
-     - 0
-     - 929.2
-     - 31.5
-     - 1395.2
-     - 27.9
-     - equal
-
-Every net is routed in every block. Cells and area are those of the routed netlist,
-macros, port buffers and repairs included, and the cells after synthesis come from
-``make synth`` with the block as the only unit at the same size. ``cm_tpd_seq`` is 981
-cells over the 40,000 that a block should stay under, which we accept rather than split
-its state machine from the plan, scalar and pass logic.
+The figures of each block, from the run of ``make pnr`` over every unit, are in the
+layout notes (``pnr/README.rst``, Results). ``cm_tpd_seq`` is past the 40,000 cells that a
+block should stay under, which we accept rather than split its state machine from the
+plan, scalar and pass logic.
 
 The blocks are timed against the port budgets of the constraints (500 ps at each side),
 not against one another, so a path that passes through more than one block without a

@@ -316,129 +316,10 @@ Every block is timed with 500 ps of each cycle at each port. A path that crosses
 such as the scheduler's side item into a counter of the contexts, is therefore checked in
 each block against its share only, and as a whole only by the unit's synthesis.
 
-The rows below are from ``make -f Makefile -f pnr/pnr.mk pnr-<block> PNR_THREADS=3`` with
-``PNR_RTL`` set to an export of the commit named. Cells and area are those of the routed
-netlist, port buffers and hold buffers included. Synthesis cells are those of the
-layout's own synthesis. Slack is in ps. Every net is routed and the equivalence check of
-every routed netlist against its RTL ends in a proof.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Block
-     - Commit
-     - Synthesis cells
-     - Routed cells
-     - Area (um2)
-     - DRC
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - Equivalence
-   * - ``cm_wr_ctx``
-     - 7c495d1
-     - 63,913
-     - 93,072
-     - 12,129.1
-     - 0
-     - 390.4
-     - 79.5
-     - 1239.7
-     - 33.4
-     - equal
-   * - ``cm_wr_img``
-     - ee69130
-     - 47,670
-     - 74,534
-     - 9,366.2
-     - 0
-     - 218.1
-     - 59.4
-     - 1180.8
-     - 22.0
-     - equal
-   * - ``cm_wr_sched``
-     - ee69130
-     - 25,140
-     - 36,376
-     - 4,115.9
-     - 0
-     - 513.3
-     - 56.6
-     - 1051.1
-     - 36.1
-     - equal
-   * - ``cm_wr_stage``
-     - ee69130
-     - 22,722
-     - 29,089
-     - 3,848.3
-     - 0
-     - 1158.3
-     - 23.1
-     - 1327.2
-     - 12.8
-     - equal
-   * - ``cm_wr_rpt``
-     - ee69130
-     - 9,434
-     - 17,636
-     - 2,055.2
-     - 0
-     - 378.8
-     - 39.0
-     - 1255.9
-     - 22.4
-     - equal
-   * - ``cm_wr_tp``
-     - ee69130
-     - 9,313
-     - 14,669
-     - 1,711.4
-     - 0
-     - 742.4
-     - 29.6
-     - 1228.8
-     - 25.4
-     - equal
-   * - ``cm_wr_axi``
-     - ee69130
-     - 3,646
-     - 4,681
-     - 616.8
-     - 0
-     - 1158.9
-     - 27.5
-     - 1334.0
-     - 28.6
-     - equal
-   * - ``cm_wr_zf``
-     - ee69130
-     - 3,282
-     - 5,181
-     - 600.2
-     - 0
-     - 458.2
-     - 34.0
-     - 1320.5
-     - 30.3
-     - equal
-   * - ``cm_wr_cqe``
-     - ee69130
-     - 2,129
-     - 2,743
-     - 361.7
-     - 0
-     - 496.6
-     - 27.7
-     - 1312.2
-     - 29.6
-     - equal
-
-The eight blocks after the contexts do not change after ee69130, so their rows hold for
-the current RTL. Two blocks are past the 40,000 cells that a layout is meant to take:
-the image slots (12,544 bits of chunk images) and the contexts. Both met every check.
+The figures of each block, from the run of ``make pnr`` over every unit, are in the
+layout notes (``pnr/README.rst``, Results). Two blocks are past the 40,000 cells that a
+layout is meant to take: the image slots (12,544 bits of chunk images) and the contexts.
+Both met every check.
 
 The first layout of the contexts (commit ee69130) routed with no DRC violation and met
 setup, but missed hold by 326.1 ps at WC and 179.0 ps at BC on the paths from ``ctl_tab``
