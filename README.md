@@ -89,7 +89,8 @@ make ten-slots  # ten back-to-back full-load slots through the RTL
 `make lint` also fails on any RTL file that Verible would format differently.
 `bash .ci/run` installs the Python packages and runs lint, elab, test, formal, mutants
 and coverage. `make synth`, `make gatesim`, `make pnr`, `make accuracy`,
-`make robustness` and `make ten-slots` run outside CI. The tools and their versions are listed in [tools/README.rst](tools/README.rst).
+`make robustness` and `make ten-slots` run outside CI. The tools and their versions are
+listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
