@@ -38,7 +38,9 @@ Missed targets
   GATE_EQUIV_RESET=rst_n=0``, 3 GB) ``cm_demap`` still gave no answer in 1,800 s and
   ``cm_solve`` in 900 s, and ``cm_demap_tp``, ``cm_wr`` and ``cm_tpd`` ran out of memory.
   The stand-in proof by Yosys and ABC (``make gatesim-dsec-units``) ran out of 3 GB on
-  ``cm_demap`` before the proof and was not run on the others. Each unit is proved module
+  ``cm_demap`` before the proof. With 9 GB it reached the proof and reported a
+  difference in the third cycle (548 s, 3.4 GB), which is not yet explained and counts
+  as a failure. It was not run on the other four. Each unit is proved module
   by module (``make gatesim-equiv-modules``), ``cm_wr_ctx`` only with an 8 GB budget,
   which proves the modules' netlists and not the unit's. ``cm_fetch``, ``cm_comb`` and
   ``cm_cond`` are proved whole on the current RTL, ``cm_chol`` on the RTL before its bank
