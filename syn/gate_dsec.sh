@@ -21,17 +21,20 @@ for box in $DSEC_BOXES; do
   box_cells="$box_cells t:$box"
 done
 
-# REFERENCE AND NETLIST
+# REFERENCE
 # Both sides keep the macros as black boxes, and expose -evert turns each box into
-# inputs (its outputs) and outputs (its inputs) named after the instance, so the miter
-# compares the boxes at their pins. Memories of the reference are built from flops, as
-# in synthesis. Where the reference holds x, opt -full takes the other input of a
-# select and the rest become 0.
+# inputs (its outputs) and outputs (its inputs) named after the instance, so the designs
+# are compared at the box pins as well. Memories of the reference are built from flops,
+# as in synthesis.
 #
-# Every register powers up as 0 in both. The platform's flops store the complement of
-# D, so their state starts as 1, which the netlist reads as 0.
-#
-# Each design is read in a Yosys run of its own to keep the peak memory down.
+# The reference is written twice. In gold every register powers up as 0 and each x is
+# fixed (opt -full takes the other input of a select, setundef the rest), which keeps
+# most of its registers equal to those of the netlist for the induction. In goldx the x
+# are kept, registers without a reset power up as x, and xprop carries them to a mask
+# NAME_x on each output. An output bit is compared only where its mask is 0, because
+# the RTL leaves the others open and synthesis may give them any value. The inputs of
+# the AIGER model are always known, so the assumptions that xprop adds for them are
+# deleted.
 cat > gold.ys <<SCRIPT
 read_liberty -lib $DSEC_BOX_LIBS
 read_slang -f $DSEC_FILE_LIST $params --top $top $blackboxes
@@ -39,17 +42,28 @@ hierarchy -top $top
 proc
 flatten
 memory -nomap
-opt -full
+opt -keepdc
 memory_map
-opt -full
-setundef -zero
-setundef -init -zero
+opt -keepdc
 expose -evert$box_cells
 rename $top gold
-select gold
+copy gold goldx
+async2sync goldx
+dffunmap goldx
+xprop -split-outputs -assume-def-inputs -formal goldx
+delete t:\$assume
+opt_clean goldx
+opt -full gold
+setundef -zero gold
+setundef -init -zero gold
+select gold goldx
 write_rtlil -selected gold.il
 SCRIPT
 
+# NETLIST
+# Every register powers up as 0, as in gold. The platform's flops store the complement
+# of D, so their state starts as 1, which the netlist reads as 0. Each design is read in
+# a Yosys run of its own to keep the peak memory down.
 cat > gate.ys <<SCRIPT
 read_liberty -ignore_miss_func $DSEC_CELL_LIBS
 setattr -set init 1'1 */w:IQN
@@ -63,37 +77,40 @@ setundef -init -zero
 expose -evert$box_cells
 rename $top gate
 select gate
+tee -q -o ports.txt portlist gate
 write_rtlil -selected gate.il
 SCRIPT
 
-cat > miter.ys <<SCRIPT
-read_rtlil gold.il
-read_rtlil gate.il
-miter -equiv -flatten gold gate miter
-hierarchy -top miter
-tee -q -o ports.txt portlist miter
-write_rtlil miter.il
-SCRIPT
-
-# RESET
-# The wrapper holds the reset low for the first two cycles and hides the miter's
-# output until then.
-write_wrapper() {
+# MITER
+# The reset is held low for the first two cycles and the outputs are compared only
+# after them, each bit where the mask of goldx is 0.
+write_miter() {
   local reset=$1
   echo "module proof ("
   awk '$1 == "input" { printf "  input %s \\%s ,\n", (NF == 3) ? $2 : "", $NF }' ports.txt
   echo "  output bad);"
-  echo "  reg [1:0] count = 2'd0;"
-  echo "  wire done = count[1];"
-  echo "  always @(posedge \\in_clk ) if (!done) count <= count + 2'd1;"
-  echo "  wire trigger;"
-  echo "  miter u_miter ("
-  awk -v reset="in_$reset" '$1 == "input" {
-    if ($NF == reset) printf "    .\\%s (\\%s  & done),\n", $NF, $NF
-    else printf "    .\\%s (\\%s ),\n", $NF, $NF
-  }' ports.txt
-  echo "    .trigger(trigger));"
-  echo "  assign bad = trigger & done;"
+  echo "  reg [1:0] claim_count = 2'd0;"
+  echo "  wire claim_on = claim_count[1];"
+  echo "  always @(posedge \\${DSEC_CLOCK:-clk} ) if (!claim_on) claim_count <= claim_count + 2'd1;"
+  awk '$1 == "output" { width = (NF == 3) ? $2 : ""; k++
+    printf "  wire %s gold_%d, mask_%d, gate_%d;\n", width, k, k, k }' ports.txt
+  for side in gold goldx gate; do
+    echo "  $side u_$side ("
+    awk -v reset="$reset" -v side=$side '
+      $1 == "input" {
+        if ($NF == reset) printf "    .\\%s (\\%s  & claim_on),\n", $NF, $NF
+        else printf "    .\\%s (\\%s ),\n", $NF, $NF
+      }
+      $1 == "output" {
+        k++
+        if (side == "goldx") printf "    .\\%s_x (mask_%d),\n", $NF, k
+        else printf "    .\\%s (%s_%d),\n", $NF, side, k
+      }' ports.txt | sed '$ s/,$//'
+    echo "  );"
+  done
+  echo "  assign bad = claim_on & (1'b0"
+  awk '$1 == "output" { k++; printf "    | (|((gold_%d ^ gate_%d) & ~mask_%d))\n", k, k, k }' ports.txt
+  echo "  );"
   echo "endmodule"
 }
 
@@ -128,33 +145,34 @@ run_step() {
 
 start=$(date +%s)
 status=0
-for step in gold gate miter; do
+for step in gold gate; do
   run_step $step yosys -q -l $step.log $step.ys || { status=5; break; }
 done
 if [ $status = 0 ]; then
-  write_wrapper "${DSEC_RESET:-}" > proof.v
+  write_miter "${DSEC_RESET:-}" > proof.v
   cat > proof.ys <<SCRIPT
-read_rtlil miter.il
+read_rtlil gold.il
+read_rtlil gate.il
 read_verilog proof.v
 hierarchy -top proof
 proc
 flatten
 async2sync
 techmap
-opt -fast
+opt -fast -keepdc
 dffunmap
 setundef -zero
 aigmap
 opt_clean
 stat
-write_aiger -zinit proof.aig
+write_aiger -zinit -ywmap proof.ywmap proof.aig
 SCRIPT
   run_step proof yosys -q -l proof.log proof.ys || status=5
 fi
 
 # PROOF
 if [ $status = 0 ]; then
-  run_step abc timeout "$DSEC_WALL_S" yosys-abc -c "read_aiger proof.aig; print_stats; dprove -v" \
+  run_step abc timeout "$DSEC_WALL_S" yosys-abc -c "read_aiger proof.aig; print_stats; dprove -v; write_cex -a cex.aiw" \
     || true
   if grep -q "Networks are equivalent" abc.out; then
     status=0
