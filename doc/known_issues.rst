@@ -37,10 +37,13 @@ Missed targets
   failure. With ``rst_n`` named as a reset (``make gatesim-equiv-units
   GATE_EQUIV_RESET=rst_n=0``, 3 GB) ``cm_demap`` still gave no answer in 1,800 s and
   ``cm_solve`` in 900 s, and ``cm_demap_tp``, ``cm_wr`` and ``cm_tpd`` ran out of memory.
-  The stand-in proof by Yosys and ABC (``make gatesim-dsec-units``) ran out of 3 GB on
-  ``cm_demap`` before the proof. With 9 GB it reached the proof and reported a
-  difference in the third cycle (548 s, 3.4 GB), which is not yet explained and counts
-  as a failure. It was not run on the other four. Each unit is proved module
+  The stand-in proof by Yosys and ABC (``make gatesim-dsec-units``), which compares only
+  output bits that the RTL defines, gave no answer on ``cm_demap`` in 2,400 s with 9 GB
+  and ran out of 9 GB on ``cm_demap_tp`` before the proof. It was not run on the others.
+  Its earlier counterexample on ``cm_demap`` was a power-up value of ``out_kind_q`` that
+  the RTL leaves as x, not a fault. The stand-in starts the netlist at 0, where the
+  checker lets it start anywhere, and ``xprop`` may leave out more output bits than the
+  RTL does. Each unit is proved module
   by module (``make gatesim-equiv-modules``), ``cm_wr_ctx`` only with an 8 GB budget,
   which proves the modules' netlists and not the unit's. ``cm_fetch``, ``cm_comb`` and
   ``cm_cond`` are proved whole on the current RTL, ``cm_chol`` on the RTL before its bank

@@ -115,7 +115,7 @@ listed in [tools/README.rst](tools/README.rst).
 | Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | every unit meets on the current RTL, the closest with 3 ps to spare (`cm_tpd`) | `make synth` |
 | Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +24 ps, latest path inside a `cm_tpd` lane | `make synth-top` |
 | Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | nine cases pass in the same cycles as RTL (192,624 bytes, each written once, the six generated cases equal to the model), no unknown control output at 116,470 edges | `make gatesim-test`, `make gatesim-xcheck` |
-| Synthesized units equal to their RTL, small size | every unit | 6 of 11 proved whole, the other 5 only module by module, undecided with `rst_n` named, and an unexplained difference in the third cycle of `cm_demap` from the Yosys and ABC stand-in (missed) | `make gatesim-equiv-units`, `make gatesim-equiv-modules`, `make gatesim-dsec-units` |
+| Synthesized units equal to their RTL, small size | every unit | 6 of 11 proved whole, the other 5 only module by module, undecided with `rst_n` named (3 GB) and by the Yosys and ABC stand-in (`cm_demap` no answer in 2,400 s with 9 GB, `cm_demap_tp` out of 9 GB) (missed) | `make gatesim-equiv-units`, `make gatesim-equiv-modules`, `make gatesim-dsec-units` |
 
 The generated top-level tests compare every LLR and report byte with the integer model and check
 that each byte of each allocation is written exactly once, and a checker at the write
