@@ -76,99 +76,99 @@ The first rows are the unit testbenches and model tests. Top-level cases run at 
 integer model, which refuses a case that misses its double-model bound, and check every
 LLR, report and completion byte.
 
-=================================  =====================================================================
-Test                               Checks
-=================================  =====================================================================
-``model_tests``                    models, layouts, constellations against py3gpp, generator, committed cases
-``model_accuracy_prod``            short SINR and BER sweeps at 16 by 64, both rules failing planted errors
-``model_sinr_30db_prod``           the short SINR sweep at 30 dB
-``fetch_unit_small``               ``cm_fetch`` items, heads, clip masks, 4 KB splits, errors, hangs, abort, clear
-``fetch_unit_small_rand``          the same from a random start state
-``fetch_unit_layout``              the same at the laid-out size (``RING_TILE_DEPTH_MAX`` 64)
-``fetch_unit_prod``                the same at production size
-``wr_unit_small``                  ``cm_wr`` LLR bytes once each, reports, entries, aborts, write errors, resets
-``wr_unit_small_seed2``            the same at seed 2
-``wr_unit_small_rand``             the same from a random start state
-``wr_unit_prod``                   the same at production size, with a second abort during a zero-fill
-``wr_unit_prod_rand``              the same from a random start state
-``wr_unit_allocs4``                ``cm_wr`` at ``ALLOCS`` = 4
-``tpd_unit_small``                 ``cm_tpd`` on 75 cases (53 lengths, edge inputs, aborts, resets) against NumPy
-``tpd_unit_small_rand``            the same from a random start state
-``tpd_unit_prod``                  ``cm_tpd`` at 16 layers, and the DFT-s-OFDM tail
-``wpath_unit_small``               W sets, scalars and tags of ``cm_gram``, ``cm_chol`` and ``cm_solve``, H~ ownership
-``wpath_unit_prod``                the same at 16 by 64, with the W interval and latency
-``top_regs``                       reset values, field access, strobes, unmapped offsets, read and write at once
-``top_hard_reset_regs``            registers back to reset, first access after each of two hard resets
-``top_soft_reset_idle``            configuration kept, indices and counters cleared, two soft resets in a row
-``top_cq_refused``                 allocation count 25 (status 3), descriptor SLVERR (2), an empty slot (0)
-``top_malformed``                  ten malformed allocations, reasons 1 to 5, no LLR write, flag 5
-``top_bad_header``                 five invalid headers, zero-fill once across a 4 KB boundary, reason 22
-``top_rejected``                   reasons 17, 18 and 19, zero-fill of the full count, flag 4
-``top_cq_full``                    a two-entry queue with three slots, ``STATUS.CQ_WAIT`` while full
-``top_conflict_zero_input``        a layer taken twice (reason 16) beside all-zero inputs, no hang
-``top_soft_reset_mid``             soft resets in the first reads and with a zero-fill burst half sent
-``top_hard_reset_mid``             the same with hard resets
-``top_abort_bank_reuse``           abort with PRBs in flight, write port at 30%, an estimate read failing
-``top_write_error``                SLVERR on a zero-fill burst, one error counted, completion flag 2
-``top_late_estimate``              half of the estimates written late (``F LATE``), exact counts, no hang
-``top_stuck_antenna``              a masked full-scale antenna flags no PRB-symbol, unmasked all 78
-``top_noise_extremes``             noise code 0 (antennas floored) and 0xFFFF (LLRs within +-2 of zero)
-``top_qpsk_one``                   one QPSK allocation from doorbell to LLRs, report and completion
-``top_hdr_fault``                  invalid headers and every validation class beside admitted allocations
-``top_rd_errors``                  SLVERR on samples, exponents and estimates, a hung burst, erased PRBs
-``top_mu_mix``                     all modulations, half-slot bitmaps, updates at symbols 1 and 2
-``top_exp_spread``                 PRB gains over many exponent steps, 16QAM and above, DFT-s-OFDM
-``top_abort``                      abort with the write port at 50% and an estimate read failing
-``top_back_to_back``               ten slots rung at once, one and two updates
-``top_fault_scenario``             dead, junk and clipping antennas, a 20 dB burst on every fourth PRB
-``top_corners``                    the corner cases of the requirements at the small size
-``top_full_load``                  16 layers on 273 PRBs, ``E CYCLES 190000``
-``top_burst_high_snr``             production size, 256QAM at 30 dB, bursts found by the distance check
-``top_identical_columns``          identical columns at 30 dB, SINR within 0.3 dB, no confident LLR
-``top_few_antennas``               three live antennas for four layers, none on PRB 4
-``top_back_to_back_prod_short``    three production slots of 64 PRBs rung at once, no abort
-``top_exact_resets``               soft and hard reset while a 256QAM slot writes, then a clean run
-``top_abort_exact``                a slot past its deadline at the start, all zero, reason 32
-``top_abort_partial``              abort while a 256QAM slot writes, bytes between zero and the model
-``top_fault_prod_short``           the fault scenario at production size on 32 PRBs
-``top_tp_two_allocs``              two transform-precoded allocations, store writes during a transform
-``top_dfts_long_prod``             a 270-PRB transform-precoded allocation beside full MU-MIMO, 190,000 cycles
-``top_dfts_sizes_prod``            1-PRB and 270-PRB transform-precoded allocations beside MU-MIMO
-``top_tp_read_error``              an erased PRB and a burst inside a transform-precoded allocation
-``top_dfts_colocated``             identical columns at 40 dB beside a transform-precoded layer
-``top_allocs_fill``                ``ALLOCS`` = 4, ``PARAM0``, ``PARAM1``, longer descriptors refused
-``top_allocs_exceed``              ``ALLOCS`` = 4, allocation counts 5 and 36 refused (status 3)
-``top_tp_power_count``             a burst on three PRBs of a transform-precoded allocation, count 3
-``top_tp_abort_counts``            transform-precoded allocations aborted before any PRB, zero counts
-``top_sinr_limit_prod``            production size, SINR above 48.2 dB within 0.3 dB of the double model
-``top_guard_raise_prod``           pivot guard raises the loading (table below)
-``top_guard_drop_prod``            pivot guard drops a layer (table below)
-``top_abort_random``               three of five slots aborted at random deadlines, ``wready`` at 20%
-``top_abort_random_hang``          the same with hung sample bursts
-``top_allocs_limit``               ``ALLOCS`` one-PRB allocations, ports always ready
-``top_regs_during_slot``           register writes during a slot, ``ENABLE`` cleared, ring moved
-``top_reset_zero_fill``            soft and then hard reset while an aborted slot zero-fills
-``top_abort_cq_full``              an aborted slot's entry waiting in a full two-entry queue
-``top_regs_seed12``                ``regs.txt`` from start state 12
-``top_abort_random_seed3``         ``abort_random`` from start state 3
-``top_allocs_limit_seed12``        ``allocs_limit`` from start state 12
-``top_two_layers_qpsk``            2-layer build, QPSK with both layers in reversed list order
-``top_two_layers_mixed``           2-layer build, every modulation and a transform-precoded layer
-``top_cov_completion_order``       a refused slot completing before the zero-filling slot ahead
-``top_cov_tpd_lengths``            every transform length of the small size over two slots
-``top_cov_tpd_abort``              ten deadlines at set deprecoder states (below), then a clean slot
-``top_cov_tpd_head_abort``         a deadline while a chunk head waits behind a slow write port
-``top_cov_tpd_resets``             soft and hard reset while the deprecoder runs its passes
-``top_cov_tpd_faults``             erased transform-precoded PRBs, an estimate error and a burst
-``top_cov_tpd_mixed_updates``      transform-precoded and CP-OFDM allocations on PRB 0, two updates
-``top_cov_zf_wait``                zero-fill behind other slots' bursts, ports always ready
-``top_cov_zf_wait_gaps``           the same with both ready signals at 90%
-``top_cov_tp_limits``              at 69 PRBs, rejection for size (reason 20) and store capacity (21)
-``top_cov_abort_flags``            allocations not admitted in aborted slots, completion flags 0x31
-``top_ten_slots``                  ten 273-PRB slots with deadlines (``make ten-slots``)
-``top_accuracy_prod``              the base 0 dB BER slot on 273 PRBs (``make accuracy-slot``)
-``top_fault_prod``                 the fault scenario on 273 PRBs (``make robustness``)
-=================================  =====================================================================
+===============================  ===================================================================================
+Test                             Checks
+===============================  ===================================================================================
+``model_tests``                  models, layouts, constellations against py3gpp, generator, committed cases
+``model_accuracy_prod``          short SINR and BER sweeps at 16 by 64, both rules failing planted errors
+``model_sinr_30db_prod``         the short SINR sweep at 30 dB
+``fetch_unit_small``             ``cm_fetch`` items, heads, clip masks, 4 KB splits, errors, hangs, abort, clear
+``fetch_unit_small_rand``        the same from a random start state
+``fetch_unit_layout``            the same at the laid-out size (``RING_TILE_DEPTH_MAX`` 64)
+``fetch_unit_prod``              the same at production size
+``wr_unit_small``                ``cm_wr`` LLR bytes once each, reports, entries, aborts, write errors, resets
+``wr_unit_small_seed2``          the same at seed 2
+``wr_unit_small_rand``           the same from a random start state
+``wr_unit_prod``                 the same at production size, with a second abort during a zero-fill
+``wr_unit_prod_rand``            the same from a random start state
+``wr_unit_allocs4``              ``cm_wr`` at ``ALLOCS`` = 4
+``tpd_unit_small``               ``cm_tpd`` on 75 cases (53 lengths, edge inputs, aborts, resets) against NumPy
+``tpd_unit_small_rand``          the same from a random start state
+``tpd_unit_prod``                ``cm_tpd`` at 16 layers, and the DFT-s-OFDM tail
+``wpath_unit_small``             W sets, scalars and tags of ``cm_gram``, ``cm_chol`` and ``cm_solve``, H~ ownership
+``wpath_unit_prod``              the same at 16 by 64, with the W interval and latency
+``top_regs``                     reset values, field access, strobes, unmapped offsets, read and write at once
+``top_hard_reset_regs``          registers back to reset, first access after each of two hard resets
+``top_soft_reset_idle``          configuration kept, indices and counters cleared, two soft resets in a row
+``top_cq_refused``               allocation count 25 (status 3), descriptor SLVERR (2), an empty slot (0)
+``top_malformed``                ten malformed allocations, reasons 1 to 5, no LLR write, flag 5
+``top_bad_header``               five invalid headers, zero-fill once across a 4 KB boundary, reason 22
+``top_rejected``                 reasons 17, 18 and 19, zero-fill of the full count, flag 4
+``top_cq_full``                  a two-entry queue with three slots, ``STATUS.CQ_WAIT`` while full
+``top_conflict_zero_input``      a layer taken twice (reason 16) beside all-zero inputs, no hang
+``top_soft_reset_mid``           soft resets in the first reads and with a zero-fill burst half sent
+``top_hard_reset_mid``           the same with hard resets
+``top_abort_bank_reuse``         abort with PRBs in flight, write port at 30%, an estimate read failing
+``top_write_error``              SLVERR on a zero-fill burst, one error counted, completion flag 2
+``top_late_estimate``            half of the estimates written late (``F LATE``), exact counts, no hang
+``top_stuck_antenna``            a masked full-scale antenna flags no PRB-symbol, unmasked all 78
+``top_noise_extremes``           noise code 0 (antennas floored) and 0xFFFF (LLRs within +-2 of zero)
+``top_qpsk_one``                 one QPSK allocation from doorbell to LLRs, report and completion
+``top_hdr_fault``                invalid headers and every validation class beside admitted allocations
+``top_rd_errors``                SLVERR on samples, exponents and estimates, a hung burst, erased PRBs
+``top_mu_mix``                   all modulations, half-slot bitmaps, updates at symbols 1 and 2
+``top_exp_spread``               PRB gains over many exponent steps, 16QAM and above, DFT-s-OFDM
+``top_abort``                    abort with the write port at 50% and an estimate read failing
+``top_back_to_back``             ten slots rung at once, one and two updates
+``top_fault_scenario``           dead, junk and clipping antennas, a 20 dB burst on every fourth PRB
+``top_corners``                  the corner cases of the requirements at the small size
+``top_full_load``                16 layers on 273 PRBs, ``E CYCLES 190000``
+``top_burst_high_snr``           production size, 256QAM at 30 dB, bursts found by the distance check
+``top_identical_columns``        identical columns at 30 dB, SINR within 0.3 dB, no confident LLR
+``top_few_antennas``             three live antennas for four layers, none on PRB 4
+``top_back_to_back_prod_short``  three production slots of 64 PRBs rung at once, no abort
+``top_exact_resets``             soft and hard reset while a 256QAM slot writes, then a clean run
+``top_abort_exact``              a slot past its deadline at the start, all zero, reason 32
+``top_abort_partial``            abort while a 256QAM slot writes, bytes between zero and the model
+``top_fault_prod_short``         the fault scenario at production size on 32 PRBs
+``top_tp_two_allocs``            two transform-precoded allocations, store writes during a transform
+``top_dfts_long_prod``           a 270-PRB transform-precoded allocation beside full MU-MIMO, 190,000 cycles
+``top_dfts_sizes_prod``          1-PRB and 270-PRB transform-precoded allocations beside MU-MIMO
+``top_tp_read_error``            an erased PRB and a burst inside a transform-precoded allocation
+``top_dfts_colocated``           identical columns at 40 dB beside a transform-precoded layer
+``top_allocs_fill``              ``ALLOCS`` = 4, ``PARAM0``, ``PARAM1``, longer descriptors refused
+``top_allocs_exceed``            ``ALLOCS`` = 4, allocation counts 5 and 36 refused (status 3)
+``top_tp_power_count``           a burst on three PRBs of a transform-precoded allocation, count 3
+``top_tp_abort_counts``          transform-precoded allocations aborted before any PRB, zero counts
+``top_sinr_limit_prod``          production size, SINR above 48.2 dB within 0.3 dB of the double model
+``top_guard_raise_prod``         pivot guard raises the loading (table below)
+``top_guard_drop_prod``          pivot guard drops a layer (table below)
+``top_abort_random``             three of five slots aborted at random deadlines, ``wready`` at 20%
+``top_abort_random_hang``        the same with hung sample bursts
+``top_allocs_limit``             ``ALLOCS`` one-PRB allocations, ports always ready
+``top_regs_during_slot``         register writes during a slot, ``ENABLE`` cleared, ring moved
+``top_reset_zero_fill``          soft and then hard reset while an aborted slot zero-fills
+``top_abort_cq_full``            an aborted slot's entry waiting in a full two-entry queue
+``top_regs_seed12``              ``regs.txt`` from start state 12
+``top_abort_random_seed3``       ``abort_random`` from start state 3
+``top_allocs_limit_seed12``      ``allocs_limit`` from start state 12
+``top_two_layers_qpsk``          2-layer build, QPSK with both layers in reversed list order
+``top_two_layers_mixed``         2-layer build, every modulation and a transform-precoded layer
+``top_cov_completion_order``     a refused slot completing before the zero-filling slot ahead
+``top_cov_tpd_lengths``          every transform length of the small size over two slots
+``top_cov_tpd_abort``            ten deadlines at set deprecoder states (below), then a clean slot
+``top_cov_tpd_head_abort``       a deadline while a chunk head waits behind a slow write port
+``top_cov_tpd_resets``           soft and hard reset while the deprecoder runs its passes
+``top_cov_tpd_faults``           erased transform-precoded PRBs, an estimate error and a burst
+``top_cov_tpd_mixed_updates``    transform-precoded and CP-OFDM allocations on PRB 0, two updates
+``top_cov_zf_wait``              zero-fill behind other slots' bursts, ports always ready
+``top_cov_zf_wait_gaps``         the same with both ready signals at 90%
+``top_cov_tp_limits``            at 69 PRBs, rejection for size (reason 20) and store capacity (21)
+``top_cov_abort_flags``          allocations not admitted in aborted slots, completion flags 0x31
+``top_ten_slots``                ten 273-PRB slots with deadlines (``make ten-slots``)
+``top_accuracy_prod``            the base 0 dB BER slot on 273 PRBs (``make accuracy-slot``)
+``top_fault_prod``               the fault scenario on 273 PRBs (``make robustness``)
+===============================  ===================================================================================
 
 A slot aborted with PRBs in flight is checked byte by byte between zero and the model
 value (``E T``), with its report flags under masks (``E M``). For an allocation not
@@ -179,12 +179,12 @@ The guard cases put four 4-layer allocations on PRBs 0 and 1, with one estimate 
 every antenna (exponent 0, noise code 0x1c00, ``NOISE_FLOOR`` 1, ``DEAD_THRESH`` 0x100),
 which whitens to ``dexp`` 7 and takes the regularization floor (256) in the first pass.
 
-==========================  =====  ===========  ======  ==========================================  =================
-Test                        I = Q  ``A00``      Passes  Loading of the result pass                  Dropped
-==========================  =====  ===========  ======  ==========================================  =================
-``top_guard_raise_prod``    20311  206,227,997  2       0x100 on layer 0, 0x8200 on layers 1 to 15  none
-``top_guard_drop_prod``     22354  249,806,208  3       0x81000 on every layer                      layer 15 (0x8000)
-==========================  =====  ===========  ======  ==========================================  =================
+========================  =====  ===========  ======  ==========================================  =================
+Test                      I = Q  ``A00``      Passes  Loading of the result pass                  Dropped
+========================  =====  ===========  ======  ==========================================  =================
+``top_guard_raise_prod``  20311  206,227,997  2       0x100 on layer 0, 0x8200 on layers 1 to 15  none
+``top_guard_drop_prod``   22354  249,806,208  3       0x81000 on every layer                      layer 15 (0x8000)
+========================  =====  ===========  ======  ==========================================  =================
 
 The zero-fill checks of ``cm_formal_zfwait_sva`` assume a port ready one cycle in four
 that answers within four cycles. With limits planted in a copy of the checker, a wait
@@ -201,9 +201,9 @@ abort cases with the monitor ``cov/tpd_timing.sv``. An input start moves by up t
 cycles with earlier reads, so after a timing change of the deprecoder the offsets in
 ``cov/make_cases.py`` are placed again until the deadlines stay put.
 
-====  ========  ==========================================================
-Slot  Deadline  State (deadline in cycles after the slot's input start)
-====  ========  ==========================================================
+====  ========  ===========================================================
+Slot  Deadline  State at the deadline (cycles after the slot's input start)
+====  ========  ===========================================================
 0     2,139     input, early PRBs being stored
 1     3,889     input, last PRBs being stored
 2     4,053     first pass of the first transform
@@ -214,7 +214,7 @@ Slot  Deadline  State (deadline in cycles after the slot's input start)
 7     4,784     second pass of the second transform
 8     5,639     readout of the third transform, a chunk head about to wait
 9     6,424     chunk head waiting in the readout of the last transform
-====  ========  ==========================================================
+====  ========  ===========================================================
 
 Accuracy and robustness
 -----------------------
@@ -244,25 +244,25 @@ Results
 Every LLR and report byte of the full-size runs equals the integer model, and the power
 check caught all 69 bursts of ``make robustness``.
 
-=============================================  ===============================================  ======================================
-Figure (target)                                Measured                                         Target that measured it
-=============================================  ===============================================  ======================================
-SINR gap to 25 dB, 3,640 channels (0.3 dB)     0.035 dB (25 dB, co-located)                     ``make accuracy-sinr``
-SINR gap at 30 dB, 521 channels (0.3 dB)       0.072 dB (Rayleigh), no layer at 60.2 dB         ``make accuracy-sinr``
-Channels judged, at 27 to 30 dB (10 per SNR)   4,161, and 308 (at least 33 per SNR)             ``make accuracy-sinr``
-BER, Rayleigh, 34 points, 19.2 Mbit (5%)       1.32% +-1.65% (pi/2-BPSK at 1.04e-3)             ``make accuracy-ber``
-BER, correlated, 23 points, 17.0 Mbit (5%)     0.95% +-1.18% (256QAM at 1.23e-3)                ``make accuracy-ber``
-Accuracy slot, SINR and BER (0.3 dB, 5%)       0.003 dB, 0.36% +-0.88% (QPSK), 178,536 cycles   ``make accuracy-slot``
-Fault scenario, 273 PRBs (10%)                 1.62% +-0.87% (64QAM), bursts 3.19% +-1.00%      ``make robustness``
-Fault scenario, 32 PRBs (10%)                  1.17% +-0.88% (256QAM), bursts 2.84% +-2.57%     ``make test`` (``top_fault_prod_short``)
-Ten full-load slots (1,900,000 cycles)         1,750,744 cycles, no abort                       ``make ten-slots``
-Three 64-PRB slots (133,627 cycles)            126,445 cycles, no abort                         ``make test`` (``top_back_to_back_prod_short``)
-SINR gap, identical columns (0.3 dB)           0.147 dB, guard not fired                        ``make test`` (``top_identical_columns``)
-Guard slots, doorbell to completion            4,288 and 4,469 cycles                           ``make test`` (``top_guard_*_prod``)
-Largest abort progress of 23 aborted slots     10,335 of a bound of 27,932 cycles               ``make test`` (``top_abort_random``)
-Reports begun before their LLR responses       0 of 409                                         ``make test``
-Zero-fill waits armed to their end             441 of 448, 453 of 455                           ``make test`` (``top_cov_zf_wait*``)
-=============================================  ===============================================  ======================================
+==================================================  ===================================================  ===============================================
+Figure (target)                                     Measured                                             Target that measured it
+==================================================  ===================================================  ===============================================
+SINR gap to 25 dB, 3,640 channels (0.3 dB)          0.035 dB (25 dB, co-located)                         ``make accuracy-sinr``
+SINR gap at 30 dB, 521 channels (0.3 dB)            0.072 dB (Rayleigh), no layer at 60.2 dB             ``make accuracy-sinr``
+Channels judged, at 27 to 30 dB (10 per SNR)        4,161, and 308 (at least 33 per SNR)                 ``make accuracy-sinr``
+BER, Rayleigh, 34 points, 19.2 million bits (5%)    1.32% +-1.65% (pi/2-BPSK at 1.04e-3)                 ``make accuracy-ber``
+BER, correlated, 23 points, 17.0 million bits (5%)  0.95% +-1.18% (256QAM at 1.23e-3)                    ``make accuracy-ber``
+Accuracy slot, SINR and BER (0.3 dB, 5%)            0.003 dB, 0.36% +-0.88% (QPSK), 178,536 cycles       ``make accuracy-slot``
+Fault scenario, 273 PRBs (10%)                      1.62% +-0.87% (64QAM), bursts 3.19% +-1.00% at 0.35  ``make robustness``
+Fault scenario, 32 PRBs (10%)                       1.17% +-0.88% (256QAM), bursts 2.84% +-2.57%         ``make test`` (``top_fault_prod_short``)
+Ten full-load slots (1,900,000 cycles)              1,750,744 cycles, no abort                           ``make ten-slots``
+Three 64-PRB slots (133,627 cycles)                 126,445 cycles, no abort                             ``make test`` (``top_back_to_back_prod_short``)
+SINR gap, identical columns (0.3 dB)                0.147 dB, guard not fired                            ``make test`` (``top_identical_columns``)
+Guard slots, doorbell to completion                 4,288 and 4,469 cycles                               ``make test`` (``top_guard_*_prod``)
+Largest abort progress of 23 aborted slots          10,335 of a bound of 27,932 cycles                   ``make test`` (``top_abort_random``)
+Reports begun before their LLR responses            0 of 409                                             ``make test``
+Zero-fill waits armed to their end                  441 of 448, 453 of 455                               ``make test`` (``top_cov_zf_wait*``)
+==================================================  ===================================================  ===============================================
 
 Formal proofs
 -------------
@@ -279,19 +279,19 @@ The cover points are cover properties in ``cov/cm_cover.sv``, bound only in the 
 build, and ``make coverage`` fails when one is not hit (``cov/README.rst``). The first
 three are instantiated once per read manager.
 
-==============================  ============================================================  ============================
-Property                        Hit when                                                      Reached by
-==============================  ============================================================  ============================
-``c_interleaved``               a beat of another ID arrives inside an open read burst        every generated case
-``c_out_of_order``              a read burst ends while an older one of another ID is open    every generated case
-``c_32_outstanding``            32 read bursts are outstanding on one manager                 every generated case (A, B)
-``c_write_split_4k``            a write burst starts on the 4 KB boundary where one ended     ``top_bad_header``
-``c_write_error_response``      a B response other than OKAY                                  ``top_write_error``
-``c_access_after_hard_reset``   a register request in the first cycle after ``rst_n`` rises   every test
-``c_access_after_soft_reset``   a register request in the first cycle after a soft reset      ``top_soft_reset_idle``
-``c_hard_reset_in_traffic``     ``rst_n`` falls with a write burst half sent and reads open   ``top_hard_reset_mid``
-``c_soft_reset_in_traffic``     a soft reset starts with a write burst half sent, reads open  ``top_soft_reset_mid``
-``c_cq_full``                   the completion queue is full (``CQ_WAIT``)                    ``top_cq_full``
-``c_cq_wrap``                   an entry is posted at the queue base after an earlier one     ``top_cq_full``
-``c_completion_out_of_order``   an entry's ring index is below the previous one (not 0)       ``top_cov_completion_order``
-==============================  ============================================================  ============================
+=============================  ============================================================  ============================
+Property                       Hit when                                                      Reached by
+=============================  ============================================================  ============================
+``c_interleaved``              a beat of another ID arrives inside an open read burst        every generated case
+``c_out_of_order``             a read burst ends while an older one of another ID is open    every generated case
+``c_32_outstanding``           32 read bursts are outstanding on one manager                 every generated case (A, B)
+``c_write_split_4k``           a write burst starts on the 4 KB boundary where one ended     ``top_bad_header``
+``c_write_error_response``     a B response other than OKAY                                  ``top_write_error``
+``c_access_after_hard_reset``  a register request in the first cycle after ``rst_n`` rises   every test
+``c_access_after_soft_reset``  a register request in the first cycle after a soft reset      ``top_soft_reset_idle``
+``c_hard_reset_in_traffic``    ``rst_n`` falls with a write burst half sent and reads open   ``top_hard_reset_mid``
+``c_soft_reset_in_traffic``    a soft reset starts with a write burst half sent, reads open  ``top_soft_reset_mid``
+``c_cq_full``                  the completion queue is full (``CQ_WAIT``)                    ``top_cq_full``
+``c_cq_wrap``                  an entry is posted at the queue base after an earlier one     ``top_cq_full``
+``c_completion_out_of_order``  an entry's ring index is below the previous one (not 0)       ``top_cov_completion_order``
+=============================  ============================================================  ============================
