@@ -33,14 +33,12 @@ Testbench
 * ``TEST PASSED`` needs ``H END``, no watchdog, every ``E`` record met, no write burst
   open and no failed assertion.
 
-A case file holds the sizes (``P``), memory-model settings (``C``), memory contents
-(``M``), faults (``F``), the host program (``H``) and the expectations (``E``). By default
-reads take 150 to 400 cycles, ``wready`` is high on 90% and ``awready`` on 70% of cycles,
-and B responses take 2 to 40 cycles. Every test and every ``H HARD_RESET`` and
-``H SOFT_RESET`` makes a register access in the first cycle after the reset. ``H CYCLE``
-prints the offset of the block's cycle counter (about 16 cycles behind the testbench), so
-that deadlines can be placed. ``MEASURE cycles`` runs from the first ``RING_HEAD`` write
-to the B response of the last completion entry and is compared with ``E CYCLES``.
+By default reads take 150 to 400 cycles, ``wready`` is high on 90% and ``awready`` on
+70% of cycles, and B responses take 2 to 40 cycles. Every test, and every hard and soft
+reset of the host program, makes a register access in the first cycle after the reset.
+The block's cycle counter runs about 16 cycles behind the testbench (``H CYCLE`` prints
+the offset). ``MEASURE cycles`` runs from the first ``RING_HEAD`` write to the B response
+of the last completion entry and is compared with ``E CYCLES``.
 
 Slot checks at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -61,10 +59,9 @@ ABORT_RING_BEATS + ABORT_W_LATENCY + ABORT_PRB_CYCLES x min(P, ABORT_RING_BEATS 
 ABORT_PRB_BEATS) + B + ABORT_BEAT_CYCLES x F`` (``abort_progress``). The constants are 64
 cycles to settle, 2,560 beats of the two sample rings, the 640-cycle W latency budget, 256
 cycles for the two W sets of a PRB, 49 items of a PRB-symbol and 6 cycles a zero-fill
-beat (one beat in four at 1.5 cycles a beat). ``R`` is the upper ``C LAT`` limit plus
-``RD_TIMEOUT`` if a burst hangs, ``B`` the upper ``C BLAT`` limit, ``P`` the PRBs of the
-slot, and ``F`` is ``ceil(L / beat) + 1`` per allocation with LLRs plus the report and
-entry beats.
+beat. ``R`` and ``B`` are the upper ``C LAT`` (plus ``RD_TIMEOUT`` on a hang) and
+``C BLAT`` limits, ``P`` the slot's PRBs, and ``F`` is ``ceil(L / beat) + 1`` per
+allocation with LLRs plus the report and entry beats.
 
 Tests
 -----
@@ -187,11 +184,10 @@ Test                      I = Q  ``A00``      Passes  Loading of the result pass
 ========================  =====  ===========  ======  ==========================================  =================
 
 The zero-fill checks of ``cm_formal_zfwait_sva`` assume a port ready one cycle in four
-that answers within four cycles. With limits planted in a copy of the checker, a wait
-bound of 40 cycles fails ``top_cov_zf_wait`` twice, one of 1 cycle fails it in 10,958
-cycles and ``top_abort_partial`` in 497, and a push bound of 3 cycles fails
-``top_cov_zf_wait_gaps`` 11 times. A grant bound of 1 cycle fails nothing, because no
-request waited a cycle for a grant.
+that answers within four cycles. Planted in a copy of the checker, a wait bound of 40
+cycles fails ``top_cov_zf_wait`` twice, one of 1 cycle fails it in 10,958 cycles and
+``top_abort_partial`` in 497, a push bound of 3 cycles fails ``top_cov_zf_wait_gaps`` 11
+times, and a grant bound of 1 cycle fails nothing, because no request waited for a grant.
 
 Deprecoder states of ``cov_tpd_abort``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
