@@ -19,7 +19,8 @@ Missed targets
 * Equivalence of ``cm_demap``, ``cm_demap_tp``, ``cm_solve``, ``cm_tpd`` and ``cm_wr``
   synthesized whole. Every whole-unit proof ran out of time or memory, also with
   ``rst_n`` named and, on ``cm_demap`` and ``cm_demap_tp``, by the Yosys and ABC
-  stand-in, so they are proved module by module only (``cm_wr_ctx`` with 8 GB).
+  stand-in, so they are proved module by module only (``cm_wr_ctx`` with an 8 GB
+  budget).
   ``cm_chol`` is proved whole on the RTL before its bank row was widened
   (``syn/gatesim.rst``).
 
@@ -32,7 +33,7 @@ Sign-off steps not yet run
   size it does not fit in 24 GB. Paths between units at full size are timed only against
   the port budgets (``syn/README.rst``).
 * Gate-level equivalence of the whole design (``make gatesim-equiv``) gives no answer,
-  because the proof's 8 GB run out within a minute. It was not run on the current
+  because the proof's 8 GB ran out within a minute. It was not run on the current
   netlist, nor with a named reset or by Yosys and ABC.
 * Gate-level simulation runs nine small-size cases, none with a write error or a full
   completion queue. The 9,399 unreset register bits that synthesis makes constant are
@@ -94,7 +95,7 @@ Weaknesses found by reasoning or by probes
 * The fetch bench's directed last-beat case assumes that a last beat and a timeout reach
   the PRB's head with the same latency. At seeds 1 to 12 a last beat in the expiry cycle
   leaves the PRB clean and one a cycle later erases it.
-* In a paired radix-3 pass of the deprecoder only two of eight banks take a store write.
+* In a paired radix-3 pass of the deprecoder only two of eight banks are free for a store write.
   ``tpd_unit_prod`` measures a lag of at most 2 cycles and a tail of 6,627 cycles.
 * ``cov_tpd_abort`` places its deadlines from each slot's input start in its own run, so
   a change to the read path or the deprecoder's timing moves them (``make tpd-timing``).
@@ -115,8 +116,9 @@ Weaknesses found by reasoning or by probes
 * The writer takes finished contexts for ``wr_done`` in a fixed priority, so by reasoning
   a stream of lower contexts could hold one back without bound (``done_wait`` bounds it
   while no slot starts). No test reaches such a stream.
-* Completion entries go first at the write arbiter, so by reasoning refused slots with
-  another slot's zero-fill could hold back a report burst without bound. No test does.
+* Completion entries go first at the write arbiter, so by reasoning refused slots that
+  keep adding entries could, with another slot's zero-fill, hold back a report burst
+  without bound. No test reaches this.
 * ``a_done_gap`` met no wait in ``top_abort_partial``, ``top_abort_random_seed3`` or
   ``top_abort_random_hang``, so no test shows that it fires.
 * ``rtl/top/cm_top.v`` has 739 lines of logic, past the 600-line guide, because it holds
@@ -124,16 +126,16 @@ Weaknesses found by reasoning or by probes
 * Three coverage points stay unreached: the de-weighting threshold saturation in
   ``cm_comb``, the read timeout of manager C in ``cm_fetch_drd`` and scalar shifts above
   8 in ``cm_solve_scalar``.
-* The first line of ``cm_wr_sum.v`` says the sums sit in one RAM, where there are two,
-  because the RTL was frozen for the layout run.
+* The first line of ``cm_wr_sum.v`` says the sums sit in one RAM, where there are two. It
+  was left so because the RTL was frozen for the layout run.
 * Design-review finding B4 is accepted. Update symbols 1 and 2 make the combiner wait on
   W, as measured in ``top_mu_mix``.
 * The reset checks of ``cm_axi_sva`` and the unit checkers skip the first clock edge of a
   run, because a two-state random start can hold the synchronized reset with no edge to
   clear the registers (seeds 3 and 12 of ``cm_top``).
 * The abort bound of ``cm_slot_sva`` rests on architecture budgets (W latency, 128-cycle
-  interval, writer rate), not on interface promises, and is loose (largest count 0.37 of
-  it).
+  interval, writer rate), not on interface promises, and is loose (the largest count is
+  0.37 of it).
 * ``fakeregfile_128x64`` cannot be routed clean, because its supply rails lie within the
   M4 spacing of most pins. The RAM wrapper tiles the 64-word file instead, which adds
   about 37,000 um2 of macro area in ``cm_fetch`` and ``cm_cond`` and 76,000 um2 in
