@@ -95,8 +95,8 @@ Weaknesses found by reasoning or by probes
 * The fetch bench's directed last-beat case assumes that a last beat and a timeout reach
   the PRB's head with the same latency. At seeds 1 to 12 a last beat in the expiry cycle
   leaves the PRB clean and one a cycle later erases it.
-* In a paired radix-3 pass of the deprecoder only two of eight banks are free for a store write.
-  ``tpd_unit_prod`` measures a lag of at most 2 cycles and a tail of 6,627 cycles.
+* In a paired radix-3 pass of the deprecoder only two of eight banks are free for a store
+  write. ``tpd_unit_prod`` measures a lag of at most 2 cycles and a tail of 6,627 cycles.
 * ``cov_tpd_abort`` places its deadlines from each slot's input start in its own run, so
   a change to the read path or the deprecoder's timing moves them (``make tpd-timing``).
 * Reports of aborts with PRBs in flight (reason 0 or 32) are checked only for a clear
