@@ -99,7 +99,7 @@ Test                             Checks
 ``top_soft_reset_idle``          configuration kept, indices and counters cleared, two soft resets in a row
 ``top_cq_refused``               allocation count 25 (status 3), descriptor SLVERR (2), an empty slot (0)
 ``top_malformed``                ten malformed allocations, reasons 1 to 5, no LLR write, flag 5
-``top_bad_header``               five invalid headers, zero-fill once across a 4 KB boundary, reason 22
+``top_bad_header``               five invalid headers, zero-fill once (one range across 4 KB), reason 22, status 4
 ``top_rejected``                 reasons 17, 18 and 19, zero-fill of the full count, flag 4
 ``top_cq_full``                  a two-entry queue with three slots, ``STATUS.CQ_WAIT`` while full
 ``top_conflict_zero_input``      a layer taken twice (reason 16) beside all-zero inputs, no hang
@@ -113,7 +113,7 @@ Test                             Checks
 ``top_qpsk_one``                 one QPSK allocation from doorbell to LLRs, report and completion
 ``top_hdr_fault``                invalid headers and every validation class beside admitted allocations
 ``top_rd_errors``                SLVERR on samples, exponents and estimates, a hung burst, erased PRBs
-``top_mu_mix``                   all modulations, half-slot bitmaps, updates at symbols 1 and 2
+``top_mu_mix``                   all modulations, half-slot bitmaps, updates at symbols 1 and 2 and at 2 and 11
 ``top_exp_spread``               PRB gains over many exponent steps, 16QAM and above, DFT-s-OFDM
 ``top_abort``                    abort with the write port at 50% and an estimate read failing
 ``top_back_to_back``             ten slots rung at once, one and two updates
