@@ -369,7 +369,16 @@ A descriptor is a ring entry of 1,024 bytes, of which the block reads the first
    * - 10, 11
      - [39:0]
      - ``health_address``
-   * - 12 to 15
+   * - 12, 13
+     - [39:0]
+     - ``residual_base`` (MMSE-IRC)
+   * - 14
+     - [3:0]
+     - ``K_max``, largest number of interference columns per PRB, 0 to 12 (MMSE-IRC)
+   * - 14
+     - [31:16]
+     - ``gamma``, covariance weight, UQ4.12 (MMSE-IRC)
+   * - 15
      -
      - reserved, ignored
 
@@ -600,6 +609,180 @@ slot's last write response. A completion entry whose own write fails still advan
 ``CQ_TAIL``. The entry is written only after every LLR and report write of its slot has
 its B response. ``CQ_TAIL`` advances and ``IRQ_STATUS.CQ`` is set only after the entry's
 own B response.
+
+MMSE-IRC
+--------
+
+The RTL of this release does not implement MMSE-IRC yet and ignores descriptor words 12
+to 14. This section specifies the interface that a later release will implement.
+
+With MMSE-IRC on, each PRB and used update gets up to 12 extra columns that describe the
+interference seen on the DMRS, and the W of the PRB's layers rejects that interference
+instead of treating it as white noise. The channel estimator writes the DMRS residuals
+beside its estimates, and software enables the feature per slot with ``K_max`` and
+``gamma``. The arithmetic is in :doc:`numerics/irc`.
+
+Descriptor fields
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 12, 13
+     - [39:0]
+     - ``residual_base``
+     - base of the residual records, 64-byte aligned
+   * - 14
+     - [3:0]
+     - ``K_max``
+     - largest number of interference columns on any PRB, 0 to 12
+   * - 14
+     - [15:4]
+     - reserved
+     - ignored
+   * - 14
+     - [31:16]
+     - ``gamma``
+     - weight ``G 2^-12`` of the residual covariance (UQ4.12, 0 to 16 - 2^-12)
+
+MMSE-IRC is on for a slot when ``gamma`` and ``K_max`` are both nonzero. Only then are
+the fields validated: a ``K_max`` above 12 or a ``residual_base`` with any of bits [5:0]
+set is an invalid header field, with the same effect as the other header faults (every
+well-formed allocation zero-filled and flagged with reason code 22, completion status 4).
+When either field is zero, ``residual_base`` is ignored and no residual is read. The
+settings belong to the slot, so consecutive slots may use different ones.
+
+Interference columns per PRB
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each PRB the block uses
+
+  ``K_p = min(K_max, NL - L_p, 12)``
+
+interference columns, where ``L_p`` is the number of layers of the admitted allocations on
+the PRB. ``K_p`` is 0 for every PRB when MMSE-IRC is off, and a PRB with ``NL`` layers has
+``K_p = 0``. A PRB with ``K_p = 0`` is processed exactly as with MMSE-IRC off and reads no
+residual record.
+
+Residual record
+~~~~~~~~~~~~~~~
+
+One record per used update ``u`` and PRB ``p`` with ``K_p > 0``, at
+
+  ``residual_base + (u x NP + p) x 49 NA``
+
+so one record is 49 beats. It holds the residuals ``e_s = y_s - H x_s`` of the 12 DMRS
+REs (``s`` = 0 to 11) of the DMRS symbol from which update ``u`` was estimated, in the
+sample format.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset in record
+     - Size
+     - Content
+   * - ``a / 2``
+     - nibble
+     - exponent ``e_a`` of antenna ``a``, bits [3:0] for even ``a``, else [7:4]; bytes
+       ``NA/2`` to ``NA - 1`` ignored
+   * - ``NA + (s x NA + a) x 4``
+     - 4
+     - residual of RE ``s``, antenna ``a``: 16-bit I, 16-bit Q mantissa, value
+       ``(I + jQ) 2^e_a``
+
+The residuals are in the units of the samples and of the noise variance codes, so the
+block whitens them with the noise codes of the same update's estimate record. The block
+reads the record on manager C immediately after the estimate record of the same PRB and
+update, as part of that PRB's reads.
+
+The estimator must scale the residuals so that their noise power is unbiased. Where no
+interference is present, the expected value of ``(1/12) x sum over s of |e_s,a|^2`` must
+equal the noise variance ``M x 4^E`` of antenna ``a`` in the same update's record, for
+every antenna. An estimator that fits ``P`` parameters per antenna to the 12 REs leaves
+only ``(12 - P) / 12`` of the noise power in its raw residuals, and must multiply them by
+``sqrt(12 / (12 - P))`` before writing them. Residuals that are too small make the block
+underestimate the interference, and they do not lower the expected power of the power
+check below the base rule.
+
+Processing
+~~~~~~~~~~
+
+With ``K_p > 0``, each W set of the PRB is formed from the PRB's layers and ``K_p``
+virtual columns built from the whitened residuals, with the layers first in ascending
+index and the virtual columns last. The W rows, gains, SINR, error variances, unbias
+factors and LLR multipliers of the PRB's layers keep their formats and meaning, and reach
+the combiner and the report in the layers' own positions. Virtual columns never produce
+LLRs. A virtual column that the pivot guard drops flags no layer.
+
+With ``K_p > 0``, the scalars of a layer outside the PRB's layer mask are written as zero,
+as for an erased set. With ``K_p = 0`` every value is as with MMSE-IRC off.
+
+Transform-precoded allocations are processed in the same way. Their PRBs' gains enter
+the average as they come out of the IRC set.
+
+Power check
+~~~~~~~~~~~
+
+On a PRB with ``K_p > 0`` the noise term of the expected power is
+``max(N_live, P_res)`` instead of the live antenna count ``N_live``, where ``P_res`` is
+the whitened residual power ``(1/12) x sum over s and live antennas of |e_s,a|^2 /
+sigma_a^2`` of the symbol's update. ``P_res`` is zero where no residual was read, so the
+term never falls below that of the base rule. Interference that is present on the DMRS
+raises the expected power and is not flagged as a burst, while interference that appears
+only on a data symbol still is.
+
+Residual read errors
+~~~~~~~~~~~~~~~~~~~~
+
+SLVERR, DECERR or a timeout on a read of a residual record makes its PRB fall back to
+plain MMSE. Every W set of that PRB is formed with ``K_p = 0`` and ``P_res = 0``, so its
+LLRs equal those with MMSE-IRC off. The PRB is not erased and no LLR is forced to zero
+because of it. The fallback is counted in the report and flagged in the completion entry.
+A read error on the estimate record or the samples of the PRB still erases it, and an
+erased PRB is not counted as fallen back. Deadline abort, soft reset and hard reset
+treat residual reads like the other reads of the PRB.
+
+Report fields
+~~~~~~~~~~~~~
+
+The report keeps its 128 bytes and every field described above. The MMSE-IRC fields use
+bits that are zero with MMSE-IRC off: the upper halves of the four gain words and bits
+[19:12] of the flags word. They are present whatever the allocation's layer count, and the
+rule that unused layer fields are zero applies to bits [15:0] of the gain words only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset, bits
+     - Field
+   * - 0x04 [12]
+     - at least one PRB fell back (0x38 [31:16] nonzero)
+   * - 0x04 [13]
+     - at least one virtual column was dropped (0x3C [31:16] nonzero)
+   * - 0x04 [19:16]
+     - smallest ``K_p`` over the PRBs of the sets counted below
+   * - 0x30 [31:16], 0x34 [31:16]
+     - mean whitened residual power per live antenna and RE, UQ16.16 noise units, bits
+       [15:0] in 0x30 and [31:16] in 0x34
+   * - 0x38 [31:16]
+     - PRBs of the allocation that fell back, saturated at 65,535
+   * - 0x3C [31:16]
+     - virtual columns dropped by the pivot guard, summed over the sets counted below,
+       saturated at 65,535
+
+The smallest ``K_p`` and the dropped-column count are taken over the W sets that the
+allocation used, erased sets excluded, with ``K_p`` as computed from the descriptor (a
+PRB that fell back keeps its ``K_p`` here). The residual power of one set is
+``floor(256 x P_res / N_live)`` in UQ16.16 (``P_res`` in the UQ24.8 format of the
+numerics), zero when ``N_live`` is zero, saturated at ``2^32 - 1``. Its mean is taken over
+the allocation's unerased sets that read a residual without error, truncated, and is zero
+with no such set. With MMSE-IRC off every field in the table is zero.
+
+The completion entry sets flag 0x08 [6] when any PRB of the slot fell back.
 
 Order where requests meet
 -------------------------

@@ -78,3 +78,6 @@ Formats at unit boundaries
      - int8, saturated to +-127, 1/4 natural-log unit per LSB, positive favours bit 0
 
 Each unit's numerics note gives its steps in order, and its RTL follows that note.
+
+MMSE-IRC adds virtual columns to the W path. The RTL of this release does not implement
+it yet, and its numerics are specified in :doc:`numerics/irc`.
