@@ -4,8 +4,8 @@ MMSE-IRC numerics
 MMSE-IRC replaces the white noise of the MMSE filter by a noise-plus-interference
 covariance estimated from the DMRS residuals of each PRB and update. We build it from
 virtual columns: the estimated interference is appended to H~ as extra columns, and the
-Gram, Cholesky and solve units then compute the IRC filter of the PRB's layers without
-any change to their arithmetic. The RTL of this release does not implement MMSE-IRC yet
+Gram, Cholesky and solve units then compute the IRC filter of the PRB's layers with their
+usual steps, apart from a wider reciprocal in the Cholesky pivot stages. The RTL of this release does not implement MMSE-IRC yet
 and ignores descriptor words 12 to 14. The steps below are the specification that the
 RTL and the bit-exact model will follow.
 
@@ -50,8 +50,8 @@ the IRC filter, and the virtual columns act as unit-power interferers with chann
 ``V``. For a layer ``k`` the gain ``mu_k = 1 - [A^-1]_kk`` and the SINR formula of the
 solve numerics keep their form and meaning, with ``j`` running over every column of the
 set, virtual ones included. With ``R`` in place of ``I``, they give the SINR of the IRC
-filter against the covariance ``R``. With ``K = 0`` or zero residuals ``A`` is the base
-matrix.
+filter against the covariance ``R``. With ``K = 0`` or zero residuals it is the MMSE
+filter.
 
 Slot constants
 --------------
@@ -96,15 +96,17 @@ part alone.
 #. Magnitude exponent ``Lv_ga = bitlen(max(|pvI_ga|, |pvQ_ga|)) + xv_a`` where
    ``pv_ga`` is not zero.
 #. Column exponent ``dexp_v,g = max(Dv_g, -4)``, with ``Dv_g`` the largest ``Lv_ga``
-   over live antennas with ``pv_ga`` not zero, and ``dexp_v,g = -4`` when there is none.
+   over live antennas with ``pv_ga`` not zero, and ``dexp_v,g = 0`` when there is none.
    It lies in [-4, 36].
 #. Mantissas ``qv_ga = sat(rnd(pv_ga, dexp_v,g - xv_a - 15))`` for live ``a`` and zero
    otherwise, Q1.15 with value ``qv 2^(dexp_v,g - 15)``. A right shift of 36 or more
    gives zero.
 
 The virtual columns follow the rules of the layer columns (conditioning note, Column
-exponent and H~) with two differences. ``Dv_g`` is taken over the live antennas only,
-because the dead mask of the update is known before the residual record is processed.
+exponent and H~) with three differences. ``Dv_g`` is taken over the live antennas only,
+because the dead mask of the update is known before the residual record is processed. An
+all-zero virtual column gets ``dexp = 0`` (a layer column gets -4), so that its loading
+and its share of the guard's trace equal those of an unused position.
 Virtual columns add nothing to the antenna energies ``En_a``, so they never change the
 dead mask, and nothing to the column norms ``N_k`` or ``nq_k``.
 
@@ -174,9 +176,16 @@ record adds these fields, which travel with ``info`` from ``cm_cond`` to ``cm_so
      - the PRB fell back after a residual read error
 
 The position mask is ``layer_mask`` when ``kv = 0`` and the low ``L_p + kv`` bits
-otherwise. ``cm_gram`` uses it where the Gram numerics use ``layer_mask``: positions in
-the mask get ``load_k = 2^(22 - 2 clamp(dexp_k, -4, 7))``, virtual ones included, and the
-others a one on the diagonal. ``cm_chol`` is unchanged and works on positions.
+otherwise. ``cm_gram`` uses it where the Gram numerics use ``layer_mask``, and positions
+outside it get a one on the diagonal. The loading of a position in the mask is
+
+.. code-block:: text
+
+   load_k = 2^(22 - 2 clamp(dexp_k, -4, 7))      layer positions (k < L_p, or kv = 0)
+          = 2^(22 - 2 clamp(dexp_k, -4, 10))     virtual positions
+
+so a virtual column keeps the loading of one noise variance up to whitened entries of
+1,024 (Range, below). ``cm_chol`` is unchanged and works on positions.
 The Cholesky factors positions in order, so when a residual collapses onto a layer's
 column it is the virtual column's pivot that fails, never the layer's.
 
@@ -202,5 +211,207 @@ Writes with ``kv > 0``:
   ``L_p + kv - 1``. It flags no layer, and its column stays in ``A``, so the layers still
   reject the part of the interference that it carries up to the raised loading.
 
-With ``kv = 0`` every write is that of the base block. ``sol_rpt`` adds ``kp``, ``fb`` and
+With ``kv = 0`` every write is that of the base order and arithmetic. ``sol_rpt`` adds ``kp``, ``fb`` and
 the dropped virtual count of each set, and ``cond_rpt`` adds ``pa`` of each used update.
+
+With all residuals zero, every virtual position is an identity position with the same
+loading as an unused one, the trace that sets the guard's loadings is that of the base
+set, and the layers' entries never meet a nonzero entry of another position. The W rows,
+row exponents and scalars of the layers in the mask, and so their LLRs, are then those of
+MMSE-IRC off bit for bit, guard reruns included. Only the layers outside the mask differ:
+their scalars and row exponents are zero here.
+
+Range and word widths
+---------------------
+
+The augmented matrix is worse conditioned than the base's. With rank-4 interference 30 dB
+over noise, ``K = 12`` and four correlated layers at 30 dB SNR, the condition number of
+``A`` in noise units has a median of 48 dB, where the base derivation stops at a Gram
+condition of 30 dB. We size the words for an augmented condition number ``kappa`` of 50
+dB (``2^16.6``).
+
+The Cholesky note bounds the computed factor as the exact factor of ``A + dA``, where
+every update adds at most ``eps |l_ik| |l_jk|`` from the reciprocal cell and half an LSB
+from rounding. For position ``k`` this moves the pivot ``d_k`` by about
+``eps (A_kk - d_k)``, so the relative pivot error is about ``eps rho_k`` with
+``rho_k = A_kk / d_k``, the position's diagonal over its exact pivot. ``rho_k`` is at
+most ``kappa``. A spurious pass-1 failure needs ``eps rho_k`` near one half, and the
+SINR of a layer inherits the pivot errors of the later positions that cancel against it.
+
+* Layers come first, so their ``rho_k`` are those of plain MMSE on the layers' own
+  channels, which the base numerics cover.
+* A virtual column whose interference lies outside the span of the earlier positions
+  has an exact pivot of at least about ``1 + gamma n_g (N_live - k) / 12`` in noise units
+  (its loading plus the noise that the earlier columns cannot explain), against a
+  diagonal of about ``1 + gamma n_g N_live (1 + I) / 12``, with ``I`` the interference
+  power per antenna. So ``rho_k <= (1 + I) N_live / (N_live - k)``, 37 dB for rank 4 at
+  30 dB (``I`` = 4,000), 64 live antennas and ``k = 15``. With the release reciprocal
+  (``eps = 2^-16.46``) the pivot error stays below 7%.
+* A virtual column that collapses onto the span of earlier positions, as when a residual
+  equals a layer's channel, has an exact pivot equal to its loading, and ``rho_k`` is the
+  column's whole energy over the loading, 37 to 52 dB with a 30 dB layer. Its pivot stays
+  above the guard floor, so it is not dropped, and the layer's SINR then rests on that
+  pivot. This case sets the width of the reciprocal.
+
+A 0.3 dB bound needs relative errors below 7% in ``[A^-1]_kk``, so ``eps kappa`` must stay
+well below 0.07 at 50 dB, that is ``eps`` near ``2^-22`` or below. A second Newton step in
+the reciprocal of the pivot stages gives ``2^-23`` over the mantissa, and the other words
+keep their widths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Release
+     - With MMSE-IRC
+     - Reason
+   * - Reciprocal of the pivot stages
+     - UQ1.17, ``eps = 2^-16.46``
+     - UQ1.23, ``eps = 2^-23`` over the mantissa
+     - collapsed virtual columns
+   * - Update product ``P y`` and its shift
+     - int65 x 18 bits, shift ``17 + e``
+     - int65 x 24 bits (below ``2^87``), shift ``23 + e`` (25 to 53)
+     - follows the reciprocal
+   * - Loading clamp of virtual positions
+     - ``dexp <= 7``, loading at least ``2^-14``
+     - ``dexp <= 10``, loading at least ``2^-20`` (4 LSBs, the pivot clamp)
+     - virtual entries up to 1,024 noise standard deviations keep a loading of one
+   * - Gram accumulator, ``A``, Schur entries, ``L``
+     - 40 bits, int32 F22
+     - unchanged
+     - virtual columns are Q1.15 columns, and every pivot stays at or above ``2^-20``
+   * - Reciprocal square root, ``1/l_kk``
+     - UQ1.17, uint32 F20 up to ``2^10``
+     - unchanged
+     - its error is a column gain; widening it changes no result in the experiment
+   * - Forward and back vectors, ``M``
+     - int32 F20 and F16
+     - unchanged
+     - the solve bounds hold for any pivot of at least ``2^-20``
+
+The pivot stages compute the wide reciprocal from the release cell's result ``y1`` (the
+``y`` of ``cm_recip``, steps 1 to 3, with the same normalized mantissa ``fn``):
+
+#. ``t2 = fn y1`` (below ``2^41``) and ``u2 = 2^41 - t2`` (positive, 41 bits).
+#. ``y = min(rhu(y1 u2, 34), 2^23)``, so ``1/x ~ y 2^-(23 + e)``.
+
+Over every 24-bit mantissa the relative error of ``y`` is at most ``1.2e-7``
+(``2^-23``), and the bits of ``x`` below its top 24 add up to ``2^-23`` more. The update becomes
+``T = sat32(rhu(P y_k, 23 + e_k))`` on every set, with MMSE-IRC on or off, and
+``cm_solve`` keeps the release cell. The Cholesky results of every set therefore differ
+from release 1.0 in rounding, and the integer model and the measured accuracy figures
+must move with the RTL. We considered keeping the release reciprocal for sets without
+virtual columns (``y1 2^6`` in place of ``y`` gives the release ``T`` bit for bit), which
+would keep their values, but a set with zero residuals would then no longer equal
+MMSE-IRC off.
+
+The virtual loading clamp is the largest that the F22 format allows without touching
+the pivot clamp: ``dexp = 10`` gives ``load_k = 4``, which equals the clamp of 4 LSBs.
+With the layers' clamp of 7, a virtual column with entries above 128 would carry up to 64
+times the noise as loading, which costs up to 0.57 dB at ``gamma = 16`` and 0.15 dB in
+the 4-layer build (table below). The largest eigenvalue of ``A_e`` stays below
+``NL x 128 + 256`` and the smallest is at least ``2^-20``, so the condition number of an
+IRC set in equilibrated units stays below ``2^32`` (``2^26`` in the base).
+
+The guard keeps its floor ``max(load_k >> 1, 4)``, which for a virtual position at the
+clamp equals its loading. Its pass-3 proof holds unchanged: it needs the diagonal below
+511, which Q1.15 virtual columns with a loading of at most 256 keep, and a smaller
+``eps`` only widens its margin. With the wide reciprocal a spurious pass-1 failure needs
+``rho_k`` near ``2^21`` (63 dB).
+
+Pipeline cost
+~~~~~~~~~~~~~
+
+Every stage stays within 2,500 ps if each product is registered before its sum, as in
+the release cells. The second Newton step adds two products (24 x 18 and 18 x 41 bits,
+four and six 17 x 17 partial products) and a subtraction, about 4 cycles if the
+subtraction joins the sum of ``t2`` as a constant, 5 if it takes its own cycle, so the
+reciprocal of a stage is ready after 11 or 12 cycles instead of 7. A trailing element
+needs it 4 cycles after it enters, and from the column-major pair positions the later
+pivot stages then wait 34 or 48 cycles longer per pass in total than today. The ``P y`` product keeps its count of partial products because 18 and 24 bits
+both take two chunks, but its sum grows by 6 bits on the latest path of ``cm_chol``,
+which met with 17 ps to spare, so we count one more register per pivot stage, 15 cycles
+per pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Release
+     - With the wide reciprocal (estimate)
+     - Budget
+   * - Cholesky pass latency
+     - 224 cycles
+     - 258 to 287 cycles
+     - 224
+   * - W latency, H~ set to commit
+     - 592 cycles (``wpath_unit_prod``)
+     - 626 to 655 cycles
+     - 640
+   * - Set interval of ``cm_chol``
+     - 83 cycles
+     - 83 cycles, the issuer still takes 69 cycles a pass
+     - 128
+
+The pass latency exceeds its own budget and the W latency may exceed 640 by up to 15
+cycles. The look-ahead still covers it (architecture, MMSE-IRC), and a guard rerun costs
+one longer pass. The latencies apply to every set, IRC or not, because the pipeline has
+fixed delays.
+
+Accuracy
+~~~~~~~~
+
+The figures below are from the experiment script, not yet from the bit-exact model. It
+runs the Gram, Cholesky and solve steps above in integers at 16 positions and 64
+antennas (4 and 8 in the small build), with the layer and virtual columns quantized by
+the column rule of ``cm_cond``. It takes the SINR in double precision from the integer
+``M`` and the applied loading instead of running the scalar pipeline, and it compares
+with double-precision IRC on the unquantized channel and virtual columns with a loading
+of one. Residuals are ``e_s = G z_s + n_s`` with i.i.d. Rayleigh interferers ``G``,
+unbiased by construction. The range draws SNR from -5 to 30 dB, rank 1 to 4 at 0 to 30
+dB, ``K`` from 1 to 12 within the free room, 1 to 12 layers, i.i.d. or correlated layer
+channels, and ``gamma`` of 1 or, in 40% of trials, from 1/16 to 16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Trials
+     - Release words
+     - IRC words
+   * - IRC range, 16 layers, 64 antennas
+     - 2,000 and 3,000
+     - 0.045 dB, no rerun
+     - 0.047 dB, no rerun, largest condition 57 dB
+   * - IRC range, 4 layers, 8 antennas
+     - 1,000
+     - 0.154 dB, no rerun
+     - 0.006 dB, no rerun
+   * - Finding I3: 4 layers, ``K = 12``, rank 4 at 30 dB, 30 dB SNR, correlation 0.95
+       at both ends (condition 48 dB median, 54 dB largest)
+     - 300
+     - 0.018 dB, no rerun
+     - 0.017 dB, no rerun
+   * - As I3 with ``gamma = 16`` and ``K`` from 1 to 12
+     - 200 and 300
+     - 0.57 dB (3 of 200 trials above 0.3 dB)
+     - 0.054 dB
+   * - As I3 with 12 or 16 live antennas
+     - 200 each
+     - 0.025 dB, no rerun
+     - 0.020 dB, no rerun
+   * - Residual equal to layer 0's channel (finding I2), ``K`` = 1, 4, 12
+     - 200 each
+     - up to 7.4 dB, 65% to 80% of trials above 0.3 dB, and one layer reported at SINR
+       0 for ``K`` = 1 and for ``K`` = 4
+     - 0.115 dB, no rerun, no virtual column dropped
+   * - As I2 with noise in the residuals, ``K`` = 1, 12
+     - 200 each
+     - 0.78 dB
+     - 0.012 dB
+
+Each entry is the largest per-layer SINR difference over the layers of every trial.
+Where two trial counts are given, the first is for the release words. A
+wider ``A`` (F26 or F28) changed no figure by more than 0.001 dB, and a wider reciprocal
+square root changed none.
