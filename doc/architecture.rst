@@ -572,3 +572,156 @@ reaches the memory limit of synthesis. Every stage registers its slot select bef
 multipliers, and the scalar pipeline registers the row it selects. Banked single-port
 macros would need skewed writes and a rotation on both sides for arrays this small. The
 Storage section of the Cholesky and solve notes has the details.
+
+MMSE-IRC
+--------
+
+The RTL of this release does not implement MMSE-IRC yet and ignores descriptor words 12
+to 14. This section places the feature in the units and re-derives the budgets that it
+touches. The interface is in :doc:`interface` (MMSE-IRC) and the arithmetic in
+:doc:`numerics/irc`.
+
+IRC adds up to ``K_p`` virtual columns to a W set, in the positions that the PRB's layers
+leave free, so the Gram, Cholesky and solve arrays keep their size and their interval per
+set. Most of the cost is on the estimate side: every used update of a PRB with
+``K_p > 0`` brings a residual record of 49 beats, and ``cm_cond`` turns it into virtual
+columns before the set can start. The wider reciprocal of the pivot stages also makes the
+Cholesky pass longer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Change
+   * - ``cm_ctl``
+     - validates words 12 to 14, forms ``gm`` and ``gexp`` with its ``cm_rsqrt`` cell,
+       and puts ``K_p`` (4 bits) in every PRB header
+   * - ``cm_fetch``
+     - one estimate job per used update of ``4 NL + NL/2 + 2 + 49`` beats when
+       ``K_p > 0``, in two address ranges; an error or timeout on the residual part sets a
+       fallback bit in the PRB header instead of erasing the PRB
+   * - ``cm_cond``
+     - group sums, residual power, virtual columns, the position map and the new
+       expected-power rule
+   * - ``cm_gram``
+     - position mask in place of ``layer_mask``, and the loading clamp of virtual
+       positions
+   * - ``cm_chol``
+     - works on positions; a second Newton step gives the pivot stages a 24-bit
+       reciprocal on every set
+   * - ``cm_solve``
+     - writes W rows and scalars through the position map, zero scalars for layers
+       outside the mask, dropped virtual count on ``sol_rpt``
+   * - ``cm_comb``, ``cm_demap``, ``cm_tpd``
+     - none, they see the layer mask and the expected power as before
+   * - ``cm_wr``
+     - the new report fields and completion flag
+
+Estimate path of ``cm_cond``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The residual beats follow the noise beats of the same record, so the receive stage can no
+longer hold ``fet_est_ready`` low while the noise lanes work (16 cycles per record
+today). It must keep both noise beats in registers and run the lanes while the residual
+beats arrive, so that it takes one beat per cycle. The first pass starts when the
+whitening factors are ready, reads the ``4 NL`` H beats and then the 48 residual beats
+that have landed meanwhile, and accumulates the group sums and the residual power on the
+way. The second pass writes the layer columns and the virtual columns of the set in
+position order, at most ``4 NL`` layer-quarters as before.
+
+.. list-table:: Added storage at 16 layers and 64 antennas
+   :header-rows: 1
+
+   * - Array
+     - Size
+     - Ports
+   * - Record store, residual part
+     - 2 copies of 144 x 512 bits (48 beats for each of the 3 slots)
+     - receive write, one pass read each
+   * - Residual exponents
+     - 3 beats of 512 bits
+     - receive write, first pass read
+   * - Group sums
+     - 2 x 12 x 64 complex 20-bit values (61,440 bits)
+     - first pass write, second pass read
+
+Budgets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - With MMSE-IRC
+     - Derivation
+   * - Estimate-port intake
+     - 123 beats per PRB and used update
+     - 74 estimate and 49 residual beats; at two updates per 624 cycles, 0.39 beats per
+       cycle
+   * - Receive interval of ``cm_cond``
+     - 125 cycles, within the 128 of the W path
+     - 123 beats at one per cycle with no bubble between the records, plus the 2 cycles
+       of handoff of the measured base interval (92 = 74 + 16 + 2), with the 16 noise-lane
+       cycles hidden under the residual beats
+   * - First and second pass
+     - 113 and at most 64 cycles per set
+     - ``4 NL`` H beats plus 49 residual beats, and at most ``4 NL`` writes
+   * - Gram, Cholesky, solve intervals
+     - unchanged: 64, 83 and 85 cycles per set measured
+     - ``L_p + K_p <= NL``, so every set has the base size
+   * - W latency, H~ set to commit
+     - 626 to 655 cycles (estimate), against 592 measured and the 640-cycle budget
+     - the 24-bit reciprocal adds 34 to 63 cycles to the Cholesky pass (MMSE-IRC
+       numerics, Pipeline cost)
+   * - Estimate head to first H~ set
+     - about 299 cycles, 49 more than the measured 250
+     - the first pass reads 49 more beats after the H beats
+   * - W latency, estimate head to commit
+     - 83 to 112 cycles more than the base
+     - the set starts 49 cycles later, and the pass is 34 to 63 cycles longer
+
+The residual adds 49 cycles in front of the H~ set, and the wide reciprocal up to 63
+after it, which may take the W latency up to 15 cycles past its 640-cycle budget. Both
+land in the look-ahead that the rings must cover.
+
+A PRB's heads leave ``cm_fetch`` only when every read of the PRB has finished, so its
+samples wait in the rings while its W is formed. For the combiner to start PRB ``p``
+without waiting, the last sample read of ``p`` must issue at least
+``T = T_read + 49 + T_lead`` cycles before the start, where ``T_read`` = 400 is the
+largest read latency, 49 cycles return one PRB-symbol, and ``T_lead`` is the time from
+the heads to set ``(p, 0)`` committed with one guard rerun. Over ``T`` the combiner
+takes 0.510 beats a cycle from each ring (637 beats per 624 cycles over two rings), and
+the ring must also hold the 343 beats of ``p`` itself (7 PRB-symbols of 49 beats), so a
+ring needs at least ``0.510 T + 343`` beats.
+
+.. list-table:: Ring depths at 400 cycles of read latency with one guard rerun
+   :header-rows: 1
+
+   * - Ring
+     - Base
+     - With MMSE-IRC
+     - Provided
+   * - Sample ring, per port
+     - ``T_lead`` = 250 + 640 + 224 = 1,114, ``T`` = 1,563, 1,141 beats
+     - ``T_lead`` = 299 + 655 + 287 = 1,241, ``T`` = 1,690, 1,205 beats
+     - 1,280
+   * - Estimate ring
+     - 4 records of 74 beats, 296 beats
+     - 4 records of 123 beats, 492 beats
+     - 512
+
+The base column uses the 640-cycle bound of the W latency rather than the measured 592,
+and the 224-cycle Cholesky pass for the rerun. The IRC column uses the upper estimates
+with the wide reciprocal, 655 and 287 cycles. The estimate ring must hold the records of the
+PRB whose heads are next and of the PRB after it, two updates each. A record taken by
+``cm_cond`` frees space for the records two PRBs ahead, which land within 400 + 123
+cycles, well before their heads at least 1,248 cycles later in a full-load slot. Today's
+1,280-beat sample rings and 512-beat estimate ring therefore suffice, with 75 beats and
+20 beats to spare. The estimate ring fits exactly four IRC records, so a record layout
+that grows by a single beat per record (125 beats) would need a deeper ring.
+
+The full-load slot with IRC on has ``K_p = 0`` on every PRB (16 layers) and reads no
+residual. A slot of 12 layers on every PRB with ``K_max = 4`` and two updates keeps the
+combiner's 624 cycles per PRB and gives the W path 250 of them, so it should finish
+within a few hundred cycles of the base full-load slot. Both figures are estimates from
+the budgets above and have not been measured.
