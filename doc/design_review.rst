@@ -170,3 +170,75 @@ Second review
      - A layer index repeated in an allocation's own list rejects it (reason 17); it is
        zero-filled for its full count.
      - ``top_rejected`` (reason 17)
+
+MMSE-IRC review
+---------------
+
+The MMSE-IRC addition was reviewed in the same way by a reviewer who had only the
+requirements and the plan, and the plan was fixed before the specification was written.
+None of it is in the RTL yet, so no test or run named below exists or has run. The
+names are those that the implementation will add to the regression list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - I1
+     - gamma = 1, K_max = 12, one QPSK layer at -5 dB per antenna over 64 antennas and
+       zero residuals: the expected power loses its noise term (20 instead of 84) and
+       every PRB-symbol is flagged as a burst. The same happens on 16-layer PRBs, after a
+       residual read error, and with residuals that keep only (12 - L)/12 of the noise.
+     - major
+     - The noise term is max(N_live, P_res) with P_res = 0 where no residual was read,
+       and the interface requires residuals scaled to unbiased noise power.
+     - not yet run: ``top_irc_zero_residual``, ``top_irc_full_layers`` and
+       ``top_irc_residual_error`` at low SNR with the default burst threshold (no burst
+       counted, LLRs equal to IRC off)
+   * - I2
+     - A 4-layer allocation on layers 12 to 15, K_max = 12, residuals equal to h_12 at
+       30 dB: with the virtual columns first, layer 12's pivot falls 45 dB below its
+       diagonal and the guard drops the user layer.
+     - major
+     - Layers first in ascending index, virtual columns last, with a position-to-layer
+       map for W rows and scalars. The collapsed virtual pivot then sits at its loading,
+       and the 24-bit reciprocal of the pivot stages keeps the layer's SINR accurate.
+     - not yet run: ``top_irc_residual_equals_layer`` (no layer dropped, LLRs equal to
+       the model, SINR within 0.3 dB of the double model, dropped virtual columns counted
+       as the model says)
+   * - I3
+     - 4 layers, K_p = 12, rank-4 interference 30 dB over noise at 30 dB SNR: the
+       augmented condition number reaches 46 to 48 dB, and at the base word lengths 19%
+       of such matrices break down with 0.49 dB error on the rest.
+     - major
+     - The MMSE-IRC numerics derive the words for an augmented condition number of 50 dB:
+       a 24-bit reciprocal in the pivot stages and a loading clamp of 10 for virtual
+       columns, with the other words unchanged.
+     - not yet run: ``make accuracy-irc`` (rank 1 to 4 at 0 to 30 dB, K_max 1 to 12) and
+       ``make synth`` of ``cm_chol`` at full size
+   * - I4
+     - gamma = 0 with K_max = 4 left set: residuals are still read, an unset
+       residual_base rejects the slot, and a decode error flags a fallback on every PRB.
+     - minor
+     - K_p = 0 when gamma or K_max is zero, and residual_base is validated only when both
+       are nonzero.
+     - not yet run: ``top_irc_gamma_zero`` (no residual read, results equal to IRC off)
+   * - I5
+     - The 4-layer build with one layer and K_max = 12 gets 12 virtual columns for 3
+       free positions.
+     - minor
+     - K_p = min(K_max, NL - L_p, 12).
+     - not yet run: ``top_irc_small_room`` in the 4-layer build, and the formal build
+       with IRC on
+
+The experiment script of the MMSE-IRC numerics does not reproduce the breakdowns of I3
+with the release arithmetic: none of 300 such matrices reruns the guard, and the largest
+SINR error is 0.02 dB, because the noise in the residuals keeps every virtual pivot 30 to
+37 dB below its diagonal and well above its loading. The width that the numerics derive
+comes from the collapsed columns of I2 instead. In the same experiment the collapsed
+virtual column of I2 keeps its pivot above the floor and is not dropped, so the I2 test
+must take the dropped count from the model rather than expect a drop.
