@@ -598,8 +598,9 @@ Cholesky pass longer.
        and puts ``K_p`` (4 bits) in every PRB header
    * - ``cm_fetch``
      - one estimate job per used update of ``4 NL + NL/2 + 2 + 49`` beats when
-       ``K_p > 0``, in two address ranges; an error or timeout on the residual part sets a
-       fallback bit in the PRB header instead of erasing the PRB
+       ``K_p > 0``, in two address ranges. An error or timeout on the residual part sets
+       a fallback bit in the PRB header instead of erasing the PRB, and the residual beats
+       still leave on ``fet_est``, so the item count stays fixed by the header
    * - ``cm_cond``
      - group sums, residual power, virtual columns, the position map and the new
        expected-power rule
@@ -607,7 +608,7 @@ Cholesky pass longer.
      - position mask in place of ``layer_mask``, and the loading clamp of virtual
        positions
    * - ``cm_chol``
-     - works on positions; a second Newton step gives the pivot stages a 24-bit
+     - works on positions, and a second Newton step gives the pivot stages a 24-bit
        reciprocal on every set
    * - ``cm_solve``
      - writes W rows and scalars through the position map, zero scalars for layers
@@ -656,8 +657,8 @@ Budgets
      - Derivation
    * - Estimate-port intake
      - 123 beats per PRB and used update
-     - 74 estimate and 49 residual beats; at two updates per 624 cycles, 0.39 beats per
-       cycle
+     - 74 estimate and 49 residual beats, 0.39 beats per cycle at two updates per 624
+       cycles
    * - Receive interval of ``cm_cond``
      - 125 cycles, within the 128 of the W path
      - 123 beats at one per cycle with no bubble between the records, plus the 2 cycles

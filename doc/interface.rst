@@ -371,13 +371,14 @@ A descriptor is a ring entry of 1,024 bytes, of which the block reads the first
      - ``health_address``
    * - 12, 13
      - [39:0]
-     - ``residual_base`` (MMSE-IRC)
+     - ``residual_base`` (MMSE-IRC, ignored by this release)
    * - 14
      - [3:0]
-     - ``K_max``, largest number of interference columns per PRB, 0 to 12 (MMSE-IRC)
+     - ``K_max``, largest number of interference columns per PRB, 0 to 12 (MMSE-IRC,
+       ignored by this release)
    * - 14
      - [31:16]
-     - ``gamma``, covariance weight, UQ4.12 (MMSE-IRC)
+     - ``gamma``, covariance weight, UQ4.12 (MMSE-IRC, ignored by this release)
    * - 15
      -
      - reserved, ignored
@@ -687,8 +688,8 @@ sample format.
      - Content
    * - ``a / 2``
      - nibble
-     - exponent ``e_a`` of antenna ``a``, bits [3:0] for even ``a``, else [7:4]; bytes
-       ``NA/2`` to ``NA - 1`` ignored
+     - exponent ``e_a`` of antenna ``a``, bits [3:0] for even ``a``, else [7:4] (bytes
+       ``NA/2`` to ``NA - 1`` are ignored)
    * - ``NA + (s x NA + a) x 4``
      - 4
      - residual of RE ``s``, antenna ``a``: 16-bit I, 16-bit Q mantissa, value

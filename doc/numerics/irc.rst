@@ -61,8 +61,8 @@ virtual-column scale ``sqrt(gamma/12) ~ gm 2^gexp`` when it validates the slot.
 
 #. ``x = 3 G`` (18 bits, 3 to 196,605) and ``(s, f) = rsqrt(x)`` with ``IN_W = 18``, so
    ``1/sqrt(3G) ~ s 2^-(17 + floor(f/2))``.
-#. ``t = G s`` (below 2^34), which approximates ``sqrt(G/3) 2^(17 + floor(f/2))``.
-#. ``b = msb(t)`` (16 to 33), ``gm = min(rhu(t, b - 15), 65535)`` and
+#. ``t = G s`` (below 2^33), which approximates ``sqrt(G/3) 2^(17 + floor(f/2))``.
+#. ``b = msb(t)`` (16 to 32), ``gm = min(rhu(t, b - 15), 65535)`` and
    ``gexp = b - 39 - floor(f/2)``.
 
 Because ``sqrt(gamma/12) = sqrt(G/3) 2^-7``, this gives ``gm`` in ``[2^15, 2^16)`` and
@@ -88,7 +88,7 @@ part alone.
    ``m_sa`` is the int16 mantissa of RE ``s`` and antenna ``a``. ``|U| <= 12 x 32,768``,
    20 bits signed.
 #. Scaled whitening factor per antenna: ``rv_a = rhu(r_a gm, 16)`` (uint16, at most
-   46,325) and ``xv_a = e_a + c_a + gexp + 16`` (-58 to 1), with ``e_a`` the residual
+   46,324) and ``xv_a = e_a + c_a + gexp + 16`` (-58 to 1), with ``e_a`` the residual
    exponent of antenna ``a``. ``rv_a 2^xv_a`` approximates ``2^e_a sqrt(gamma/12) /
    sigma_a``.
 #. Products ``pv_ga = U_ga rv_a``, below ``2^35`` in magnitude (36 bits signed). The value
@@ -102,8 +102,10 @@ part alone.
    otherwise, Q1.15 with value ``qv 2^(dexp_v,g - 15)``. A right shift of 36 or more
    gives zero.
 
-The virtual columns follow the rules of the layer columns (conditioning note, Column
-exponent and H~) with three differences. ``Dv_g`` is taken over the live antennas only,
+Steps 4 to 6 align the per-antenna exponents of the residual record to one exponent per
+virtual column, as the conditioning note does for a layer column, and equilibrate the
+column at the same time. The virtual columns follow the rules of the layer columns
+(conditioning note, Column exponent and H~) with three differences. ``Dv_g`` is taken over the live antennas only,
 because the dead mask of the update is known before the residual record is processed. An
 all-zero virtual column gets ``dexp = 0`` (a layer column gets -4), so that its loading
 and its share of the guard's trace equal those of an unused position.
@@ -138,20 +140,69 @@ bit.
 
 For the report, the residual power per live antenna of the set is
 ``pa = min(floor(256 x P_res / N_live), 2^32 - 1)`` (UQ16.16), and zero when ``N_live``
-is zero or no residual was read. The quotient is exact; the RTL can form it with a
-64-entry table of ``ceil(2^46 / N)``, which gives the exact floor for every dividend below
+is zero or no residual was read. The RTL can form the exact quotient with a 64-entry
+table of ``ceil(2^46 / N)``, which gives the exact floor for every dividend below
 ``2^40``.
+
+Widths of the virtual path
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Bound
+     - Width
+   * - ``t = G s``
+     - ``< 2^33``
+     - 33 unsigned
+   * - ``gm``, ``gexp``
+     - ``[2^15, 65535]``, -23 to -15
+     - 16 unsigned, 6 signed
+   * - ``U_ga``
+     - ``|U| <= 12 x 32,768``
+     - 20 signed
+   * - ``r_a gm``
+     - ``< 46,325 x 2^16 < 2^32``
+     - 32 unsigned
+   * - ``rv_a``
+     - at most 46,324
+     - 16 unsigned
+   * - ``pv_ga``
+     - ``< 2^35``
+     - 36 signed
+   * - ``xv_a``, ``Lv_ga``, ``Dv_g``
+     - -58 to 1, -57 to 36
+     - 8 signed
+   * - ``dexp_v,g``
+     - -4 to 36
+     - 8 signed
+   * - ``qv_ga``, ``vr_sa``
+     - ``[-32767, 32767]``
+     - 16 signed
+   * - ``vrI^2 + vrQ^2``
+     - ``<= 2 x 32767^2 < 2^31``
+     - 31 unsigned
+   * - ``Sres``
+     - ``< 12 NA 2^31`` (``2^40.6`` at 64 antennas)
+     - 41 unsigned
+   * - ``Sres x 2731``
+     - ``< 2^53``
+     - 53 unsigned
+   * - ``P_res``, ``pa``
+     - saturated at ``2^32 - 1``
+     - 32 unsigned
 
 Column order and set record
 ---------------------------
 
 A set with ``K > 0`` has its columns (positions) in this order:
 
-* positions ``0`` to ``L_p - 1``: the layers of the layer mask in ascending index, each
-  with its base H~ column and ``dexp_k``;
-* positions ``L_p`` to ``L_p + K - 1``: virtual columns ``g = 0`` to ``K - 1``, with
-  ``qv`` and ``dexp_v,g``;
-* positions ``L_p + K`` to ``NL - 1``: unused, zero column and ``dexp = 0``.
+* Positions ``0`` to ``L_p - 1`` hold the layers of the layer mask in ascending index,
+  each with its base H~ column and ``dexp_k``.
+* Positions ``L_p`` to ``L_p + K - 1`` hold virtual columns ``g = 0`` to ``K - 1``, with
+  ``qv`` and ``dexp_v,g``.
+* Positions ``L_p + K`` to ``NL - 1`` are unused, with a zero column and ``dexp = 0``.
 
 A set with ``K = 0`` keeps the base order, where position ``k`` is layer ``k``. The set
 record adds these fields, which travel with ``info`` from ``cm_cond`` to ``cm_solve``:
@@ -164,7 +215,8 @@ record adds these fields, which travel with ``info`` from ``cm_cond`` to ``cm_so
      - Value
    * - ``cmap``
      - ``NL`` x 4
-     - layer at position ``k`` for ``k < L_p``, zero above; the identity with ``K = 0``
+     - layer at position ``k`` for ``k < L_p`` and zero above, or the identity with
+       ``K = 0``
    * - ``kv``
      - 4
      - ``K`` used by the set: ``K_p``, or 0 on fallback and for an erased set
@@ -284,7 +336,7 @@ keep their widths.
    * - Reciprocal square root, ``1/l_kk``
      - UQ1.17, uint32 F20 up to ``2^10``
      - unchanged
-     - its error is a column gain; widening it changes no result in the experiment
+     - its error is a column gain, and widening it changes no result in the experiment
    * - Forward and back vectors, ``M``
      - int32 F20 and F16
      - unchanged
