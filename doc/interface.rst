@@ -369,16 +369,9 @@ A descriptor is a ring entry of 1,024 bytes, of which the block reads the first
    * - 10, 11
      - [39:0]
      - ``health_address``
-   * - 12, 13
-     - [39:0]
-     - ``residual_base`` (MMSE-IRC, ignored by this release)
-   * - 14
-     - [3:0]
-     - ``K_max``, largest number of interference columns per PRB, 0 to 12 (MMSE-IRC,
-       ignored by this release)
-   * - 14
-     - [31:16]
-     - ``gamma``, covariance weight, UQ4.12 (MMSE-IRC, ignored by this release)
+   * - 12 to 14
+     -
+     - MMSE-IRC fields (``residual_base``, ``K_max``, ``gamma``), ignored by this release
    * - 15
      -
      - reserved, ignored
