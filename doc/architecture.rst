@@ -713,13 +713,13 @@ ring needs at least ``0.510 T + 343`` beats.
 
 The base column uses the 640-cycle bound of the W latency rather than the measured 592,
 and the 224-cycle Cholesky pass for the rerun. The IRC column uses the upper estimates
-with the wide reciprocal, 655 and 287 cycles. The estimate ring must hold the records of the
-PRB whose heads are next and of the PRB after it, two updates each. A record taken by
+with the wide reciprocal, 655 and 287 cycles. The estimate ring must hold the records of
+the PRB whose heads are next and of the PRB after it, two updates each. A record taken by
 ``cm_cond`` frees space for the records two PRBs ahead, which land within 400 + 123
 cycles, well before their heads at least 1,248 cycles later in a full-load slot. Today's
-1,280-beat sample rings and 512-beat estimate ring therefore suffice, with 75 beats and
-20 beats to spare. The estimate ring fits exactly four IRC records, so a record layout
-that grows by a single beat per record (125 beats) would need a deeper ring.
+1,280-beat sample rings and 512-beat estimate ring therefore suffice, with 75 beats and 20
+beats to spare. The estimate ring fits exactly four IRC records, so a record layout that
+grows by a single beat per record (125 beats) would need a deeper ring.
 
 The full-load slot with IRC on has ``K_p = 0`` on every PRB (16 layers) and reads no
 residual. A slot of 12 layers on every PRB with ``K_max = 4`` and two updates keeps the

@@ -5,9 +5,9 @@ MMSE-IRC replaces the white noise of the MMSE filter by a noise-plus-interferenc
 covariance estimated from the DMRS residuals of each PRB and update. We build it from
 virtual columns: the estimated interference is appended to H~ as extra columns, and the
 Gram, Cholesky and solve units then compute the IRC filter of the PRB's layers with their
-usual steps, apart from a wider reciprocal in the Cholesky pivot stages. The RTL of this release does not implement MMSE-IRC yet
-and ignores descriptor words 12 to 14. The steps below are the specification that the
-RTL and the bit-exact model will follow.
+usual steps, apart from a wider reciprocal in the Cholesky pivot stages. The RTL of this
+release does not implement MMSE-IRC yet and ignores descriptor words 12 to 14. The steps
+below are the specification that the RTL and the bit-exact model will follow.
 
 Notation is that of the conditioning and Cholesky notes (``rnd``, ``rhu``, ``sat``,
 ``bitlen``, ``msb``). ``NL`` is the layer count, ``NA`` the antenna count, ``L_p`` the
@@ -66,9 +66,9 @@ virtual-column scale ``sqrt(gamma/12) ~ gm 2^gexp`` when it validates the slot.
    ``gexp = b - 39 - floor(f/2)``.
 
 Because ``sqrt(gamma/12) = sqrt(G/3) 2^-7``, this gives ``gm`` in ``[2^15, 2^16)`` and
-``gexp`` from -23 (``G = 1``) to -15 (``G = 65,535``). Over every ``G`` the relative
-error of ``gm 2^gexp`` is below ``2.5e-5``. ``gm`` (16 bits) and ``gexp`` (signed 6 bits) are kept in the slot
-record. With MMSE-IRC off both are zero and unused.
+``gexp`` from -23 (``G = 1``) to -15 (``G = 65,535``). Over every ``G`` the relative error
+of ``gm 2^gexp`` is below ``2.5e-5``. ``gm`` (16 bits) and ``gexp`` (signed 6 bits) are
+kept in the slot record. With MMSE-IRC off both are zero and unused.
 
 ``cm_ctl`` puts ``K_p = min(K_max, NL - L_p, 12)`` in each PRB command, or zero when
 ``gamma`` or ``K_max`` is zero.
@@ -105,12 +105,12 @@ part alone.
 Steps 4 to 6 align the per-antenna exponents of the residual record to one exponent per
 virtual column, as the conditioning note does for a layer column, and equilibrate the
 column at the same time. The virtual columns follow the rules of the layer columns
-(conditioning note, Column exponent and H~) with three differences. ``Dv_g`` is taken over the live antennas only,
-because the dead mask of the update is known before the residual record is processed. An
-all-zero virtual column gets ``dexp = 0`` (a layer column gets -4), so that its loading
-and its share of the guard's trace equal those of an unused position.
-Virtual columns add nothing to the antenna energies ``En_a``, so they never change the
-dead mask, and nothing to the column norms ``N_k`` or ``nq_k``.
+(conditioning note, Column exponent and H~) with three differences. ``Dv_g`` is taken over
+the live antennas only, because the dead mask of the update is known before the residual
+record is processed. An all-zero virtual column gets ``dexp = 0`` (a layer column gets
+-4), so that its loading and its share of the guard's trace equal those of an unused
+position. Virtual columns add nothing to the antenna energies ``En_a``, so they never
+change the dead mask, and nothing to the column norms ``N_k`` or ``nq_k``.
 
 Residual power
 --------------
@@ -133,7 +133,8 @@ The expected power of data symbol ``l`` becomes
 
 .. code-block:: text
 
-   epow_l = min(2^32 - 1, sum over k in S_l of nq_k(u(l)) + max(256 x N_live(u(l)), P_res(u(l))))
+   epow_l = min(2^32 - 1, sum over k in S_l of nq_k(u(l))
+                          + max(256 x N_live(u(l)), P_res(u(l))))
 
 with ``N_live`` the popcount of ``live``. With ``P_res = 0`` this is the base rule bit for
 bit.
@@ -263,8 +264,9 @@ Writes with ``kv > 0``:
   ``L_p + kv - 1``. It flags no layer, and its column stays in ``A``, so the layers still
   reject the part of the interference that it carries up to the raised loading.
 
-With ``kv = 0`` every write is that of the base order and arithmetic. ``sol_rpt`` adds ``kp``, ``fb`` and
-the dropped virtual count of each set, and ``cond_rpt`` adds ``pa`` of each used update.
+With ``kv = 0`` every write is that of the base order and arithmetic. ``sol_rpt`` adds
+``kp``, ``fb`` and the dropped virtual count of each set, and ``cond_rpt`` adds ``pa`` of
+each used update.
 
 With all residuals zero, every virtual position is an identity position with the same
 loading as an unused one, the trace that sets the guard's loadings is that of the base
@@ -348,15 +350,14 @@ The pivot stages compute the wide reciprocal from the release cell's result ``y1
 #. ``t2 = fn y1`` (below ``2^41``) and ``u2 = 2^41 - t2`` (positive, 41 bits).
 #. ``y = min(rhu(y1 u2, 34), 2^23)``, so ``1/x ~ y 2^-(23 + e)``.
 
-Over every 24-bit mantissa the relative error of ``y`` is at most ``1.2e-7``
-(``2^-23``), and the bits of ``x`` below its top 24 add up to ``2^-23`` more. The update becomes
+Over every 24-bit mantissa the relative error of ``y`` is at most ``1.2e-7`` (``2^-23``),
+and the bits of ``x`` below its top 24 add up to ``2^-23`` more. The update becomes
 ``T = sat32(rhu(P y_k, 23 + e_k))`` on every set, with MMSE-IRC on or off, and
-``cm_solve`` keeps the release cell. The Cholesky results of every set therefore differ
-from release 1.0 in rounding, and the integer model and the measured accuracy figures
-must move with the RTL. We considered keeping the release reciprocal for sets without
-virtual columns (``y1 2^6`` in place of ``y`` gives the release ``T`` bit for bit), which
-would keep their values, but a set with zero residuals would then no longer equal
-MMSE-IRC off.
+``cm_solve`` keeps the release cell. The Cholesky results of every set therefore differ from release
+1.0 in rounding, and the integer model and the measured accuracy figures must move with
+the RTL. We considered keeping the release reciprocal for sets without virtual columns
+(``y1 2^6`` in place of ``y`` gives the release ``T`` bit for bit), which would keep their
+values, but a set with zero residuals would then no longer equal MMSE-IRC off.
 
 The virtual loading clamp is the largest that the F22 format allows without touching
 the pivot clamp: ``dexp = 10`` gives ``load_k = 4``, which equals the clamp of 4 LSBs.
@@ -375,16 +376,16 @@ clamp equals its loading. Its pass-3 proof holds unchanged: it needs the diagona
 Pipeline cost
 ~~~~~~~~~~~~~
 
-Every stage stays within 2,500 ps if each product is registered before its sum, as in
-the release cells. The second Newton step adds two products (24 x 18 and 18 x 41 bits,
-four and six 17 x 17 partial products) and a subtraction, about 4 cycles if the
-subtraction joins the sum of ``t2`` as a constant, 5 if it takes its own cycle, so the
-reciprocal of a stage is ready after 11 or 12 cycles instead of 7. A trailing element
-needs it 4 cycles after it enters, and from the column-major pair positions the later
-pivot stages then wait 34 or 48 cycles longer per pass in total than today. The ``P y`` product keeps its count of partial products because 18 and 24 bits
-both take two chunks, but its sum grows by 6 bits on the latest path of ``cm_chol``,
-which met with 17 ps to spare, so we count one more register per pivot stage, 15 cycles
-per pass.
+Every stage stays within 2,500 ps if each product is registered before its sum, as in the
+release cells. The second Newton step adds two products (24 x 18 and 18 x 41 bits, four
+and six 17 x 17 partial products) and a subtraction, about 4 cycles if the subtraction
+joins the sum of ``t2`` as a constant, 5 if it takes its own cycle, so the reciprocal of a
+stage is ready after 11 or 12 cycles instead of 7. A trailing element needs it 4 cycles
+after it enters, and from the column-major pair positions the later pivot stages then wait
+34 or 48 cycles longer per pass in total than today. The ``P y`` product keeps its count
+of partial products because 18 and 24 bits both take two chunks, but its sum grows by 6
+bits on the latest path of ``cm_chol``, which met with 17 ps to spare, so we count one
+more register per pivot stage, 15 cycles per pass.
 
 .. list-table::
    :header-rows: 1
