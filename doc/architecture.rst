@@ -594,8 +594,8 @@ Cholesky pass longer.
    * - Unit
      - Change
    * - ``cm_ctl``
-     - validates words 12 to 14, forms ``gm`` and ``gexp`` with its ``cm_rsqrt`` cell,
-       and puts ``K_p`` (4 bits) in every PRB header
+     - validates words 12 to 14, forms ``gm`` and ``gexp`` with a ``cm_rsqrt`` cell of
+       its own, and puts ``K_p`` (4 bits) in every PRB header
    * - ``cm_fetch``
      - one estimate job per used update of ``4 NL + NL/2 + 2 + 49`` beats when
        ``K_p > 0``, in two address ranges. An error or timeout on the residual part sets
