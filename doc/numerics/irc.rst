@@ -463,8 +463,22 @@ channels, and ``gamma`` of 1 or, in 40% of trials, from 1/16 to 16.
      - 200 each
      - 0.78 dB
      - 0.012 dB
+   * - As I2 with ``gamma`` = 2, 4 and 16, ``K`` = 1 (condition 52, 54 and 60 dB
+       median)
+     - 150 each
+     - not run
+     - 0.23, 0.48 and 2.4 dB
 
 Each entry is the largest per-layer SINR difference over the layers of every trial.
-Where two trial counts are given, the first is for the release words. A
-wider ``A`` (F26 or F28) changed no figure by more than 0.001 dB, and a wider reciprocal
-square root changed none.
+Where two trial counts are given, the first is for the release words. Up to the last
+row, a wider ``A`` (F26 or F28) changed no figure by more than 0.001 dB, and a wider
+reciprocal square root changed none.
+
+The last row lies beyond the 50 dB bound, and there the error grows as ``eps kappa``. A
+collapsed virtual column stays within 0.3 dB up to a condition of about 52 dB, that is up
+to ``gamma = 2`` for a residual equal to a 30 dB layer. At 60 dB (``gamma = 16``) the same
+experiment needed both F28 words for ``A``, the Schur entries and ``L`` (38 bits) and a
+30-bit reciprocal taken on the whole pivot to reach 0.14 dB. The 30-bit reciprocal with
+F22 words left 2.3 dB, and F28 words with the 24-bit reciprocal 2.6 dB. We do not take
+them, because they widen every product of the three arrays for a case outside the range of
+the requirements, where a layer is nulled by its own residual anyway.
