@@ -745,7 +745,7 @@ Report fields
 
 The report keeps its 128 bytes and every field described above. The MMSE-IRC fields use
 bits that are zero with MMSE-IRC off: the upper halves of the four gain words and bits
-[19:12] of the flags word. They are present whatever the allocation's layer count, and the
+12, 13 and 16 to 19 of the flags word. They are present whatever the allocation's layer count, and the
 rule that unused layer fields are zero applies to bits [15:0] of the gain words only.
 
 .. list-table::
