@@ -248,7 +248,7 @@ Solve and scalars
 ``cm_solve`` runs the substitutions and the per-layer scalars of the solve numerics over
 positions, with ``j`` in every sum running over all ``NL`` positions. The loading
 ``lam_j`` of a virtual position is its applied loading in noise units like a layer's, and
-a virtual column whose ``dexp`` is above 7 therefore has ``omg_j > 0`` and enters the
+a virtual column whose ``dexp`` is above 10 therefore has ``omg_j > 0`` and enters the
 SINR formula through ``t_kj``. The modulation of position ``k < L_p`` is that of the owner
 of layer ``cmap[k]``.
 
