@@ -14,6 +14,7 @@ Cantaloupe-MIMO
    numerics/comb
    numerics/demap
    numerics/tpd
+   numerics/irc
    units/ctl
    units/fetch
    units/cond
