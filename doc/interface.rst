@@ -471,7 +471,10 @@ Report
 ~~~~~~
 
 Each allocation of a slot that is not refused gets one 128-byte report at its report
-address, written after its last LLR write has been issued.
+address. The report's first write burst is issued only after every LLR write of the
+allocation (zero-fill included) has its B response and, for an admitted allocation that
+was not aborted, after the W sets and the antenna report of its last PRB have been added
+to its sums (``sol_rpt`` and ``cond_rpt`` accepted and their update finished).
 
 .. list-table::
    :header-rows: 1
@@ -610,12 +613,27 @@ Order where requests meet
 * Slots. Slots are processed in ring order. A slot's PRBs enter the datapath only after
   the previous slot's last PRB has. Completion entries are posted in completion order, so
   an aborted slot that is still zero-filling can complete after its successor.
+* Completion order. A slot is complete when every LLR, zero-fill and report write of the
+  slot has its B response. Complete slots are handed to the completion queue round-robin
+  over the writer's three slot contexts. The completion entry of a complete slot is
+  therefore passed by at most two completion entries of other admitted slots whose last B
+  response came later. A refused slot's entry is queued in the cycle its descriptor read
+  ends and is not counted in this bound.
 * Completion queue full. A completed slot waits with ``STATUS.CQ_WAIT`` set until
   ``CQ_HEAD`` leaves room. Processing of later slots goes on, and their completions queue
   behind it in order.
-* Write port. Completion entries have priority over reports, reports over live LLR
-  chunks, and live chunks over zero-fill, except that zero-fill gets at least one write
-  beat in four while it has work.
+* Write port. The write manager grants whole bursts. Completion entries, reports,
+  CP-OFDM chunks and DFT-s-OFDM chunks are served round-robin, and a source that has been
+  granted has the lowest priority of the four for the next grant. Zero-fill is granted
+  when none of the four requests, and ahead of them once they have been granted three or
+  more write beats since its last grant. A burst offered by one of the four sources is
+  therefore granted before more than one burst of each other of the four and more than
+  four zero-fill bursts are granted, so at most seven grants pass it. A zero-fill burst is
+  passed by at most three grants, which gives zero-fill at least one write beat in four.
+* Reports. Reports that are ready to be written are built one at a time, round-robin over
+  the writer's slot contexts and lowest allocation index first within a context. A ready
+  report is passed by at most two reports of other slots for each report of its own slot
+  built ahead of it, so by at most ``3 x ALLOCS - 1`` reports in all.
 * Overlapping output ranges. If software gives two allocations overlapping LLR ranges or
   report addresses, the order of the writes to the shared bytes is free.
 * Register port. A read and a write that arrive in the same cycle are both accepted; the

@@ -85,9 +85,31 @@ only when the AW of its burst has been accepted. Every burst uses ID 0, so the B
 responses return in order and a 32-entry FIFO of burst tags (source, context,
 allocation) attributes each response.
 
-Priority is completion entry, report, CP-OFDM chunk, DFT-s-OFDM chunk, zero-fill. A
-credit counter adds the beats granted to other sources while zero-fill has work; at
-three or more the next grant goes to zero-fill. Zero-fill bursts are at most 16 beats.
+Completion entries, reports, CP-OFDM chunks and DFT-s-OFDM chunks are served
+round-robin at burst granularity. A pointer names the source with the highest priority,
+and on every grant to one of the four it moves to the source after the one granted.
+Zero-fill is served when none of the four requests. A credit counter adds the beats
+granted to other sources while zero-fill has work, and at three or more the next grant
+goes to zero-fill. Zero-fill bursts are at most 16 beats.
+
+Every source holds its request until it is granted, so the bounds of the interface
+specification follow from these rules:
+
+* A waiting source of the four moves up one place on every grant to another of the four,
+  so each of the other three is granted at most once before it.
+* A zero-fill grant clears the credit, and the credit reaches three only after at least
+  one other grant. Two zero-fill grants therefore never follow each other while one of
+  the four waits. With three other grants ahead of the waiting burst there are at most
+  four zero-fill grants, one before each of them and one after the last, so at most
+  seven grants pass it.
+* Each other grant adds at least one beat to the credit, so a waiting zero-fill burst is
+  passed by at most three grants. It is the fourth burst or earlier, which keeps the
+  share of one write beat in four from the design review fix B2.
+
+Live LLR traffic at full load comes from one source at a time (CP-OFDM chunks, or
+DFT-s-OFDM chunks on a DFT-s-OFDM slot), so the rotation costs the live slot nothing
+there. A report or completion entry now waits behind up to three bursts instead of none,
+which is a few cycles per slot.
 
 Slot contexts and reports
 -------------------------
@@ -144,13 +166,34 @@ set are written one cycle per allocation hit, plus a few cycles, after the recor
 of it. The report relies on ordering here, as it did with the sums in flops: the
 allocation's chunks on the set's PRB are combined only after the set's commit, then
 demapped, staged, written and answered, which takes far longer, so the report starts
-after its sets are summed. No check enforces this ordering.
+after its sets are summed. We do not rely on that margin. The sums RAM keeps, per
+context, a landed mark for update 0, update 1 and the antenna records. A mark is one
+more than the PRB of the last record of its kind whose update has been written. Records
+of a slot come in PRB order, and the sets of one PRB in update order, so a mark at
+``p0 + N`` means that every record of that kind on the allocation's PRBs has landed.
+Erased sets count as landed although they add nothing. Each allocation registers
+``sums_landed`` when the marks of the updates it uses and the antenna mark reach
+``p0 + N``, and an admitted allocation that was not aborted is ready for its report only
+with that bit. The marks return to zero when the context starts a slot. An aborted
+context takes no more records, so its reports do not wait on the marks.
+
+The builder takes ready reports round-robin over the contexts. After a report of
+context ``c`` the search starts at ``c + 1``, and within a context the lowest allocation
+index goes first. Between two reports of one context each other context gets at most
+one. A ready report therefore waits for at most the ``ALLOCS - 1`` reports of its own
+context ahead of it and for two reports of other contexts before each of them and before
+itself, ``3 x ALLOCS - 1`` reports in all.
 
 The context presents ``wr_done`` when its last PRB is retired (or the slot is empty or
 aborted), every report is written, no zero-fill is pending, no record of the context is
-being walked and every B response is in.
-Completion entries are written as their own source with top priority, and
-``wr_cqe_done`` pulses one cycle after the entry's B response.
+being walked and every B response is in. Complete contexts are offered round-robin. A
+pointer moves past the context that was taken, and a context offered while
+``wr_done_ready`` is low stays offered until it is taken. A context that becomes
+complete can be passed by the one already offered, after which the pointer is at most
+one context away from it, so at most two contexts pass it. That is the completion bound
+of the interface specification.
+Completion entries are written as their own source, and ``wr_cqe_done`` pulses one
+cycle after the entry's B response.
 
 Abort and zero-fill
 -------------------
