@@ -2,7 +2,10 @@ module cm_wr_sva #(
     parameter integer LAYERS = 16,
     parameter integer ANTENNAS = 64,
     parameter integer PRBS = 273,
-    parameter integer ALLOCS = 24
+    parameter integer ALLOCS = 24,
+    parameter integer AR_W = 212,
+    parameter integer SR_W = 264,
+    parameter integer INFO_W = 135
 ) (
     input logic clk,
     input logic rst_n,
@@ -70,8 +73,31 @@ module cm_wr_sva #(
     input logic sum_update,
     input logic [6:0] sum_entry,
     input logic sum_rd_req,
-    input logic sum_rd_grant
+    input logic sum_rd_grant,
+    // ordering of the write port, reports and completions
+    input logic [4:0] src_req_valid,
+    input logic [4:0] src_grant,
+    input logic [2:0] done_ok,
+    input logic [1:0] done_pick,
+    input logic rpt_take,
+    input logic [1:0] rpt_ctx,
+    input logic [4:0] rpt_alloc,
+    input logic [3*ALLOCS-1:0] ctx_rpt_ready,
+    // report sums ahead of the report
+    input logic [INFO_W-1:0] sol_rpt_info,
+    input logic [255:0] cond_rpt_hdr,
+    input logic [2:0] ctx_live,
+    input logic [2:0] ctx_aborted,
+    input logic [2:0] ctx_bank,
+    input logic [3*8-1:0] ctx_slotnum,
+    input logic [3*ALLOCS*AR_W-1:0] ctx_ar,
+    input logic [3*SR_W-1:0] ctx_sr,
+    input logic [1:0] sum_rd_ctx,
+    input logic [4:0] sum_rd_alloc
 );
+
+  `include "cm_defs.vh"
+  `include "cm_tab.vh"
 
   localparam integer BEAT = ANTENNAS;
   localparam int SIZE = $clog2(BEAT);
@@ -306,6 +332,132 @@ module cm_wr_sva #(
     end
   end
 
+  // WRITE PORT ROTATION
+  // While one of the four rotating sources waits, each other one is granted at most once,
+  // and no more than seven grants pass it, zero-fill included.
+  int unsigned rr_passed[4];
+  bit [3:0] rr_seen[4];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ctl_clear) begin
+      foreach (rr_passed[k]) begin
+        rr_passed[k] <= 0;
+        rr_seen[k] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < 4; k++) begin
+        if (!src_req_valid[k] || src_grant[k]) begin
+          rr_passed[k] <= 0;
+          rr_seen[k] <= '0;
+        end else if (src_grant != '0) begin
+          a_rr_once :
+          assert ((rr_seen[k] & src_grant[3:0]) == '0)
+          else $error("write source %0d passed twice by source mask %b", k, src_grant);
+          a_rr_bound :
+          assert (rr_passed[k] < 7)
+          else $error("write source %0d passed by an eighth grant", k);
+          rr_passed[k] <= rr_passed[k] + 1;
+          rr_seen[k] <= rr_seen[k] | src_grant[3:0];
+        end
+      end
+    end
+  end
+
+  // COMPLETION ROTATION
+  // A complete context is passed by at most two completions of other contexts.
+  int unsigned done_passed[3];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ctl_clear) begin
+      foreach (done_passed[c]) done_passed[c] <= 0;
+    end else begin
+      for (int c = 0; c < 3; c++) begin
+        if (!done_ok[c] || (wr_done_valid && wr_done_ready && done_pick == c)) begin
+          done_passed[c] <= 0;
+        end else if (wr_done_valid && wr_done_ready) begin
+          a_done_bound :
+          assert (done_passed[c] < 2)
+          else $error("complete context %0d passed by a third completion", c);
+          done_passed[c] <= done_passed[c] + 1;
+        end
+      end
+    end
+  end
+
+  // REPORTS OLDEST SLOT FIRST
+  // A ready report is passed by at most 3 x ALLOCS - 1 other reports.
+  int unsigned rpt_passed[3*ALLOCS];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ctl_clear) begin
+      foreach (rpt_passed[k]) rpt_passed[k] <= 0;
+    end else begin
+      for (int k = 0; k < 3 * ALLOCS; k++) begin
+        if (!ctx_rpt_ready[k] || (rpt_take && rpt_ctx * ALLOCS + rpt_alloc == k)) begin
+          rpt_passed[k] <= 0;
+        end else if (rpt_take) begin
+          a_rpt_bound :
+          assert (rpt_passed[k] < 3 * ALLOCS - 1)
+          else $error("ready report %0d passed by %0d reports", k, rpt_passed[k] + 1);
+          rpt_passed[k] <= rpt_passed[k] + 1;
+        end
+      end
+    end
+  end
+
+  // REPORT AFTER ITS SUMS
+  // Kept from the record handshakes: one more than the PRB of the last set of each update
+  // and of the last antenna record taken for each context's slot. The report's read of the
+  // sums waits for the record walk, so every record taken before the read has landed.
+  logic [8:0] taken_mark[3][3];  // [context][update 0, update 1, antenna record]
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ctl_clear) begin
+      foreach (taken_mark[c, k]) taken_mark[c][k] <= '0;
+    end else begin
+      for (int c = 0; c < 3; c++) begin
+        if (slot_start && slot_ctx == c) begin
+          for (int k = 0; k < 3; k++) taken_mark[c][k] <= '0;
+        end else if (ctx_live[c] && !ctx_aborted[c]) begin
+          if (sol_rpt_valid && sol_rpt_ready
+              && sol_rpt_info[CM_INFO_TAG_LO+CM_TAG_BANK] == ctx_bank[c]
+              && sol_rpt_info[CM_INFO_TAG_LO+CM_TAG_SLOT_LO+:8] == ctx_slotnum[c*8+:8]) begin
+            taken_mark[c][sol_rpt_info[CM_INFO_TAG_LO+CM_TAG_UPD]] <=
+                sol_rpt_info[CM_INFO_TAG_LO+CM_TAG_PRB_LO+:9] + 9'd1;
+          end
+          if (cond_rpt_valid && cond_rpt_ready && cond_rpt_hdr[CM_HDR_BANK] == ctx_bank[c]
+              && cond_rpt_hdr[CM_HDR_SLOT_LO+:8] == ctx_slotnum[c*8+:8]) begin
+            taken_mark[c][2] <= cond_rpt_hdr[CM_HDR_PRB_LO+:9] + 9'd1;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic logic sums_covered(logic [AR_W-1:0] rec, logic [SR_W-1:0] sr,
+                                        logic [8:0] set0, logic [8:0] set1, logic [8:0] flags);
+    int prb_end = int'(rec[CM_AR_PRB0_LO+:9]) + int'(rec[CM_AR_NPRB_LO+:9]);
+    int mid2 = int'(sr[CM_SR_USYM0_LO+:4]) + int'(sr[CM_SR_USYM1_LO+:4]);
+    bit two = (sr[CM_SR_NUPD_LO+:2] == 2'd2);
+    bit use0 = 1'b0, use1 = 1'b0;
+    for (int l = 0; l < 14; l++) begin
+      if (rec[CM_AR_BITMAP_LO+l]) begin
+        if (!two || 2 * l <= mid2) use0 = 1'b1;
+        else use1 = 1'b1;
+      end
+    end
+    return (!use0 || int'(set0) >= prb_end) && (!use1 || int'(set1) >= prb_end)
+        && int'(flags) >= prb_end;
+  endfunction
+
+  logic [AR_W-1:0] rd_rec;
+  logic rd_sums_in;
+  always_comb begin
+    rd_rec = ctx_ar[(sum_rd_ctx*ALLOCS+sum_rd_alloc)*AR_W+:AR_W];
+    rd_sums_in = sums_covered(rd_rec, ctx_sr[sum_rd_ctx*SR_W+:SR_W],
+                              taken_mark[sum_rd_ctx][0], taken_mark[sum_rd_ctx][1],
+                              taken_mark[sum_rd_ctx][2]);
+  end
+
+  a_rpt_after_sums :
+  assert property (sum_rd_grant && rd_rec[CM_AR_ACTIVE] && !ctx_aborted[sum_rd_ctx] |-> rd_sums_in);
+
   // COVERAGE
   c_chunk :
   cover property (ev_chunk_valid);
@@ -327,7 +479,10 @@ bind cm_wr cm_wr_sva #(
     .LAYERS  (LAYERS),
     .ANTENNAS(ANTENNAS),
     .PRBS    (PRBS),
-    .ALLOCS  (ALLOCS)
+    .ALLOCS  (ALLOCS),
+    .AR_W    (CM_AR_W),
+    .SR_W    (CM_SR_W),
+    .INFO_W  (CM_INFO_W)
 ) u_cm_wr_sva (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -392,5 +547,23 @@ bind cm_wr cm_wr_sva #(
     .sum_update      (u_ctx.u_sum.upd_valid_q),
     .sum_entry       (7'(u_ctx.u_sum.upd_entry_q)),
     .sum_rd_req      (u_ctx.u_sum.rd_req),
-    .sum_rd_grant    (u_ctx.u_sum.rd_grant)
+    .sum_rd_grant    (u_ctx.u_sum.rd_grant),
+    .src_req_valid   (src_req_valid),
+    .src_grant       (src_grant),
+    .done_ok         (u_ctx.done_ok),
+    .done_pick       (u_ctx.done_pick),
+    .rpt_take        (u_rpt.state_q == 3'd0 && u_rpt.pick_valid),
+    .rpt_ctx         (u_rpt.pick_ctx),
+    .rpt_alloc       (u_rpt.pick_alloc),
+    .ctx_rpt_ready   (ctx_rpt_ready),
+    .sol_rpt_info    (sol_rpt_info),
+    .cond_rpt_hdr    (cond_rpt_hdr),
+    .ctx_live        (u_ctx.live),
+    .ctx_aborted     (u_ctx.aborted),
+    .ctx_bank        (u_ctx.bank),
+    .ctx_slotnum     (u_ctx.slotnum_flat),
+    .ctx_ar          (ctx_ar),
+    .ctx_sr          (ctx_sr),
+    .sum_rd_ctx      (u_ctx.u_sum.rd_ctx),
+    .sum_rd_alloc    (u_ctx.u_sum.rd_alloc)
 );

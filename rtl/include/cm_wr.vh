@@ -63,6 +63,12 @@ localparam integer WR_SINR_SUM_W = 42;
 localparam integer WR_MU_SUM_W = 26;
 localparam integer WR_NSET_W = 10;
 
+// LANDED MARKS OF THE REPORT SUMS, PER CONTEXT {ANTENNA, UPDATE 1, UPDATE 0}
+// A mark is one more than the PRB of the last record of its kind written to the sums.
+localparam integer WR_MARK_W = 9;
+localparam integer WR_LAND_COND = 2;
+localparam integer WR_LAND_W = 3 * WR_MARK_W;
+
 // STAGED SYMBOL JOB, THEN LAYERS x 8 SATURATION AND LAYERS x 8 ZERO COUNTS
 localparam integer WR_JOB_BANK = 0;
 localparam integer WR_JOB_PRB_LO = 1;

@@ -210,6 +210,7 @@ module cm_wr #(
   wire [      WR_CTX*ALLOCS*13-1:0] ctx_tpmask;
   wire [         WR_CTX*ALLOCS-1:0] ctx_zf_pend;
   wire [         WR_CTX*ALLOCS-1:0] ctx_rpt_ready;
+  wire [         WR_CTX*WR_CTX-1:0] ctx_older;
   wire [WR_CTX*ALLOCS*WR_ACC_W-1:0] ctx_acc;
   wire                              ctx_busy;
   wire                              sum_req;
@@ -398,6 +399,7 @@ module cm_wr #(
       .ctx_sr       (ctx_sr),
       .ctx_aborted  (ctx_aborted),
       .ctx_rpt_ready(ctx_rpt_ready),
+      .ctx_older    (ctx_older),
       .sum_req      (sum_req),
       .sum_grant    (sum_grant),
       .sum_data     (sum_data),
@@ -522,6 +524,7 @@ module cm_wr #(
       .ctx_tpmask     (ctx_tpmask),
       .ctx_zf_pend    (ctx_zf_pend),
       .ctx_rpt_ready  (ctx_rpt_ready),
+      .ctx_older      (ctx_older),
       .ctx_acc        (ctx_acc),
       .ctx_busy       (ctx_busy),
       .wr_done_valid  (wr_done_valid),

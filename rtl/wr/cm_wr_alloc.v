@@ -16,6 +16,7 @@ module cm_wr_alloc #(
     aborted,
     capture,
     llr_quiet,
+    landed,
     ev_chunk_valid,
     ev_chunk_ctx,
     ev_chunk_alloc,
@@ -96,6 +97,7 @@ module cm_wr_alloc #(
   input wire aborted;
   input wire capture;
   input wire llr_quiet;  // no LLR or zero-fill write of the context waits for its response
+  input wire [WR_LAND_W-1:0] landed;  // landed marks of the context's report sums
 
   // EVENTS
   input wire ev_chunk_valid;
@@ -164,6 +166,7 @@ module cm_wr_alloc #(
   reg rpt_done_q;
   reg [WR_ACC_W-1:0] acc_q;
   reg [13*9-1:0] tpdist_q;  // DFT-s-OFDM PRB-symbols counted per data symbol
+  reg sums_landed_q;  // every record of the last PRB is in the sums
 
   wire active = ar_q[CM_AR_ACTIVE];
   wire zfill = ar_q[CM_AR_ZFILL];
@@ -196,13 +199,21 @@ module cm_wr_alloc #(
   wire [3:0] lead = ar_q[CM_AR_LAYERS_LO+:4];
   wire uses_set = sol_lmask[lead] && (sol_owner[lead*5+:5] == AIDX) && (sol_upd ? use1 : use0);
 
+  // SUMS OF THE LAST PRB
+  wire [9:0] prb_end = {1'b0, ar_q[CM_AR_PRB0_LO+:9]} + {1'b0, n_prb};
+  wire [9:0] landed_set0 = {1'b0, landed[0+:WR_MARK_W]};
+  wire [9:0] landed_set1 = {1'b0, landed[WR_MARK_W+:WR_MARK_W]};
+  wire [9:0] landed_cond = {1'b0, landed[WR_LAND_COND*WR_MARK_W+:WR_MARK_W]};
+  wire sums_now = (!use0 || landed_set0 >= prb_end) && (!use1 || landed_set1 >= prb_end)
+      && (landed_cond >= prb_end);
+
   wire tp_full = ((tpmask_q | ~((13'd1 << n_sym) - 13'd1)) == 13'h1fff);
   wire complete = tp ? tp_full : (ndone_q == n_prb);
   // Reports wait for the B responses of the context's LLR writes, so the error count is final.
   wire ready_now = !active && !zfill ? 1'b1
       : zfill ? (!zf_pend_q && llr_quiet)
       : aborted ? (!zf_pend_q && llr_quiet)
-      : (complete && llr_quiet);
+      : (complete && llr_quiet && sums_landed_q);
 
   wire hit_chunk = ev_chunk_valid && ev_chunk_ctx == CIDX && ev_chunk_alloc == AIDX;
   wire hit_tph = ev_tph_valid && ev_tph_ctx == CIDX && ev_tph_alloc == AIDX;
@@ -275,6 +286,7 @@ module cm_wr_alloc #(
       rpt_done_q <= 1'b1;
       acc_q <= {WR_ACC_W{1'b0}};
       tpdist_q <= {(13 * 9) {1'b0}};
+      sums_landed_q <= 1'b0;
     end else if (ctl_clear) begin
       ar_q <= {CM_AR_W{1'b0}};
       ndone_q <= 9'd0;
@@ -284,6 +296,7 @@ module cm_wr_alloc #(
       rpt_done_q <= 1'b1;
       acc_q <= {WR_ACC_W{1'b0}};
       tpdist_q <= {(13 * 9) {1'b0}};
+      sums_landed_q <= 1'b0;
     end else if (start) begin
       ar_q <= start_rec;
       ndone_q <= 9'd0;
@@ -293,8 +306,10 @@ module cm_wr_alloc #(
       rpt_done_q <= !(AIDX < start_nalloc);
       acc_q <= {WR_ACC_W{1'b0}};
       tpdist_q <= {(13 * 9) {1'b0}};
+      sums_landed_q <= 1'b0;
     end else begin
       acc_q <= acc_next;
+      sums_landed_q <= sums_now;
       if (hit_chunk) begin
         if (ev_chunk_j + 4'd1 >= n_sym) begin
           ndone_q <= ndone_q + 9'd1;

@@ -95,6 +95,8 @@ module cm_wr_axi #(
   localparam integer SRC_W = 3;
   localparam integer SIZE_CODE = $clog2(BEAT);
   localparam [2:0] AW_SIZE = SIZE_CODE[2:0];
+  localparam integer RR_SRCS = WR_SRC_ZF;  // sources below zero-fill rotate
+  localparam integer RR_W = 2;
 
   // STATE
   reg aw_valid_q;
@@ -105,6 +107,7 @@ module cm_wr_axi #(
   reg [8:0] push_left_q;
   reg [5:0] wok_q;  // bursts with AW accepted and W not finished
   reg [8:0] credit_q;
+  reg [RR_W-1:0] turn_q;  // rotating source with the highest priority
   reg run_q;
 
   wire wf_in_ready;
@@ -127,18 +130,19 @@ module cm_wr_axi #(
   wire zf_first = src_req_valid[WR_SRC_ZF] && (credit_q >= WR_ZF_CREDIT[8:0]);
   reg [SRC_W-1:0] pick;
   reg pick_valid;
-  integer src;
+  reg [RR_W-1:0] candidate;
+  integer step;
 
+  // Zero-fill goes first on its credit and otherwise only when no other source asks.
   always @* begin
     pick = WR_SRC_ZF[SRC_W-1:0];
-    pick_valid = 1'b0;
-    if (zf_first) begin
-      pick = WR_SRC_ZF[SRC_W-1:0];
-      pick_valid = 1'b1;
-    end else begin
-      for (src = WR_SRCS - 1; src >= 0; src = src - 1) begin
-        if (src_req_valid[src]) begin
-          pick = src[SRC_W-1:0];
+    pick_valid = src_req_valid[WR_SRC_ZF];
+    candidate = turn_q;
+    if (!zf_first) begin
+      for (step = RR_SRCS - 1; step >= 0; step = step - 1) begin
+        candidate = turn_q + step[RR_W-1:0];
+        if (src_req_valid[{1'b0, candidate}]) begin
+          pick = {1'b0, candidate};
           pick_valid = 1'b1;
         end
       end
@@ -171,6 +175,7 @@ module cm_wr_axi #(
       push_src_q <= {SRC_W{1'b0}};
       push_left_q <= 9'd0;
       credit_q <= 9'd0;
+      turn_q <= {RR_W{1'b0}};
     end else if (ctl_clear) begin
       run_q <= 1'b1;
       aw_valid_q <= 1'b0;
@@ -180,6 +185,7 @@ module cm_wr_axi #(
       push_src_q <= {SRC_W{1'b0}};
       push_left_q <= 9'd0;
       credit_q <= 9'd0;
+      turn_q <= {RR_W{1'b0}};
     end else begin
       run_q <= 1'b1;
       if (grant) begin
@@ -199,6 +205,10 @@ module cm_wr_axi #(
         if (push_now) begin
           push_left_q <= push_left_q - 9'd1;
         end
+      end
+
+      if (grant && pick != WR_SRC_ZF[SRC_W-1:0]) begin
+        turn_q <= pick[RR_W-1:0] + {{(RR_W - 1) {1'b0}}, 1'b1};
       end
 
       // Zero-fill credit counts other beats granted while zero-fill waits.

@@ -78,6 +78,7 @@ module cm_wr_ctx #(
     ctx_tpmask,
     ctx_zf_pend,
     ctx_rpt_ready,
+    ctx_older,
     ctx_acc,
     ctx_busy,
     wr_done_valid,
@@ -192,6 +193,7 @@ module cm_wr_ctx #(
   output wire [WR_CTX*ALLOCS*13-1:0] ctx_tpmask;
   output wire [WR_CTX*ALLOCS-1:0] ctx_zf_pend;
   output wire [WR_CTX*ALLOCS-1:0] ctx_rpt_ready;
+  output wire [WR_CTX*WR_CTX-1:0] ctx_older;  // [i * WR_CTX + j]: context i started before j
   output wire [WR_CTX*ALLOCS*WR_ACC_W-1:0] ctx_acc;
   output wire ctx_busy;
 
@@ -223,22 +225,42 @@ module cm_wr_ctx #(
 
   reg [WR_CTX_W-1:0] free_pick;
   reg free_any;
-  reg [WR_CTX_W-1:0] done_pick;
-  reg done_any;
   integer c;
   always @* begin
     free_pick = {WR_CTX_W{1'b0}};
     free_any  = 1'b0;
-    done_pick = {WR_CTX_W{1'b0}};
-    done_any  = 1'b0;
     for (c = WR_CTX - 1; c >= 0; c = c - 1) begin
       if (!live[c]) begin
         free_pick = c[WR_CTX_W-1:0];
         free_any  = 1'b1;
       end
-      if (done_ok[c]) begin
-        done_pick = c[WR_CTX_W-1:0];
-        done_any  = 1'b1;
+    end
+  end
+
+  // COMPLETION ROUND-ROBIN
+  // An offer that meets a low wr_done_ready is held, so a context that completes later
+  // cannot replace it.
+  reg [WR_CTX_W-1:0] done_turn_q;  // context searched first
+  reg done_hold_q;
+  reg [WR_CTX_W-1:0] done_held_q;
+  reg [WR_CTX_W-1:0] done_pick;
+  reg done_any;
+  reg [WR_CTX_W:0] done_cand;
+  integer dstep;
+  always @* begin
+    done_pick = done_held_q;
+    done_any  = done_hold_q;
+    done_cand = {1'b0, done_turn_q};
+    if (!done_hold_q) begin
+      for (dstep = WR_CTX - 1; dstep >= 0; dstep = dstep - 1) begin
+        done_cand = {1'b0, done_turn_q} + dstep[WR_CTX_W:0];
+        if (done_cand >= WR_CTX[WR_CTX_W:0]) begin
+          done_cand = done_cand - WR_CTX[WR_CTX_W:0];
+        end
+        if (done_ok[done_cand[WR_CTX_W-1:0]]) begin
+          done_pick = done_cand[WR_CTX_W-1:0];
+          done_any  = 1'b1;
+        end
       end
     end
   end
@@ -246,7 +268,46 @@ module cm_wr_ctx #(
   assign ctl_slot_ready = run_q && free_any;
   wire slot_hs = ctl_slot_valid && ctl_slot_ready;
   wire done_hs = wr_done_valid && wr_done_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_turn_q <= {WR_CTX_W{1'b0}};
+      done_hold_q <= 1'b0;
+      done_held_q <= {WR_CTX_W{1'b0}};
+    end else if (ctl_clear) begin
+      done_turn_q <= {WR_CTX_W{1'b0}};
+      done_hold_q <= 1'b0;
+      done_held_q <= {WR_CTX_W{1'b0}};
+    end else begin
+      done_hold_q <= done_any && !wr_done_ready;
+      done_held_q <= done_pick;
+      if (done_hs) begin
+        done_turn_q <= (done_pick == WR_CTX[WR_CTX_W-1:0] - 2'd1) ? {WR_CTX_W{1'b0}}
+            : done_pick + 2'd1;
+      end
+    end
+  end
   wire [TAB_W-1:0] start_tab = ctl_slot_bank ? tab_recs[TAB_W+:TAB_W] : tab_recs[0+:TAB_W];
+
+  // SLOT AGE
+  reg [WR_CTX*WR_CTX-1:0] older_q;
+  wire [31:0] start_index = {{(32 - WR_CTX_W) {1'b0}}, free_pick};
+  integer oi;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older_q <= {(WR_CTX * WR_CTX) {1'b0}};
+    end else if (ctl_clear) begin
+      older_q <= {(WR_CTX * WR_CTX) {1'b0}};
+    end else if (slot_hs) begin
+      for (oi = 0; oi < WR_CTX; oi = oi + 1) begin
+        older_q[oi*WR_CTX+start_index] <= live[oi] && (oi != start_index);
+        older_q[start_index*WR_CTX+oi] <= 1'b0;
+      end
+    end
+  end
+
+  assign ctx_older = older_q;
 
   // BANK MAP
   reg [1:0] map_valid;
@@ -363,6 +424,9 @@ module cm_wr_ctx #(
   wire [WR_CTX*ALLOCS-1:0] cond_hits;  // allocations on the offered PRB
   wire [WR_CTX-1:0] sum_drop;
   wire [WR_CTX-1:0] sum_busy;
+  wire [WR_CTX*WR_LAND_W-1:0] sum_landed;
+  wire [WR_CTX-1:0] sol_ctx_hit;  // context of the offered set, erased sets included
+  wire [WR_CTX-1:0] cond_ctx_hit;
   wire [WR_CTX*8-1:0] slotnum_flat;
   wire [WR_CTX*16-1:0] wrerr_flat;
   wire [WR_CTX*16-1:0] erased_flat;
@@ -389,6 +453,7 @@ module cm_wr_ctx #(
       wire [1:0] nupd = sr_q[CM_SR_NUPD_LO+:2];
       wire [4:0] usym_sum = {1'b0, sr_q[CM_SR_USYM0_LO+:4]} + {1'b0, sr_q[CM_SR_USYM1_LO+:4]};
       wire [7:0] slotnum = sr_q[CM_SR_SLOTNUM_LO+:8];
+      wire sol_mine = live_q && !aborted_q && (sol_bank == bank_q) && (sol_slot == slotnum);
       wire sol_hit = !sol_erase && live_q && !aborted_q && (sol_bank == bank_q) && (sol_slot == slotnum);
       wire cond_hit = live_q && !aborted_q && (cond_bank == bank_q) && (cond_slot == slotnum);
 
@@ -469,6 +534,8 @@ module cm_wr_ctx #(
         end
       end
 
+      assign sol_ctx_hit[gc] = sol_mine;
+      assign cond_ctx_hit[gc] = cond_hit;
       assign live[gc] = live_q;
       assign aborted[gc] = aborted_q;
       assign bank[gc] = bank_q;
@@ -505,6 +572,7 @@ module cm_wr_ctx #(
             .aborted        (aborted_q),
             .capture        (capture[gc]),
             .llr_quiet      (llr_quiet),
+            .landed         (sum_landed[gc*WR_LAND_W+:WR_LAND_W]),
             .ev_chunk_valid (ev_chunk_valid),
             .ev_chunk_ctx   (ev_chunk_ctx),
             .ev_chunk_alloc (ev_chunk_alloc),
@@ -588,13 +656,19 @@ module cm_wr_ctx #(
       .cond_rpt_dead  (cond_rpt_dead),
       .cond_rpt_nfloor(cond_rpt_nfloor),
       .cond_hits      (cond_hits),
+      .sol_ctx_hit    (sol_ctx_hit),
+      .sol_prb        (sol_tag[CM_TAG_PRB_LO+:9]),
+      .sol_upd        (sol_upd),
+      .cond_ctx_hit   (cond_ctx_hit),
+      .cond_prb       (cond_rpt_hdr[CM_HDR_PRB_LO+:9]),
       .rd_req         (sum_req),
       .rd_ctx         (ev_rpd_ctx),
       .rd_alloc       (ev_rpd_alloc),
       .rd_grant       (sum_grant),
       .rd_data        (sum_data),
       .ctx_drop       (sum_drop),
-      .ctx_busy       (sum_busy)
+      .ctx_busy       (sum_busy),
+      .ctx_landed     (sum_landed)
   );
 
   // COMPLETION

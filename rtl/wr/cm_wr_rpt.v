@@ -11,6 +11,7 @@ module cm_wr_rpt #(
     ctx_sr,
     ctx_aborted,
     ctx_rpt_ready,
+    ctx_older,
     sum_req,
     sum_grant,
     sum_data,
@@ -43,6 +44,7 @@ module cm_wr_rpt #(
   input wire [WR_CTX*CM_SR_W-1:0] ctx_sr;
   input wire [WR_CTX-1:0] ctx_aborted;
   input wire [WR_CTX*ALLOCS-1:0] ctx_rpt_ready;
+  input wire [WR_CTX*WR_CTX-1:0] ctx_older;  // [i * WR_CTX + j]: context i started before j
 
   // REPORT SUMS, READ BY CONTEXT AND ALLOCATION OF THIS REPORT
   output wire sum_req;
@@ -97,21 +99,43 @@ module cm_wr_rpt #(
   reg [IMG_W-1:0] img_q;
 
   // NEXT REPORT
+  // The oldest slot with a ready report goes first, and within it the lowest allocation.
+  reg [WR_CTX*5-1:0] first_alloc;
+  reg [WR_CTX-1:0] any_ready;
+  reg [WR_CTX-1:0] oldest;
   reg [WR_CTX_W-1:0] pick_ctx;
   reg [4:0] pick_alloc;
   reg pick_valid;
-  integer c, a;
+  integer c, a, o;
   always @* begin
+    first_alloc = {(WR_CTX * 5) {1'b0}};
+    any_ready   = {WR_CTX{1'b0}};
+    for (c = 0; c < WR_CTX; c = c + 1) begin
+      for (a = ALLOCS - 1; a >= 0; a = a - 1) begin
+        if (ctx_rpt_ready[c*ALLOCS+a]) begin
+          first_alloc[c*5+:5] = a[4:0];
+          any_ready[c] = 1'b1;
+        end
+      end
+    end
+
+    oldest = any_ready;
+    for (c = 0; c < WR_CTX; c = c + 1) begin
+      for (o = 0; o < WR_CTX; o = o + 1) begin
+        if (o != c && any_ready[o] && ctx_older[o*WR_CTX+c]) begin
+          oldest[c] = 1'b0;
+        end
+      end
+    end
+
     pick_ctx   = {WR_CTX_W{1'b0}};
     pick_alloc = 5'd0;
     pick_valid = 1'b0;
     for (c = WR_CTX - 1; c >= 0; c = c - 1) begin
-      for (a = ALLOCS - 1; a >= 0; a = a - 1) begin
-        if (ctx_rpt_ready[c*ALLOCS+a]) begin
-          pick_ctx   = c[WR_CTX_W-1:0];
-          pick_alloc = a[4:0];
-          pick_valid = 1'b1;
-        end
+      if (oldest[c]) begin
+        pick_ctx   = c[WR_CTX_W-1:0];
+        pick_alloc = first_alloc[c*5+:5];
+        pick_valid = 1'b1;
       end
     end
   end

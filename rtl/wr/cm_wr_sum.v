@@ -1,4 +1,4 @@
-// Report sums: SINR, gain, W set and antenna flag accumulators of every context in one RAM.
+// Report sums: SINR, gain, W set and antenna flag accumulators of every context in two RAMs.
 module cm_wr_sum #(
     parameter integer LAYERS = 16,
     parameter integer ALLOCS = 24
@@ -21,13 +21,19 @@ module cm_wr_sum #(
     cond_rpt_dead,
     cond_rpt_nfloor,
     cond_hits,
+    sol_ctx_hit,
+    sol_prb,
+    sol_upd,
+    cond_ctx_hit,
+    cond_prb,
     rd_req,
     rd_ctx,
     rd_alloc,
     rd_grant,
     rd_data,
     ctx_drop,
-    ctx_busy
+    ctx_busy,
+    ctx_landed
 );
 
   // Shared constant tables: most names are unused in any one module.
@@ -62,6 +68,11 @@ module cm_wr_sum #(
   input wire [63:0] cond_rpt_dead;
   input wire [63:0] cond_rpt_nfloor;
   input wire [ENTRIES-1:0] cond_hits;  // allocations on the offered PRB
+  input wire [WR_CTX-1:0] sol_ctx_hit;  // context of the offered set, erased or not
+  input wire [8:0] sol_prb;
+  input wire sol_upd;
+  input wire [WR_CTX-1:0] cond_ctx_hit;
+  input wire [8:0] cond_prb;
 
   // REPORT READ
   input wire rd_req;
@@ -72,6 +83,7 @@ module cm_wr_sum #(
 
   output wire [WR_CTX-1:0] ctx_drop;
   output wire [WR_CTX-1:0] ctx_busy;
+  output wire [WR_CTX*WR_LAND_W-1:0] ctx_landed;
 
   reg run_q;
 
@@ -334,6 +346,52 @@ module cm_wr_sum #(
       end
     end
   end
+
+  // LANDED MARKS
+  // The kind and PRB of the record taken wait here until its last update is written.
+  // A context that starts a slot in the same cycle as a landing keeps its cleared marks.
+  reg land_valid_q;
+  reg [WR_CTX-1:0] land_ctx_q;
+  reg [1:0] land_kind_q;  // update 0, update 1 or antenna record
+  reg [8:0] land_prb_q;
+  reg [WR_CTX*WR_LAND_W-1:0] landed_q;
+
+  wire landing = land_valid_q && !issue && !upd_valid_q;
+  integer lc;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      land_valid_q <= 1'b0;
+      land_ctx_q <= {WR_CTX{1'b0}};
+      land_kind_q <= 2'd0;
+      land_prb_q <= 9'd0;
+      landed_q <= {(WR_CTX * WR_LAND_W) {1'b0}};
+    end else if (ctl_clear) begin
+      land_valid_q <= 1'b0;
+      land_ctx_q <= {WR_CTX{1'b0}};
+      land_kind_q <= 2'd0;
+      land_prb_q <= 9'd0;
+      landed_q <= {(WR_CTX * WR_LAND_W) {1'b0}};
+    end else begin
+      if (sol_take || cond_take) begin
+        land_valid_q <= sol_take ? (sol_ctx_hit != {WR_CTX{1'b0}}) : (cond_ctx_hit != {WR_CTX{1'b0}});
+        land_ctx_q <= sol_take ? sol_ctx_hit : cond_ctx_hit;
+        land_kind_q <= sol_take ? {1'b0, sol_upd} : WR_LAND_COND[1:0];
+        land_prb_q <= sol_take ? sol_prb : cond_prb;
+      end else if (landing) begin
+        land_valid_q <= 1'b0;
+      end
+      for (lc = 0; lc < WR_CTX; lc = lc + 1) begin
+        if (start_valid && start_ctx == lc[WR_CTX_W-1:0]) begin
+          landed_q[lc*WR_LAND_W+:WR_LAND_W] <= {WR_LAND_W{1'b0}};
+        end else if (landing && land_ctx_q[lc]) begin
+          landed_q[lc*WR_LAND_W+land_kind_q*WR_MARK_W+:WR_MARK_W] <= land_prb_q + 9'd1;
+        end
+      end
+    end
+  end
+
+  assign ctx_landed = landed_q;
 
   genvar gc;
   generate
