@@ -11,7 +11,7 @@ module wr_bench #(
   localparam integer BEAT = ANTENNAS;
   localparam integer DW = 8 * ANTENNAS;
   localparam integer TAB_W = 2 * CM_BANK_W;
-  localparam integer NSLOT = 14;
+  localparam integer NSLOT = 18;
   localparam integer MAXA = 24;
   localparam longint WATCHDOG = 4_000_000;
   localparam longint LLR_REGION = 64'h10_0000_0000 >> 4;
@@ -212,6 +212,10 @@ module wr_bench #(
   int s_reset_at[NSLOT];  // PRB at which a soft (0) or hard (1) reset hits the slot
   int s_reset_kind[NSLOT];
   bit s_abort_settled[NSLOT];  // abort only after every PRB sent so far has retired
+  int s_gain0[NSLOT];  // layer sent with gain 0 and the dropped flag on every W set
+  bit s_late_sums[NSLOT];  // records of the last PRB only after its LLRs are answered
+  longint late_records_at[NSLOT];
+  bit early_report[int];
   bit [63:0] s_health[NSLOT];
   string s_name[NSLOT];
   alloc_kind_e a_kind[NSLOT][MAXA];
@@ -398,6 +402,9 @@ module wr_bench #(
     s_reset_at[s] = -1;
     s_reset_kind[s] = 0;
     s_abort_settled[s] = 0;
+    s_gain0[s] = -1;
+    s_late_sums[s] = 0;
+    late_records_at[s] = 0;
     s_health[s] = {$urandom, $urandom};
     return s;
   endfunction
@@ -417,10 +424,23 @@ module wr_bench #(
       // One data symbol a PRB and every layer its own allocation, so the records of this
       // slot are walked for much of its time while the reports of the slot before read
       // the sums RAM.
-      for (int k = 0; k < 2; k++) begin
+      for (int k = 0; k < 4; k++) begin
         s = new_slot("reports beside record walks", -1, 0, 0, 0);
         for (int a = 0; a < 4; a++) add_alloc(s, AK_ACTIVE, 0, 6, 1, a, 0, 0, 0, a % 5, 0, one, 0);
       end
+      // A layer whose gain is zero is dropped like a guard-dropped layer: its LLRs are zero
+      // and counted as forced to zero, and the report flags it.
+      s = new_slot("gain-0 dropped layer", -1, 0, 0, 0);
+      s_gain0[s] = 1;
+      add_alloc(s, AK_ACTIVE, 0, 6, 2, 0, 1, 0, 0, 2, 0, all, 0);
+      add_alloc(s, AK_ACTIVE, 1, 4, 1, 2, 0, 0, 0, 1, 0, half, 0);
+      // The W sets and antenna records of the last PRB arrive only after its LLRs are
+      // written and answered, so the reports on that PRB must wait for them.
+      s = new_slot("sums held back", -1, 0, 0, 0);
+      s_late_sums[s] = 1;
+      add_alloc(s, AK_ACTIVE, 0, 6, 2, 0, 2, 0, 0, 1, 0, all, 0);
+      add_alloc(s, AK_ACTIVE, 1, 3, 1, 1, 0, 0, 0, 2, 0, half, 0);
+      add_alloc(s, AK_ACTIVE, 4, 2, 1, 3, 0, 0, 0, 3, 0, late, 0);
       s = new_slot("mixes, zero-fill and malformed", -1, 0, 0, 0);
       add_alloc(s, AK_ACTIVE, 0, 3, 3, 3, 0, 2, 0, 4, 0, all, 0);
       add_alloc(s, AK_ACTIVE, 0, 3, 1, 1, 0, 0, 0, 0, 0, half, 0);
@@ -477,6 +497,15 @@ module wr_bench #(
       s = new_slot("second abort while zero-fill runs", 2, 0, 0, 0);
       add_alloc(s, AK_ACTIVE, 0, 12, 4, 8, 9, 10, 11, 4, 0, all, 0);
       add_alloc(s, AK_ACTIVE, 0, 12, 4, 0, 1, 2, 3, 3, 0, all, 0);
+      s = new_slot("gain-0 dropped layer", -1, 0, 0, 0);
+      s_gain0[s] = 6;
+      add_alloc(s, AK_ACTIVE, 0, 10, 4, 4, 5, 6, 7, 4, 0, all, 0);
+      add_alloc(s, AK_ACTIVE, 3, 5, 1, 0, 0, 0, 0, 2, 0, half, 0);
+      s = new_slot("sums held back", -1, 0, 0, 0);
+      s_late_sums[s] = 1;
+      add_alloc(s, AK_ACTIVE, 0, 12, 4, 0, 1, 2, 3, 4, 0, all, 0);
+      add_alloc(s, AK_ACTIVE, 2, 5, 2, 4, 5, 0, 0, 2, 0, half, 0);
+      add_alloc(s, AK_ACTIVE, 8, 4, 1, 6, 0, 0, 0, 1, 0, late, 0);
       s = new_slot("mixes and write errors", -1, 15, 10, 0);
       add_alloc(s, AK_ACTIVE, 0, 5, 2, 0, 15, 0, 0, 2, 0, all, 0);
       add_alloc(s, AK_ACTIVE, 2, 7, 3, 4, 5, 6, 0, 4, 0, late, 0);
@@ -523,6 +552,7 @@ module wr_bench #(
 
   // Cycles in which a report waits for the sums RAM while a record is walked
   longint rpt_wait_cycles = 0;
+  int gain0_reports = 0;
   always @(posedge clk) begin
     if (rst_n && u_dut.u_ctx.u_sum.rd_req && u_dut.u_ctx.u_sum.issue) rpt_wait_cycles++;
   end
@@ -581,6 +611,7 @@ module wr_bench #(
                 errors++;
               end else begin
                 if (h.own < 0) h.own = owner[x];
+                if (owner[x] % 10 == 1) check_report_after_sums(owner[x] / 10000, (owner[x] / 10) % 1000);
                 else if (owner[x] / 10 != h.own / 10) begin
                   $error("burst at %h mixes owners %0d and %0d", h.addr, h.own, owner[x]);
                   errors++;
@@ -718,6 +749,7 @@ module wr_bench #(
     bit [79:0] own = '0;
     logic [255:0] hdr = '0;
     bit [1:0] used = 2'b00;
+    bit late = last && !aborted && s_late_sums[s];
     for (int a = 0; a < s_nalloc[s]; a++) begin
       if (a_kind[s][a] == AK_ACTIVE && p >= a_p0[s][a] && p < a_p0[s][a] + a_n[s][a]) begin
         amap[a] = 1'b1;
@@ -743,55 +775,9 @@ module wr_bench #(
     hdr[CM_HDR_SLOT_LO+:8] = s;
     hdr[CM_HDR_OWNER_LO+:80] = own;
 
-    // W set and antenna reports ahead of the PRB's LLRs
-    if (!aborted) begin
-      for (int u = 0; u < 2; u++) begin
-        if (used[u]) begin
-          logic [CM_INFO_W-1:0] info = '0;
-          info[CM_INFO_TAG_LO+CM_TAG_PRB_LO+:9] = p;
-          info[CM_INFO_TAG_LO+CM_TAG_UPD] = u;
-          info[CM_INFO_TAG_LO+CM_TAG_BANK] = s_bank[s];
-          info[CM_INFO_TAG_LO+CM_TAG_ERASE] = erase;
-          info[CM_INFO_TAG_LO+CM_TAG_SLOT_LO+:8] = s;
-          info[CM_INFO_LMASK_LO+:16] = lmask;
-          info[CM_INFO_OWNER_LO+:80] = own;
-          sol_info = info;
-          for (int k = 0; k < LAYERS; k++) begin
-            sol_sinr[32*k+:32] = $urandom;
-            sol_mu[16*k+:16] = $urandom;
-            sol_drop[k] = ($urandom_range(0, 49) == 0);
-          end
-          @(negedge clk);
-          if (!erase) begin
-            for (int a = 0; a < s_nalloc[s]; a++) begin
-              if (amap[a] && alloc_uses(s, a, u)) begin
-                e_nset[s][a]++;
-                for (int i = 0; i < a_nu[s][a]; i++) begin
-                  e_sinr[s][a][i] += sol_sinr[32*a_lay[s][a][i]+:32];
-                  e_mu[s][a][i] += sol_mu[16*a_lay[s][a][i]+:16];
-                  e_drop[s][a][i] |= sol_drop[a_lay[s][a][i]];
-                end
-              end
-            end
-          end
-          sol_send();
-        end
-      end
-      cond_hdr = hdr;
-      cond_clip = {$urandom, $urandom} & {$urandom, $urandom} & {$urandom, $urandom};
-      cond_dead = {$urandom, $urandom} & {$urandom, $urandom} & {$urandom, $urandom};
-      cond_nfloor = ($urandom_range(0, 3) == 0) ? 64'h1 << $urandom_range(0, 63) : 64'h0;
-      @(negedge clk);
-      for (int a = 0; a < s_nalloc[s]; a++) begin
-        if (amap[a]) begin
-          e_clip[s][a] |= cond_clip;
-          e_dead[s][a] |= cond_dead;
-          e_nf[s][a] |= cond_nfloor;
-        end
-      end
-      cond_send();
-      if (erase) e_slot_erased[s]++;
-    end
+    // W set and antenna reports ahead of the PRB's LLRs, or behind them on the last PRB
+    // of a slot that holds its sums back
+    if (!aborted && !late) send_records(s, p, hdr, used, lmask, own, amap, erase);
 
     // head, then 12 items and a side item per symbol
     dm_hdr = hdr;
@@ -815,7 +801,8 @@ module wr_bench #(
             for (int b = 0; b < 8; b++) begin
               d[64*k+8*b+:8] = $urandom_range(1, 255);
               if (a >= 0 && lv[k] && b < qm_of(a_mod[s][a])) begin
-                d[64*k+8*b+:8] = erase ? 8'd0 : llr_value(s, a, j_of(s, a, l), p, sc, pos, b);
+                d[64*k+8*b+:8] = (erase || k == s_gain0[s]) ? 8'd0
+                    : llr_value(s, a, j_of(s, a, l), p, sc, pos, b);
               end
             end
           end
@@ -826,8 +813,14 @@ module wr_bench #(
           logic [LAYERS*8-1:0] sat, zero;
           logic [7:0] flags;
           for (int k = 0; k < LAYERS; k++) begin
+            int pos;
+            int a = owner_of_layer(s, p, k, pos);
             sat[8*k+:8] = $urandom_range(0, 20);
             zero[8*k+:8] = $urandom_range(0, 3);
+            if (k == s_gain0[s] && a >= 0 && lv[k]) begin
+              sat[8*k+:8] = '0;
+              zero[8*k+:8] = 8'(12 * qm_of(a_mod[s][a]));
+            end
           end
           flags = '0;
           flags[CM_FL_POWER_BURST] = ($urandom_range(0, 9) == 0);
@@ -859,6 +852,87 @@ module wr_bench #(
         end
       end
     end
+
+    if (late) begin
+      // Every chunk of the PRB is written and answered before its records arrive.
+      while (retires[s_bank[s]] != e_heads[s_bank[s]] || b_wait.size() != 0 || aw_q.size() != 0)
+        @(negedge clk);
+      repeat (200) @(negedge clk);
+      send_records(s, p, hdr, used, lmask, own, amap, erase);
+      late_records_at[s] = cycle;
+    end
+  endtask
+
+  // On a slot that holds its sums back, a report of an allocation on the last PRB is
+  // written only after that PRB's records.
+  function automatic void check_report_after_sums(int s, int a);
+    int last_end = 0;
+    if (!s_late_sums[s]) return;
+    for (int k = 0; k < s_nalloc[s]; k++)
+    if (a_kind[s][k] == AK_ACTIVE && a_p0[s][k] + a_n[s][k] > last_end) last_end = a_p0[s][k] + a_n[s][k];
+    if (a_kind[s][a] == AK_ACTIVE && a_p0[s][a] + a_n[s][a] == last_end
+        && (late_records_at[s] == 0 || cycle <= late_records_at[s]) && !early_report.exists(s * 100 + a)) begin
+      $error("slot %0d alloc %0d report written before the sums of its last PRB", s, a);
+      early_report[s*100+a] = 1'b1;
+      errors++;
+    end
+  endfunction
+
+  task automatic send_records(int s, int p, logic [255:0] hdr, bit [1:0] used, bit [15:0] lmask,
+                              bit [79:0] own, bit [23:0] amap, bit erase);
+    for (int u = 0; u < 2; u++) begin
+      if (used[u]) begin
+        logic [CM_INFO_W-1:0] info = '0;
+        info[CM_INFO_TAG_LO+CM_TAG_PRB_LO+:9] = p;
+        info[CM_INFO_TAG_LO+CM_TAG_UPD] = u;
+        info[CM_INFO_TAG_LO+CM_TAG_BANK] = s_bank[s];
+        info[CM_INFO_TAG_LO+CM_TAG_ERASE] = erase;
+        info[CM_INFO_TAG_LO+CM_TAG_SLOT_LO+:8] = s;
+        info[CM_INFO_LMASK_LO+:16] = lmask;
+        info[CM_INFO_OWNER_LO+:80] = own;
+        sol_info = info;
+        for (int k = 0; k < LAYERS; k++) begin
+          sol_sinr[32*k+:32] = $urandom;
+          sol_mu[16*k+:16] = $urandom;
+          sol_drop[k] = ($urandom_range(0, 49) == 0);
+          if (s_gain0[s] >= 0) begin
+            sol_drop[k] = (k == s_gain0[s]);
+            if (k == s_gain0[s]) begin
+              sol_sinr[32*k+:32] = '0;
+              sol_mu[16*k+:16] = '0;
+            end
+          end
+        end
+        @(negedge clk);
+        if (!erase) begin
+          for (int a = 0; a < s_nalloc[s]; a++) begin
+            if (amap[a] && alloc_uses(s, a, u)) begin
+              e_nset[s][a]++;
+              for (int i = 0; i < a_nu[s][a]; i++) begin
+                e_sinr[s][a][i] += sol_sinr[32*a_lay[s][a][i]+:32];
+                e_mu[s][a][i] += sol_mu[16*a_lay[s][a][i]+:16];
+                e_drop[s][a][i] |= sol_drop[a_lay[s][a][i]];
+              end
+            end
+          end
+        end
+        sol_send();
+      end
+    end
+    cond_hdr = hdr;
+    cond_clip = {$urandom, $urandom} & {$urandom, $urandom} & {$urandom, $urandom};
+    cond_dead = {$urandom, $urandom} & {$urandom, $urandom} & {$urandom, $urandom};
+    cond_nfloor = ($urandom_range(0, 3) == 0) ? 64'h1 << $urandom_range(0, 63) : 64'h0;
+    @(negedge clk);
+    for (int a = 0; a < s_nalloc[s]; a++) begin
+      if (amap[a]) begin
+        e_clip[s][a] |= cond_clip;
+        e_dead[s][a] |= cond_dead;
+        e_nf[s][a] |= cond_nfloor;
+      end
+    end
+    cond_send();
+    if (erase) e_slot_erased[s]++;
   endtask
 
   task automatic send_tp_chunk(int s, int a, int j);
@@ -1148,7 +1222,8 @@ module wr_bench #(
             for (int i = 0; i < nu; i++)
             for (int b = 0; b < qm; b++) begin
               longint x = c0 + sc * nu * qm + i * qm + b;
-              byte unsigned want = c_erase[s][a][j][p] ? 8'd0 : llr_value(s, a, j, a_p0[s][a] + p, sc, i, b);
+              byte unsigned want = (c_erase[s][a][j][p] || a_lay[s][a][i] == s_gain0[s]) ? 8'd0
+                  : llr_value(s, a, j, a_p0[s][a] + p, sc, i, b);
               if (mem[x] == want) n_ok++;
               if (mem[x] == 0) n_zero++;
             end
@@ -1267,6 +1342,18 @@ module wr_bench #(
         expect32(s, a, $sformatf("sat %0d", i), rd32(r + 64 + 4 * i), sat[i]);
         expect32(s, a, $sformatf("zero %0d", i), rd32(r + 80 + 4 * i), lz[i]);
       end
+      // The gain-0 layer, from the allocation's shape alone
+      for (int i = 0; i < nu; i++) begin
+        if (a_kind[s][a] == AK_ACTIVE && a_lay[s][a][i] == s_gain0[s]) begin
+          int got_flags = rd32(r + 4);
+          gain0_reports++;
+          expect32(s, a, "gain-0 layer dropped", got_flags[4+i], 1);
+          expect32(s, a, "gain-0 layer mu", rd32(r + 48 + 4 * i), 0);
+          expect32(s, a, "gain-0 layer sinr", rd32(r + 32 + 4 * i), 0);
+          expect32(s, a, "gain-0 layer zero", rd32(r + 80 + 4 * i), count_of(s, a) / nu);
+          expect32(s, a, "gain-0 layer sat", rd32(r + 64 + 4 * i), 0);
+        end
+      end
       expect32(s, a, "health lo", rd32(r + 96), s_health[s][31:0]);
       expect32(s, a, "health hi", rd32(r + 100), s_health[s][63:32]);
       expect32(s, a, "clip lo", rd32(r + 104), e_clip[s][a][31:0]);
@@ -1333,6 +1420,11 @@ module wr_bench #(
     $display("two aborted slots zero-filling at once for %0d cycles", two_zf_cycles);
     if (LAYERS == 16 && two_zf_cycles == 0) begin
       $error("the second abort did not overlap the first zero-fill");
+      errors++;
+    end
+    $display("reports with a gain-0 layer: %0d", gain0_reports);
+    if (gain0_reports == 0) begin
+      $error("no report carried a gain-0 layer");
       errors++;
     end
     $display("reports waited for a record walk in %0d cycles", rpt_wait_cycles);
