@@ -630,10 +630,11 @@ Order where requests meet
   therefore granted before more than one burst of each other of the four and more than
   four zero-fill bursts are granted, so at most seven grants pass it. A zero-fill burst is
   passed by at most three grants, which gives zero-fill at least one write beat in four.
-* Reports. Reports that are ready to be written are built one at a time, round-robin over
-  the writer's slot contexts and lowest allocation index first within a context. A ready
-  report is passed by at most two reports of other slots for each report of its own slot
-  built ahead of it, so by at most ``3 x ALLOCS - 1`` reports in all.
+* Reports. Reports that are ready to be written are built one at a time, those of the
+  oldest slot first and lowest allocation index first within a slot. A ready report is
+  passed only by reports of the at most two slots in the writer that started before its
+  own and by reports of its own slot with a lower index, so by at most
+  ``3 x ALLOCS - 1`` reports in all.
 * Overlapping output ranges. If software gives two allocations overlapping LLR ranges or
   report addresses, the order of the writes to the shared bytes is free.
 * Register port. A read and a write that arrive in the same cycle are both accepted; the

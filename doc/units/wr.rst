@@ -42,7 +42,8 @@ arbiter, so every source offers whole bursts and the arbiter never waits for dat
    * - ``cm_wr_alloc``
      - one allocation of a context: table copy, issue progress, report counters
    * - ``cm_wr_sum``
-     - report sums of every context in two two-port RAMs, with their record intake
+     - report sums of every context in two two-port RAMs, with their record intake and
+       the landed marks
 
 Normal operation
 ----------------
@@ -108,8 +109,10 @@ specification follow from these rules:
 
 Live LLR traffic at full load comes from one source at a time (CP-OFDM chunks, or
 DFT-s-OFDM chunks on a DFT-s-OFDM slot), so the rotation costs the live slot nothing
-there. A report or completion entry now waits behind up to three bursts instead of none,
-which is a few cycles per slot.
+there. A report or completion entry can wait behind up to three bursts, a few cycles
+per slot. With the rotation, ``make test TESTS="top_full_load top_dfts_long_prod
+top_back_to_back_prod_short"`` measured 178,271, 189,387 and 126,445 cycles, the same
+counts as with the fixed priority.
 
 Slot contexts and reports
 -------------------------
@@ -177,12 +180,14 @@ Erased sets count as landed although they add nothing. Each allocation registers
 with that bit. The marks return to zero when the context starts a slot. An aborted
 context takes no more records, so its reports do not wait on the marks.
 
-The builder takes ready reports round-robin over the contexts. After a report of
-context ``c`` the search starts at ``c + 1``, and within a context the lowest allocation
-index goes first. Between two reports of one context each other context gets at most
-one. A ready report therefore waits for at most the ``ALLOCS - 1`` reports of its own
-context ahead of it and for two reports of other contexts before each of them and before
-itself, ``3 x ALLOCS - 1`` reports in all.
+The builder takes the ready reports of the oldest slot first, and within a slot the
+lowest allocation index. The contexts keep their start order in a 3 x 3 matrix
+(``ctx_older``) that is written when a slot starts. A younger slot never passes a ready
+report, and an older context cannot start a new slot before all its reports are written,
+so a ready report waits for at most the ``2 x ALLOCS`` reports of the two older slots and
+the ``ALLOCS - 1`` of its own slot with a lower index. We first rotated over the
+contexts, which has the same bound, but it interleaved the reports of two finishing
+slots and held back the first slot's completion and the release of its table bank.
 
 The context presents ``wr_done`` when its last PRB is retired (or the slot is empty or
 aborted), every report is written, no zero-fill is pending, no record of the context is
@@ -267,6 +272,18 @@ size), DFT-s-OFDM chunks (odd and even PRB counts), erased PRBs, write errors, a
 and a hard reset in mid-slot, each followed by a slot that starts in the first cycle
 after the reset. A watchdog bounds the run.
 
+Two slots at each size cover the report sums:
+
+* In the gain-0 slot one layer has gain 0, SINR 0 and the dropped flag on every W set,
+  and its LLRs arrive as zeros counted as forced to zero, as ``cm_solve`` sends a layer
+  whose gain is zero. Besides the usual prediction from what the bench sent, the report
+  must show that layer dropped, with zero mean gain, SINR and saturation, and with all
+  ``L / nu`` of its LLRs forced to zero. The bench fails if no report carries the layer.
+* The held-back slot sends the W sets and antenna record of its last PRB only after
+  every write of that PRB has its B response, plus 200 cycles. A report of an
+  allocation on that PRB that is written before the records have been taken fails the
+  bench, and the means must include the late sets.
+
 The power, erased and distance counts of a DFT-s-OFDM allocation are predicted from the
 flags of the PRB-symbols that the bench sent before the abort, and from the chunks it
 sent. Where the abort overtakes PRBs that are still staged, the bench can't know which of
@@ -278,7 +295,9 @@ unit with ``ALLOCS`` = 4 and runs the first four allocations of each small slot.
 Slots with one data symbol per PRB and one allocation per layer follow slots whose
 reports are still being built, so that report reads of the sums RAM wait on record walks.
 The bench counts the cycles in which a report read waits and fails if there are none
-(with ``ALLOCS`` of 6 or more).
+(with ``ALLOCS`` of 6 or more). There are four such slots at the small size, because
+with the oldest slot's reports first the overlap of a slot's reports with the next
+slot's walks is short.
 
 The bound checker ``cm_wr_sva`` holds the AXI handshake rules, burst shape, 4 KB
 boundaries, beat counts against ``awlen``, write data behind its address, the
@@ -286,7 +305,22 @@ boundaries, beat counts against ``awlen``, write data behind its address, the
 chunk, each context's count of chunks in flight against its own tally, the zero-fill
 share, and the report sums intake (a record hits one context, the walk and a report
 never read the sums RAM in the same cycle, and a report read is granted within
-``ALLOCS + 2`` cycles).
+``ALLOCS + 2`` cycles). It also holds the ordering bounds:
+
+* ``a_rr_once`` and ``a_rr_bound``: a waiting completion entry, report or chunk burst is
+  passed by each other rotating source at most once and by at most seven grants.
+* ``a_done_bound``: a complete context is passed by at most two completions.
+* ``a_rpt_bound``: a ready report is passed by at most ``3 x ALLOCS - 1`` reports.
+* ``a_rpt_after_sums``: when the report of an admitted allocation that was not aborted
+  reads the sums RAM, the sets of every update it uses and the antenna record of its last
+  PRB have been taken. The checker keeps its own marks from the ``sol_rpt`` and
+  ``cond_rpt`` handshakes, so it does not read the design's marks.
+
+For a proof at the unit level, the marks are ``u_sum.landed_q`` (three 9-bit fields per
+context: update 0, update 1, antenna records) and the condition of each allocation is
+``sums_landed_q`` in ``cm_wr_alloc``. The report-ready term is
+``complete && llr_quiet && sums_landed_q``. With the fixed priority of the earlier
+arbiter the unit bench trips ``a_rr_once`` and ``a_rr_bound`` at both sizes.
 
 .. list-table:: Measured at the production size (seed 1, both AXI ready signals 90%)
    :header-rows: 1
