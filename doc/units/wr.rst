@@ -340,7 +340,8 @@ Synthesis at the slow corner with the 2,500 ps clock and 500 ps port delays
 gives the figures below. The small sizes were measured on commit ee69130, which has the
 registered chunk counts and the registered fresh flag of the sums RAM but not the two
 later changes (the narrower table input of the contexts and the split sums RAM). The full
-size was not synthesized again after the chunk writer was split.
+size was measured on commit 0dd7358, with the rotating arbiter, the oldest-first reports
+and the landed marks. Slack is the tool's layout estimate.
 
 .. list-table::
    :header-rows: 1
@@ -349,9 +350,9 @@ size was not synthesized again after the chunk writer was split.
      - Cells
      - Registers
      - Slack (ps)
-   * - 16 layers, 64 antennas, 273 PRBs, 24 allocations (older RTL)
-     - 511,586
-     - 93,243
+   * - 16 layers, 64 antennas, 273 PRBs, 24 allocations
+     - 490,763
+     - 94,094
      - +33
    * - 4 layers, 8 antennas, 6 PRBs, 24 allocations
      - 346,933
@@ -366,8 +367,8 @@ Before the report sums moved into the RAM the unit was 797,006 cells at full siz
 missed the clock by 9 ps on ``sol_rpt_sinr``. Before the chunk counts were registered
 the latest path ran from the staging buffer select of the chunk scheduler through the
 staged side item into a per-allocation counter, with no time to spare at the small size.
-That path is gone. At both small sizes the latest path now runs from the update stage of
-the sums RAM into its write data, through a 42-bit SINR sum that synthesis builds as a
+That path is gone. At both small sizes and at full size the latest path now runs from
+the update stage of the sums RAM into its write data, through a 42-bit SINR sum that synthesis builds as a
 ripple-carry chain because it still meets the clock. The next one, with 36 to 38 ps to
 spare, runs from ``dt_llr_kind`` through the DFT-s-OFDM side item into a counter.
 
