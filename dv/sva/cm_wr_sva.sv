@@ -93,7 +93,8 @@ module cm_wr_sva #(
     input logic [3*ALLOCS*AR_W-1:0] ctx_ar,
     input logic [3*SR_W-1:0] ctx_sr,
     input logic [1:0] sum_rd_ctx,
-    input logic [4:0] sum_rd_alloc
+    input logic [4:0] sum_rd_alloc,
+    input logic [3*27-1:0] sum_landed
 );
 
   `include "cm_defs.vh"
@@ -455,6 +456,15 @@ module cm_wr_sva #(
                               taken_mark[sum_rd_ctx][2]);
   end
 
+  // The design's own marks only rise while a context keeps its slot.
+  for (genvar gc = 0; gc < 3; gc++) begin : g_landed
+    for (genvar gk = 0; gk < 3; gk++) begin : g_kind
+      a_landed_rise :
+      assert property (!(slot_start && slot_ctx == gc)
+          |=> sum_landed[gc*27+gk*9+:9] >= $past(sum_landed[gc*27+gk*9+:9]));
+    end
+  end
+
   a_rpt_after_sums :
   assert property (sum_rd_grant && rd_rec[CM_AR_ACTIVE] && !ctx_aborted[sum_rd_ctx] |-> rd_sums_in);
 
@@ -565,5 +575,6 @@ bind cm_wr cm_wr_sva #(
     .ctx_ar          (ctx_ar),
     .ctx_sr          (ctx_sr),
     .sum_rd_ctx      (u_ctx.u_sum.rd_ctx),
-    .sum_rd_alloc    (u_ctx.u_sum.rd_alloc)
+    .sum_rd_alloc    (u_ctx.u_sum.rd_alloc),
+    .sum_landed      (u_ctx.u_sum.landed_q)
 );
