@@ -315,6 +315,7 @@ never read the sums RAM in the same cycle, and a report read is granted within
   reads the sums RAM, the sets of every update it uses and the antenna record of its last
   PRB have been taken. The checker keeps its own marks from the ``sol_rpt`` and
   ``cond_rpt`` handshakes, so it does not read the design's marks.
+* ``a_landed_rise``: the design's marks never fall while a context keeps its slot.
 
 For a proof at the unit level, the marks are ``u_sum.landed_q`` (three 9-bit fields per
 context: update 0, update 1, antenna records) and the condition of each allocation is
