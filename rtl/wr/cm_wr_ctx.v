@@ -239,7 +239,8 @@ module cm_wr_ctx #(
 
   // COMPLETION ROUND-ROBIN
   // An offer that meets a low wr_done_ready is held, so a context that completes later
-  // cannot replace it.
+  // cannot replace it. The hold also needs the held context to stay complete, so that a
+  // context is never handed over while it is not.
   reg [WR_CTX_W-1:0] done_turn_q;  // context searched first
   reg done_hold_q;
   reg [WR_CTX_W-1:0] done_held_q;
@@ -249,9 +250,9 @@ module cm_wr_ctx #(
   integer dstep;
   always @* begin
     done_pick = done_held_q;
-    done_any  = done_hold_q;
+    done_any  = done_hold_q && (done_held_q < WR_CTX[WR_CTX_W-1:0]) && done_ok[done_held_q];
     done_cand = {1'b0, done_turn_q};
-    if (!done_hold_q) begin
+    if (!done_any) begin
       for (dstep = WR_CTX - 1; dstep >= 0; dstep = dstep - 1) begin
         done_cand = {1'b0, done_turn_q} + dstep[WR_CTX_W:0];
         if (done_cand >= WR_CTX[WR_CTX_W:0]) begin
