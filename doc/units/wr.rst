@@ -341,7 +341,7 @@ Synthesis at the slow corner with the 2,500 ps clock and 500 ps port delays
 gives the figures below. The small sizes were measured on commit ee69130, which has the
 registered chunk counts and the registered fresh flag of the sums RAM but not the two
 later changes (the narrower table input of the contexts and the split sums RAM). The full
-size was measured on commit 0dd7358, with the rotating arbiter, the oldest-first reports
+size was measured on commit f89a816, with the rotating arbiter, the oldest-first reports
 and the landed marks. Slack is the tool's layout estimate.
 
 .. list-table::
@@ -352,9 +352,9 @@ and the landed marks. Slack is the tool's layout estimate.
      - Registers
      - Slack (ps)
    * - 16 layers, 64 antennas, 273 PRBs, 24 allocations
-     - 490,763
+     - 490,306
      - 94,094
-     - +33
+     - +64
    * - 4 layers, 8 antennas, 6 PRBs, 24 allocations
      - 346,933
      - 64,894
