@@ -456,11 +456,12 @@ module cm_wr_sva #(
                               taken_mark[sum_rd_ctx][2]);
   end
 
-  // The design's own marks only rise while a context keeps its slot.
+  // The design's own marks only rise while a context keeps its slot. The clear is in the
+  // antecedent because the attempt that starts with it ends after it.
   for (genvar gc = 0; gc < 3; gc++) begin : g_landed
     for (genvar gk = 0; gk < 3; gk++) begin : g_kind
       a_landed_rise :
-      assert property (!(slot_start && slot_ctx == gc)
+      assert property (!ctl_clear && !(slot_start && slot_ctx == gc)
           |=> sum_landed[gc*27+gk*9+:9] >= $past(sum_landed[gc*27+gk*9+:9]));
     end
   end
