@@ -42,7 +42,8 @@ arbiter, so every source offers whole bursts and the arbiter never waits for dat
    * - ``cm_wr_alloc``
      - one allocation of a context: table copy, issue progress, report counters
    * - ``cm_wr_sum``
-     - report sums of every context in two two-port RAMs, with their record intake
+     - report sums of every context in two two-port RAMs, with their record intake and
+       the landed marks
 
 Normal operation
 ----------------
@@ -85,9 +86,33 @@ only when the AW of its burst has been accepted. Every burst uses ID 0, so the B
 responses return in order and a 32-entry FIFO of burst tags (source, context,
 allocation) attributes each response.
 
-Priority is completion entry, report, CP-OFDM chunk, DFT-s-OFDM chunk, zero-fill. A
-credit counter adds the beats granted to other sources while zero-fill has work; at
-three or more the next grant goes to zero-fill. Zero-fill bursts are at most 16 beats.
+Completion entries, reports, CP-OFDM chunks and DFT-s-OFDM chunks are served
+round-robin at burst granularity. A pointer names the source with the highest priority,
+and on every grant to one of the four it moves to the source after the one granted.
+Zero-fill is served when none of the four requests. A credit counter adds the beats
+granted to other sources while zero-fill has work, and at three or more the next grant
+goes to zero-fill. Zero-fill bursts are at most 16 beats.
+
+Every source holds its request until it is granted, so the bounds of the interface
+specification follow from these rules:
+
+* A waiting source of the four moves up one place on every grant to another of the four,
+  so each of the other three is granted at most once before it.
+* A zero-fill grant clears the credit, and the credit reaches three only after at least
+  one other grant. Two zero-fill grants therefore never follow each other while one of
+  the four waits. With three other grants ahead of the waiting burst there are at most
+  four zero-fill grants, one before each of them and one after the last, so at most
+  seven grants pass it.
+* Each other grant adds at least one beat to the credit, so a waiting zero-fill burst is
+  passed by at most three grants. It is the fourth burst or earlier, which keeps the
+  share of one write beat in four from the design review fix B2.
+
+Live LLR traffic at full load comes from one source at a time (CP-OFDM chunks, or
+DFT-s-OFDM chunks on a DFT-s-OFDM slot), so the rotation costs the live slot nothing
+there. A report or completion entry can wait behind up to three bursts, a few cycles
+per slot. With the rotation, ``make test TESTS="top_full_load top_dfts_long_prod
+top_back_to_back_prod_short"`` measured 178,271, 189,387 and 126,445 cycles, the same
+counts as with the fixed priority.
 
 Slot contexts and reports
 -------------------------
@@ -144,13 +169,36 @@ set are written one cycle per allocation hit, plus a few cycles, after the recor
 of it. The report relies on ordering here, as it did with the sums in flops: the
 allocation's chunks on the set's PRB are combined only after the set's commit, then
 demapped, staged, written and answered, which takes far longer, so the report starts
-after its sets are summed. No check enforces this ordering.
+after its sets are summed. We do not rely on that margin. The sums RAM keeps, per
+context, a landed mark for update 0, update 1 and the antenna records. A mark is one
+more than the PRB of the last record of its kind whose update has been written. Records
+of a slot come in PRB order, and the sets of one PRB in update order, so a mark at
+``p0 + N`` means that every record of that kind on the allocation's PRBs has landed.
+Erased sets count as landed although they add nothing. Each allocation registers
+``sums_landed`` when the marks of the updates it uses and the antenna mark reach
+``p0 + N``, and an admitted allocation that was not aborted is ready for its report only
+with that bit. The marks return to zero when the context starts a slot. An aborted
+context takes no more records, so its reports do not wait on the marks.
+
+The builder takes the ready reports of the oldest slot first, and within a slot the
+lowest allocation index. The contexts keep their start order in a 3 x 3 matrix
+(``ctx_older``) that is written when a slot starts. A younger slot never passes a ready
+report, and an older context cannot start a new slot before all its reports are written,
+so a ready report waits for at most the ``2 x ALLOCS`` reports of the two older slots and
+the ``ALLOCS - 1`` of its own slot with a lower index. We first rotated over the
+contexts, which has the same bound, but it interleaved the reports of two finishing
+slots and held back the first slot's completion and the release of its table bank.
 
 The context presents ``wr_done`` when its last PRB is retired (or the slot is empty or
 aborted), every report is written, no zero-fill is pending, no record of the context is
-being walked and every B response is in.
-Completion entries are written as their own source with top priority, and
-``wr_cqe_done`` pulses one cycle after the entry's B response.
+being walked and every B response is in. Complete contexts are offered round-robin. A
+pointer moves past the context that was taken, and a context offered while
+``wr_done_ready`` is low stays offered until it is taken. A context that becomes
+complete can be passed by the one already offered, after which the pointer is at most
+one context away from it, so at most two contexts pass it. That is the completion bound
+of the interface specification.
+Completion entries are written as their own source, and ``wr_cqe_done`` pulses one
+cycle after the entry's B response.
 
 Abort and zero-fill
 -------------------
@@ -224,6 +272,18 @@ size), DFT-s-OFDM chunks (odd and even PRB counts), erased PRBs, write errors, a
 and a hard reset in mid-slot, each followed by a slot that starts in the first cycle
 after the reset. A watchdog bounds the run.
 
+Two slots at each size cover the report sums:
+
+* In the gain-0 slot one layer has gain 0, SINR 0 and the dropped flag on every W set,
+  and its LLRs arrive as zeros counted as forced to zero, as ``cm_solve`` sends a layer
+  whose gain is zero. Besides the usual prediction from what the bench sent, the report
+  must show that layer dropped, with zero mean gain, SINR and saturation, and with all
+  ``L / nu`` of its LLRs forced to zero. The bench fails if no report carries the layer.
+* The held-back slot sends the W sets and antenna record of its last PRB only after
+  every write of that PRB has its B response, plus 200 cycles. A report of an
+  allocation on that PRB that is written before the records have been taken fails the
+  bench, and the means must include the late sets.
+
 The power, erased and distance counts of a DFT-s-OFDM allocation are predicted from the
 flags of the PRB-symbols that the bench sent before the abort, and from the chunks it
 sent. Where the abort overtakes PRBs that are still staged, the bench can't know which of
@@ -235,7 +295,9 @@ unit with ``ALLOCS`` = 4 and runs the first four allocations of each small slot.
 Slots with one data symbol per PRB and one allocation per layer follow slots whose
 reports are still being built, so that report reads of the sums RAM wait on record walks.
 The bench counts the cycles in which a report read waits and fails if there are none
-(with ``ALLOCS`` of 6 or more).
+(with ``ALLOCS`` of 6 or more). There are four such slots at the small size, because
+with the oldest slot's reports first the overlap of a slot's reports with the next
+slot's walks is short.
 
 The bound checker ``cm_wr_sva`` holds the AXI handshake rules, burst shape, 4 KB
 boundaries, beat counts against ``awlen``, write data behind its address, the
@@ -243,7 +305,23 @@ boundaries, beat counts against ``awlen``, write data behind its address, the
 chunk, each context's count of chunks in flight against its own tally, the zero-fill
 share, and the report sums intake (a record hits one context, the walk and a report
 never read the sums RAM in the same cycle, and a report read is granted within
-``ALLOCS + 2`` cycles).
+``ALLOCS + 2`` cycles). It also holds the ordering bounds:
+
+* ``a_rr_once`` and ``a_rr_bound``: a waiting completion entry, report or chunk burst is
+  passed by each other rotating source at most once and by at most seven grants.
+* ``a_done_bound``: a complete context is passed by at most two completions.
+* ``a_rpt_bound``: a ready report is passed by at most ``3 x ALLOCS - 1`` reports.
+* ``a_rpt_after_sums``: when the report of an admitted allocation that was not aborted
+  reads the sums RAM, the sets of every update it uses and the antenna record of its last
+  PRB have been taken. The checker keeps its own marks from the ``sol_rpt`` and
+  ``cond_rpt`` handshakes, so it does not read the design's marks.
+* ``a_landed_rise``: the design's marks never fall while a context keeps its slot.
+
+For a proof at the unit level, the marks are ``u_sum.landed_q`` (three 9-bit fields per
+context: update 0, update 1, antenna records) and the condition of each allocation is
+``sums_landed_q`` in ``cm_wr_alloc``. The report-ready term is
+``complete && llr_quiet && sums_landed_q``. With the fixed priority of the earlier
+arbiter the unit bench trips ``a_rr_once`` and ``a_rr_bound`` at both sizes.
 
 .. list-table:: Measured at the production size (seed 1, both AXI ready signals 90%)
    :header-rows: 1
@@ -263,7 +341,8 @@ Synthesis at the slow corner with the 2,500 ps clock and 500 ps port delays
 gives the figures below. The small sizes were measured on commit ee69130, which has the
 registered chunk counts and the registered fresh flag of the sums RAM but not the two
 later changes (the narrower table input of the contexts and the split sums RAM). The full
-size was not synthesized again after the chunk writer was split.
+size was measured on commit f89a816, with the rotating arbiter, the oldest-first reports
+and the landed marks. Slack is the tool's layout estimate.
 
 .. list-table::
    :header-rows: 1
@@ -272,10 +351,10 @@ size was not synthesized again after the chunk writer was split.
      - Cells
      - Registers
      - Slack (ps)
-   * - 16 layers, 64 antennas, 273 PRBs, 24 allocations (older RTL)
-     - 511,586
-     - 93,243
-     - +33
+   * - 16 layers, 64 antennas, 273 PRBs, 24 allocations
+     - 490,306
+     - 94,094
+     - +64
    * - 4 layers, 8 antennas, 6 PRBs, 24 allocations
      - 346,933
      - 64,894
@@ -289,8 +368,8 @@ Before the report sums moved into the RAM the unit was 797,006 cells at full siz
 missed the clock by 9 ps on ``sol_rpt_sinr``. Before the chunk counts were registered
 the latest path ran from the staging buffer select of the chunk scheduler through the
 staged side item into a per-allocation counter, with no time to spare at the small size.
-That path is gone. At both small sizes the latest path now runs from the update stage of
-the sums RAM into its write data, through a 42-bit SINR sum that synthesis builds as a
+That path is gone. At both small sizes and at full size the latest path now runs from
+the update stage of the sums RAM into its write data, through a 42-bit SINR sum that synthesis builds as a
 ripple-carry chain because it still meets the clock. The next one, with 36 to 38 ps to
 spare, runs from ``dt_llr_kind`` through the DFT-s-OFDM side item into a counter.
 
