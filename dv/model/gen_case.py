@@ -15,6 +15,7 @@ import cm_scenarios_extra  # noqa: E402
 import cm_scenarios_report  # noqa: E402
 import cm_scenarios_prod  # noqa: E402
 import cm_scenarios_guard  # noqa: E402
+import cm_scenarios_limits  # noqa: E402
 import cm_scenarios_stress  # noqa: E402
 import cm_scenarios_two_layers  # noqa: E402
 import wpath_vectors  # noqa: E402
@@ -117,7 +118,7 @@ DATA13 = bitmap_of(s for s in range(14) if s != 2)
 # SLOT WRITER
 class SlotPlan:
     def __init__(self, slot, number, cfg=None, health=0, erased=(), faults=(), check_llr=True,
-                 check_report=True, check_cqe=True, desc_error=False):
+                 check_report=True, check_cqe=True, desc_error=False, health_error=False):
         self.slot = slot
         self.number = number
         self.cfg = cfg or chan.SlotConfig()
@@ -128,6 +129,7 @@ class SlotPlan:
         self.check_report = check_report
         self.check_cqe = check_cqe
         self.desc_error = desc_error
+        self.health_error = health_error  # the mask in memory is never delivered
 
 
 def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
@@ -138,6 +140,7 @@ def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
                  + " ".join(f"{r.cls}:{r.reason}" for r in result.results))
     case.mem(lay.ring_entry_address(RING_BASE, ring_index, 16, lay.DESC_BYTES), lay.encode_descriptor(slot, params))
     case.mem(slot.health_address, plan.health.to_bytes(8, "little"))
+    health = 0 if plan.health_error else plan.health
     for text in plan.faults:
         case.fault(text)
 
@@ -159,7 +162,7 @@ def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
                     case.mem(lay.estimate_address(params, slot.estimate_base, update, cmd.prb), est.record())
                     if np.any(est.floored(cfg_regs["noise_floor"])):
                         floored_prbs.add((update, cmd.prb))
-        inputs = flt.SlotInputs(params, slot, front, estimates, plan.health, cfg_regs, plan.erased)
+        inputs = flt.SlotInputs(params, slot, front, estimates, health, cfg_regs, plan.erased)
         int_llrs, stats, _, prb_flags = ci.run_slot(inputs, result, cfg_regs["burst_thresh"],
                                                     cfg_regs["evm_thresh"])
 
@@ -222,7 +225,7 @@ def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
             case.exact(alloc.report_addr, lay.pack_words(words))
             sinr, mu = st.report_fields()
             case.exact(alloc.report_addr + 0x20, lay.pack_words(sinr + mu + st.sat + st.zero))
-            case.exact(alloc.report_addr + 0x60, lay.pack_words((plan.health, plan.health >> 32, clip, clip >> 32,
+            case.exact(alloc.report_addr + 0x60, lay.pack_words((health, health >> 32, clip, clip >> 32,
                                                                  dead, dead >> 32, nfloor, nfloor >> 32)))
     erased_total = len({cmd.prb for cmd in commands} & plan.erased)
 
@@ -230,13 +233,18 @@ def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
     cq_addr = lay.ring_entry_address(CQ_BASE, cq_index, 16, lay.CQE_BYTES)
     case.written(cq_addr, lay.CQE_BYTES)
     if plan.check_cqe:
-        flags = (lay.CF_ERASED if erased_total else 0) | (lay.CF_ZFILL if any_zfill else 0) | (
+        flags = (lay.CF_ERASED if erased_total or plan.health_error else 0) | (lay.CF_ZFILL if any_zfill else 0) | (
             lay.CF_MALFORMED if any_malformed else 0) | (lay.CF_DROPPED if any_dropped else 0)
         nalloc = slot.nalloc
         if result.refused:
             flags = 0
         words = (lay.cqe_word0(slot.slot_id, result.status, nalloc), ring_index & 0xFFFF, flags, 0, erased_total)
-        case.exact(cq_addr, lay.pack_words(words))
+        if result.status == lay.ST_DESC_ERR:
+            # the slot id and allocation count of an unreadable descriptor hold no meaning
+            case.exact(cq_addr + 2, lay.pack_words(words)[2:3])
+            case.exact(cq_addr + 4, lay.pack_words(words)[4:])
+        else:
+            case.exact(cq_addr, lay.pack_words(words))
         case.exact(cq_addr + 0x1C, bytes(4))
     used_sets = sum(lay.popcount(cmd.upd_mask) for cmd in commands)
     return (wseq_base + used_sets) & 0xFFFF
@@ -504,6 +512,7 @@ SCENARIOS.update(cm_scenarios_extra.SCENARIOS)
 SCENARIOS.update(cm_scenarios_report.SCENARIOS)
 SCENARIOS.update(cm_scenarios_prod.SCENARIOS)
 SCENARIOS.update(cm_scenarios_guard.SCENARIOS)
+SCENARIOS.update(cm_scenarios_limits.SCENARIOS)
 SCENARIOS.update(cm_scenarios_stress.SCENARIOS)
 SCENARIOS.update(cm_scenarios_two_layers.SCENARIOS)
 
