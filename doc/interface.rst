@@ -514,6 +514,16 @@ address, written after its last LLR write has been issued.
    * - 0x78
      - OR over the allocation's PRBs of the noise-floor flags, 64 bits
 
+A layer is dropped in a W set when the Cholesky pivot guard drops it or when its LLR
+multiplier and shift turn every demapper input into a zero LLR, which includes every
+layer with gain code 0 (the substitution numerics, "Dropped layers"). Flag ``4 + i`` is
+set when layer ``i`` is dropped in any W set that the allocation used, and the completion
+entry's dropped-layer flag is the OR of these flags over the slot's allocations. In a
+CP-OFDM allocation every LLR of a dropped layer in that set is zero and counts as forced to
+zero. A transform-precoded allocation takes its LLRs from the chunk demapper, whose scale
+comes from the SINR over all its PRBs, so there the drop sets only the flag. The SINR and
+gain of a dropped layer enter the means as computed, whatever the cause of the drop.
+
 Means are taken over the W sets that the allocation used (one per PRB and used update),
 erased sets excluded, and truncated; with no such set they are zero. Unused layer fields
 are zero. A zero-filled allocation counts ``L / nu`` forced-zero LLRs on each of its

@@ -152,7 +152,7 @@ The integer steps, for each layer ``k`` (``j`` runs over all layers unless state
    uexp_k = 17 - e`` when ``u = 2^15``. The value ``unb 2^(uexp - 15)`` approximates
    ``1/mu``.
 #. LLR multiplier and shift from ``SINR_k`` and the layer's modulation (next section).
-#. ``drop_k`` is the flag from ``cm_chol``.
+#. ``drop_k`` as defined under "Dropped layers" below.
 
 An erased set writes every scalar as zero and no W column. The report of a set on
 ``sol_rpt`` carries the ``SINR``, ``mu`` and ``drop`` fields exactly as written with the
@@ -207,6 +207,56 @@ With ``S = SINR_k``:
 meaning there.
 
 Transform-precoded layers get the same fields.
+
+Dropped layers
+--------------
+
+``drop_k`` is set when ``cm_chol`` drops layer ``k`` at the pivot guard, or when the
+layer's LLR scale turns every input of the demapper into a zero LLR:
+
+.. code-block:: text
+
+   llr_mult_k * Dmax  <  2^(llr_shift_k - 1)
+
+``Dmax`` is the largest ``|D|`` of the demapper numerics for the layer's modulation
+(``CM_AR_MOD`` as above), taken over symbol components from -32768 to 32768. The
+demapper rounds ``D llr_mult`` by ``llr_shift`` bits, or by three more on a de-weighted
+symbol, so every product then rounds to zero. Components limited to 32767 give the same
+test, so a layer that misses it has an input with a nonzero LLR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - ``Dmax``
+     - Equivalent SINR test
+   * - pi/2-BPSK
+     - 370720
+     - ``SINR_k < 6``
+   * - QPSK (and any other code)
+     - 185360
+     - ``SINR_k < 12``
+   * - 16QAM
+     - 812592
+     - ``SINR_k < 13``
+   * - 64QAM
+     - 3299456
+     - ``SINR_k < 14``
+   * - 256QAM
+     - 13212992
+     - ``SINR_k < 14``
+
+Only ``llr_shift = 31`` can meet the test, because below it ``llr_mult`` is at least
+``2^15``. The SINR column lists the codes of the UQ20.12 field for which the steps of the
+LLR multiplier meet the test. It was found by running those steps over every code below
+``2^16``, and the RTL uses this form. A layer with ``mu_k = 0`` always meets the test,
+because ``m24_k < 2^7`` gives ``num_k = 0``, so ``SINR_k = 0`` and ``llr_mult = 0``.
+
+The drop changes no other scalar. ``mu_k``, ``SINR_k`` and the rest of the layer's fields
+and W row are written as computed, the ``SINR`` and ``mu`` fields of ``sol_rpt`` carry
+them unchanged, and its ``drop`` field is the OR of the two causes. A layer dropped for
+its LLR scale therefore enters the report means exactly like a layer dropped by the
+guard.
 
 Error bound
 -----------
