@@ -36,13 +36,31 @@ def info_word(owner, layer_mask, tag):
     return (tag << 3) | (layer_mask << (3 + TAG_W)) | (pack(owner, 5) << (3 + TAG_W + 16))
 
 
-def scalar_word(wset, layers):
+# largest |D| of the demapper per modulation, for components up to 32768 in magnitude
+DEMAP_DMAX = {lay.MOD_PI2BPSK: 370720, lay.MOD_QPSK: 185360, lay.MOD_QAM16: 812592, lay.MOD_QAM64: 3299456,
+              lay.MOD_QAM256: 13212992}
+
+
+def expected_drop(wset, mods):
+    """Guard drops and layers whose LLR scale gives only zero LLRs."""
+    drop = wset.drop
+    if wset.erased:
+        return drop
+    for k, mod in enumerate(mods):
+        dmax = DEMAP_DMAX.get(mod, DEMAP_DMAX[lay.MOD_QPSK])
+        if wset.mu[k] == 0 or wset.llr_mult[k] * dmax < 1 << (wset.llr_shift[k] - 1):
+            drop |= 1 << k
+    return drop
+
+
+def scalar_word(wset, layers, drop=None):
+    drop = wset.drop if drop is None else drop
     fields = []
     for k in range(layers):
         word = 0
         offset = 0
         for name, width in SC_FIELDS:
-            value = (wset.drop >> k) & 1 if name == "drop" else getattr(wset, name)[k]
+            value = (drop >> k) & 1 if name == "drop" else getattr(wset, name)[k]
             word |= (int(value) & ((1 << width) - 1)) << offset
             offset += width
         fields.append(word)
@@ -136,7 +154,7 @@ def build_sets(params, rng):
                                                  erased)
         tag = tag_word(seq, seq % params.prbs, seq % 2, bank, erased, seq // 7)
         out.append(dict(hset=hset, gram=gram, factor=factor, wset=wset, info=info_word(owner, case["mask"], tag),
-                        tag=tag))
+                        tag=tag, drop=expected_drop(wset, mods)))
     return out
 
 
@@ -170,8 +188,8 @@ def write_vectors(params, rng, path):
             lines.append(f"L {pack(row, 64):x}")
         for a in range(na):
             lines.append(f"W {complex_word(wset.w[:, a]):x}")
-        lines.append(f"SC {scalar_word(wset, nl):x}")
-        lines.append(f"R {pack(wset.sinr, 32):x} {pack(wset.mu, 16):x} {wset.drop:x}")
+        lines.append(f"SC {scalar_word(wset, nl, item['drop']):x}")
+        lines.append(f"R {pack(wset.sinr, 32):x} {pack(wset.mu, 16):x} {item['drop']:x}")
     lines.append("END")
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")

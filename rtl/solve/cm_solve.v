@@ -383,7 +383,6 @@ module cm_solve #(
   reg [ANT_W-1:0] o1_ant;
   reg [NL*32-1:0] o1_data;
   reg [CM_INFO_W-1:0] o1_info;
-  reg [NL-1:0] o1_drop;
 
   // A slot keeps its record until its set commits, so the copies below stay current.
   wire o0_erase = slot_erase[o0_slot];
@@ -409,7 +408,6 @@ module cm_solve #(
     if (adv) begin
       o1_ant  <= o0_col[ANT_W-1:0];
       o1_info <= record_info[o0_slot];
-      o1_drop <= o0_drop;
       for (k = 0; k < NL; k = k + 1) begin
         o1_data[32*k+:32] <= {
           mantissa(o0_vec[64*k+32+:32], row_shift[SV_ROW_SHIFT_W*k+:SV_ROW_SHIFT_W]),
@@ -451,6 +449,7 @@ module cm_solve #(
   wire [SC_UEXP_W-1:0] scal_uexp;
   wire [SC_LLRM_W-1:0] scal_llrm;
   wire [SC_LLRS_W-1:0] scal_llrs;
+  wire scal_drop;
 
   cm_solve_scalar #(
       .LAYERS(NL),
@@ -476,7 +475,8 @@ module cm_solve #(
       .out_unb   (scal_unb),
       .out_uexp  (scal_uexp),
       .out_llrm  (scal_llrm),
-      .out_llrs  (scal_llrs)
+      .out_llrs  (scal_llrs),
+      .out_drop  (scal_drop)
   );
 
   reg [CM_SC_W-1:0] scal_q[0:NL-1];
@@ -492,6 +492,7 @@ module cm_solve #(
     scal_word[CM_SC_UEXP+:SC_UEXP_W] = scal_uexp;
     scal_word[CM_SC_LLRM+:SC_LLRM_W] = scal_llrm;
     scal_word[CM_SC_LLRS+:SC_LLRS_W] = scal_llrs;
+    scal_word[CM_SC_DROP] = scal_drop;
   end
 
   always @(posedge clk) begin
@@ -500,8 +501,9 @@ module cm_solve #(
     end
   end
 
-  // Scalars as the next commit writes them: zero for an erased set, with the drop flags.
-  // They are formed one cycle ahead so that the commit writes them straight from flops.
+  // Scalars as the next commit writes them: zero for an erased set, and the drop flag of a
+  // layer set by the pivot guard or by its LLR scale. They are formed one cycle ahead so
+  // that the commit writes them straight from flops.
   reg [NL*CM_SC_W-1:0] sc_next;
   reg [NL*CM_SC_W-1:0] sc_data_q;
 
@@ -514,7 +516,7 @@ module cm_solve #(
       end else begin
         sc_next[CM_SC_W*k+:CM_SC_W] = scal_q[k];
       end
-      if (!o0_erase) sc_next[CM_SC_W*k+CM_SC_DROP] = o0_drop[k];
+      sc_next[CM_SC_W*k+CM_SC_DROP] = sc_next[CM_SC_W*k+CM_SC_DROP] | o0_drop[k];
     end
   end
 
@@ -533,11 +535,13 @@ module cm_solve #(
   assign commit = adv && o1_last;
   reg [NL*CM_SINR_W-1:0] rpt_sinr;
   reg [  NL*CM_MU_W-1:0] rpt_mu;
+  reg [          NL-1:0] rpt_drop;
 
   always @(*) begin
     for (k = 0; k < NL; k = k + 1) begin
       rpt_sinr[CM_SINR_W*k+:CM_SINR_W] = sc_data_q[CM_SC_W*k+CM_SC_SINR+:CM_SINR_W];
       rpt_mu[CM_MU_W*k+:CM_MU_W] = sc_data_q[CM_SC_W*k+CM_SC_MU+:CM_MU_W];
+      rpt_drop[k] = sc_data_q[CM_SC_W*k+CM_SC_DROP];
     end
   end
 
@@ -569,7 +573,7 @@ module cm_solve #(
   reg [RPT_W-1:0] rpt_out;
   reg rpt_spare_valid_q;
   reg [RPT_W-1:0] rpt_spare_q;
-  wire [RPT_W-1:0] rpt_in = {o1_drop, rpt_mu, rpt_sinr, o1_info};
+  wire [RPT_W-1:0] rpt_in = {rpt_drop, rpt_mu, rpt_sinr, o1_info};
   wire rpt_out_free = !rpt_valid_q || sol_rpt_ready;
 
   assign rpt_in_ready = !rpt_spare_valid_q;

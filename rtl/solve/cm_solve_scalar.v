@@ -23,7 +23,8 @@ module cm_solve_scalar #(
     output wire [                15:0] out_unb,
     output wire [                 5:0] out_uexp,
     output wire [                15:0] out_llrm,
-    output wire [                 4:0] out_llrs
+    output wire [                 4:0] out_llrs,
+    output wire                        out_drop
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -120,7 +121,8 @@ module cm_solve_scalar #(
       .in_sinr (ratio_sinr26),
       .in_mod  (mod_q[26]),
       .out_llrm(out_llrm),
-      .out_llrs(out_llrs)
+      .out_llrs(out_llrs),
+      .out_drop(out_drop)
   );
 
   assign out_valid = valid_q[DEPTH];
