@@ -108,6 +108,48 @@ def full_scale_set(params, rng, mask, mods, want_rerun, attempts=200):
     return hset, (AI, AQ, load), factor, ci.solve(hset, factor, mods)
 
 
+def loaded_set(hset, loads, mods):
+    """Gram, factor and W set of hset with the loading replaced by loads."""
+    AI, AQ, gram_load = ci.gram(hset)
+    for k in range(len(loads)):
+        AI[k][k] += loads[k] - gram_load[k]
+    factor = ci.cholesky(AI, AQ, list(loads))
+    return (AI, AQ, list(loads)), factor, ci.solve(hset, factor, mods)
+
+
+def weak_layer_set(params, rng, target):
+    """An H~ set and loading whose last layer has the SINR code target.
+
+    The weak last layer gets the loading of an H~ column at exponent 0, because at the Gram
+    loading of its clamped exponent the gain resolves SINR codes only in steps of about 16.
+    """
+    nl, na = params.layers, params.antennas
+    noise = 65536.0 * np.exp(rng.uniform(-0.7, 0.7, na))
+    base = chan.rayleigh(rng, na, nl) * np.sqrt(noise * 10.0)[:, None]
+    hc = np.zeros(na, bool)
+    low, high = -80.0, 0.0
+    for _ in range(60):
+        middle = (low + high) / 2
+        h = base.copy()
+        h[:, nl - 1] *= 10 ** (middle / 20)
+        est = chan.Estimate(params, h, noise)
+        hset = ci.cond_estimate(est.re, est.im, est.exp, est.codes, (1 << nl) - 1, hc, 0x100, 1)
+        loads = ci.gram(hset)[2]
+        loads[nl - 1] = 1 << 22
+        code = loaded_set(hset, loads, [lay.MOD_QPSK] * nl)[2].sinr[nl - 1]
+        if code == target:
+            return hset, loads
+        if code < target:
+            low = middle
+        else:
+            high = middle
+    raise ValueError(f"no weak-layer gain gives SINR code {target}")
+
+
+def _fields(est):
+    return est.re, est.im, est.exp, est.codes
+
+
 def build_sets(params, rng):
     """(hset, factor, wset, info fields) for the throughput run, then the corner cases."""
     nl, na = params.layers, params.antennas
@@ -154,7 +196,49 @@ def build_sets(params, rng):
                                                  erased)
         tag = tag_word(seq, seq % params.prbs, seq % 2, bank, erased, seq // 7)
         out.append(dict(hset=hset, gram=gram, factor=factor, wset=wset, info=info_word(owner, case["mask"], tag),
-                        tag=tag, drop=expected_drop(wset, mods)))
+                        tag=tag, drop=expected_drop(wset, mods), direct=False))
+
+    # A layer without a channel estimate, whose gain is zero
+    blank = source.estimate(nl, 15.0)
+    blank.re[nl - 1] = 0
+    blank.im[nl - 1] = 0
+    seq = len(out)
+    bank = seq % 2
+    owner = [int(rng.integers(0, 24)) for _ in range(nl)]
+    mods = [table_mod(bank, owner[k]) for k in range(nl)]
+    hset, gram, factor, wset = ci.w_path(blank, full, np.zeros(na, bool), mods)
+    tag = tag_word(seq, seq % params.prbs, seq % 2, bank, 0, seq // 7)
+    out.append(dict(hset=hset, gram=gram, factor=factor, wset=wset, info=info_word(owner, full, tag), tag=tag,
+                    drop=expected_drop(wset, mods), direct=False))
+
+    # The sets below go straight to the substitution with loadings that the Gram unit never
+    # applies (it applies at least 2^8). First, loadings from 0 to 2^22, so that the unit
+    # column shifts c_j reach 9 and 10, which needs a loading below 2^5.
+    direct = []
+    ladder = [0, 1, 3, 7, 8, 15, 16, 31, 32, 63, 255, 256, 1024, 1 << 16, 1 << 20, 1 << 22]
+    for turn in range(3):
+        hset = ci.cond_estimate(*_fields(source.estimate(nl, 25.0)), full, np.zeros(na, bool), 0x100, 1)
+        direct.append((hset, [ladder[(5 * k + 3 * turn) % len(ladder)] for k in range(nl)], None))
+
+    # Then a weak layer on either side of the SINR code below which its LLR scale gives only
+    # zero LLRs, for every modulation.
+    edges = {5: [lay.MOD_PI2BPSK], 6: [lay.MOD_PI2BPSK], 11: [lay.MOD_QPSK], 12: [lay.MOD_QPSK, lay.MOD_QAM16],
+             13: [lay.MOD_QAM16, lay.MOD_QAM64, lay.MOD_QAM256], 14: [lay.MOD_QAM64, lay.MOD_QAM256]}
+    for target, weak_mods in edges.items():
+        hset, loads = weak_layer_set(params, rng, target)
+        direct += [(hset, loads, mod) for mod in weak_mods]
+
+    for hset, loads, weak_mod in direct:
+        seq = len(out)
+        bank = seq % 2
+        owner = [int(rng.integers(0, 24)) for _ in range(nl)]
+        if weak_mod is not None:
+            owner[nl - 1] = (weak_mod - 2 * bank) % 5
+        mods = [table_mod(bank, owner[k]) for k in range(nl)]
+        gram, factor, wset = loaded_set(hset, loads, mods)
+        tag = tag_word(seq, seq % params.prbs, seq % 2, bank, 0, seq // 7)
+        out.append(dict(hset=hset, gram=gram, factor=factor, wset=wset, info=info_word(owner, full, tag), tag=tag,
+                        drop=expected_drop(wset, mods), direct=True))
     return out
 
 
@@ -168,7 +252,7 @@ def write_vectors(params, rng, path):
     for item in sets:
         hset, factor, wset = item["hset"], item["factor"], item["wset"]
         erased = 1 if wset.erased else 0
-        lines.append(f"SET {item['info']:x} {pack(hset.dexp, 8):x} {factor.passes} {erased}")
+        lines.append(f"SET {item['info']:x} {pack(hset.dexp, 8):x} {factor.passes} {erased} {int(item['direct'])}")
         for a in range(na):
             lines.append(f"Q {complex_word(hset.q[a]):x}")
         AI, AQ, load = item["gram"]

@@ -57,6 +57,15 @@ module wpath_bench #(
   wire  [     LAYERS*CM_A_W-1:0] chol_l_load;
   wire  [            LAYERS-1:0] chol_l_drop;
   wire  [   LAYERS*2*CM_A_W-1:0] chol_l_data;
+  logic                          direct = 1'b0;  // the bench drives the factor stream
+  logic                          drive_valid = 1'b0;
+  logic [                   1:0] drive_kind = '0;
+  logic [         CM_INFO_W-1:0] drive_info = '0;
+  logic [  LAYERS*CM_DEXP_W-1:0] drive_dexp = '0;
+  logic [     LAYERS*CM_A_W-1:0] drive_load = '0;
+  logic [            LAYERS-1:0] drive_drop = '0;
+  logic [   LAYERS*2*CM_A_W-1:0] drive_data = '0;
+  wire                           solve_l_ready;
   wire                           sol_w_we;
   wire                           sol_w_set;
   wire  [             ANT_W-1:0] sol_w_ant;
@@ -124,6 +133,9 @@ module wpath_bench #(
       .chol_l_data (chol_l_data)
   );
 
+  // The Cholesky unit is held off the substitution while the bench sends factors itself.
+  assign chol_l_ready = solve_l_ready && !direct;
+
   cm_solve #(
       .LAYERS  (LAYERS),
       .ANTENNAS(ANTENNAS)
@@ -132,14 +144,14 @@ module wpath_bench #(
       .rst_n             (rst_n),
       .ctl_clear         (ctl_clear),
       .ctl_tab           (ctl_tab),
-      .chol_l_valid      (chol_l_valid),
-      .chol_l_ready      (chol_l_ready),
-      .chol_l_kind       (chol_l_kind),
-      .chol_l_info       (chol_l_info),
-      .chol_l_dexp       (chol_l_dexp),
-      .chol_l_load       (chol_l_load),
-      .chol_l_drop       (chol_l_drop),
-      .chol_l_data       (chol_l_data),
+      .chol_l_valid      (direct ? drive_valid : chol_l_valid),
+      .chol_l_ready      (solve_l_ready),
+      .chol_l_kind       (direct ? drive_kind : chol_l_kind),
+      .chol_l_info       (direct ? drive_info : chol_l_info),
+      .chol_l_dexp       (direct ? drive_dexp : chol_l_dexp),
+      .chol_l_load       (direct ? drive_load : chol_l_load),
+      .chol_l_drop       (direct ? drive_drop : chol_l_drop),
+      .chol_l_data       (direct ? drive_data : chol_l_data),
       .sol_hrd_en        (sol_hrd_en),
       .sol_hrd_set       (sol_hrd_set),
       .sol_hrd_ant       (sol_hrd_ant),
@@ -172,6 +184,8 @@ module wpath_bench #(
   logic [LAYERS*CM_DEXP_W-1:0] exp_dexp[MAX_SETS];
   integer exp_passes[MAX_SETS];
   integer exp_erased[MAX_SETS];
+  integer exp_direct[MAX_SETS];
+  integer chained_sets = 0;
   logic [ROW_W-1:0] q_rows[MAX_SETS*NA];
   logic [ROW_W-1:0] w_cols[MAX_SETS*NA];
   logic [LAYERS*CM_SC_W-1:0] exp_sc[MAX_SETS];
@@ -213,8 +227,10 @@ module wpath_bench #(
           w_index = 0;
           a_index = 0;
           l_index = 0;
-          count = $sscanf(line, "SET %h %h %d %d", exp_info[set_index], exp_dexp[set_index],
-                          exp_passes[set_index], exp_erased[set_index]);
+          count = $sscanf(line, "SET %h %h %d %d %d", exp_info[set_index], exp_dexp[set_index],
+                          exp_passes[set_index], exp_erased[set_index], exp_direct[set_index]);
+          if (count != 5) $fatal(1, "bad SET line: %s", line);
+          if (!exp_direct[set_index]) chained_sets++;
         end
         "Q": begin
           count = $sscanf(line, "Q %h", q_rows[set_index*NA+q_index]);
@@ -309,6 +325,35 @@ module wpath_bench #(
     sets_in++;
     @(negedge clk);
     cond_hset_valid = 1'b0;
+  endtask
+
+  // DIRECT FACTOR PRODUCER
+  task automatic send_direct(input integer index);
+    integer idx;
+    idx = -1;
+    while (idx < 0) begin
+      for (int i = 0; i < 8; i++) if (idx < 0 && !entry_busy(i)) idx = i;
+      if (idx < 0) @(negedge clk);
+    end
+    for (int a = 0; a < NA; a++) hbuf[idx*NA+a] = q_rows[index*NA+a];
+    entry_alloc[idx] = entry_alloc[idx] + 1;
+    drive_info = exp_info[index];
+    drive_info[CM_INFO_IDX_LO+:3] = idx[2:0];
+    drive_dexp = exp_dexp[index];
+    drive_load = exp_lload[index];
+    drive_drop = exp_ldrop[index];
+    for (int row = -1; row < LAYERS; row++) begin
+      drive_kind = (row < 0) ? CM_KIND_HEAD : CM_KIND_DATA;
+      drive_data = (row < 0) ? '0 : exp_l[index*LAYERS+row];
+      drive_valid = 1'b1;
+      do @(posedge clk); while (!(solve_l_ready && sol_adv));
+      if (row < 0) begin
+        t_in[index] = cycle;
+        sets_in++;
+      end
+      @(negedge clk);
+    end
+    drive_valid = 1'b0;
   endtask
 
   // W CONSUMER
@@ -470,6 +515,14 @@ module wpath_bench #(
     sol_rpt_ready <= (committed < throughput_sets) ? 1'b1 : ($urandom_range(0, 9) < 7);
   end
 
+  // ROWS WITH c_k ABOVE 8
+  // The direct factors exist to reach this branch of the gain stage, so the bench fails
+  // when they stop reaching it.
+  integer wide_shift_rows = 0;
+  always @(posedge clk)
+    if (rst_n && sol_adv && u_solve.u_scalar.valid_q[1] && u_solve.u_scalar.u_gain.q1_shift > 4'd8)
+      wide_shift_rows++;
+
   // MAIN
   string path;
   longint interval, latency, worst_latency;
@@ -484,10 +537,16 @@ module wpath_bench #(
     fork
       begin
         for (int s = 0; s < set_count; s++) begin
-          if (s >= throughput_sets && s < throughput_sets + ISOLATED)
-            while (committed < s) @(negedge clk);
-          else if (s >= throughput_sets) repeat ($urandom_range(0, 40)) @(negedge clk);
-          send_set(s);
+          if (exp_direct[s]) begin
+            while (committed < chained_sets) @(negedge clk);
+            direct = 1'b1;
+            send_direct(s);
+          end else begin
+            if (s >= throughput_sets && s < throughput_sets + ISOLATED)
+              while (committed < s) @(negedge clk);
+            else if (s >= throughput_sets) repeat ($urandom_range(0, 40)) @(negedge clk);
+            send_set(s);
+          end
         end
       end
       begin
@@ -505,9 +564,13 @@ module wpath_bench #(
     join
     repeat (20) @(posedge clk);
 
-    if (gram_item != set_count * (LAYERS + 1) || chol_item != set_count * (LAYERS + 1)) begin
+    if (gram_item != chained_sets * (LAYERS + 1) || chol_item != chained_sets * (LAYERS + 1)) begin
       $error("items: gram %0d chol %0d, expected %0d each", gram_item, chol_item,
-             set_count * (LAYERS + 1));
+             chained_sets * (LAYERS + 1));
+      errors++;
+    end
+    if (chained_sets < set_count && wide_shift_rows == 0) begin
+      $error("no inverse row with a unit column shift above 8");
       errors++;
     end
     for (int i = 0; i < 8; i++)
