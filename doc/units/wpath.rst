@@ -216,6 +216,44 @@ output register. This adds no cycle to the commit or to a report. The write enab
 the H~ read address, ``chol_l_ready`` and ``sol_hset_free`` still follow ``sol_adv``,
 which depends on ``comb_release_count`` in the same cycle.
 
+Dropped layers
+~~~~~~~~~~~~~~
+
+A layer is dropped in a set when ``cm_chol`` flags it or when its LLR scale can give no
+nonzero LLR (the substitution numerics, "Dropped layers"). The scalar pipeline tests the
+second condition at Q27 as a bound on the SINR code, chosen by the layer's modulation,
+and carries the result beside the LLR multiplier to Q30. Comparing a 32-bit code with a
+4-bit constant adds no depth, whereas the product ``llr_mult Dmax`` would have needed a
+stage after the multiplier. The bound and the product test were compared over every SINR
+code below ``2^16``, and no larger code can reach a shift of 31.
+
+The flag is written into the layer's scalar word, and the commit ORs it with the guard's
+drop of the slot record into ``CM_SC_DROP``. The ``drop`` field of ``sol_rpt`` is taken
+from the committed scalars, so it always agrees with what the demappers see. The pipeline
+depth and every figure of the timing table are unchanged.
+
+Unit bench
+~~~~~~~~~~
+
+``wpath_unit_small`` and ``wpath_unit_prod`` run ``cm_gram``, ``cm_chol`` and
+``cm_solve`` together on sets from ``dv/model/wpath_vectors.py`` and compare every Gram
+and factor item, every W column, the scalars, the tags and the reports with the integer
+model. After the chained sets the bench holds ``cm_chol`` off and sends factors to
+``cm_solve`` itself, for two reasons:
+
+* ``cm_gram`` applies a loading of at least ``2^8``, so the unit column shifts ``c_j`` of
+  9 and 10 (a loading below ``2^5``) never occur in a chained set. Three sets carry
+  loadings from 0 to ``2^22``, and the bench fails if no inverse row with ``c_k`` above 8
+  passes the gain stage.
+* A weak layer reaches SINR codes below 16 only in steps of about 16 at its Gram loading.
+  With the loading of an H~ column at exponent 0 the vectors place it exactly on either
+  side of the drop bound of every modulation (codes 5 and 6 for pi/2-BPSK, 11 and 12 for
+  QPSK, 12 and 13 for 16QAM, 13 and 14 for 64QAM and 256QAM).
+
+The expected drop flags come from the multiplier and shift test of the numerics, not from
+the SINR bound that the RTL uses. The interval and latency are measured on the chained
+sets only.
+
 Synthesis
 ---------
 
