@@ -29,7 +29,13 @@ module cm_solve_sva #(
     input wire recip_valid,
     input wire [47:0] recip_den,
     input wire [31:0] recip_lambda,
-    input wire [15:0] recip_mu
+    input wire [15:0] recip_mu,
+    input wire scal_en,
+    input wire scal_valid,
+    input wire [2:0] scal_mod_q26,
+    input wire [15:0] scal_llrm,
+    input wire [4:0] scal_llrs,
+    input wire scal_drop
 );
 
   localparam integer ANT_W = $clog2(ANTENNAS);
@@ -136,6 +142,37 @@ module cm_solve_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
     recip_valid |-> recip_den != 0 && recip_lambda != 0 && recip_mu != 0);
 
+  // LLR-SCALE DROP
+  // The RTL tests a bound on the SINR code. Here the flag is checked against the product
+  // form of the numerics, with the modulation carried from Q26 to the output at Q30.
+  reg [2:0] mod_q27, mod_q28, mod_q29, mod_q30;
+
+  always @(posedge clk) begin
+    if (scal_en) begin
+      mod_q27 <= scal_mod_q26;
+      mod_q28 <= mod_q27;
+      mod_q29 <= mod_q28;
+      mod_q30 <= mod_q29;
+    end
+  end
+
+  function automatic [23:0] demap_dmax(input [2:0] modulation);
+    case (modulation)
+      3'd0: demap_dmax = 24'd370720;
+      3'd2: demap_dmax = 24'd812592;
+      3'd3: demap_dmax = 24'd3299456;
+      3'd4: demap_dmax = 24'd13212992;
+      default: demap_dmax = 24'd185360;
+    endcase
+  endfunction
+
+  wire [39:0] llr_reach = scal_llrm * demap_dmax(mod_q30);
+  wire llr_silent = (scal_llrs == 5'd0) ? (scal_llrm == 16'd0) :
+      (llr_reach < (40'd1 << (scal_llrs - 5'd1)));
+
+  a_llr_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) scal_valid |-> scal_drop == llr_silent);
+
   c_no_free_set :
   cover property (@(posedge clk) disable iff (!rst_n) !sol_adv);
   c_erased_commit :
@@ -171,5 +208,11 @@ bind cm_solve cm_solve_sva #(
     .recip_valid       (u_scalar.valid_q[17]),
     .recip_den         (u_scalar.u_ratio.q17_den_x),
     .recip_lambda      (u_scalar.u_ratio.q17_lambda_x),
-    .recip_mu          (u_scalar.u_ratio.q17_mu_x)
+    .recip_mu          (u_scalar.u_ratio.q17_mu_x),
+    .scal_en           (sol_adv),
+    .scal_valid        (u_scalar.out_valid),
+    .scal_mod_q26      (u_scalar.mod_q[26]),
+    .scal_llrm         (u_scalar.out_llrm),
+    .scal_llrs         (u_scalar.out_llrs),
+    .scal_drop         (u_scalar.out_drop)
 );
