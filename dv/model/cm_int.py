@@ -1,3 +1,4 @@
+import functools
 import math
 from dataclasses import dataclass, field
 
@@ -308,6 +309,7 @@ class WSet:
     c: list = None
     passes: int = 1
     load: list = field(default_factory=list)
+    guard_drop: int = 0  # the pivot guard's part of drop
 
 
 def _unit_scale(load):
@@ -444,8 +446,10 @@ def solve(hset, factor, mods):
         uexp.append(ue_k)
         mult.append(m)
         shift.append(z)
-    return WSet(w, wexp, mu, var, sinr, unb, uexp, mult, shift, factor.drop, False,
-                M=np.stack([MI, MQ], axis=-1), c=c, passes=factor.passes, load=list(load))
+    drop = factor.drop | scale_drops(mult, shift, mods)
+    return WSet(w, wexp, mu, var, sinr, unb, uexp, mult, shift, drop, False,
+                M=np.stack([MI, MQ], axis=-1), c=c, passes=factor.passes, load=list(load),
+                guard_drop=factor.drop)
 
 
 # COMBINER
@@ -542,6 +546,25 @@ def distances(x, mod, index):
     out[:, 0::2] = dI
     out[:, 1::2] = dQ
     return out
+
+
+@functools.lru_cache(maxsize=None)
+def distance_limit(mod):
+    """Largest |D| of a modulation over symbol components from -32768 to 32768."""
+    if mod not in GRID_K:
+        mod = lay.MOD_QPSK
+    component = np.arange(-32768, 32769, dtype=np.int64)
+    x = np.stack([component, component], axis=-1)
+    return int(np.abs(distances(x, mod, np.zeros(len(component), np.int64))).max())
+
+
+def scale_drops(mult, shift, mods):
+    """Layers whose LLR multiplier and shift round every demapper input to zero."""
+    drop = 0
+    for k, (m, z) in enumerate(zip(mult, shift)):
+        if m * distance_limit(mods[k]) < 1 << (z - 1):
+            drop |= 1 << k
+    return drop
 
 
 def requantize(d, mult, shift, deweight=False):

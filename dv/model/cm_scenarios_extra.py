@@ -519,7 +519,7 @@ def scenario_dfts_colocated(case, rng, prbs=4, attempts=20, leakage_db=2.0):
         raised = []
         for prb, _, hset, wset in sets:
             load0 = ci.gram(hset)[2]
-            if wset.load[1] > load0[1] and wset.load[0] == load0[0] and not wset.drop & 3:
+            if wset.load[1] > load0[1] and wset.load[0] == load0[0] and not wset.guard_drop & 3:
                 raised.append((prb, wset.passes))
         out = chunks[0]
         gaps = chunk_sinr_gaps(slot.allocs[0], sets, out)
