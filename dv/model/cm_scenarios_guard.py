@@ -16,7 +16,7 @@ GUARD_REGS = {"noise_floor": 1, "dead_thresh": 0x100}
 # estimate mantissa, then what the W path must do with it
 GUARD_PATHS = {
     "raise": dict(slot_id=0xE00, mantissa=20311, a00=206_227_997, passes=2,
-                  load=[GUARD_LOAD0] + [0x8200] * 15, drop=0),
+                  load=[GUARD_LOAD0] + [0x8200] * 15, drop=0xFFFE),  # layers 1 to 15 at gain 0
     "drop": dict(slot_id=0xE01, mantissa=22354, a00=249_806_208, passes=3,
                  load=[0x81000] * 16, drop=0x8000),
 }

@@ -36,7 +36,8 @@ def test_report_and_completion_follow_the_guard(kind):
         expected = sum(1 << k for k in range(4) if (path["drop"] >> (4 * index + k)) & 1)
         assert dropped == expected
         forced = word(image, report + 12)
-        assert forced == (2496 if expected else 0)
+        per_layer = 12 * lay.QM[guard.GUARD_MODS[index]] * 13 * guard.GUARD_PRBS
+        assert forced == per_layer * bin(expected).count("1")
     cqe = word(image, gen_case.CQ_BASE + 8)
     assert bool(cqe & lay.CF_DROPPED) == bool(path["drop"])
 
