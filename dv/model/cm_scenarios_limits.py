@@ -48,14 +48,16 @@ def threshold_terms(inputs, result, regs):
     return terms
 
 
-def scenario_power_thresh_limits(case, rng):
+def scenario_power_thresh_limits(case, rng, zero_thresh=False):
     """Whitened sample exponents at both ends of their range, so the power threshold saturates.
 
     Noise codes far above the true noise push the block exponent of the whitened samples
     down, and the floor code on loud samples pushes it up. DEAD_THRESH is zero so that no
-    antenna is masked for its tiny whitened estimate.
+    antenna is masked for its tiny whitened estimate. With zero_thresh the same slot runs
+    with BURST_THRESH 0, where every PRB-symbol with any received power is a burst.
     """
     gen = _gen()
+    limit_regs = dict(LIMIT_REGS, burst_thresh=0) if zero_thresh else LIMIT_REGS
     slot = lay.Slot(slot_id=0xF10, nupd=1, s0=2, allocs=[
         gen.alloc_at(0, 0, 0, 6, [0, 1], lay.MOD_QAM16, gen.DATA13),
         gen.alloc_at(0, 1, 0, 3, [2, 3], lay.MOD_QPSK, gen.DATA13),
@@ -68,14 +70,20 @@ def scenario_power_thresh_limits(case, rng):
                           prb_gain_db=lambda p: LOUD_GAIN_DB.get(p, 0.0),
                           burst=(6, lambda p: True, 20.0))
     plan = gen.SlotPlan(slot, 0, cfg)
-    regs = extra.slot_regs(LIMIT_REGS)
+    regs = extra.slot_regs(limit_regs)
     inputs, result, _ = extra.preview(case, plan, rng, regs)
     terms = threshold_terms(inputs, result, regs)
+    _require(all(live == case.params.antennas for *_, live in terms), "power_thresh_limits: an antenna was masked")
+    if zero_thresh:
+        _require(all(t == 0 and r > 0 for _, _, _, t, r, _ in terms),
+                 "power_thresh_zero: a PRB-symbol with no received power or a nonzero threshold")
+        case.config("MAXCYCLES 300000")
+        gen.build(case, [plan], rng, regs=limit_regs)
+        return
     saturated = [(prb, symbol) for prb, symbol, k, t, r, _ in terms if k < 0 and t << -k > THRESH_LIMIT]
     wrapped = [(prb, symbol) for prb, symbol, k, t, r, _ in terms
                if k < 0 and t << -k > THRESH_LIMIT and r > (t << -k) % (1 << 42)]
     emptied = [(prb, symbol) for prb, symbol, k, t, r, _ in terms if k >= 0 and t >> k == 0]
-    _require(all(live == case.params.antennas for *_, live in terms), "power_thresh_limits: an antenna was masked")
     _require(len(wrapped) >= 13, "power_thresh_limits: fewer than 13 saturated thresholds would fire if cut to 42 bits")
     _require(len(emptied) >= 13, "power_thresh_limits: fewer than 13 thresholds shift out to zero")
     case.comment(f"{len(saturated)} PRB-symbols saturate the power threshold, {len(wrapped)} of them "
@@ -83,7 +91,11 @@ def scenario_power_thresh_limits(case, rng):
     for prb, symbol, k, t, r, live in terms:
         case.comment(f"PRB {prb} symbol {symbol}: shift {k}, T {t:#x}, R {r:#x}")
     case.config("MAXCYCLES 300000")
-    gen.build(case, [plan], rng, regs=LIMIT_REGS)
+    gen.build(case, [plan], rng, regs=limit_regs)
+
+
+def scenario_power_thresh_zero(case, rng):
+    scenario_power_thresh_limits(case, rng, zero_thresh=True)
 
 
 # READ TIMEOUTS ON MANAGER C
@@ -122,5 +134,6 @@ def scenario_c_timeouts(case, rng):
 
 SCENARIOS = {
     "power_thresh_limits": (scenario_power_thresh_limits, lay.SMALL),
+    "power_thresh_zero": (scenario_power_thresh_zero, lay.SMALL),
     "c_timeouts": (scenario_c_timeouts, lay.SMALL),
 }
