@@ -218,7 +218,7 @@ class tb_case;
             record.count = c;  // expected value of the read
             record.mask = d;
           end
-          "WAIT_CQ", "DELAY": begin
+          "WAIT_CQ", "WAIT_TAIL", "DELAY": begin
             if (words.size() != 3 || !decimal(words[2], a)) return 0;
             record.count = a;
           end

@@ -204,6 +204,16 @@ module tb_host (
     end
   endtask
 
+  // Entries stay in the queue, so a full queue holds the block's completions back.
+  task automatic wait_tail(input int unsigned count);
+    logic [31:0] tail;
+    forever begin
+      axil_read(CM_REG_CQ_TAIL, tail);
+      if (tail[15:0] >= count[15:0]) break;
+      repeat (CQ_POLL_CYCLES) @(posedge clk);
+    end
+  endtask
+
   // RESETS
   task automatic first_access();
     fork
@@ -293,6 +303,7 @@ module tb_host (
           join
         end
         "H WAIT_CQ": wait_cq(record.count);
+        "H WAIT_TAIL": wait_tail(record.count);
         "H DELAY": repeat (record.count) @(posedge clk);
         "H SOFT_RESET": soft_reset();
         "H HARD_RESET": hard_reset();
