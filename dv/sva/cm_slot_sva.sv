@@ -12,7 +12,20 @@ module cm_slot_sva #(
     parameter integer ABORT_PRB_BEATS = 49,  // smallest PRB in a ring: one symbol and exponent
     parameter integer ABORT_PRB_CYCLES = 256,  // two W sets of an in-flight PRB at 128 cycles
     parameter integer ABORT_W_LATENCY = 640,  // H~ to W committed
-    parameter integer ABORT_BEAT_CYCLES = 6  // one zero-fill beat in four, 1.5 cycles a beat
+    parameter integer ABORT_BEAT_CYCLES = 6,  // one zero-fill beat in four, 1.5 cycles a beat
+
+    // ORDER BOUNDS
+    // Entries of later-completing admitted slots that may pass a complete slot's entry,
+    // older slots whose reports may pass a ready report, and write grants that may pass
+    // an offered burst.
+    parameter integer COMPLETION_PASS_LIMIT = 2,
+    parameter integer REPORT_OLDER_SLOTS = 2,
+    parameter integer WRITE_PASS_LIMIT = 7,
+    // One report can already be in the builder when the ports show a report ready, and
+    // a refused slot's entry reaches the write arbiter some cycles after its descriptor's
+    // last beat. Both widen the windows seen at the ports.
+    parameter integer REPORT_SLACK = 1,
+    parameter integer ENTRY_OFFER_CYCLES = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -31,9 +44,14 @@ module cm_slot_sva #(
     input wire        s_axil_rvalid,
     input wire        s_axil_rready,
 
+    input wire [ 4:0] m_axi_c_arid,
     input wire [39:0] m_axi_c_araddr,
     input wire        m_axi_c_arvalid,
     input wire        m_axi_c_arready,
+    input wire [ 4:0] m_axi_c_rid,
+    input wire        m_axi_c_rlast,
+    input wire        m_axi_c_rvalid,
+    input wire        m_axi_c_rready,
 
     input wire [           3:0] m_axi_w_awid,
     input wire [          39:0] m_axi_w_awaddr,
@@ -95,6 +113,13 @@ module cm_slot_sva #(
     longint unsigned progress;
     longint unsigned bound;
     bit overdue;
+    longint unsigned descriptor_address;
+    longint unsigned descriptor_end;  // last R beat of the descriptor read, zero until seen
+    int unsigned alloc_open[$];  // per report: bursts with LLR bytes of its allocation waiting for B
+    longint unsigned alloc_last_response[$];
+    int unsigned llr_open;  // LLR and zero-fill bursts of the slot waiting for B
+    longint unsigned quiet_cycles[$];  // B responses that left none waiting
+    longint unsigned entry_cycle;  // AW of the completion entry
   endclass
 
   class burst_track;
@@ -108,6 +133,9 @@ module cm_slot_sva #(
     longint unsigned entry_address;
     byte unsigned entry_bytes[ENTRY_BYTES];
     slot_track slots[$];
+    longint unsigned entry_response_before;  // B of the previous entry when this one took AW
+    slot_track alloc_slots[$];  // allocations whose LLR bytes the burst carries
+    int unsigned alloc_reports[$];
   endclass
 
   slot_track open_slots[$];  // in ring order
@@ -148,11 +176,37 @@ module cm_slot_sva #(
   bit entry_unknown;
   bit report_early;
 
+  // order bound logs
+  longint unsigned grant_cycle[$];  // AW handshakes, entries marked
+  bit grant_entry[$];
+  longint unsigned report_cycle[$];  // AW of each report's first burst, with its slot
+  int unsigned report_ring[$];
+  int unsigned report_index[$];
+  longint unsigned cq_full_cycle;  // last cycle with the completion queue full
+  longint unsigned entry_response_cycle;
+  bit cq_full_seen;
+  int unsigned descriptor_ids[int unsigned];  // C read ID to the ring index it reads
+
+  bit completion_overtaken;
+  bit report_overtaken;
+  bit report_unanswered;
+  bit entry_overtaken;
+  int unsigned completion_pass_peak;
+  int unsigned completion_wait_peak;  // other complete admitted slots waiting at an entry
+  int unsigned report_pass_peak;
+  int unsigned report_out_of_order;
+  int unsigned entry_grant_peak;
+  longint unsigned completion_checks;
+  longint unsigned report_order_checks;
+  longint unsigned entry_checks;
+
   longint unsigned slots_checked;
   longint unsigned bytes_checked;
   longint unsigned aborts_checked;
   longint unsigned reports_checked;
   longint unsigned reports_before_responses;  // reports begun while an LLR write of theirs waits for B
+  longint unsigned reports_not_quiet;  // reports begun while other LLR writes of their slot wait for B
+  longint unsigned aborted_reports;  // reports of aborted slots, whose order is not checked
 
   // TABLE DECODE
   function automatic longint unsigned read_word(longint unsigned address, int unsigned bytes);
@@ -203,6 +257,7 @@ module cm_slot_sva #(
     longint unsigned beats = 0;
     slot.ring_index = next_ring_index;
     slot.start_cycle = cycle;
+    slot.descriptor_address = address;
     slot.deadline = read_word(address + 8, 8);
     test_case.read_fault("c", address, address + DESC_READ_BYTES, response, hang);
     slot.refused = response != 2'b00 || hang || count > ALLOCS;
@@ -236,6 +291,8 @@ module cm_slot_sva #(
           slot.report_llr_base.push_back(llr_base);
           slot.report_llr_length.push_back(malformed ? 0 : length);
           slot.report_seen.push_back(1'b0);
+          slot.alloc_open.push_back(0);
+          slot.alloc_last_response.push_back(0);
           add_range(slot, report, REPORT_BYTES);
           beats += (REPORT_BYTES + BEAT_BYTES - 1) / BEAT_BYTES;
         end
@@ -296,6 +353,7 @@ module cm_slot_sva #(
   function automatic void soft_reset();
     foreach (open_slots[i]) abandoned_slots.push_back(open_slots[i]);
     open_slots.delete();
+    descriptor_ids.delete();
     next_ring_index = 0;
     entries_issued = 0;
     cq_head = 0;
@@ -312,6 +370,14 @@ module cm_slot_sva #(
     lite_write_data.delete();
     lite_read_address.delete();
     lite_read_cycle.delete();
+    grant_cycle.delete();
+    grant_entry.delete();
+    report_cycle.delete();
+    report_ring.delete();
+    report_index.delete();
+    descriptor_ids.delete();
+    cq_full_seen = 0;
+    entry_response_cycle = 0;
     ring_base = '0;
     ring_size = 9'd1;
     cq_base = '0;
@@ -345,6 +411,29 @@ module cm_slot_sva #(
     slot.open_bursts++;
   endfunction
 
+  // The allocations whose LLR range a burst overlaps wait for its B response. They are
+  // taken from the burst's address when it is issued, so that a burst whose data has not
+  // been sent yet still counts, and again from the bytes it carries.
+  function automatic bit note_alloc(burst_track burst, slot_track slot, longint unsigned low,
+                                    longint unsigned high);
+    bit found = 0;
+    foreach (slot.reports[r]) begin
+      bit known = 0;
+      if (slot.report_llr_length[r] == 0) continue;
+      if (low >= slot.report_llr_base[r] + slot.report_llr_length[r]) continue;
+      if (high <= slot.report_llr_base[r]) continue;
+      found = 1;
+      foreach (burst.alloc_slots[i])
+      if (burst.alloc_slots[i] == slot && burst.alloc_reports[i] == r) known = 1;
+      if (known) continue;
+      burst.alloc_slots.push_back(slot);
+      burst.alloc_reports.push_back(r);
+      slot.alloc_open[r]++;
+      slot.llr_open++;
+    end
+    return found;
+  endfunction
+
   function automatic longint unsigned first_address(bit [63:0] bytes, longint unsigned key);
     for (int i = 0; i < 64; i++) if (bytes[i]) return (key << 6) + i;
     return key << 6;
@@ -363,14 +452,88 @@ module cm_slot_sva #(
     return 0;
   endfunction
 
+  // A report's first burst follows the B responses of every LLR write of its allocation.
+  // It counts as ready from the first later cycle in which no LLR or zero-fill write of
+  // its slot waits for B, as the writer builds a report only then. Only reports of at most
+  // two older slots and of its own slot with a lower index may pass it afterwards. Reports
+  // of younger slots or higher indices are allowed REPORT_SLACK times, for one already in
+  // the builder and for chunks that the ports do not show. In an aborted slot a report
+  // waits also for zero-fill of the rest of its slot that the ports cannot see coming, so
+  // only the total is checked there.
+  function automatic void check_report_wait(slot_track slot, int unsigned r, burst_track burst);
+    longint unsigned ready = 0;
+    bit quiet = 0;
+    int unsigned passed = 0;
+    int unsigned misplaced = 0;
+    int unsigned older[$];
+    if (slot.alloc_open[r] != 0 || slot.alloc_last_response[r] >= burst.address_cycle) begin
+      report_unanswered = 1;
+      tb_error($sformatf(
+               "slot of ring index %0d: report %010h issued at cycle %0d before the B response of its LLR writes (%0d waiting, last at %0d)",
+               slot.ring_index, slot.reports[r], burst.address_cycle, slot.alloc_open[r],
+               slot.alloc_last_response[r]));
+      return;
+    end
+    foreach (slot.quiet_cycles[q]) begin
+      if (slot.quiet_cycles[q] < slot.alloc_last_response[r]) continue;
+      ready = slot.quiet_cycles[q];
+      quiet = 1;
+      break;
+    end
+    if (!quiet || ready >= burst.address_cycle) begin
+      reports_not_quiet++;
+      return;
+    end
+    if (slot.aborted) aborted_reports++;
+    foreach (report_cycle[i]) begin
+      if (report_cycle[i] <= ready) continue;
+      passed++;
+      if (report_ring[i] < slot.ring_index) begin
+        bit known = 0;
+        foreach (older[k]) if (older[k] == report_ring[i]) known = 1;
+        if (!known) older.push_back(report_ring[i]);
+      end else if (report_ring[i] > slot.ring_index || report_index[i] > r) begin
+        misplaced++;
+      end
+    end
+    report_order_checks++;
+    if (passed > report_pass_peak) report_pass_peak = passed;
+    if (misplaced > report_out_of_order) report_out_of_order = misplaced;
+    if (slot.aborted) begin
+      misplaced = 0;
+      older.delete();
+    end
+    if (misplaced > REPORT_SLACK || older.size() > REPORT_OLDER_SLOTS
+        || passed > 3 * ALLOCS - 1 + REPORT_SLACK) begin
+      report_overtaken = 1;
+      tb_error($sformatf(
+               "slot of ring index %0d: report %010h ready at cycle %0d passed by %0d reports, %0d of younger slots or higher indices, from %0d older slots",
+               slot.ring_index, slot.reports[r], ready, passed, misplaced, older.size()));
+      foreach (report_cycle[i])
+      if (report_cycle[i] > ready)
+        tb_error($sformatf("  passed by report %0d of ring index %0d, issued at cycle %0d",
+                           report_index[i], report_ring[i], report_cycle[i]));
+    end
+  endfunction
+
   // A report is written after the last LLR write of its allocation has been issued, so
   // every LLR byte of the allocation is taken before the report's first byte.
-  function automatic void check_report_order(slot_track slot, longint unsigned key);
+  function automatic void check_report_order(slot_track slot, longint unsigned key,
+                                            burst_track burst);
     foreach (slot.reports[r]) begin
       longint unsigned base = slot.report_llr_base[r];
       longint unsigned stop = base + slot.report_llr_length[r];
       if (slot.report_seen[r] || key != slot.reports[r] >> 6) continue;
       slot.report_seen[r] = 1'b1;
+      if (slot.report_llr_length[r] != 0) check_report_wait(slot, r, burst);
+      report_cycle.push_back(burst.address_cycle);
+      report_ring.push_back(slot.ring_index);
+      report_index.push_back(r);
+      if (report_cycle.size() > 4096) begin
+        void'(report_cycle.pop_front());
+        void'(report_ring.pop_front());
+        void'(report_index.pop_front());
+      end
       if (slot.report_llr_length[r] == 0) continue;
       reports_checked++;
       if (responses_pending(base, stop)) reports_before_responses++;
@@ -422,7 +585,10 @@ module cm_slot_sva #(
       end
       slot.written_bytes += count_bits(fresh);
       bytes_checked += count_bits(fresh);
-      if (fresh != 0) check_report_order(slot, key);
+      if (fresh != 0) begin
+        void'(note_alloc(burst, slot, key << 6, (key << 6) + 64));
+        check_report_order(slot, key, burst);
+      end
       remaining &= ~fresh;
       if (fresh != 0) note_burst(burst, slot);
     end
@@ -476,6 +642,58 @@ module cm_slot_sva #(
       end
     end
     if (incoming != 0) take_bytes(burst, key, incoming);
+  endfunction
+
+  function automatic longint unsigned complete_cycle(slot_track slot);
+    return slot.last_response_cycle > slot.start_cycle ? slot.last_response_cycle : slot.start_cycle;
+  endfunction
+
+  // Entries already written whose admitted slots completed after this one passed it.
+  function automatic void check_completion_order(slot_track slot);
+    int unsigned passed = 0;
+    int unsigned waiting = 0;
+    foreach (open_slots[s])
+    if (open_slots[s] != slot && !open_slots[s].refused && open_slots[s].open_bursts == 0
+        && open_slots[s].written_bytes == open_slots[s].expected_bytes)
+      waiting++;
+    if (waiting > completion_wait_peak) completion_wait_peak = waiting;
+    foreach (closed_slots[s]) begin
+      if (closed_slots[s].refused) continue;
+      if (complete_cycle(closed_slots[s]) > complete_cycle(slot)) passed++;
+    end
+    completion_checks++;
+    if (passed > completion_pass_peak) completion_pass_peak = passed;
+    if (passed > COMPLETION_PASS_LIMIT) begin
+      completion_overtaken = 1;
+      tb_error($sformatf(
+               "slot of ring index %0d: complete at cycle %0d, entry passed by %0d entries of slots that completed later",
+               slot.ring_index, complete_cycle(slot), passed));
+    end
+  endfunction
+
+  // A refused slot's entry is queued when its descriptor read ends. Once it is offered,
+  // other sources may pass it WRITE_PASS_LIMIT times, and an entry ahead of it in the
+  // window adds its own share. A full completion queue holds it back, so no check then.
+  function automatic void check_entry_wait(slot_track slot, burst_track burst);
+    longint unsigned start = slot.descriptor_end;
+    int unsigned others = 0;
+    int unsigned entries = 0;
+    if (burst.entry_response_before > start) start = burst.entry_response_before;
+    start += ENTRY_OFFER_CYCLES;
+    if (cq_full_seen && cq_full_cycle >= slot.descriptor_end) return;
+    foreach (grant_cycle[i]) begin
+      if (grant_cycle[i] <= start || grant_cycle[i] >= burst.address_cycle) continue;
+      if (grant_entry[i]) entries++;
+      else others++;
+    end
+    entry_checks++;
+    if (others > entry_grant_peak) entry_grant_peak = others;
+    if (others > WRITE_PASS_LIMIT * (entries + 1)) begin
+      entry_overtaken = 1;
+      tb_error($sformatf(
+               "slot of ring index %0d: refused slot's entry passed by %0d grants and %0d entries from cycle %0d",
+               slot.ring_index, others, entries, start));
+    end
   endfunction
 
   function automatic void close_slot(burst_track burst);
@@ -535,6 +753,9 @@ module cm_slot_sva #(
           "MEASURE abort_progress ring %0d: abort at cycle %0d, entry after %0d unstalled cycles (%0d in all), bound %0d",
           slot.ring_index, slot.abort_cycle, slot.progress, cycle - slot.abort_cycle, slot.bound);
     end
+    slot.entry_cycle = burst.address_cycle;
+    if (!slot.refused) check_completion_order(slot);
+    else if (slot.descriptor_end != 0) check_entry_wait(slot, burst);
     slots_checked++;
     open_slots.delete(position);
     closed_slots.push_back(slot);
@@ -548,6 +769,14 @@ module cm_slot_sva #(
           burst.slots[s].open_bursts--;
           burst.slots[s].last_response_cycle = cycle;
         end
+        foreach (burst.alloc_slots[a]) begin
+          automatic slot_track slot = burst.alloc_slots[a];
+          slot.alloc_open[burst.alloc_reports[a]]--;
+          slot.alloc_last_response[burst.alloc_reports[a]] = cycle;
+          slot.llr_open--;
+          if (slot.llr_open == 0) slot.quiet_cycles.push_back(cycle);
+        end
+        if (burst.entry) entry_response_cycle = cycle;
         response_queue.delete(i);
         return;
       end
@@ -563,6 +792,10 @@ module cm_slot_sva #(
     entry_early = 0;
     entry_unknown = 0;
     report_early = 0;
+    completion_overtaken = 0;
+    report_overtaken = 0;
+    report_unanswered = 0;
+    entry_overtaken = 0;
     if (rst_n !== 1'b1) begin
       hard_reset();
     end else begin
@@ -601,9 +834,18 @@ module cm_slot_sva #(
         if (longint'(m_axi_c_araddr) == entry) begin
           automatic slot_track slot = open_slot(entry);
           open_slots.push_back(slot);
+          descriptor_ids[m_axi_c_arid] = slot.ring_index;
           next_ring_index++;
           quiesce = 0;
         end
+      end
+
+      if (m_axi_c_rvalid === 1'b1 && m_axi_c_rready === 1'b1 && m_axi_c_rlast === 1'b1
+          && descriptor_ids.exists(m_axi_c_rid)) begin
+        foreach (open_slots[s])
+        if (open_slots[s].ring_index == descriptor_ids[m_axi_c_rid])
+          open_slots[s].descriptor_end = cycle;
+        descriptor_ids.delete(m_axi_c_rid);
       end
 
       // write manager
@@ -615,8 +857,21 @@ module cm_slot_sva #(
         burst.beat = 0;
         burst.address_cycle = cycle;
         burst.entry = burst_in_queue(m_axi_w_awaddr, burst.length);
+        burst.entry_response_before = entry_response_cycle;
         if (burst.entry) entries_issued++;
+        else begin
+          automatic longint unsigned low = burst.address - (burst.address % BEAT_BYTES);
+          foreach (open_slots[s])
+          if (note_alloc(burst, open_slots[s], low, low + longint'(burst.length) * BEAT_BYTES))
+            break;
+        end
         address_queue.push_back(burst);
+        grant_cycle.push_back(cycle);
+        grant_entry.push_back(burst.entry);
+        if (grant_cycle.size() > 8192) begin
+          void'(grant_cycle.pop_front());
+          void'(grant_entry.pop_front());
+        end
       end
       if (m_axi_w_wvalid === 1'b1 && m_axi_w_wready === 1'b1 && address_queue.size() != 0) begin
         automatic burst_track burst = address_queue[0];
@@ -631,6 +886,10 @@ module cm_slot_sva #(
       if (m_axi_w_bvalid === 1'b1 && m_axi_w_bready === 1'b1) take_response(m_axi_w_bid);
 
       // deadline and progress
+      if (16'(entries_issued) - cq_head >= 16'(cq_size)) begin
+        cq_full_seen = 1;
+        cq_full_cycle = cycle;
+      end
       stalled = (m_axi_w_awvalid === 1'b1 && m_axi_w_awready !== 1'b1)
           || (m_axi_w_wvalid === 1'b1 && m_axi_w_wready !== 1'b1)
           || 16'(entries_issued) - cq_head >= 16'(cq_size);
@@ -675,6 +934,18 @@ module cm_slot_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !report_early)
   else $error("report written before every LLR byte of its allocation");
 
+  completion_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !completion_overtaken)
+  else $error("completion order: entry passed by more entries of later-completing slots than the bound");
+
+  report_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !(report_overtaken || report_unanswered))
+  else $error("report order: report before its LLR responses or passed by more reports than the bound");
+
+  entry_write_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !entry_overtaken)
+  else $error("write port: refused slot's entry passed by more grants than the bound");
+
   // END OF TEST
   function automatic void final_check();
     foreach (open_slots[s]) begin
@@ -687,6 +958,15 @@ module cm_slot_sva #(
     $display("MEASURE slot_check_aborts %0d", aborts_checked);
     $display("MEASURE slot_check_reports %0d", reports_checked);
     $display("MEASURE slot_check_reports_before_llr_responses %0d", reports_before_responses);
+    $display("MEASURE order_completion_checks %0d, most passing %0d of %0d, most other complete slots waiting %0d",
+             completion_checks, completion_pass_peak, COMPLETION_PASS_LIMIT, completion_wait_peak);
+    $display("MEASURE order_report_checks %0d, most passing %0d reports, %0d of them out of order",
+             report_order_checks, report_pass_peak, report_out_of_order);
+    $display("MEASURE order_reports_unchecked %0d, begun with LLR writes of their slot waiting for B",
+             reports_not_quiet);
+    $display("MEASURE order_reports_total_only %0d, of aborted slots", aborted_reports);
+    $display("MEASURE order_entry_checks %0d, most passing %0d grants of %0d", entry_checks,
+             entry_grant_peak, WRITE_PASS_LIMIT);
   endfunction
 
 endmodule
