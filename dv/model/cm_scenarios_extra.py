@@ -310,7 +310,7 @@ def scenario_abort_exact(case, rng):
     gen.host_finish(case, 3, aborted=1)
 
 
-def write_aborted_slot(case, slot, number, ring_index):
+def write_aborted_slot(case, slot, number, ring_index, cq_index=None):
     """A slot aborted before its first PRB: zero LLRs, reports with reason 32 and the aborted flag alone."""
     gen = _gen()
     params = case.params
@@ -330,7 +330,7 @@ def write_aborted_slot(case, slot, number, ring_index):
         per_layer = [res.count // alloc.nu if position < alloc.nu else 0 for position in range(4)]
         case.exact(alloc.report_addr + 0x50, lay.pack_words(per_layer))
         case.exact(alloc.report_addr + 0x60, bytes(32))
-    cq_addr = lay.ring_entry_address(gen.CQ_BASE, ring_index, 16, lay.CQE_BYTES)
+    cq_addr = lay.ring_entry_address(gen.CQ_BASE, ring_index if cq_index is None else cq_index, 16, lay.CQE_BYTES)
     case.written(cq_addr, lay.CQE_BYTES)
 
 
