@@ -238,6 +238,18 @@ module cm_cover_cq (
 
 endmodule
 
+// DESCRIPTOR READS
+module cm_cover_drd (
+    input wire clk,
+    input wire rst_n,
+    input wire tmo_valid
+);
+
+  c_descriptor_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) tmo_valid);
+
+endmodule
+
 // BINDINGS
 bind cm_top cm_cover_top #(
     .BEAT_BYTES(ANTENNAS)
@@ -290,4 +302,10 @@ bind cm_ctl_cq cm_cover_cq u_cover_cq (
     .ctl_cqe_ready(ctl_cqe_ready),
     .ctl_cqe_addr(ctl_cqe_addr),
     .ctl_cqe_data(ctl_cqe_data)
+);
+
+bind cm_fetch_drd cm_cover_drd u_cover_drd (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tmo_valid(tmo_valid)
 );
