@@ -113,13 +113,11 @@ module cm_slot_sva #(
     longint unsigned progress;
     longint unsigned bound;
     bit overdue;
-    longint unsigned descriptor_address;
     longint unsigned descriptor_end;  // last R beat of the descriptor read, zero until seen
     int unsigned alloc_open[$];  // per report: bursts with LLR bytes of its allocation waiting for B
     longint unsigned alloc_last_response[$];
     int unsigned llr_open;  // LLR and zero-fill bursts of the slot waiting for B
     longint unsigned quiet_cycles[$];  // B responses that left none waiting
-    longint unsigned entry_cycle;  // AW of the completion entry
   endclass
 
   class burst_track;
@@ -257,7 +255,6 @@ module cm_slot_sva #(
     longint unsigned beats = 0;
     slot.ring_index = next_ring_index;
     slot.start_cycle = cycle;
-    slot.descriptor_address = address;
     slot.deadline = read_word(address + 8, 8);
     test_case.read_fault("c", address, address + DESC_READ_BYTES, response, hang);
     slot.refused = response != 2'b00 || hang || count > ALLOCS;
@@ -753,7 +750,6 @@ module cm_slot_sva #(
           "MEASURE abort_progress ring %0d: abort at cycle %0d, entry after %0d unstalled cycles (%0d in all), bound %0d",
           slot.ring_index, slot.abort_cycle, slot.progress, cycle - slot.abort_cycle, slot.bound);
     end
-    slot.entry_cycle = burst.address_cycle;
     if (!slot.refused) check_completion_order(slot);
     else if (slot.descriptor_end != 0) check_entry_wait(slot, burst);
     slots_checked++;
