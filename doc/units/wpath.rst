@@ -224,8 +224,10 @@ nonzero LLR (the substitution numerics, "Dropped layers"). The scalar pipeline t
 second condition at Q27 as a bound on the SINR code, chosen by the layer's modulation,
 and carries the result beside the LLR multiplier to Q30. Comparing a 32-bit code with a
 4-bit constant adds no depth, whereas the product ``llr_mult Dmax`` would have needed a
-stage after the multiplier. The bound and the product test were compared over every SINR
-code below ``2^16``, and no larger code can reach a shift of 31.
+stage after the multiplier. The model tests (``dv/model/tests/test_drop_rule.py``) compare
+the bound with the product test over every SINR code below ``2^16``, and no larger code can
+reach a shift of 31. The bound checker repeats the product test on every layer in
+simulation (``a_llr_drop``).
 
 The flag is written into the layer's scalar word, and the commit ORs it with the guard's
 drop of the slot record into ``CM_SC_DROP``. The ``drop`` field of ``sol_rpt`` is taken
