@@ -81,15 +81,29 @@ module cm_ram_2p #(
 
   generate
     if (WIDTH * DEPTH <= FLOP_MAX_BITS) begin : g_flops
-      reg [WIDTH-1:0] mem_q[0:DEPTH-1];
-      reg [WIDTH-1:0] rdata_q;
+      localparam integer SPAN = 1 << ADDR_W;
+
+      reg  [WIDTH-1:0] mem_q    [0:DEPTH-1];
+      wire [WIDTH-1:0] read_word[ 0:SPAN-1];
+      reg  [WIDTH-1:0] rdata_q;
+
+      // The read mux spans the whole address, with zero above DEPTH, so that a read past
+      // the end has one value in every tool. The constant leaves cost no logic.
+      genvar word;
+      for (word = 0; word < SPAN; word = word + 1) begin : g_word
+        if (word < DEPTH) begin : g_held
+          assign read_word[word] = mem_q[word];
+        end else begin : g_zero
+          assign read_word[word] = {WIDTH{1'b0}};
+        end
+      end
 
       always @(posedge clk) begin
         if (we) begin
           mem_q[waddr] <= wdata;
         end
         if (re) begin
-          rdata_q <= mem_q[raddr];
+          rdata_q <= read_word[raddr];
         end
       end
 
