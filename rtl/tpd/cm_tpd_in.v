@@ -52,6 +52,14 @@ module cm_tpd_in #(
   localparam integer ZW = CM_TPD_Z_W;
   localparam integer LIDX_W = (LAYERS > 1) ? $clog2(LAYERS) : 1;
   localparam integer COUNT_W = 8;  // items left in a PRB, at most 13 x 14
+  localparam integer REC_SLOTS = 32;  // reach of a 5-bit allocation index
+  localparam integer REC_SPARE = REC_SLOTS - CM_MAX_ALLOCS;
+  localparam integer ACC_W = $clog2(2 * NALLOC);
+  localparam integer ACC_SPAN = 1 << ACC_W;
+  localparam integer ACC_SPARE = ACC_SPAN - 2 * NALLOC;
+  localparam [31:0] ACC_COUNT32 = 2 * NALLOC;
+  localparam [5:0] ACC_COUNT = ACC_COUNT32[5:0];
+  localparam integer FLAG_SPAN = 512;  // reach of the 9-bit flag index
 
   input wire clk;
   input wire rst_n;
@@ -106,7 +114,10 @@ module cm_tpd_in #(
   reg [5*CM_MAX_LAYERS-1:0] cur_owner_q;
   reg [COUNT_W-1:0] left_q;
 
+  // Only some fields of the slot record are used here.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [CM_BANK_W-1:0] cur_tab = cur_bank_q ? ctl_tab[CM_BANK_W+:CM_BANK_W] : ctl_tab[0+:CM_BANK_W];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire cur_abort = ctl_abort[cur_bank_q];
 
   // items of a new PRB: 13 for every union symbol on which a transform-precoded allocation has data
@@ -166,9 +177,15 @@ module cm_tpd_in #(
   end
 
   wire [4:0] pick_alloc = cur_owner_q[5*pick+:5];
+
+  // Allocation indexes past the last record never occur. They read copies of the records
+  // 16 places below, which the record mux selects with no logic of its own.
+  wire [REC_SLOTS*CM_AR_W-1:0] cur_recs = {
+    cur_tab[CM_BANK_W-REC_SPARE*CM_AR_W+:REC_SPARE*CM_AR_W], cur_tab[CM_SR_W+:CM_MAX_ALLOCS*CM_AR_W]
+  };
   // Only some fields of the record are used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CM_AR_W-1:0] rec = cur_tab[CM_SR_W+pick_alloc*CM_AR_W+:CM_AR_W];
+  wire [CM_AR_W-1:0] rec = cur_recs[pick_alloc*CM_AR_W+:CM_AR_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CM_PRB_W-1:0] rec_prb0 = rec[CM_AR_PRB0_LO+:CM_PRB_W];
   wire [CM_PRB_W-1:0] rec_nprb = rec[CM_AR_NPRB_LO+:CM_PRB_W];
@@ -189,18 +206,20 @@ module cm_tpd_in #(
   end
 
   // update of the item's symbol and the allocation's first symbol of that update
-  wire [1:0] slot_nupd = cur_tab[CM_SR_NUPD_LO+:2];
-  wire [4:0] usym_sum = {1'b0, cur_tab[CM_SR_USYM0_LO+:4]} + {1'b0, cur_tab[CM_SR_USYM1_LO+:4]};
-  reg [CM_SYMBOLS-1:0] upd1_map;
+  wire [ 1:0] slot_nupd = cur_tab[CM_SR_NUPD_LO+:2];
+  wire [ 4:0] usym_sum = {1'b0, cur_tab[CM_SR_USYM0_LO+:4]} + {1'b0, cur_tab[CM_SR_USYM1_LO+:4]};
+  // The map spans every value of the 4-bit symbol, past the 14 symbols of a slot
+  reg  [15:0] upd1_map;
 
   always @* begin
-    for (li = 0; li < CM_SYMBOLS; li = li + 1) begin
+    for (li = 0; li < 16; li = li + 1) begin
       upd1_map[li] = (slot_nupd == 2'd2) && ({li[3:0], 1'b0} > usym_sum);
     end
   end
 
   wire it_upd = upd1_map[it_sym_q];
-  wire [CM_SYMBOLS-1:0] same_upd = rec_bitmap & (it_upd ? upd1_map : ~upd1_map);
+  wire [CM_SYMBOLS-1:0] slot_upd1 = upd1_map[CM_SYMBOLS-1:0];
+  wire [CM_SYMBOLS-1:0] same_upd = rec_bitmap & (it_upd ? slot_upd1 : ~slot_upd1);
   wire first_of_upd = ~|(same_upd & ((14'd1 << it_sym_q) - 14'd1));
 
   wire [AW-1:0] rel_re = {rel_prb, 3'b000} + {1'b0, rel_prb, 2'b00} + {8'd0, it_sc_q};
@@ -369,14 +388,42 @@ module cm_tpd_in #(
   reg [NALLOC-1:0] open_q;
 
   wire [5:0] acc_index = {s2_alloc, s2_upd};
+  wire [ACC_W-1:0] acc_slot = acc_index[ACC_W-1:0];
+  wire acc_write = s2_valid && s2_first && (acc_index < ACC_COUNT);
   wire [8:0] flag_index = {1'b0, s2_alloc, 3'b000} + {2'b00, s2_alloc, 2'b00} + {4'd0, s2_alloc} +
       {5'd0, s2_j};
 
+  // SUM AND FLAG READS
+  // The sums are read across the whole slot index, with copies of the top sums past the
+  // end, and the flags across the whole flag index, with zero past the end. Neither end
+  // is passed by a real allocation.
+  wire [ACC_SPAN*CM_TPD_SM_W-1:0] mu_words;
+  wire [ACC_SPAN*CM_TPD_SQ_W-1:0] sq_words;
+  wire [FLAG_SPAN-1:0] burst_span = {{(FLAG_SPAN - NALLOC * NJ) {1'b0}}, burst_q};
+  wire [FLAG_SPAN-1:0] erased_span = {{(FLAG_SPAN - NALLOC * NJ) {1'b0}}, erased_q};
+
+  assign mu_words[2*NALLOC*CM_TPD_SM_W-1:0] = sum_mu;
+  assign sq_words[2*NALLOC*CM_TPD_SQ_W-1:0] = sum_sq;
+
+  generate
+    if (ACC_SPARE > 0) begin : g_acc_spare
+      assign mu_words[ACC_SPAN*CM_TPD_SM_W-1:2*NALLOC*CM_TPD_SM_W] =
+          sum_mu[(2*NALLOC-ACC_SPARE)*CM_TPD_SM_W+:ACC_SPARE*CM_TPD_SM_W];
+      assign sq_words[ACC_SPAN*CM_TPD_SQ_W-1:2*NALLOC*CM_TPD_SQ_W] =
+          sum_sq[(2*NALLOC-ACC_SPARE)*CM_TPD_SQ_W+:ACC_SPARE*CM_TPD_SQ_W];
+    end
+  endgenerate
+
+  wire [CM_TPD_SM_W-1:0] acc_mu_old = mu_words[acc_slot*CM_TPD_SM_W+:CM_TPD_SM_W];
+  wire [CM_TPD_SQ_W-1:0] acc_sq_old = sq_words[acc_slot*CM_TPD_SQ_W+:CM_TPD_SQ_W];
+  wire flag_burst_old = burst_span[flag_index];
+  wire flag_erased_old = erased_span[flag_index];
+
   always @(posedge clk) begin
-    if (s2_valid && s2_first) begin
-      acc_mu_q[acc_index] <= (s2_init ? {CM_TPD_SM_W{1'b0}} : acc_mu_q[acc_index]) +
+    if (acc_write) begin
+      acc_mu_q[acc_slot] <= (s2_init ? {CM_TPD_SM_W{1'b0}} : acc_mu_old) +
           {{(CM_TPD_SM_W - CM_MU_W) {1'b0}}, s2_mu};
-      acc_sq_q[acc_index] <= (s2_init ? {CM_TPD_SQ_W{1'b0}} : acc_sq_q[acc_index]) +
+      acc_sq_q[acc_slot] <= (s2_init ? {CM_TPD_SQ_W{1'b0}} : acc_sq_old) +
           {{(CM_TPD_SQ_W - 32) {1'b0}}, s2_var, 8'd0} + {{(CM_TPD_SQ_W - 32) {1'b0}}, s2_mu2};
     end
   end
@@ -402,8 +449,8 @@ module cm_tpd_in #(
         open_q[pick_alloc] <= 1'b1;
       end
       if (s2_valid) begin
-        burst_q[flag_index]  <= s2_burst || (!s2_init && burst_q[flag_index]);
-        erased_q[flag_index] <= s2_erased && (s2_init || erased_q[flag_index]);
+        burst_q[flag_index]  <= s2_burst || (!s2_init && flag_burst_old);
+        erased_q[flag_index] <= s2_erased && (s2_init || flag_erased_old);
         if (s2_last) begin
           open_q[s2_alloc] <= 1'b0;
           done_valid <= 1'b1;

@@ -97,7 +97,11 @@ module cm_tpd_out (
   reg signed [PW-1:0] s3_q[0:NB-1];
   reg [32*NB-1:0] s4_res;
 
-  wire [NB*2*ZW-1:0] lane_words = lane_data[s1_lane*NB*2*ZW+:NB*2*ZW];
+  // Lane numbers past the last lane never occur and read zero
+  wire [(1<<CM_TPD_J_W)*NB*2*ZW-1:0] lane_span = {
+    {(((1 << CM_TPD_J_W) - NJ) * NB * 2 * ZW) {1'b0}}, lane_data
+  };
+  wire [NB*2*ZW-1:0] lane_words = lane_span[s1_lane*NB*2*ZW+:NB*2*ZW];
 
   function automatic [15:0] round_clip;
     input signed [PW-1:0] value;

@@ -113,8 +113,10 @@ module cm_tpd_pass #(
 
   // Weight of digit k in u, the product of the radices of digits 1 .. k-1. The chain settles
   // within NP cycles of the plan load, which S_WEIGHTS waits for.
-  reg [UW-1:0] weight_q [1:NP-1];
+  reg [UW-1:0] weight_q[1:NP-1];
   reg [UW-1:0] weight3_q[1:NP-1];
+  wire [(NP-1)*UW-1:0] weights;
+  wire [(NP-1)*UW-1:0] weights3;
 
   always @(posedge clk) begin
     weight_q[1] <= {{(UW - 1) {1'b0}}, 1'b1};
@@ -156,7 +158,12 @@ module cm_tpd_pass #(
   reg [UW-1:0] leg_u_q[0:NL-1];
   reg first_pass_q;
 
-  wire [2:0] pass_digit = (pass_q == 3'd0) ? 3'd1 : pass_q;  // first pass has no weight
+  // Pass 0 has no weight and takes that of digit 1, whose product it discards. Pass 7
+  // never occurs and takes the weight of digit 6, so that every pass reads a register.
+  wire [8*UW-1:0] pass_weights = {weights[(NP-2)*UW+:UW], weights, weights[0+:UW]};
+  wire [8*UW-1:0] pass_weights3 = {weights3[(NP-2)*UW+:UW], weights3, weights3[0+:UW]};
+  wire [UW-1:0] pass_weight = pass_weights[pass_q*UW+:UW];
+  wire [UW-1:0] pass_weight3 = pass_weights3[pass_q*UW+:UW];
 
   // Radix 2 and 3 after the first pass run two butterflies a cycle, q1 and q1 + 2.
   wire [1:0] pass_code = pass_word[CM_TPD_PS_RADIX+:2];
@@ -214,12 +221,10 @@ module cm_tpd_pass #(
   end
 
   // LEG ADDRESSES, TWIDDLES AND WRITES
-  wire [NP*3-1:0] digits;
+  wire [ NP*3-1:0] digits;
   wire [NT*10-1:0] steps2;
   wire [NT*10-1:0] steps3;
-  wire [NT*7-1:0] steps5;
-  wire [(NP-1)*UW-1:0] weights;
-  wire [(NP-1)*UW-1:0] weights3;
+  wire [ NT*7-1:0] steps5;
   wire [NL*UW-1:0] leg_offsets;
 
   genvar g;
@@ -322,7 +327,7 @@ module cm_tpd_pass #(
       leg_u_q[0] <= {UW{1'b0}};
       for (ci = 1; ci < NL; ci = ci + 1) begin
         leg_u_q[ci] <= (pass_q == 3'd0) ? {UW{1'b0}} :
-            digit_times(pass_leg_digit[ci], weight_q[pass_digit], weight3_q[pass_digit]);
+            digit_times(pass_leg_digit[ci], pass_weight, pass_weight3);
       end
     end else if (steps) begin
       // a paired radix 2 takes output 1 again on slot 2, a paired radix 3 outputs 1

@@ -63,6 +63,12 @@ module cm_tpd_seq #(
   localparam integer NT = CM_TPD_TWIDDLES;
   localparam integer NP = CM_TPD_PASSES;
   localparam integer PSW = CM_TPD_PASS_W;
+  localparam integer REC_SLOTS = 32;  // reach of a 5-bit allocation index
+  localparam integer REC_SPARE = REC_SLOTS - CM_MAX_ALLOCS;
+  localparam integer ACC_W = $clog2(2 * NALLOC);
+  localparam integer ACC_SPAN = 1 << ACC_W;
+  localparam integer ACC_SPARE = ACC_SPAN - 2 * NALLOC;
+  localparam integer FLAG_SPAN = 512;  // reach of the 9-bit flag index
 
   localparam [3:0] S_IDLE = 4'd0;
   localparam [3:0] S_PLAN = 4'd1;
@@ -134,10 +140,19 @@ module cm_tpd_seq #(
   wire eng_abort = ctl_abort[eng_bank_q];
 
   // ALLOCATION RECORD
+  // Only some fields of the slot record are used here.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [CM_BANK_W-1:0] eng_tab = eng_bank_q ? ctl_tab[CM_BANK_W+:CM_BANK_W] : ctl_tab[0+:CM_BANK_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Allocation indexes past the last record never occur. They read copies of the records
+  // 16 places below, which the record mux selects with no logic of its own.
+  wire [REC_SLOTS*CM_AR_W-1:0] eng_recs = {
+    eng_tab[CM_BANK_W-REC_SPARE*CM_AR_W+:REC_SPARE*CM_AR_W], eng_tab[CM_SR_W+:CM_MAX_ALLOCS*CM_AR_W]
+  };
   // Only some fields of the record are used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CM_AR_W-1:0] rec = eng_tab[CM_SR_W+alloc_q*CM_AR_W+:CM_AR_W];
+  wire [CM_AR_W-1:0] rec = eng_recs[alloc_q*CM_AR_W+:CM_AR_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CM_PRB_W-1:0] rec_nprb = rec[CM_AR_NPRB_LO+:CM_PRB_W];
   wire [CM_SYMBOLS-1:0] rec_bitmap = rec[CM_AR_BITMAP_LO+:CM_SYMBOLS];
@@ -202,7 +217,24 @@ module cm_tpd_seq #(
   wire [4:0] scal_llrs;
   wire scal_start = (st_q == S_SCAL0) || (st_q == S_SCAL1);
   wire scal_start_upd = (st_q == S_SCAL1);
-  wire [5:0] sum_index = {alloc_q, scal_start_upd};
+  wire [ACC_W-1:0] sum_index = {alloc_q[ACC_W-2:0], scal_start_upd};
+
+  // The sums are read across the whole slot index, with copies of the top sums past the
+  // end. The index keeps only the bits that the real allocations need.
+  wire [ACC_SPAN*CM_TPD_SM_W-1:0] mu_words;
+  wire [ACC_SPAN*CM_TPD_SQ_W-1:0] sq_words;
+
+  assign mu_words[2*NALLOC*CM_TPD_SM_W-1:0] = sum_mu;
+  assign sq_words[2*NALLOC*CM_TPD_SQ_W-1:0] = sum_sq;
+
+  generate
+    if (ACC_SPARE > 0) begin : g_acc_spare
+      assign mu_words[ACC_SPAN*CM_TPD_SM_W-1:2*NALLOC*CM_TPD_SM_W] =
+          sum_mu[(2*NALLOC-ACC_SPARE)*CM_TPD_SM_W+:ACC_SPARE*CM_TPD_SM_W];
+      assign sq_words[ACC_SPAN*CM_TPD_SQ_W-1:2*NALLOC*CM_TPD_SQ_W] =
+          sum_sq[(2*NALLOC-ACC_SPARE)*CM_TPD_SQ_W+:ACC_SPARE*CM_TPD_SQ_W];
+    end
+  endgenerate
 
   cm_tpd_scal u_scal (
       .clk       (clk),
@@ -210,8 +242,8 @@ module cm_tpd_seq #(
       .ctl_clear (ctl_clear),
       .start     (scal_start),
       .start_upd (scal_start_upd),
-      .start_sm  (sum_mu[sum_index*CM_TPD_SM_W+:CM_TPD_SM_W]),
-      .start_sq  (sum_sq[sum_index*CM_TPD_SQ_W+:CM_TPD_SQ_W]),
+      .start_sm  (mu_words[sum_index*CM_TPD_SM_W+:CM_TPD_SM_W]),
+      .start_sq  (sq_words[sum_index*CM_TPD_SQ_W+:CM_TPD_SQ_W]),
       .start_nprb(rec_nprb),
       .start_rn  (plan_q[CM_TPD_PL_RN+:25]),
       .start_kn  (plan_q[CM_TPD_PL_KN+:16]),
@@ -359,6 +391,8 @@ module cm_tpd_seq #(
   wire sym_upd = (slot_nupd == 2'd2) && ({sym_q, 1'b0} > usym_sum);
   wire [8:0] flag_index = {1'b0, alloc_q, 3'b000} + {2'b00, alloc_q, 2'b00} + {4'd0, alloc_q} +
       {5'd0, j_q};
+  wire [FLAG_SPAN-1:0] burst_span = {{(FLAG_SPAN - NALLOC * NJ) {1'b0}}, sym_burst};
+  wire [FLAG_SPAN-1:0] erased_span = {{(FLAG_SPAN - NALLOC * NJ) {1'b0}}, sym_erased};
   reg [CM_CHK_W-1:0] chunk_head;
 
   always @* begin
@@ -370,8 +404,8 @@ module cm_tpd_seq #(
     chunk_head[CM_CHK_MOD_LO+:3] = rec_mod;
     chunk_head[CM_CHK_LLRM_LO+:16] = sc_llrm_q[sym_upd];
     chunk_head[CM_CHK_LLRS_LO+:5] = sc_llrs_q[sym_upd];
-    chunk_head[CM_CHK_FLAGS_LO+CM_FL_POWER_BURST] = sym_burst[flag_index];
-    chunk_head[CM_CHK_FLAGS_LO+CM_FL_ERASED] = sym_erased[flag_index];
+    chunk_head[CM_CHK_FLAGS_LO+CM_FL_POWER_BURST] = burst_span[flag_index];
+    chunk_head[CM_CHK_FLAGS_LO+CM_FL_ERASED] = erased_span[flag_index];
     chunk_head[CM_CHK_NPRB_LO+:9] = rec_nprb;
     chunk_head[CM_CHK_SLOT_LO+:8] = slot_num;
   end
