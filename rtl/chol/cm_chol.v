@@ -65,6 +65,7 @@ module cm_chol #(
   localparam [31:0] NL32 = NL;
   localparam [ROW_W-1:0] NL_ROW = NL32[ROW_W-1:0];
   localparam ODD_ELEMS = (CH_ELEMS % 2) == 1;
+  localparam integer LOAD_SLOTS = CH_ENTRIES << CH_IDX_W;  // loads by {entry, layer}
 
   // ENABLES
   wire adv = sol_adv;
@@ -75,8 +76,8 @@ module cm_chol #(
   // ENTRY STORE
   reg [CM_INFO_W-1:0] ent_info[0:CH_ENTRIES-1];
   reg [NL*CM_DEXP_W-1:0] ent_dexp[0:CH_ENTRIES-1];
-  reg [31:0] ent_load0[0:CH_ENTRIES*NL-1];
-  reg [31:0] ent_load[0:CH_ENTRIES*NL-1];
+  reg [31:0] ent_load0[0:LOAD_SLOTS-1];
+  reg [31:0] ent_load[0:LOAD_SLOTS-1];
   reg [TRACE_W-1:0] ent_trace[0:CH_ENTRIES-1];
   reg [1:0] ent_pass[0:CH_ENTRIES-1];
   reg [NL-1:0] ent_drop[0:CH_ENTRIES-1];
@@ -142,7 +143,7 @@ module cm_chol #(
       ent_erase[rx_ent] <= gram_a_info[CM_INFO_TAG_LO+CM_TAG_ERASE];
       ent_trace[rx_ent] <= {TRACE_W{1'b0}};
       for (k = 0; k < NL; k = k + 1) begin
-        ent_load0[rx_ent*NL+k] <= gram_a_load[32*k+:32];
+        ent_load0[{rx_ent, k[CH_IDX_W-1:0]}] <= gram_a_load[32*k+:32];
       end
     end
     if (rx_row_fire) begin
@@ -186,18 +187,17 @@ module cm_chol #(
   wire [2*CH_IDX_W-1:0] rd_ij1 = next_element(rd_ij0[CH_IDX_W-1:0], rd_ij0[2*CH_IDX_W-1:CH_IDX_W]);
   wire [CH_PAIR_CNT_W-1:0] rd_cnt = iss_start ? {CH_PAIR_CNT_W{1'b0}} : iss_cnt + 1'b1;
   wire rd_ev1 = !((rd_cnt == LAST_PAIR) && ODD_ELEMS);
-  wire [31:0] rd_i0_n = {{(32 - CH_IDX_W) {1'b0}}, rd_ij0[CH_IDX_W-1:0]};
-  wire [31:0] rd_i1_n = {{(32 - CH_IDX_W) {1'b0}}, rd_ij1[CH_IDX_W-1:0]};
-  wire [31:0] rd_ent_n = {{(32 - CH_ENT_W) {1'b0}}, rd_ent};
+  wire [CH_ENT_W+CH_IDX_W-1:0] rd_slot0 = {rd_ent, rd_ij0[CH_IDX_W-1:0]};
+  wire [CH_ENT_W+CH_IDX_W-1:0] rd_slot1 = {rd_ent, rd_ij1[CH_IDX_W-1:0]};
   wire signed [32:0] rd_delta0 = $signed(
-      {1'b0, ent_load[rd_ent_n*NL+rd_i0_n]}
+      {1'b0, ent_load[rd_slot0]}
   ) - $signed(
-      {1'b0, ent_load0[rd_ent_n*NL+rd_i0_n]}
+      {1'b0, ent_load0[rd_slot0]}
   );
   wire signed [32:0] rd_delta1 = $signed(
-      {1'b0, ent_load[rd_ent_n*NL+rd_i1_n]}
+      {1'b0, ent_load[rd_slot1]}
   ) - $signed(
-      {1'b0, ent_load0[rd_ent_n*NL+rd_i1_n]}
+      {1'b0, ent_load0[rd_slot1]}
   );
   wire [127:0] iss_data;
 
@@ -323,8 +323,8 @@ module cm_chol #(
   wire [CH_IDX_W-1:0] wr_j0 = wr_pair[CH_P_J0_LO+:CH_IDX_W];
   wire [CH_IDX_W-1:0] wr_i1 = wr_pair[CH_P_I1_LO+:CH_IDX_W];
   wire [CH_IDX_W-1:0] wr_j1 = wr_pair[CH_P_J1_LO+:CH_IDX_W];
-  wire [31:0] wr_i0_n = {{(32 - CH_IDX_W) {1'b0}}, wr_i0};
-  wire [31:0] wr_i1_n = {{(32 - CH_IDX_W) {1'b0}}, wr_i1};
+  wire [CH_ENT_W+CH_IDX_W-1:0] wr_slot0 = {wr_ent, wr_i0};
+  wire [CH_ENT_W+CH_IDX_W-1:0] wr_slot1 = {wr_ent, wr_i1};
   wire wr_ev0 = wr_valid && wr_pair[CH_P_EV0];
   wire wr_ev1 = wr_valid && wr_pair[CH_P_EV1];
   wire wr_last = wr_valid && wr_pair[CH_P_LAST];
@@ -345,10 +345,10 @@ module cm_chol #(
 
   always @(*) begin
     fail_now = wr_pair[CH_P_FIRST] ? {NL{1'b0}} : fail_q;
-    if (wr_ev0 && (wr_i0 == wr_j0) && pivot_fails(wr_pivot0, ent_load[wr_ent*NL+wr_i0_n])) begin
+    if (wr_ev0 && (wr_i0 == wr_j0) && pivot_fails(wr_pivot0, ent_load[wr_slot0])) begin
       fail_now[wr_i0] = 1'b1;
     end
-    if (wr_ev1 && (wr_i1 == wr_j1) && pivot_fails(wr_pivot1, ent_load[wr_ent*NL+wr_i1_n])) begin
+    if (wr_ev1 && (wr_i1 == wr_j1) && pivot_fails(wr_pivot1, ent_load[wr_slot1])) begin
       fail_now[wr_i1] = 1'b1;
     end
   end
@@ -409,20 +409,26 @@ module cm_chol #(
       ent_pass[rx_ent] <= PASS_FIRST;
       ent_drop[rx_ent] <= {NL{1'b0}};
       for (k = 0; k < NL; k = k + 1) begin
-        ent_load[rx_ent*NL+k] <= gram_a_load[32*k+:32];
+        ent_load[{rx_ent, k[CH_IDX_W-1:0]}] <= gram_a_load[32*k+:32];
       end
     end
     if (rerun) begin
       if (wr_pass == PASS_FIRST) begin
         ent_pass[wr_ent] <= PASS_RAISED;
         for (k = 0; k < NL; k = k + 1) begin
-          if (fail_now[k]) ent_load[wr_ent*NL+k] <= add_sat(ent_load[wr_ent*NL+k], lam2);
+          if (fail_now[k])
+            ent_load[{
+              wr_ent, k[CH_IDX_W-1:0]
+            }] <= add_sat(
+                ent_load[{wr_ent, k[CH_IDX_W-1:0]}], lam2
+            );
         end
       end else begin
         ent_pass[wr_ent] <= PASS_PROVEN;
         ent_drop[wr_ent] <= fail_now;
         for (k = 0; k < NL; k = k + 1) begin
-          if (ent_load[wr_ent*NL+k] < lam3) ent_load[wr_ent*NL+k] <= lam3;
+          if (ent_load[{wr_ent, k[CH_IDX_W-1:0]}] < lam3)
+            ent_load[{wr_ent, k[CH_IDX_W-1:0]}] <= lam3;
         end
       end
     end
@@ -465,7 +471,7 @@ module cm_chol #(
       out_drop  <= (!wr_erase && (wr_pass == PASS_PROVEN)) ? (ent_drop[wr_ent] | fail_now) :
           ent_drop[wr_ent];
       for (k = 0; k < NL; k = k + 1) begin
-        out_load[32*k+:32] <= ent_load[wr_ent*NL+k];
+        out_load[32*k+:32] <= ent_load[{wr_ent, k[CH_IDX_W-1:0]}];
       end
     end
   end
