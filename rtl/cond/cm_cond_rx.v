@@ -276,7 +276,18 @@ module cm_cond_rx #(
   wire [LANES-1:0] lane_floor;
   wire step_last = step_q == STEPS[STEP_W-1:0] - 1'b1;
 
+  // With one step per beat the step counter still reaches 1 after the step, where no lane
+  // is valid. The codes are read across every counter value, as zero past the beat.
+  localparam integer NOISE_SPAN = (1 << STEP_W) * LANES * 16;
+  wire [NOISE_SPAN-1:0] noise_span;
+
+  assign noise_span[DW-1:0] = noise_q;
+
   generate
+    if (NOISE_SPAN > DW) begin : g_noise_spare
+      assign noise_span[NOISE_SPAN-1:DW] = {(NOISE_SPAN - DW) {1'b0}};
+    end
+
     for (g = 0; g < LANES; g = g + 1) begin : g_lane
       /* verilator lint_off UNUSEDSIGNAL */
       wire [31:0] lane_index = step_half_q * (NA / 2) + step_q * LANES + g;
@@ -291,7 +302,7 @@ module cm_cond_rx #(
           .rst_n     (rst_n),
           .clear     (clear),
           .in_valid  (step_busy_q),
-          .in_code   (noise_q[(step_q*LANES+g)*16+:16]),
+          .in_code   (noise_span[(step_q*LANES+g)*16+:16]),
           .floor_code(floor_code),
           .in_tag    ({step_slot_q, lane_ant, lane_last}),
           .out_valid (lane_valid[g]),
