@@ -51,7 +51,10 @@ module cm_solve_store #(
   input wire rst_n;
   input wire clear;
   input wire adv;
+  // Only the modulation fields of the two table banks are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [TAB_W-1:0] ctl_tab;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire chol_l_valid;
   output wire chol_l_ready;
   input wire [1:0] chol_l_kind;
@@ -211,6 +214,21 @@ module cm_solve_store #(
   reg [4:0] rx_owner;
   integer k;
 
+  // Modulation of each allocation in the bank of the arriving set. The owner slots past
+  // the last allocation hold the modulation of allocation 0, which an owner field out of
+  // range takes.
+  localparam integer OWNER_SLOTS = 32;
+  wire [OWNER_SLOTS*SV_MOD_W-1:0] rx_mods;
+  genvar ga;
+
+  generate
+    for (ga = 0; ga < OWNER_SLOTS; ga = ga + 1) begin : g_owner_mod
+      localparam integer MOD_AT = CM_SR_W + ((ga < CM_MAX_ALLOCS) ? ga : 0) * CM_AR_W + CM_AR_MOD_LO;
+      assign rx_mods[ga*SV_MOD_W+:SV_MOD_W] = rx_bank ? ctl_tab[CM_BANK_W+MOD_AT+:SV_MOD_W] :
+          ctl_tab[MOD_AT+:SV_MOD_W];
+    end
+  endgenerate
+
   always @(*) begin
     for (k = 0; k < NL; k = k + 1) begin
       rx_shift[SV_SHIFT_W*k+:SV_SHIFT_W] = unit_shift(chol_l_load[CM_A_W*k+:CM_A_W]);
@@ -221,8 +239,7 @@ module cm_solve_store #(
       rx_omega[SV_LAMBDA_W*k+:SV_LAMBDA_W] = (rx_lambda[SV_LAMBDA_W*k+:SV_LAMBDA_W] > 32'd65536) ?
           rx_lambda[SV_LAMBDA_W*k+:SV_LAMBDA_W] - 32'd65536 : 32'd0;
       rx_owner = chol_l_info[CM_INFO_OWNER_LO+5*k+:5];
-      if (rx_owner > 5'd23) rx_owner = 5'd0;
-      rx_mod[SV_MOD_W*k+:SV_MOD_W] = ctl_tab[rx_bank*CM_BANK_W+CM_SR_W+rx_owner*CM_AR_W+CM_AR_MOD_LO+:SV_MOD_W];
+      rx_mod[SV_MOD_W*k+:SV_MOD_W] = rx_mods[rx_owner*SV_MOD_W+:SV_MOD_W];
     end
   end
 
