@@ -53,10 +53,26 @@ test:
 	python3 dv/run_tests.py --sim "$(SIM)" --sim-flags "$(SIM_FLAGS)" \
 	  --random-state "$(SIM_RANDOM_STATE)" --sim-seed "$(SIM_SEED)" --jobs $(JOBS) $(TESTS)
 
-elab:
-	@mkdir -p $(BUILD)
-	$(SYNTH_LINT) --top cm_top -f $(TOP_F)
-	$(SYNTH_LINT) --top cm_top -f $(TOP_F) $(FEW_ALLOCS_PARAMS)
+# Each build must elaborate with no index that can pass the end of its array. A run that
+# leaves no record of a clean end, or a record without warning counts, fails too.
+ELAB_CHECK = python3 -c 'import json, sys; \
+  record = json.load(open(sys.argv[1])); \
+  counts = record["counts"]["warnings_by_code"]; \
+  found = {code: counts[code] for code in sys.argv[2:] if counts.get(code, 0)}; \
+  print("%s: %s, index warnings %s" % (sys.argv[1], record["end"], found or "none")); \
+  sys.exit(not (record["end"] == "pass" and record["exit_code"] == 0 and not found))'
+
+define ELAB_RUN
+rm -f $(BUILD)/elab_$(1).json; \
+$(call SYNTH_LINT,$(BUILD)/elab_$(1).json) --top cm_top -f $(TOP_F) $(2) || status=1; \
+$(ELAB_CHECK) $(BUILD)/elab_$(1).json $(SYNTH_LINT_INDEX_CODES) || status=1
+endef
+
+elab: | $(BUILD)
+	@status=0; \
+	$(call ELAB_RUN,full,); \
+	$(call ELAB_RUN,few_allocs,$(FEW_ALLOCS_PARAMS)); \
+	exit $$status
 
 # Deliberate one-line faults, each on its own copy of the RTL (dv/mutants/mutants.tsv)
 MUTANT_UNITS ?=
