@@ -16,6 +16,11 @@ Inside, the wrapper picks its build from ``WIDTH`` and ``DEPTH``:
   (``fakeram7_256x32``, ``fakeram7_128x64``, ``fakeram7_64x256``, ``fakeram7_256x256``,
   ``fakeram7_2048x39``).
 
+A flop array whose depth is not a power of two reads zero at an address past its last
+word. Its read mux spans every address and has constant leaves there, so the guard costs
+no logic and every tool builds the same read. A write past the last word is dropped. No
+user addresses past the end in operation.
+
 The tile is the macro that gives the least total Liberty area for the array, counting
 whole macros in both directions. ``cm_ram_2p`` takes only register files no deeper than
 ``TILE_DEPTH_MAX`` (default 64, see Pin access below). Rows are selected by the upper
