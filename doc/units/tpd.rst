@@ -184,6 +184,14 @@ Rules decided here
 * Chunk flag [2] (aborted) is never set. ``cm_wr`` drops the chunks of an aborted slot.
 * Data items carry the chunk head on ``tpd_x_chk`` as well, and their lanes past the end
   of the chunk are zero.
+* Every table is read across the whole range of its index, although no index passes the
+  last entry in operation. An allocation index past the last record reads a copy of the
+  record 8 places below, and a sum index past the last allocation reads a copy of the sum
+  16 places below (at 24 allocations). The mux already selects these words, so the
+  address path gains no logic. The update map covers symbols 14 and 15 by the same rule
+  as the others. Symbol flags past the last allocation and lanes past lane 12 read zero,
+  and pass 7 takes the radix weight of digit 6. A sum write past the last allocation is
+  dropped.
 * ``dv/sva/cm_tpd_sva.sv`` is bound in the unit testbench and at the top level. It checks
   that the legs of every butterfly read and write banks of their own and that a store
   write never meets a butterfly write in its bank.
