@@ -17,7 +17,9 @@ it in three stages that run at the same time on different slots:
 * Receive. The H beats and exponent beats are written to the record store. Each of the
   two noise beats is held in a register and fed to four reciprocal-square-root lanes
   (``cm_cond_rsqrt``, eight stages) over ``NA/8`` cycles, during which ``fet_est_ready``
-  is low. The slot is complete when the last factor is written.
+  is low. The slot is complete when the last factor is written. With 8 antennas the lanes
+  take one cycle, and the step counter then rests one past it. The lanes read a zero code
+  there, with no lane valid.
 * First pass (``cm_cond_p1``). The ``4 NL`` H beats are read back one per cycle through
   ``NA/4`` lanes that form the whitened Q.8 value and the magnitude exponent of every
   entry. Antenna energies, column norms and column maxima are accumulated, and at the end
