@@ -272,5 +272,10 @@ works.
   with ``sol_hset_free``.
 * An erased set writes no W column, only its zero scalars and tag.
 * An owner index above 23 in the set record reads the modulation of allocation 0.
+  ``cm_solve_store`` builds a table of the modulation for all 32 owner codes, whose codes
+  above 23 hold that of allocation 0, so the read never passes the end of a table bank.
+* The loads of each Cholesky entry are addressed by the entry and layer fields side by
+  side, and every entry holds a power of two of loads, so no load read passes the end of
+  the store.
 * ``cm_chol`` instantiates no RAM. Its matrix store and factor buffer are flops, because
   the pipeline reads and writes many entries per cycle.
