@@ -69,6 +69,21 @@ module cm_ram_2p #(
     end
   endfunction
 
+  // Word that a flop array reads for an address past its last word. Each address bit that,
+  // with the bits above it, can only reach words past the end is ignored, so the read mux
+  // needs no added logic.
+  function integer fold_address(input integer address);
+    integer bit_index;
+    begin
+      fold_address = address;
+      for (bit_index = ADDR_W - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        if (fold_address[bit_index] && ((fold_address >> bit_index) << bit_index) >= DEPTH) begin
+          fold_address = fold_address - (1 << bit_index);
+        end
+      end
+    end
+  endfunction
+
   // TILING
   localparam integer KIND = cheapest_kind(WIDTH, DEPTH);
   localparam integer TILE_DEPTH = tile_depth(KIND);
@@ -87,15 +102,12 @@ module cm_ram_2p #(
       wire [WIDTH-1:0] read_word[ 0:SPAN-1];
       reg  [WIDTH-1:0] rdata_q;
 
-      // The read mux spans the whole address, with zero above DEPTH, so that a read past
-      // the end has one value in every tool. The constant leaves cost no logic.
+      // The read mux spans the whole address, so a read past the end has one value in
+      // every tool.
       genvar word;
       for (word = 0; word < SPAN; word = word + 1) begin : g_word
-        if (word < DEPTH) begin : g_held
-          assign read_word[word] = mem_q[word];
-        end else begin : g_zero
-          assign read_word[word] = {WIDTH{1'b0}};
-        end
+        localparam integer SOURCE = fold_address(word);
+        assign read_word[word] = mem_q[SOURCE];
       end
 
       always @(posedge clk) begin
