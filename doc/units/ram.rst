@@ -16,10 +16,12 @@ Inside, the wrapper picks its build from ``WIDTH`` and ``DEPTH``:
   (``fakeram7_256x32``, ``fakeram7_128x64``, ``fakeram7_64x256``, ``fakeram7_256x256``,
   ``fakeram7_2048x39``).
 
-A flop array whose depth is not a power of two reads zero at an address past its last
-word. Its read mux spans every address and has constant leaves there, so the guard costs
-no logic and every tool builds the same read. A write past the last word is dropped. No
-user addresses past the end in operation.
+A flop array whose depth is not a power of two still has a read mux over every address.
+An address past the last word reads the word that the mux tree reaches when each address
+bit that can only lead past the end is ignored (of 28 words, addresses 28 to 31 read
+words 24 to 27). Every tool then builds the same read, with no logic beyond the mux of the
+real words. Zero there cost ``cm_chol`` 53 ps at full size. A write past the last word is
+dropped. No user addresses past the end in operation.
 
 The tile is the macro that gives the least total Liberty area for the array, counting
 whole macros in both directions. ``cm_ram_2p`` takes only register files no deeper than
