@@ -146,7 +146,7 @@ module cm_tpd_seq #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Allocation indexes past the last record never occur. They read copies of the records
-  // 16 places below, which the record mux selects with no logic of its own.
+  // 8 places below, which the record mux selects with no logic of its own.
   wire [REC_SLOTS*CM_AR_W-1:0] eng_recs = {
     eng_tab[CM_BANK_W-REC_SPARE*CM_AR_W+:REC_SPARE*CM_AR_W], eng_tab[CM_SR_W+:CM_MAX_ALLOCS*CM_AR_W]
   };
