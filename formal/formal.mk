@@ -52,6 +52,8 @@ FORMAL_PROOFS := \
 	cqe_entry_cover:cq_entry:cover \
 	abort_chain:abort_chain:prove \
 	abort_chain_cover:abort_chain:cover \
+	cp_flight:cp_flight:prove \
+	cp_flight_cover:cp_flight:cover \
 	zf_steps:zf_addr:steps \
 	zf_steps_cover:zf_addr:steps_cover \
 	gram_own:gram_own:prove \
