@@ -10,6 +10,7 @@ module cm_formal_alloc (
     live,
     capture,
     llr_quiet,
+    landed,
     ev_chunk_valid,
     ev_chunk_ctx,
     ev_chunk_alloc,
@@ -70,6 +71,7 @@ module cm_formal_alloc (
   input wire live;
   input wire capture;
   input wire llr_quiet;
+  input wire [WR_LAND_W-1:0] landed;
   input wire ev_chunk_valid;
   input wire [WR_CTX_W-1:0] ev_chunk_ctx;
   input wire [4:0] ev_chunk_alloc;
@@ -146,6 +148,7 @@ module cm_formal_alloc (
       .aborted        (aborted),
       .capture        (capture),
       .llr_quiet      (llr_quiet),
+      .landed         (landed),
       .ev_chunk_valid (ev_chunk_valid),
       .ev_chunk_ctx   (ev_chunk_ctx),
       .ev_chunk_alloc (ev_chunk_alloc),

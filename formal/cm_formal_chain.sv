@@ -289,6 +289,9 @@ module cm_formal_chain (
         if (state[b] == CM_BANK_ABORT && !abort_q[b]) assert (bank_ctx_valid[b]);
       end
       if (state[0] > CM_BANK_FILL && state[1] > CM_BANK_FILL) assert (entry[0] != entry[1]);
+      // The completion round-robin offers only a context, and holds only a live one.
+      assert (u_ctx.done_turn_q < WR_CTX && u_ctx.done_held_q < WR_CTX);
+      if (u_ctx.done_hold_q) assert (live[u_ctx.done_held_q]);
       for (c = 0; c < WR_CTX; c = c + 1) begin
         for (k = 0; k < WR_CTX; k = k + 1) begin
           if (k != c && live[c] && live[k]) assert (slot_of[c] != slot_of[k]);

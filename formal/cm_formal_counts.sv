@@ -52,6 +52,7 @@ module cm_formal_counts (
       .aborted        (1'b0),
       .capture        (1'b0),
       .llr_quiet      (1'b1),
+      .landed         ({WR_LAND_W{1'b0}}),
       .ev_chunk_valid (ev_chunk_valid),
       .ev_chunk_ctx   (ev_chunk_ctx),
       .ev_chunk_alloc (ev_chunk_alloc),

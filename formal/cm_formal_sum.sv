@@ -15,6 +15,11 @@ module cm_formal_sum (
     cond_rpt_dead,
     cond_rpt_nfloor,
     cond_hits,
+    sol_ctx_hit,
+    sol_prb,
+    sol_upd,
+    cond_ctx_hit,
+    cond_prb,
     rd_req,
     rd_ctx,
     rd_alloc
@@ -45,6 +50,11 @@ module cm_formal_sum (
   input wire [63:0] cond_rpt_dead;
   input wire [63:0] cond_rpt_nfloor;
   input wire [ENTRIES-1:0] cond_hits;
+  input wire [WR_CTX-1:0] sol_ctx_hit;
+  input wire [8:0] sol_prb;
+  input wire sol_upd;
+  input wire [WR_CTX-1:0] cond_ctx_hit;
+  input wire [8:0] cond_prb;
   input wire rd_req;
   input wire [WR_CTX_W-1:0] rd_ctx;
   input wire [4:0] rd_alloc;
@@ -77,6 +87,11 @@ module cm_formal_sum (
       .cond_rpt_dead  (cond_rpt_dead),
       .cond_rpt_nfloor(cond_rpt_nfloor),
       .cond_hits      (cond_hits),
+      .sol_ctx_hit    (sol_ctx_hit),
+      .sol_prb        (sol_prb),
+      .sol_upd        (sol_upd),
+      .cond_ctx_hit   (cond_ctx_hit),
+      .cond_prb       (cond_prb),
       .rd_req         (rd_req),
       .rd_ctx         (rd_ctx),
       .rd_alloc       (rd_alloc),
@@ -85,7 +100,8 @@ module cm_formal_sum (
       .rd_grant       (rd_grant),
       .rd_data        (rd_data),
       .ctx_drop       (ctx_drop),
-      .ctx_busy       (ctx_busy)
+      .ctx_busy       (ctx_busy),
+      .ctx_landed     ()
   );
 
   // RESET
