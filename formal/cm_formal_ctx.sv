@@ -235,13 +235,54 @@ module cm_formal_ctx (
   end
 `endif
 
+`ifdef OLDER
+  // START ORDER
+  // Among live contexts the older matrix is a strict order. The contexts older than a
+  // live context are among those that were live at its start and have not started a
+  // slot since, so at most two.
+  wire [WR_CTX*WR_CTX-1:0] older = u_ctx.older_q;
+  wire slot_hs = ctl_slot_valid && ctl_slot_ready;
+  wire [WR_CTX_W-1:0] start_ctx = u_ctx.free_pick;
+  reg [WR_CTX*WR_CTX-1:0] ahead_q;  // [x * WR_CTX + c]: x was live at the start of c and has not restarted
+  integer x, y, z;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_q <= {(WR_CTX * WR_CTX) {1'b0}};
+    end else if (ctl_clear) begin
+      ahead_q <= {(WR_CTX * WR_CTX) {1'b0}};
+    end else if (slot_hs) begin
+      for (x = 0; x < WR_CTX; x = x + 1) begin
+        ahead_q[x*WR_CTX+start_ctx] <= live[x] && x != start_ctx;
+        ahead_q[start_ctx*WR_CTX+x] <= 1'b0;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (!init_q && rst_n && !ctl_clear) begin
+      for (x = 0; x < WR_CTX; x = x + 1) begin
+        assert (!older[x*WR_CTX+x]);
+        for (y = 0; y < WR_CTX; y = y + 1) begin
+          if (live[x] && live[y]) begin
+            if (older[x*WR_CTX+y]) assert (ahead_q[x*WR_CTX+y]);
+            if (x != y) assert (older[x*WR_CTX+y] != older[y*WR_CTX+x]);
+            for (z = 0; z < WR_CTX; z = z + 1) begin
+              if (live[z] && older[x*WR_CTX+y] && older[y*WR_CTX+z]) assert (older[x*WR_CTX+z]);
+            end
+          end
+        end
+      end
+    end
+  end
+`endif
 `ifdef DONE
   // COMPLETION OF A FINISHED CONTEXT
   // Once the watched context is aborted, every report is done, no zero-fill mark is up,
   // no chunk waits for its grant and no burst waits for its B response, the context offers
-  // its wr_done within DONE_GAP cycles and keeps offering it until the handshake. While it
-  // offers and no slot starts, at most two other contexts are taken first. Its sources
-  // have finished, so no event names it any more.
+  // its wr_done within DONE_GAP cycles and keeps offering it until the handshake, and at
+  // most two other contexts are taken first. Its sources have finished, so no event names
+  // it any more.
   wire [WR_CTX-1:0] rpt_all;
   wire [WR_CTX-1:0] zf_any;
   wire [WR_CTX-1:0] quiet;
@@ -287,7 +328,6 @@ module cm_formal_ctx (
       assume (watch_ctx < WR_CTX);
       assume (!ctl_clear);
       if (finished) assume (!named);
-      if (finished && u_ctx.done_ok[watch_ctx]) assume (!ctl_slot_valid);
     end
   end
 
@@ -308,6 +348,18 @@ module cm_formal_ctx (
     end
   end
 
+  // Contexts that can still be taken before the watched one: a held offer of another
+  // context and the contexts after it, or those the search meets before the watched one.
+  wire [WR_CTX_W-1:0] turn = u_ctx.done_turn_q;
+  wire [WR_CTX_W-1:0] held = u_ctx.done_held_q;
+  wire hold_other = u_ctx.done_hold_q && held != watch_ctx;
+  wire [1:0] ahead = hold_other ? 2'd1 + ring_gap(held + 2'd1 == 2'd3 ? 2'd0 : held + 2'd1, watch_ctx)
+      : u_ctx.done_hold_q ? 2'd0 : ring_gap(turn, watch_ctx);
+
+  function automatic [1:0] ring_gap(input [1:0] from, input [1:0] to);
+    ring_gap = (to >= from) ? to - from : to + 2'd3 - from;
+  endfunction
+
   // Helpers: the context's own walk of the sums unit, started before its abort, is the only
   // thing it can wait for, and that walk clears one allocation per cycle.
   wire [ALLOCS-1:0] walk = u_ctx.u_sum.walk_q;
@@ -323,10 +375,15 @@ module cm_formal_ctx (
     if (!init_q) begin
       assert (wait_q < DONE_GAP);
       if (offered_q) assert (u_ctx.done_ok[watch_ctx]);
+`ifndef COVER
       if (finished && u_ctx.done_ok[watch_ctx]) begin
-        assert ({1'b0, passed_q} + {2'd0, live[0] && watch_ctx != 2'd0}
-            + {2'd0, live[1] && watch_ctx != 2'd1} + {2'd0, live[2] && watch_ctx != 2'd2} <= 3'd2);
+        assert (passed_q <= 2'd2);
+        assert ({1'b0, passed_q} + {1'b0, ahead} <= 3'd2);
       end
+`else
+      cover (finished && done_hs && u_ctx.done_pick == watch_ctx && passed_q == 2'd2);
+`endif
+      assert (turn < WR_CTX && held < WR_CTX);
       if (finished && wait_q != 6'd0) begin
         if (walk != {ALLOCS{1'b0}}) begin
           assert (u_ctx.u_sum.walk_ctx_q == watch_ctx);

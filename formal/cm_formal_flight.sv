@@ -167,10 +167,27 @@ module cm_formal_flight (
     end
   end
 
+  // BURSTS PER CHUNK
+  // A chunk of at most 384 bytes is cut only at a 4 KB page, so it takes one burst or two.
+  reg [1:0] bursts_q[0:WR_IMG_SLOTS-1];
+  integer b;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (b = 0; b < WR_IMG_SLOTS; b = b + 1) bursts_q[b] <= 2'd0;
+    end else begin
+      for (b = 0; b < WR_IMG_SLOTS; b = b + 1) begin
+        if (u_img.img_load && u_img.img_wr_q == b) bursts_q[b] <= 2'd0;
+        else if (grant && u_img.img_gr_q == b && bursts_q[b] != 2'd3) bursts_q[b] <= bursts_q[b] + 2'd1;
+      end
+    end
+  end
+
   always @(*) begin
     if (!init_q) begin
       assert (flight_q <= FLIGHT_MAX);
       assert (own_q <= OWN_GAP);
+      for (b = 0; b < WR_IMG_SLOTS; b = b + 1) assert (bursts_q[b] <= 2'd2);
     end
   end
 
@@ -193,12 +210,14 @@ module cm_formal_flight (
   wire [15:0] left[0:WR_IMG_SLOTS-1];
   wire [15:0] total[0:WR_IMG_SLOTS-1];
   wire [5:0] index[0:WR_IMG_SLOTS-1];
+  wire [8:0] page_off[0:WR_IMG_SLOTS-1];  // beat offset of the next burst in its 4 KB page
 
   generate
     for (g = 0; g < WR_IMG_SLOTS; g = g + 1) begin : g_help
       assign left[g]  = u_img.g_plan[g].u_burst.left_q;
       assign total[g] = u_img.g_plan[g].u_burst.total_q;
       assign index[g] = u_img.g_plan[g].u_burst.idx_q;
+      assign page_off[g] = u_img.g_plan[g].u_burst.addr_q[11:3];
     end
   endgenerate
 
@@ -225,6 +244,9 @@ module cm_formal_flight (
           assert (left[h] == total[h] && push_left[h] == 9'd0 && index[h] == 6'd0);
         end
         if (full[h] && h[1:0] == rd_slot) assert (left[h] != 16'd0 || push_left[h] != 9'd0);
+        if (full[h] && bursts_q[h] == 2'd0) assert (left[h] == total[h]);
+        if (full[h] && bursts_q[h] == 2'd1 && left[h] != 16'd0) assert (page_off[h] == 9'd0);
+        if (full[h] && bursts_q[h] == 2'd2) assert (left[h] == 16'd0);
       end
     end
   end

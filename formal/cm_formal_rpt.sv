@@ -7,6 +7,7 @@ module cm_formal_rpt (
     ctx_sr,
     ctx_aborted,
     ctx_rpt_ready,
+    ctx_older,
     sum_grant,
     sum_data,
     grant,
@@ -28,6 +29,7 @@ module cm_formal_rpt (
   input wire [WR_CTX*CM_SR_W-1:0] ctx_sr;
   input wire [WR_CTX-1:0] ctx_aborted;
   input wire [WR_CTX*ALLOCS-1:0] ctx_rpt_ready;
+  input wire [WR_CTX*WR_CTX-1:0] ctx_older;
   input wire sum_grant;
   input wire [WR_SUM_W-1:0] sum_data;
   input wire grant;
@@ -50,6 +52,7 @@ module cm_formal_rpt (
       .ctx_sr       (ctx_sr),
       .ctx_aborted  (ctx_aborted),
       .ctx_rpt_ready(ctx_rpt_ready),
+      .ctx_older    (ctx_older),
       .sum_req      (sum_req),
       .sum_grant    (sum_grant),
       .sum_data     (sum_data),
@@ -114,6 +117,7 @@ module cm_formal_rpt (
     else if (state != ST_READ && !req_valid && !beat_valid) own_q <= own_q + 7'd1;
   end
 
+`ifndef ORDER
   always @(*) begin
     if (!init_q) begin
       if (state != ST_RUN) assert (u_rpt.planner_idle);
@@ -125,5 +129,75 @@ module cm_formal_rpt (
       if (state == ST_DONE) assert (own_q <= 7'd47);
     end
   end
+`endif
+
+`ifdef ORDER
+  // REPORT ORDER
+  // The contexts with a ready report are in start order (the older matrix is a strict
+  // order among them). A report is then taken ahead of a ready report of the watched
+  // allocation only if its slot is older or it is of the same slot with a lower index.
+  reg [WR_CTX_W-1:0] watch_ctx_q;
+  reg [4:0] watch_alloc_q;
+  wire [WR_CTX_W-1:0] watch_ctx;
+  wire [4:0] watch_alloc;
+  wire [WR_CTX*ALLOCS-1:0] ready = ctx_rpt_ready;
+  wire [WR_CTX-1:0] live_ready;
+  wire [6:0] watch_slot = {5'd0, watch_ctx} * ALLOCS[6:0] + {2'd0, watch_alloc};
+  wire picking = state == ST_IDLE && u_rpt.pick_valid;
+  wire [WR_CTX_W-1:0] pick_ctx = u_rpt.pick_ctx;
+  wire [4:0] pick_alloc = u_rpt.pick_alloc;
+  integer x, y, z;
+
+  genvar gr;
+  generate
+    for (gr = 0; gr < WR_CTX; gr = gr + 1) begin : g_ready
+      assign live_ready[gr] = ready[gr*ALLOCS+:ALLOCS] != {ALLOCS{1'b0}};
+    end
+  endgenerate
+
+  // The done event of a report names the report picked last.
+  reg [WR_CTX_W-1:0] picked_ctx_q;
+  reg [4:0] picked_alloc_q;
+
+  always @(posedge clk) begin
+    watch_ctx_q <= watch_ctx;
+    watch_alloc_q <= watch_alloc;
+    if (picking) begin
+      picked_ctx_q <= pick_ctx;
+      picked_alloc_q <= pick_alloc;
+    end
+  end
+
+  always @(*) begin
+    if (!init_q) begin
+      assume (watch_ctx == watch_ctx_q && watch_alloc == watch_alloc_q);
+      assume (watch_ctx < WR_CTX && watch_alloc < ALLOCS);
+      for (x = 0; x < WR_CTX; x = x + 1) begin
+        for (y = 0; y < WR_CTX; y = y + 1) begin
+          if (live_ready[x] && live_ready[y]) begin
+            if (x == y) assume (!ctx_older[x*WR_CTX+y]);
+            else assume (ctx_older[x*WR_CTX+y] != ctx_older[y*WR_CTX+x]);
+            for (z = 0; z < WR_CTX; z = z + 1) begin
+              if (live_ready[z] && ctx_older[x*WR_CTX+y] && ctx_older[y*WR_CTX+z]) begin
+                assume (ctx_older[x*WR_CTX+z]);
+              end
+            end
+          end
+        end
+      end
+      if (state != ST_IDLE) assert (u_rpt.ctx_q == picked_ctx_q && u_rpt.alloc_q == picked_alloc_q);
+      if (state == ST_DONE) begin
+        assert (u_rpt.ev_done_valid && u_rpt.ev_done_ctx == picked_ctx_q);
+        assert (u_rpt.ev_done_alloc == picked_alloc_q);
+      end
+      if (picking && ready[watch_slot]) begin
+        assert (ready[{5'd0, pick_ctx} * ALLOCS[6:0] + {2'd0, pick_alloc}]);
+        assert ((pick_ctx == watch_ctx && pick_alloc <= watch_alloc)
+            || ctx_older[pick_ctx*WR_CTX+watch_ctx]);
+      end
+    end
+  end
+
+`endif
 
 endmodule

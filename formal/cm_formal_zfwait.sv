@@ -9,7 +9,8 @@ module cm_formal_zfwait (
     awready,
     wready,
     bvalid,
-    bresp
+    bresp,
+    watch_src
 );
 
   localparam integer ANTENNAS = 8;
@@ -32,6 +33,7 @@ module cm_formal_zfwait (
   input wire wready;
   input wire bvalid;
   input wire [1:0] bresp;
+  input wire [1:0] watch_src;  // rotating source whose wait the share proof follows
 
   // UNIT UNDER PROOF
   wire [WR_SRCS-1:0] src_grant;
@@ -167,55 +169,66 @@ module cm_formal_zfwait (
 
   // PROPERTIES
   // A pushing burst moves a beat at least once in PUSH_GAP cycles, a request meets a free
-  // arbiter and is granted within GRANT_GAP cycles, a waiting zero-fill request lets at
-  // most three grants of other sources go first, and a waiting completion entry at most
-  // one.
+  // arbiter and is granted within GRANT_GAP cycles, and a waiting zero-fill request lets
+  // at most three grants of other sources go first.
   reg [7:0] push_wait_q;
   reg [7:0] grant_wait_q;
   reg [2:0] passed_q;
-  reg [2:0] cqe_passed_q;
 
   wire pushing = u_axi.pushing_q;
   wire zf_grant = src_grant[WR_SRC_ZF];
   wire other_grant = |(src_grant & ~(5'd1 << WR_SRC_ZF));
   wire zf_waiting = src_req_valid[WR_SRC_ZF] && !zf_grant;
-  wire cqe_waiting = src_req_valid[WR_SRC_CQE] && !src_grant[WR_SRC_CQE];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       push_wait_q  <= 8'd0;
       grant_wait_q <= 8'd0;
       passed_q     <= 3'd0;
-      cqe_passed_q <= 3'd0;
     end else begin
       push_wait_q  <= (pushing && !u_axi.push_now) ? push_wait_q + 8'd1 : 8'd0;
       grant_wait_q <= (|src_req_valid && !pushing && !(|src_grant)) ? grant_wait_q + 8'd1 : 8'd0;
       passed_q     <= zf_waiting ? passed_q + {2'd0, other_grant} : 3'd0;
-      cqe_passed_q <= cqe_waiting ? cqe_passed_q + {2'd0, |src_grant} : 3'd0;
     end
   end
 
-`ifdef RPT
-  // A waiting report request is passed by no chunk source, and by at most one zero-fill
-  // grant more than the completion entry grants that pass it. The difference saturates
-  // at -4, which is enough to show the upper limit.
-  reg rpt_other_q;
-  reg signed [3:0] rpt_zf_q;
-  wire rpt_waiting = src_req_valid[WR_SRC_RPT] && !src_grant[WR_SRC_RPT];
-  wire chunk_grant = src_grant[WR_SRC_CP] || src_grant[WR_SRC_TP];
+`ifdef FAIR
+  // ROUND-ROBIN SHARE
+  // While a burst of one of the four rotating sources waits, each other rotating source
+  // is granted at most once and zero-fill at most four times, so at most seven grants
+  // pass it.
+  reg [1:0] watch_q;
+  reg [WR_SRC_ZF-1:0] rr_passed_q;  // rotating sources granted while the watched one waits
+  reg [2:0] zf_passed_q;
+  wire [2:0] watched = {1'b0, watch_src};
+  wire watch_waiting = src_req_valid[watched] && !src_grant[watched];
+  wire [WR_SRC_ZF-1:0] rr_grant = src_grant[WR_SRC_ZF-1:0];
+  reg [2:0] passed_all;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rpt_other_q <= 1'b0;
-      rpt_zf_q <= 4'sd0;
-    end else if (!rpt_waiting) begin
-      rpt_other_q <= 1'b0;
-      rpt_zf_q <= 4'sd0;
+      rr_passed_q <= {WR_SRC_ZF{1'b0}};
+      zf_passed_q <= 3'd0;
+    end else if (!watch_waiting) begin
+      rr_passed_q <= {WR_SRC_ZF{1'b0}};
+      zf_passed_q <= 3'd0;
     end else begin
-      rpt_other_q <= rpt_other_q || chunk_grant;
-      if (zf_grant) rpt_zf_q <= rpt_zf_q + 4'sd1;
-      else if (src_grant[WR_SRC_CQE] && rpt_zf_q != -4'sd4) rpt_zf_q <= rpt_zf_q - 4'sd1;
+      rr_passed_q <= rr_passed_q | rr_grant;
+      if (zf_grant && zf_passed_q != 3'd7) zf_passed_q <= zf_passed_q + 3'd1;
     end
+  end
+
+  always @(posedge clk) begin
+    watch_q <= watch_src;
+  end
+
+  always @(*) begin
+    if (!init_q) assume (watch_src == watch_q);
+  end
+
+  always @(*) begin
+    passed_all = {2'd0, rr_passed_q[0]} + {2'd0, rr_passed_q[1]} + {2'd0, rr_passed_q[2]}
+        + {2'd0, rr_passed_q[3]} + zf_passed_q;
   end
 
 `endif
@@ -269,13 +282,15 @@ module cm_formal_zfwait (
       assert (due_q <= WR_OUTSTANDING);
       assert (u_axi.run_q || (u_axi.bt_count == 6'd0 && due_q == 7'd0 && !pushing));
 `endif
-`ifdef CQE
-      assert (cqe_passed_q <= 3'd1);
-      if (cqe_passed_q == 3'd1) assert (!(|src_grant) || src_grant[WR_SRC_CQE]);
+`ifdef FAIR
+`ifndef COVER
+      // A rotating source granted once while the watched one waits is not granted again.
+      if (watch_waiting) assert (!(|(rr_grant & rr_passed_q)));
+      assert (zf_passed_q <= 3'd4);
+      assert (!rr_passed_q[watched]);
+`else
+      cover (passed_all == 3'd7 && src_grant[watched]);
 `endif
-`ifdef RPT
-      assert (rpt_other_q == 1'b0);
-      assert (rpt_zf_q <= 4'sd1);
 `endif
 `ifdef SHARE
       assert (passed_q <= 3'd3);

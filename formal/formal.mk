@@ -38,15 +38,20 @@ FORMAL_PROOFS := \
 	zf_push:zf_wait:push \
 	zf_grant:zf_wait:grant \
 	zf_share:zf_wait:share \
-	cqe_share:zf_wait:cqe \
-	rpt_share:zf_wait:rpt \
+	rr_share:zf_wait:fair \
+	rr_share_cover:zf_wait:fair_cover \
 	zf_mark:zf_mark:prove \
 	zf_addr:zf_addr:prove \
 	rpt_steps:rpt_steps:prove \
+	rpt_order:rpt_steps:order \
 	sum_grant:sum_grant:prove \
+	sum_land:sum_land:prove \
+	sum_land_cover:sum_land:cover \
 	abort_ack:ctx_abort:ack \
 	abort_ack_cover:ctx_abort:ack_cover \
 	done_wait:ctx_abort:done \
+	done_wait_cover:ctx_abort:done_cover \
+	ctx_order:ctx_abort:order \
 	b_drain:axi_resp:drain \
 	cqe_entry:cq_entry:prove \
 	cqe_entry_cover:cq_entry:cover \
