@@ -1004,13 +1004,11 @@ module cm_formal_zfwait_sva #(
 );
 
   localparam integer ZF = 4;
-  localparam integer CQE = 0;
-  localparam integer CQE_BOUND = MAX_LEN * PUSH_GAP + GRANT_GAP + 16 * PUSH_GAP + GRANT_GAP;
+  localparam integer RR = 4;  // rotating sources below zero-fill
+  localparam integer RR_BOUND = MAX_LEN * PUSH_GAP + 3 * (GRANT_GAP + MAX_LEN * PUSH_GAP)
+      + 4 * (GRANT_GAP + 16 * PUSH_GAP) + GRANT_GAP;
 
   reg [15:0] wait_q;
-  reg [15:0] cqe_wait_q;
-  reg [2:0] cqe_passed_q;
-  reg cqe_kept_q;  // assumptions held since the completion entry's wait began
   reg [15:0] push_wait_q;
   reg [15:0] grant_wait_q;
   reg [15:0] due_q;
@@ -1022,7 +1020,7 @@ module cm_formal_zfwait_sva #(
   reg grant_kept_q;  // since the grant wait began
 
   wire zf_waiting = src_req_valid[ZF] && !src_grant[ZF];
-  wire cqe_waiting = src_req_valid[CQE] && !src_grant[CQE];
+  wire [RR-1:0] rr_waiting = src_req_valid[RR-1:0] & ~src_grant[RR-1:0];
   wire push_waiting = pushing && !push_now;
   wire grant_waiting = |src_req_valid && !pushing && !(|src_grant);
   wire port_kept = (aw_gap_q < GAP - 1 || awready) && (w_gap_q < GAP - 1 || wready);
@@ -1033,9 +1031,6 @@ module cm_formal_zfwait_sva #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_q       <= 16'd0;
-      cqe_wait_q   <= 16'd0;
-      cqe_passed_q <= 3'd0;
-      cqe_kept_q   <= 1'b1;
       push_wait_q  <= 16'd0;
       grant_wait_q <= 16'd0;
       due_q        <= 16'd0;
@@ -1047,9 +1042,6 @@ module cm_formal_zfwait_sva #(
       grant_kept_q <= 1'b1;
     end else if (ctl_clear) begin
       wait_q       <= 16'd0;
-      cqe_wait_q   <= 16'd0;
-      cqe_passed_q <= 3'd0;
-      cqe_kept_q   <= 1'b1;
       push_wait_q  <= 16'd0;
       grant_wait_q <= 16'd0;
       due_q        <= 16'd0;
@@ -1061,9 +1053,6 @@ module cm_formal_zfwait_sva #(
       grant_kept_q <= 1'b1;
     end else begin
       wait_q       <= zf_waiting ? wait_q + 16'd1 : 16'd0;
-      cqe_wait_q   <= cqe_waiting ? cqe_wait_q + 16'd1 : 16'd0;
-      cqe_passed_q <= cqe_waiting ? cqe_passed_q + {2'd0, |src_grant} : 3'd0;
-      cqe_kept_q   <= cqe_waiting ? (cqe_kept_q && all_kept) : 1'b1;
       push_wait_q  <= push_waiting ? push_wait_q + 16'd1 : 16'd0;
       grant_wait_q <= grant_waiting ? grant_wait_q + 16'd1 : 16'd0;
       kept_q       <= zf_waiting ? (kept_q && all_kept) : 1'b1;
@@ -1086,10 +1075,43 @@ module cm_formal_zfwait_sva #(
   assert property (grant_kept_q && all_kept |-> grant_wait_q < GRANT_GAP);
   a_zf_wait_bound :
   assert property (kept_q && all_kept |-> wait_q < BOUND);
-  a_cqe_one_passes :
-  assert property (cqe_passed_q <= 3'd1);
-  a_cqe_wait_bound :
-  assert property (cqe_kept_q && all_kept |-> cqe_wait_q < CQE_BOUND);
+
+  // ROTATING SOURCES
+  genvar gs;
+  generate
+    for (gs = 0; gs < RR; gs = gs + 1) begin : g_rr
+      reg [15:0] rr_wait_q;
+      reg [RR-1:0] rr_passed_q;  // rotating sources granted while this one waits
+      reg [7:0] rr_zf_q;  // zero-fill grants while this one waits
+      reg rr_kept_q;  // assumptions held since the wait began
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rr_wait_q <= 16'd0;
+          rr_passed_q <= {RR{1'b0}};
+          rr_zf_q <= 8'd0;
+          rr_kept_q <= 1'b1;
+        end else if (ctl_clear || !rr_waiting[gs]) begin
+          rr_wait_q <= 16'd0;
+          rr_passed_q <= {RR{1'b0}};
+          rr_zf_q <= 8'd0;
+          rr_kept_q <= 1'b1;
+        end else begin
+          rr_wait_q <= rr_wait_q + 16'd1;
+          rr_passed_q <= rr_passed_q | src_grant[RR-1:0];
+          rr_zf_q <= rr_zf_q + {7'd0, src_grant[ZF]};
+          rr_kept_q <= rr_kept_q && all_kept;
+        end
+      end
+
+      a_rr_passed_once :
+      assert property (rr_waiting[gs] |-> !(|(src_grant[RR-1:0] & rr_passed_q)));
+      a_rr_zf_passed :
+      assert property (rr_zf_q <= 8'd4);
+      a_rr_wait_bound :
+      assert property (rr_kept_q && all_kept |-> rr_wait_q < RR_BOUND);
+    end
+  endgenerate
 
 endmodule
 
@@ -1357,22 +1379,19 @@ module cm_formal_ctx_sva #(
     input wire [CTX-1:0] done_ok,
     input wire done_hs,
     input wire [CTX_W-1:0] done_pick,
-    input wire done_ready,
-    input wire slot_start
+    input wire done_ready
 );
 
   reg clear_late_q;
   reg [CTX-1:0] kept_q;  // no event has named the context since it finished
   reg [7:0] wait_q[0:CTX-1];
   reg [7:0] passed_q[0:CTX-1];  // other contexts taken while it offers
-  reg [CTX-1:0] quiet_q;  // no slot has started since it began to offer
   integer c;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_late_q <= 1'b0;
       kept_q <= {CTX{1'b1}};
-      quiet_q <= {CTX{1'b1}};
       for (c = 0; c < CTX; c = c + 1) begin
         wait_q[c] <= 8'd0;
         passed_q[c] <= 8'd0;
@@ -1382,10 +1401,8 @@ module cm_formal_ctx_sva #(
       for (c = 0; c < CTX; c = c + 1) begin
         if (ctl_clear || !(finished[c] && done_ok[c]) || (done_hs && done_pick == c)) begin
           passed_q[c] <= 8'd0;
-          quiet_q[c] <= 1'b1;
         end else begin
           passed_q[c] <= passed_q[c] + {7'd0, done_ready};
-          quiet_q[c] <= quiet_q[c] && !slot_start;
         end
         if (ctl_clear || !finished[c] || done_ok[c]) begin
           wait_q[c] <= 8'd0;
@@ -1418,58 +1435,12 @@ module cm_formal_ctx_sva #(
       a_done_gap :
       assert property (kept_q[gc] && !named[gc] |-> wait_q[gc] < DONE_GAP);
       a_done_passed :
-      assert property (quiet_q[gc] && !slot_start && finished[gc] && done_ok[gc]
-          |-> passed_q[gc] <= CTX - 1);
+      assert property (finished[gc] && done_ok[gc] |-> passed_q[gc] <= CTX - 1);
       a_done_kept :
       assert property (finished[gc] && done_ok[gc] && !named[gc] && !(done_hs && done_pick == gc)
           |=> done_ok[gc]);
     end
   endgenerate
-
-endmodule
-
-// REPORT REQUEST PASSED BY OTHER SOURCES
-module cm_formal_rpt_share_sva (
-    input wire       clk,
-    input wire       rst_n,
-    input wire       ctl_clear,
-    input wire [4:0] src_req_valid,
-    input wire [4:0] src_grant
-);
-
-  localparam integer CQE = 0;
-  localparam integer RPT = 1;
-  localparam integer CP = 2;
-  localparam integer TP = 3;
-  localparam integer ZF = 4;
-
-  reg chunk_passed_q;
-  reg signed [15:0] zf_lead_q;  // zero-fill grants less completion entry grants
-
-  wire waiting = src_req_valid[RPT] && !src_grant[RPT];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chunk_passed_q <= 1'b0;
-      zf_lead_q <= 16'sd0;
-    end else if (ctl_clear || !waiting) begin
-      chunk_passed_q <= 1'b0;
-      zf_lead_q <= 16'sd0;
-    end else begin
-      chunk_passed_q <= chunk_passed_q || src_grant[CP] || src_grant[TP];
-      zf_lead_q <= zf_lead_q + (src_grant[ZF] ? 16'sd1 : 16'sd0)
-          - (src_grant[CQE] ? 16'sd1 : 16'sd0);
-    end
-  end
-
-  default clocking @(posedge clk);
-  endclocking
-  default disable iff (!rst_n || ctl_clear);
-
-  a_rpt_no_chunk_first :
-  assert property (!chunk_passed_q);
-  a_rpt_zf_share :
-  assert property (zf_lead_q <= 16'sd1);
 
 endmodule
 
@@ -1655,16 +1626,7 @@ bind cm_wr_ctx cm_formal_ctx_sva #(
     .done_ok       (done_ok),
     .done_hs       (done_hs),
     .done_pick     (done_pick),
-    .done_ready    (wr_done_ready),
-    .slot_start    (slot_hs)
-);
-
-bind cm_wr_axi cm_formal_rpt_share_sva u_cm_formal_rpt_share_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .ctl_clear    (ctl_clear),
-    .src_req_valid(src_req_valid),
-    .src_grant    (src_grant)
+    .done_ready    (wr_done_ready)
 );
 
 bind cm_wr_axi cm_formal_bresp_sva u_cm_formal_bresp_sva (
@@ -1761,4 +1723,339 @@ bind cm_wr_stage cm_formal_stage_sva #(
     .rd_release(rd_release),
     .rd_full   (rd_full),
     .rd_job    (rd_job)
+);
+
+// CP-OFDM CHUNKS IN FLIGHT
+// A chunk is in flight from its issue to the grant of its last burst. Beats owed are the
+// beats granted to the source and not yet taken.
+module cm_formal_flight_sva #(
+    parameter integer FLIGHT_MAX = 8,
+    parameter integer OWN_GAP    = 4
+) (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       ctl_clear,
+    input wire       issue,
+    input wire       req_valid,
+    input wire [8:0] req_len,
+    input wire       req_end,
+    input wire       grant,
+    input wire       take
+);
+
+  reg [7:0] flight_q;
+  reg [9:0] owed_q;
+  reg [7:0] own_q;
+  reg mid_q;  // the current chunk has had a burst that was not its last
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q <= 8'd0;
+      owed_q <= 10'd0;
+      own_q <= 8'd0;
+      mid_q <= 1'b0;
+    end else if (ctl_clear) begin
+      flight_q <= 8'd0;
+      owed_q <= 10'd0;
+      own_q <= 8'd0;
+      mid_q <= 1'b0;
+    end else begin
+      if (grant) mid_q <= !req_end;
+      flight_q <= flight_q + {7'd0, issue} - {7'd0, grant && req_end};
+      owed_q <= owed_q + (grant ? {1'b0, req_len} : 10'd0) - {9'd0, take};
+      own_q <= (flight_q != 8'd0 && !req_valid && owed_q == 10'd0) ? own_q + 8'd1 : 8'd0;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_cp_flight_max :
+  assert property (flight_q <= FLIGHT_MAX);
+  a_cp_own_gap :
+  assert property (own_q <= OWN_GAP);
+  a_cp_two_bursts :
+  assert property (grant && !req_end |-> !mid_q);
+
+endmodule
+
+bind cm_wr_chunk cm_formal_flight_sva u_cm_formal_flight_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ctl_clear(ctl_clear),
+    .issue    (ev_chunk_valid),
+    .req_valid(req_valid),
+    .req_len  (req_len),
+    .req_end  (req_tag[WR_TAG_END]),
+    .grant    (grant),
+    .take     (take)
+);
+
+// REPORTS BEHIND THEIR SUMS
+// The kinds an allocation uses are worked out here from its data symbols and the slot's
+// update symbols, rather than taken from the context.
+module cm_formal_land_sva #(
+    parameter integer CTX    = 3,
+    parameter integer CTX_W  = 2,
+    parameter integer ALLOCS = 24
+) (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       ctl_clear,
+    input wire                       slot_start,
+    input wire [          CTX_W-1:0] start_ctx,
+    input wire                       sol_take,
+    input wire [            CTX-1:0] sol_ctx_hit,
+    input wire [                8:0] sol_prb,
+    input wire                       sol_upd,
+    input wire [     CTX*ALLOCS-1:0] sol_hits,
+    input wire                       cond_take,
+    input wire [            CTX-1:0] cond_ctx_hit,
+    input wire [                8:0] cond_prb,
+    input wire [     CTX*ALLOCS-1:0] cond_hits,
+    input wire                       upd_write,
+    input wire [                6:0] upd_entry,
+    input wire [     CTX*ALLOCS-1:0] rpt_ready,
+    input wire [            CTX-1:0] aborted,
+    input wire [CTX*ALLOCS*212-1:0] ar,
+    input wire [        CTX*264-1:0] sr,
+    input wire                       rpt_done,
+    input wire [          CTX_W-1:0] rpt_done_ctx,
+    input wire [                4:0] rpt_done_alloc
+);
+
+  `include "cm_defs.vh"
+  `include "cm_tab.vh"
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  genvar gc, ga;
+  generate
+    for (gc = 0; gc < CTX; gc = gc + 1) begin : g_ctx
+      wire [1:0] nupd = sr[gc*CM_SR_W+CM_SR_NUPD_LO+:2];
+      wire [4:0] usym_sum = {1'b0, sr[gc*CM_SR_W+CM_SR_USYM0_LO+:4]}
+          + {1'b0, sr[gc*CM_SR_W+CM_SR_USYM1_LO+:4]};
+      wire start = slot_start && start_ctx == gc;
+      wire sol_mine = sol_take && sol_ctx_hit[gc];
+      wire cond_mine = cond_take && cond_ctx_hit[gc];
+
+      for (ga = 0; ga < ALLOCS; ga = ga + 1) begin : g_alloc
+        localparam integer E = gc * ALLOCS + ga;
+        wire [CM_AR_W-1:0] rec = ar[E*CM_AR_W+:CM_AR_W];
+        wire [13:0] bitmap = rec[CM_AR_BITMAP_LO+:14];
+        wire [9:0] prb_end = {1'b0, rec[CM_AR_PRB0_LO+:9]} + {1'b0, rec[CM_AR_NPRB_LO+:9]};
+        wire [8:0] last_prb = prb_end[8:0] - 9'd1;
+        reg use0, use1;
+        reg [2:0] seen_last_q;
+        reg write_open_q;
+        reg reported_q;  // its report's done event has come in this slot
+        integer l;
+
+        always @* begin
+          use0 = 1'b0;
+          use1 = 1'b0;
+          for (l = 0; l < 14; l = l + 1) begin
+            if (bitmap[l]) begin
+              if (nupd != 2'd2 || 2 * l <= usym_sum) use0 = 1'b1;
+              else use1 = 1'b1;
+            end
+          end
+        end
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            seen_last_q <= 3'd0;
+            write_open_q <= 1'b0;
+            reported_q <= 1'b0;
+          end else if (ctl_clear || start) begin
+            seen_last_q <= 3'd0;
+            write_open_q <= 1'b0;
+            reported_q <= 1'b0;
+          end else begin
+            if (rpt_done && rpt_done_ctx == gc && rpt_done_alloc == ga) reported_q <= 1'b1;
+            if (sol_mine && sol_prb == last_prb) seen_last_q[{1'b0, sol_upd}] <= 1'b1;
+            if (cond_mine && cond_prb == last_prb) seen_last_q[2] <= 1'b1;
+            if ((sol_take && sol_hits[E]) || (cond_take && cond_hits[E])) write_open_q <= 1'b1;
+            else if (upd_write && upd_entry == E) write_open_q <= 1'b0;
+          end
+        end
+
+        a_rpt_sums_landed :
+        assert property (rpt_ready[E] && !aborted[gc] && rec[CM_AR_ACTIVE] && !rec[CM_AR_ZFILL]
+            |-> seen_last_q[2] && (!use0 || seen_last_q[0]) && (!use1 || seen_last_q[1])
+            && !write_open_q);
+        a_rpt_once :
+        assert property (reported_q |-> !rpt_ready[E]);
+      end
+    end
+  endgenerate
+
+endmodule
+
+bind cm_wr_ctx cm_formal_land_sva #(
+    .CTX   (WR_CTX),
+    .CTX_W (WR_CTX_W),
+    .ALLOCS(ALLOCS)
+) u_cm_formal_land_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ctl_clear   (ctl_clear),
+    .slot_start  (slot_hs),
+    .start_ctx   (free_pick),
+    .sol_take    (sol_rpt_valid && sol_rpt_ready),
+    .sol_ctx_hit (sol_ctx_hit),
+    .sol_prb     (sol_tag[CM_TAG_PRB_LO+:9]),
+    .sol_upd     (sol_upd),
+    .sol_hits    (sol_hits),
+    .cond_take   (cond_rpt_valid && cond_rpt_ready),
+    .cond_ctx_hit(cond_ctx_hit),
+    .cond_prb    (cond_rpt_hdr[CM_HDR_PRB_LO+:9]),
+    .cond_hits   (cond_hits),
+    .upd_write   (u_sum.upd_valid_q),
+    .upd_entry   (u_sum.upd_entry_q),
+    .rpt_ready   (ctx_rpt_ready),
+    .aborted     (ctx_aborted),
+    .ar          (ctx_ar),
+    .sr          (ctx_sr),
+    .rpt_done      (ev_rpd_valid),
+    .rpt_done_ctx  (ev_rpd_ctx),
+    .rpt_done_alloc(ev_rpd_alloc)
+);
+
+// START ORDER OF THE CONTEXTS AND THE REPORT PICK
+module cm_formal_older_sva #(
+    parameter integer CTX   = 3,
+    parameter integer CTX_W = 2
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 ctl_clear,
+    input wire                 slot_start,
+    input wire [    CTX_W-1:0] start_ctx,
+    input wire [      CTX-1:0] live,
+    input wire [CTX*CTX-1:0] older
+);
+
+  reg [CTX*CTX-1:0] ahead_q;  // live at the other's start and not restarted since
+  integer x;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_q <= {(CTX * CTX) {1'b0}};
+    end else if (ctl_clear) begin
+      ahead_q <= {(CTX * CTX) {1'b0}};
+    end else if (slot_start) begin
+      for (x = 0; x < CTX; x = x + 1) begin
+        ahead_q[x*CTX+start_ctx] <= live[x] && x != start_ctx;
+        ahead_q[start_ctx*CTX+x] <= 1'b0;
+      end
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  genvar gx, gy;
+  generate
+    for (gx = 0; gx < CTX; gx = gx + 1) begin : g_x
+      for (gy = 0; gy < CTX; gy = gy + 1) begin : g_y
+        if (gx == gy) begin : g_self
+          a_older_irreflexive :
+          assert property (!older[gx*CTX+gy]);
+        end else begin : g_pair
+          a_older_transitive :
+          assert property (live[gx] && live[gy] && older[gx*CTX+gy]
+              |-> !(|(live & older[gy*CTX+:CTX] & ~older[gx*CTX+:CTX])));
+          a_older_started_before :
+          assert property (live[gx] && live[gy] && older[gx*CTX+gy] |-> ahead_q[gx*CTX+gy]);
+          a_older_antisymmetric :
+          assert property (live[gx] && live[gy] |-> older[gx*CTX+gy] != older[gy*CTX+gx]);
+        end
+      end
+    end
+  endgenerate
+
+endmodule
+
+bind cm_wr_ctx cm_formal_older_sva #(
+    .CTX  (WR_CTX),
+    .CTX_W(WR_CTX_W)
+) u_cm_formal_older_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ctl_clear (ctl_clear),
+    .slot_start(slot_hs),
+    .start_ctx (free_pick),
+    .live      (live),
+    .older     (older_q)
+);
+
+module cm_formal_rpt_order_sva #(
+    parameter integer CTX    = 3,
+    parameter integer ALLOCS = 24
+) (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  ctl_clear,
+    input wire                  picking,
+    input wire [           1:0] pick_ctx,
+    input wire [           4:0] pick_alloc,
+    input wire [CTX*ALLOCS-1:0] ready,
+    input wire [   CTX*CTX-1:0] older,
+    input wire                  done,
+    input wire [           1:0] done_ctx,
+    input wire [           4:0] done_alloc
+);
+
+  reg [1:0] picked_ctx_q;
+  reg [4:0] picked_alloc_q;
+
+  always @(posedge clk) begin
+    if (picking) begin
+      picked_ctx_q <= pick_ctx;
+      picked_alloc_q <= pick_alloc;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_rpt_done_names_pick :
+  assert property (done |-> done_ctx == picked_ctx_q && done_alloc == picked_alloc_q);
+  a_rpt_pick_ready :
+  assert property (picking |-> ready[pick_ctx*ALLOCS+pick_alloc]);
+
+  genvar gc, ga;
+  generate
+    for (gc = 0; gc < CTX; gc = gc + 1) begin : g_ctx
+      for (ga = 0; ga < ALLOCS; ga = ga + 1) begin : g_alloc
+        a_rpt_pick_order :
+        assert property (picking && ready[gc*ALLOCS+ga]
+            |-> (pick_ctx == gc && pick_alloc <= ga) || older[pick_ctx*CTX+gc]);
+      end
+    end
+  endgenerate
+
+endmodule
+
+bind cm_wr_rpt cm_formal_rpt_order_sva #(
+    .CTX   (WR_CTX),
+    .ALLOCS(ALLOCS)
+) u_cm_formal_rpt_order_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ctl_clear (ctl_clear),
+    .picking   (state_q == ST_IDLE && pick_valid),
+    .pick_ctx  (pick_ctx),
+    .pick_alloc(pick_alloc),
+    .ready     (ctx_rpt_ready),
+    .older     (ctx_older),
+    .done      (ev_done_valid),
+    .done_ctx  (ev_done_ctx),
+    .done_alloc(ev_done_alloc)
 );
