@@ -348,13 +348,16 @@ module cm_formal_ctx (
     end
   end
 
-  // Contexts that can still be taken before the watched one: a held offer of another
-  // context and the contexts after it, or those the search meets before the watched one.
+  // Contexts that can still be taken before the watched one: those the search meets
+  // before it, or a held offer of another context and the contexts after that one, as
+  // the hold lapses when the held context stops being complete.
   wire [WR_CTX_W-1:0] turn = u_ctx.done_turn_q;
   wire [WR_CTX_W-1:0] held = u_ctx.done_held_q;
   wire hold_other = u_ctx.done_hold_q && held != watch_ctx;
-  wire [1:0] ahead = hold_other ? 2'd1 + ring_gap(held + 2'd1 == 2'd3 ? 2'd0 : held + 2'd1, watch_ctx)
-      : u_ctx.done_hold_q ? 2'd0 : ring_gap(turn, watch_ctx);
+  wire [1:0] search_gap = ring_gap(turn, watch_ctx);
+  wire [1:0] held_gap = 2'd1 + ring_gap(held + 2'd1 == 2'd3 ? 2'd0 : held + 2'd1, watch_ctx);
+  wire [1:0] ahead = hold_other ? (held_gap > search_gap ? held_gap : search_gap)
+      : u_ctx.done_hold_q ? 2'd0 : search_gap;
 
   function automatic [1:0] ring_gap(input [1:0] from, input [1:0] to);
     ring_gap = (to >= from) ? to - from : to + 2'd3 - from;
