@@ -129,6 +129,20 @@ def detect(y, filt, mod):
     return np.stack([flt.maxlog(z[:, k], filt["sinr"][k], mod) for k in range(z.shape[1])], axis=1)
 
 
+# POWER CHECK
+def expected_power(hw, with_data, residual, live):
+    """Expected whitened power of one RE: sum of G_kk over the layers with data plus max(N_live, P_res).
+
+    residual is None where no residual record was read, which makes P_res zero.
+    """
+    live = np.asarray(live, bool)
+    signal = float(np.sum(np.abs(hw[live][:, list(with_data)]) ** 2))
+    floor = float(np.sum(live))
+    if residual is None:
+        return signal + floor
+    return signal + max(floor, float(np.sum(np.abs(residual[:, live]) ** 2)) / 12)
+
+
 # UNCODED BER OF IRC AGAINST MMSE
 def ber_comparison(rng, prbs, snr_db, mod, icfg, k_max, gamma=1.0, layers=8, antennas=64, layer_count=16,
                    data_symbols=12, channel="rayleigh"):
@@ -156,3 +170,28 @@ def ber_interval(errors, bits_per_prb):
     """BER and the half-width of its 95% interval from the spread of the per-PRB error counts."""
     rate = errors / bits_per_prb
     return float(np.mean(rate)), float(1.96 * np.std(rate, ddof=1) / np.sqrt(len(rate)))
+
+
+# ACCURACY CASES
+def record_case(rng, params, layers, icfg, snr_db, channel="rayleigh", noise_var=65536.0, spread=2.0):
+    """Estimate and residual records of one PRB in sample units, with the PRB's layers in the first columns."""
+    antennas = params.antennas
+    noise = noise_var * np.exp(rng.uniform(-np.log(spread), np.log(spread), antennas))
+    if channel == "correlated":
+        h = chan.correlated(rng, antennas, layers)
+    else:
+        h = chan.rayleigh(rng, antennas, layers)
+    h = np.sqrt(noise * 10 ** (snr_db / 10))[:, None] * h
+    g = itf.interferer_channel(rng, icfg, noise)
+    pilots = itf.dmrs_pilots(rng, layers)
+    h_hat, residual = itf.ls_estimate(itf.dmrs_observation(rng, h, pilots, noise, g, icfg), pilots)
+    full = np.zeros((antennas, params.layers), complex)
+    full[:, :layers] = h_hat
+    return chan.Estimate(params, full, noise), itf.Residual(params, residual)
+
+
+def double_reference(estimate, residual, layer_list, gamma, groups, floor_code=1):
+    """IRC filter of the double model on the records as written, whitened by the coded noise."""
+    sigma = np.sqrt(estimate.noise_values(floor_code))
+    hw = estimate.h_value()[:, layer_list] / sigma[:, None]
+    return irc_augmented(hw, residual.value() / sigma[None, :], gamma, groups)

@@ -111,3 +111,37 @@ def test_irc_suppresses_a_strong_interferer():
     mmse = irc.post_sinr(irc.irc_augmented(h_hat, residual, 1.0, 0)["w"], h, true)
     rejection = irc.post_sinr(irc.irc_augmented(h_hat, residual, 1.0, 8)["w"], h, true)
     assert np.min(10 * np.log10(rejection / mmse)) > 10
+
+
+# POWER CHECK
+BURST_RATIO = 2.0  # BURST_THRESH reset value
+
+
+def _power_ratio(rng, layers, snr_db, icfg, residual_kind):
+    """Mean received over expected whitened power of the data REs of one PRB."""
+    noise = np.ones(64)
+    h = np.sqrt(10 ** (snr_db / 10)) * chan.rayleigh(rng, 64, layers)
+    h_hat, residual, y, _, _ = itf.prb_trial(rng, h, noise, icfg, 13, lay.MOD_QPSK)
+    if residual_kind == "zero":
+        residual = np.zeros_like(residual)
+    elif residual_kind == "none":
+        residual = None
+    expected = irc.expected_power(h_hat, range(layers), residual, np.ones(64, bool))
+    return np.mean(np.sum(np.abs(y) ** 2, axis=1)) / expected
+
+
+def test_expected_power_keeps_the_noise_term():
+    rng = np.random.default_rng(60)
+    quiet = itf.InterferenceConfig(rank=0)
+    for layers, kind in ((1, "zero"), (1, "none"), (16, "none"), (1, "scaled")):
+        ratio = _power_ratio(rng, layers, -5, quiet, kind)
+        assert 0.8 < ratio < 1.25, (layers, kind, ratio)
+
+
+def test_interferer_on_the_dmrs_is_no_burst_but_one_on_data_only_is():
+    rng = np.random.default_rng(61)
+    for power_db in (10, 20, 30):
+        both = itf.InterferenceConfig(rank=2, power_db=power_db)
+        data_only = itf.InterferenceConfig(rank=2, power_db=power_db, on_dmrs=False)
+        assert _power_ratio(rng, 4, 0, both, "scaled") < BURST_RATIO
+        assert _power_ratio(rng, 4, 0, data_only, "scaled") > BURST_RATIO
