@@ -1,7 +1,10 @@
+from dataclasses import dataclass
+
 import numpy as np
 
 import cm_channel as chan
 import cm_float as flt
+import cm_int as ci
 import cm_interference as itf
 
 GROUPS_MAX = 12
@@ -87,11 +90,12 @@ def solve_columns(factor, columns):
     return v
 
 
-def irc_augmented(hw, residual, gamma, groups):
+def irc_augmented(hw, residual, gamma, groups, load=None):
     """MMSE of H_a = [H, V] with unit loading, layers first and the virtual columns last.
 
-    Returns the layers' rows of A^-1 H_a^H, mu_k = 1 - [A^-1]_kk, SINR mu / (1 - mu) and the
-    whole A^-1 for every column.
+    Returns the layers' rows of A^-1 H_a^H, mu_k = 1 - [A^-1]_kk, SINR and the whole A^-1.
+    load replaces the unit loading per column, as the pivot guard raises it, and the SINR
+    then follows the solve numerics.
     """
     layers = hw.shape[1]
     v = virtual_channel(residual, gamma, groups)
@@ -104,13 +108,20 @@ def irc_augmented(hw, residual, gamma, groups):
     a[layers:, :layers] = v.conj().T @ hw
     a[:layers, layers:] = a[layers:, :layers].conj().T
     a[layers:, layers:] = v.conj().T @ v
-    a = a + np.eye(n)
+    if load is None:
+        a = a + np.eye(n)
+    else:
+        a = a + np.diag(np.asarray(load, float))
     factor = cholesky_columns(a)
     inverse = solve_columns(factor, np.eye(n, dtype=complex))
     w = solve_columns(factor, augmented.conj().T)
-    mu = 1 - np.real(np.diag(inverse))
-    return dict(w=w[:layers], mu=mu[:layers], sinr=mu[:layers] / (1 - mu[:layers]), a_inv=inverse,
-                w_virtual=w[layers:], mu_virtual=mu[layers:])
+    if load is None:
+        mu = 1 - np.real(np.diag(inverse))
+        sinr = mu / (1 - mu)
+    else:
+        _, mu, sinr, _ = flt.mmse(augmented, load)
+    return dict(w=w[:layers], mu=mu[:layers], sinr=sinr[:layers], a_inv=inverse, w_virtual=w[layers:],
+                mu_virtual=mu[layers:])
 
 
 # DETECTION
@@ -190,8 +201,223 @@ def record_case(rng, params, layers, icfg, snr_db, channel="rayleigh", noise_var
     return chan.Estimate(params, full, noise), itf.Residual(params, residual)
 
 
-def double_reference(estimate, residual, layer_list, gamma, groups, floor_code=1):
+def double_reference(estimate, residual, layer_list, gamma, groups, floor_code=1, load=None, live=None):
     """IRC filter of the double model on the records as written, whitened by the coded noise."""
     sigma = np.sqrt(estimate.noise_values(floor_code))
     hw = estimate.h_value()[:, layer_list] / sigma[:, None]
-    return irc_augmented(hw, residual.value() / sigma[None, :], gamma, groups)
+    ew = residual.value() / sigma[None, :]
+    if live is not None:
+        hw[~live] = 0
+        ew[:, ~live] = 0
+    return irc_augmented(hw, ew, gamma, groups, load)
+
+
+# SLOT CONSTANTS
+def gamma_scale(code):
+    """(gm, gexp) with sqrt(gamma / 12) ~ gm 2^gexp for the UQ4.12 gamma code, (0, 0) for code 0."""
+    if code == 0:
+        return 0, 0
+    s, f = ci.rsqrt(3 * code)
+    t = code * s
+    b = ci.msb(t)
+    return min(ci.rhu(t, b - 15), 65535), b - 39 - f // 2
+
+
+def gamma_value(code):
+    return code / 4096
+
+
+# VIRTUAL COLUMNS
+def bit_length(values):
+    """bitlen of every element of a non-negative int64 array below 2^53."""
+    return np.frexp(np.asarray(values, np.float64))[1].astype(np.int64)
+
+
+def cond_residual(res_re, res_im, res_exp, hset, groups, gm, gexp):
+    """Virtual column mantissas [antennas, K, 2] and exponents of one residual record."""
+    live = hset.live
+    m = np.stack([np.asarray(res_re, np.int64), np.asarray(res_im, np.int64)], axis=-1)  # [12, antennas, 2]
+    u = np.stack([m[g::groups].sum(axis=0) for g in range(groups)])  # [K, antennas, 2]
+    rv = (np.array(hset.r, np.int64) * gm + (1 << 15)) >> 16
+    xv = np.asarray(res_exp, np.int64) + np.array(hset.c, np.int64) + gexp + 16
+    pv = u * rv[None, :, None]
+    peak = np.max(np.abs(pv), axis=-1)
+    length = bit_length(peak) + xv[None, :]
+    valid = live[None, :] & (peak != 0)
+    dexp = [max(int(length[g, valid[g]].max()), -4) if valid[g].any() else -4 for g in range(groups)]
+    shift = np.array(dexp, np.int64)[:, None] - xv[None, :] - 15
+    q = np.clip(ci.np_rnd(pv, shift[..., None]), -32767, 32767) * live[None, :, None]
+    return np.transpose(q, (1, 0, 2)), dexp
+
+
+def residual_power(res_re, res_im, res_exp, hset):
+    """P_res in UQ24.8 noise units over the live antennas."""
+    shift = -(np.asarray(res_exp, np.int64) + np.array(hset.c, np.int64) + 8)
+    r = np.array(hset.r, np.int64)
+    total = 0
+    for part in (res_re, res_im):
+        v = np.clip(ci.np_rnd(np.asarray(part, np.int64) * r[None, :], shift[None, :]), -32767, 32767)
+        total += int(np.sum(v[:, hset.live] ** 2))
+    return min(ci.rhu(total * 2731, 23), (1 << 32) - 1)
+
+
+def expected_power_int(hset, layers_with_data, p_res):
+    total = sum(hset.nq[k] for k in layers_with_data) + max(256 * int(hset.live.sum()), p_res)
+    return min(total, (1 << 32) - 1)
+
+
+def residual_power_report(p_res, hset, read):
+    live = int(hset.live.sum())
+    if not read or live == 0:
+        return 0
+    return min(256 * p_res // live, (1 << 32) - 1)
+
+
+# POSITIONS
+def position_set(hset, virtual_q, virtual_dexp):
+    """H~ set in position order: the mask's layers ascending, then the virtual columns, then zero columns."""
+    nl = len(hset.dexp)
+    layers = [k for k in range(nl) if (hset.layer_mask >> k) & 1]
+    count = len(layers) + len(virtual_dexp)
+    q = np.zeros_like(hset.q)
+    q[:, :len(layers)] = hset.q[:, layers]
+    q[:, len(layers):count] = virtual_q
+    dexp = [hset.dexp[k] for k in layers] + list(virtual_dexp) + [0] * (nl - count)
+    cmap = layers + [0] * (nl - len(layers))
+    return ci.HSet(q, dexp, (1 << count) - 1, False, hset.live, hset.dead, hset.floored, hset.r, hset.c,
+                   [0] * nl), cmap
+
+
+def layer_wset(wpos, cmap, prb_layers, kv):
+    """W rows and scalars moved from positions to the layers' own rows, zero for layers outside the mask."""
+    nl, na = wpos.w.shape[:2]
+    w = np.zeros((nl, na, 2), np.int64)
+    fields = {name: [0] * nl for name in ("wexp", "mu", "var", "sinr", "unb", "uexp", "llr_mult", "llr_shift")}
+    drop = 0
+    for k in range(prb_layers):
+        layer = cmap[k]
+        w[layer] = wpos.w[k]
+        for name, values in fields.items():
+            values[layer] = getattr(wpos, name)[k]
+        drop |= ((wpos.drop >> k) & 1) << layer
+    dropped_virtual = bin((wpos.drop >> prb_layers) & ((1 << kv) - 1)).count("1")
+    wset = ci.WSet(w, fields["wexp"], fields["mu"], fields["var"], fields["sinr"], fields["unb"], fields["uexp"],
+                   fields["llr_mult"], fields["llr_shift"], drop, False, passes=wpos.passes, load=list(wpos.load))
+    return wset, dropped_virtual
+
+
+@dataclass
+class IrcSet:
+    hset: ci.HSet  # base set, by layer
+    pset: ci.HSet  # position set, None with kv = 0
+    factor: ci.Factor
+    wpos: ci.WSet  # by position
+    wset: ci.WSet  # by layer
+    cmap: list
+    kv: int
+    kp: int
+    fb: bool
+    p_res: int
+    pa: int
+    dropped_virtual: int
+
+
+def w_path(est, residual, layer_mask, hc, mods, kp, gm, gexp, dead_thresh=0x100, floor_code=1, erased=False,
+           fallback=False):
+    """cm_cond with the residual record, cm_gram, cm_chol and cm_solve of one estimate record and update."""
+    hset = ci.cond_estimate(est.re, est.im, est.exp, est.codes, layer_mask, hc, dead_thresh, floor_code, erased)
+    kv = 0 if erased or fallback else kp
+    if kv == 0:
+        AI, AQ, load = ci.gram(hset)
+        factor = ci.cholesky(AI, AQ, load, erased)
+        wset = ci.solve(hset, factor, mods)
+        return IrcSet(hset, None, factor, wset, wset, list(range(len(hset.dexp))), 0, kp, fallback, 0, 0, 0)
+
+    virtual_q, virtual_dexp = cond_residual(residual.re, residual.im, residual.exp, hset, kv, gm, gexp)
+    pset, cmap = position_set(hset, virtual_q, virtual_dexp)
+    prb_layers = bin(layer_mask).count("1")
+    mods_pos = [mods[cmap[k]] if k < prb_layers else None for k in range(len(cmap))]
+    AI, AQ, load = ci.gram(pset)
+    factor = ci.cholesky(AI, AQ, load)
+    wpos = ci.solve(pset, factor, mods_pos)
+    wset, dropped = layer_wset(wpos, cmap, prb_layers, kv)
+    p_res = residual_power(residual.re, residual.im, residual.exp, hset)
+    return IrcSet(hset, pset, factor, wpos, wset, cmap, kv, kp, fallback, p_res,
+                  residual_power_report(p_res, hset, True), dropped)
+
+
+# DATA SYMBOLS OF ONE PRB
+def sample_blocks(y):
+    """Front-end mantissas and exponents of data REs [symbols * 12, antennas], one block per symbol."""
+    blocks = []
+    for start in range(0, y.shape[0], itf.DMRS_RES):
+        block = y[start:start + itf.DMRS_RES]
+        exponent = chan.block_exponent(block, axis=0)
+        re, im = chan.quantize(block, exponent[None, :])
+        blocks.append((re, im, exponent))
+    return blocks
+
+
+def llr_bytes_int(irc_set, blocks, layer_list, mods, burst_thresh=0x2000, evm_thresh=0x4000):
+    """LLR bytes [REs, layers, Qm] of the PRB's layers, and the count of power bursts flagged."""
+    wset, hset = irc_set.wset, irc_set.hset
+    out, bursts = [], 0
+    for re, im, exponent in blocks:
+        s, sexp = ci.cond_samples(re, im, exponent, hset)
+        x = ci.combine(wset, s, sexp)
+        burst = ci.power_burst(s, sexp, expected_power_int(hset, layer_list, irc_set.p_res), burst_thresh)
+        bursts += int(burst)
+        symbol = []
+        for layer in layer_list:
+            mult, shift = wset.llr_mult[layer], wset.llr_shift[layer]
+            fired = ci.distance_burst(x[:, layer], mods[layer], np.arange(12), mult, shift, evm_thresh)
+            d = ci.distances(x[:, layer], mods[layer], np.arange(12))
+            symbol.append(ci.requantize(d, mult, shift, burst or fired)[0])
+        out.append(np.stack(symbol, axis=1))
+    return np.concatenate(out), bursts
+
+
+def llr_double(filt, blocks, sigma, mod):
+    """Double-precision LLRs [REs, layers, Qm] of the same samples."""
+    y = np.concatenate([(re + 1j * im) * 2.0 ** exponent[None, :] for re, im, exponent in blocks])
+    return detect(y / sigma[None, :], filt, mod)
+
+
+# INTEGER AGAINST DOUBLE
+def sinr_gap(rng, params, layers, icfg, snr_db, k_max, gamma_code, channel="rayleigh"):
+    """Largest per-layer SINR gap in dB of the integer model against the double model, and the set."""
+    groups = virtual_columns(k_max, gamma_code, params.layers, layers)
+    gm, gexp = gamma_scale(gamma_code)
+    est, res = record_case(rng, params, layers, icfg, snr_db, channel)
+    out = w_path(est, res, (1 << layers) - 1, np.zeros(params.antennas, bool), [None] * params.layers, groups,
+                 gm, gexp)
+    ref = double_reference(est, res, list(range(layers)), gamma_value(gamma_code), groups, live=out.hset.live)
+    gaps = [abs(10 * np.log10(ci.sinr_value(max(out.wset.sinr[k], 1)) / ref["sinr"][k])) for k in range(layers)]
+    return max(gaps), out
+
+
+def ber_pair(rng, params, prbs, layers, mod, icfg, snr_db, k_max, gamma_code, channel="rayleigh", data_symbols=12):
+    """Bit errors of the integer LLR bytes and of the double LLRs on the same REs, the bit count and the bursts."""
+    groups = virtual_columns(k_max, gamma_code, params.layers, layers)
+    gm, gexp = gamma_scale(gamma_code)
+    antennas = params.antennas
+    mods = [mod] * params.layers
+    errors = np.zeros(2)
+    total = bursts = 0
+    for _ in range(prbs):
+        noise = 65536.0 * np.exp(rng.uniform(-np.log(2), np.log(2), antennas))
+        h = chan.correlated(rng, antennas, layers) if channel == "correlated" else chan.rayleigh(rng, antennas, layers)
+        h = np.sqrt(noise * 10 ** (snr_db / 10))[:, None] * h
+        h_hat, residual, y, bits, _ = itf.prb_trial(rng, h, noise, icfg, data_symbols, mod)
+        full = np.zeros((antennas, params.layers), complex)
+        full[:, :layers] = h_hat
+        est, res = chan.Estimate(params, full, noise), itf.Residual(params, residual)
+        out = w_path(est, res, (1 << layers) - 1, np.zeros(antennas, bool), mods, groups, gm, gexp)
+        blocks = sample_blocks(y)
+        integer, count = llr_bytes_int(out, blocks, list(range(layers)), mods)
+        ref = double_reference(est, res, list(range(layers)), gamma_value(gamma_code), groups, live=out.hset.live)
+        double = llr_double(ref, blocks, np.sqrt(est.noise_values()), mod)
+        errors += [flt.ber(values.reshape(-1), bits.reshape(-1)) * bits.size for values in (integer, double)]
+        total += bits.size
+        bursts += count
+    return errors, total, bursts
