@@ -105,7 +105,11 @@ class Residual:
         return bytes(beat)
 
     def record(self):
-        return self.sample_bytes() + self.exponent_bytes()
+        return self.exponent_bytes() + self.sample_bytes()
+
+
+def residual_address(params, residual_base, update, prb):
+    return residual_base + (update * params.prbs + prb) * 49 * params.antennas
 
 
 # ONE PRB

@@ -85,7 +85,17 @@ def test_residual_record_size_and_value():
     rng = np.random.default_rng(8)
     values = 300.0 * chan.rayleigh(rng, 12, lay.PRODUCTION.antennas)
     record = itf.Residual(lay.PRODUCTION, values)
-    assert len(record.record()) == 49 * lay.PRODUCTION.antennas
+    data = record.record()
+    na = lay.PRODUCTION.antennas
+    assert len(data) == 49 * na
+    assert not any(data[na // 2:na])
+    for a in (0, 1, 37):
+        assert (data[a // 2] >> (4 * (a & 1))) & 0xF == record.exp[a]
+        for s in (0, 5, 11):
+            offset = na + (s * na + a) * 4
+            words = np.frombuffer(data[offset:offset + 4], "<i2")
+            assert (words[0], words[1]) == (record.re[s, a], record.im[s, a])
+    assert itf.residual_address(lay.PRODUCTION, 1 << 20, 1, 5) == (1 << 20) + (273 + 5) * 49 * na
     assert np.max(np.abs(record.value() - values)) <= 0.5 * np.sqrt(2) * 2.0 ** record.exp.max()
     assert np.all(record.exp == chan.block_exponent(values, axis=0))
 
