@@ -120,8 +120,7 @@ def irc_augmented(hw, residual, gamma, groups, load=None):
         sinr = mu / (1 - mu)
     else:
         _, mu, sinr, _ = flt.mmse(augmented, load)
-    return dict(w=w[:layers], mu=mu[:layers], sinr=sinr[:layers], a_inv=inverse, w_virtual=w[layers:],
-                mu_virtual=mu[layers:])
+    return dict(w=w[:layers], mu=mu[:layers], sinr=sinr[:layers], a_inv=inverse)
 
 
 # DETECTION

@@ -80,6 +80,19 @@ def test_mu_is_gain_and_sinr_matches_covariance():
     assert np.all((aug["mu"] > 0) & (aug["mu"] < 1))
 
 
+def test_applied_loading_follows_the_solve_formulas():
+    rng = np.random.default_rng(33)
+    h_hat, residual = _case(rng, 4, 2, 20, 10)
+    unit = irc.irc_augmented(h_hat, residual, 1.0, 6)
+    loaded = irc.irc_augmented(h_hat, residual, 1.0, 6, load=np.ones(10))
+    assert np.allclose(loaded["sinr"], unit["sinr"], rtol=1e-9) and np.allclose(loaded["w"], unit["w"])
+    raised = irc.irc_augmented(h_hat, residual, 1.0, 6, load=[1.0] * 4 + [300.0] + [1.0] * 5)
+    _, mu, sinr, _ = flt.mmse(np.concatenate([h_hat, irc.virtual_channel(residual, 1.0, 6)], axis=1),
+                              [1.0] * 4 + [300.0] + [1.0] * 5)
+    assert np.allclose(raised["sinr"], sinr[:4]) and np.allclose(raised["mu"], mu[:4])
+    assert np.all(raised["sinr"] < unit["sinr"])
+
+
 # REDUCTION TO MMSE
 @pytest.mark.parametrize("layers", [1, 4, 8, 16])
 def test_zero_residuals_or_no_columns_give_mmse(layers):
