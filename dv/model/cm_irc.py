@@ -383,14 +383,26 @@ def llr_double(filt, blocks, sigma, mod):
 
 
 # INTEGER AGAINST DOUBLE
-def sinr_gap(rng, params, layers, icfg, snr_db, k_max, gamma_code, channel="rayleigh"):
-    """Largest per-layer SINR gap in dB of the integer model against the double model, and the set."""
+def applied_loading(irc_set):
+    """Loading of every used position in noise units, as the Gram loading and the pivot guard left it."""
+    pset = irc_set.pset
+    used = bin(pset.layer_mask).count("1")
+    return [irc_set.factor.load[k] * 2.0 ** (2 * pset.dexp[k] - 22) for k in range(used)]
+
+
+def sinr_gap(rng, params, layers, icfg, snr_db, k_max, gamma_code, channel="rayleigh", applied=False):
+    """Largest per-layer SINR gap in dB of the integer model against the double model, and the set.
+
+    With applied set, the double model takes the integer set's loading instead of the unit loading.
+    """
     groups = virtual_columns(k_max, gamma_code, params.layers, layers)
     gm, gexp = gamma_scale(gamma_code)
     est, res = record_case(rng, params, layers, icfg, snr_db, channel)
     out = w_path(est, res, (1 << layers) - 1, np.zeros(params.antennas, bool), [None] * params.layers, groups,
                  gm, gexp)
-    ref = double_reference(est, res, list(range(layers)), gamma_value(gamma_code), groups, live=out.hset.live)
+    load = applied_loading(out) if applied and out.kv else None
+    ref = double_reference(est, res, list(range(layers)), gamma_value(gamma_code), groups, load=load,
+                           live=out.hset.live)
     gaps = [abs(10 * np.log10(ci.sinr_value(max(out.wset.sinr[k], 1)) / ref["sinr"][k])) for k in range(layers)]
     return max(gaps), out
 
@@ -420,3 +432,20 @@ def ber_pair(rng, params, prbs, layers, mod, icfg, snr_db, k_max, gamma_code, ch
         total += bits.size
         bursts += count
     return errors, total, bursts
+
+
+# SLOT HOOK
+def set_builder(residuals, k_max, gamma_code, fallback=()):
+    """W set of one PRB command and update for the integer slot model, as (base H~ set, W set by layer, P_res).
+
+    residuals[u][p] are the residual records and fallback holds the PRBs whose residual read failed.
+    """
+    gm, gexp = gamma_scale(gamma_code if k_max else 0)
+
+    def build(inputs, cmd, update, hc, mods, erased):
+        kp = virtual_columns(k_max, gamma_code, inputs.params.layers, bin(cmd.layer_mask).count("1"))
+        out = w_path(inputs.estimates[update][cmd.prb], residuals[update][cmd.prb], cmd.layer_mask, hc, mods, kp,
+                     gm, gexp, inputs.cfg["dead_thresh"], inputs.cfg["noise_floor"], erased, cmd.prb in fallback)
+        return out.hset, out.wset, out.p_res
+
+    return build

@@ -2,7 +2,10 @@ import numpy as np
 import pytest
 
 import cm_channel as chan
+import cm_float as flt
+import cm_int as ci
 import cm_interference as itf
+import cm_irc as irc
 import cm_layout as lay
 import gen_case
 
@@ -139,3 +142,32 @@ def test_slot_synthesis_deterministic_and_interfered():
     loud = np.mean([np.mean(np.abs(residuals[u][p].value()) ** 2) for u in range(2) for p in range(6)])
     assert abs(noise_only / cfg.noise_var - 1) < 0.2
     assert loud / cfg.noise_var > 50
+
+
+def test_set_builder_on_a_synthesized_slot():
+    params = lay.SMALL
+    slot = _slot()
+    result = lay.validate(slot, params)
+    cfg = chan.SlotConfig(snr_db=10.0)
+    icfg = itf.InterferenceConfig(rank=1, power_db=20)
+    front, estimates, residuals, _ = itf.synthesize(params, slot, result, cfg, icfg, np.random.default_rng(6))
+    inputs = flt.SlotInputs(params, slot, front, estimates)
+    hc = np.zeros(params.antennas, bool)
+    build = irc.set_builder(residuals, 4, 4096, fallback={4})
+    off = irc.set_builder(residuals, 0, 4096)
+    for cmd in lay.prb_schedule(slot, result):
+        for update in range(2):
+            if not (cmd.upd_mask >> update) & 1:
+                continue
+            mods = [lay.MOD_QPSK] * params.layers
+            hset, wset, p_res = build(inputs, cmd, update, hc, mods, False)
+            _, _, _, base = ci.w_path(estimates[update][cmd.prb], cmd.layer_mask, hc, mods)
+            _, plain, plain_res = off(inputs, cmd, update, hc, mods, False)
+            assert plain_res == 0 and all(np.array_equal(plain.w[k], base.w[k]) for k in range(params.layers))
+            layers = bin(cmd.layer_mask).count("1")
+            if cmd.prb == 4:
+                assert p_res == 0 and np.array_equal(wset.w, base.w)
+            else:
+                assert p_res > 256 * int(hset.live.sum())
+                assert irc.virtual_columns(4, 4096, params.layers, layers) == min(4, params.layers - layers)
+                assert any(wset.sinr[k] != base.sinr[k] for k in range(params.layers) if (cmd.layer_mask >> k) & 1)
