@@ -243,7 +243,7 @@ def cond_residual(res_re, res_im, res_exp, hset, groups, gm, gexp):
     peak = np.max(np.abs(pv), axis=-1)
     length = bit_length(peak) + xv[None, :]
     valid = live[None, :] & (peak != 0)
-    dexp = [max(int(length[g, valid[g]].max()), -4) if valid[g].any() else -4 for g in range(groups)]
+    dexp = [max(int(length[g, valid[g]].max()), -4) if valid[g].any() else 0 for g in range(groups)]
     shift = np.array(dexp, np.int64)[:, None] - xv[None, :] - 15
     q = np.clip(ci.np_rnd(pv, shift[..., None]), -32767, 32767) * live[None, :, None]
     return np.transpose(q, (1, 0, 2)), dexp
@@ -272,6 +272,85 @@ def residual_power_report(p_res, hset, read):
     return min(256 * p_res // live, (1 << 32) - 1)
 
 
+# CHOLESKY WITH THE WIDE RECIPROCAL
+VIRTUAL_DEXP_MAX = 10  # loading clamp of virtual positions
+
+
+def recip_wide(x):
+    """1/x ~ y 2^-(23 + e): one more Newton step on the release reciprocal."""
+    y1, e = ci.recip(x)
+    fn, _ = ci._normalize(x)
+    u2 = (1 << 41) - fn * y1
+    return min(ci.rhu(y1 * u2, 34), 1 << 23), e
+
+
+def chol_pass(AI, AQ, load0, load):
+    n = len(AI)
+    aI = [[0] * n for _ in range(n)]
+    aQ = [[0] * n for _ in range(n)]
+    for i in range(n):
+        for j in range(i):
+            aI[i][j], aQ[i][j] = AI[i][j], AQ[i][j]
+        aI[i][i] = ci.sat_signed(AI[i][i] + load[i] - load0[i], 32)
+    fails = 0
+    lI = [[0] * n for _ in range(n)]
+    lQ = [[0] * n for _ in range(n)]
+    ldiag, rdiag = [0] * n, [0] * n
+    for k in range(n):
+        d = aI[k][k]
+        if d < max(load[k] >> 1, 4):
+            fails |= 1 << k
+        x = max(d, 4)
+        y, e = recip_wide(x)
+        s, f = ci.rsqrt(x)
+        h = f // 2
+        ldiag[k] = ci.rhu(x * s, 6 + h)
+        rdiag[k] = s << (14 - h) if h <= 14 else ci.rhu(s, h - 14)
+        for i in range(k + 1, n):
+            lI[i][k] = ci.sat_signed(ci.rhu(aI[i][k] * s, 6 + h), 32)
+            lQ[i][k] = ci.sat_signed(ci.rhu(aQ[i][k] * s, 6 + h), 32)
+        for j in range(k + 1, n):
+            bI, bQ = aI[j][k], aQ[j][k]
+            for i in range(j, n):
+                xI, xQ = aI[i][k], aQ[i][k]
+                pI = xI * bI + xQ * bQ
+                pQ = xQ * bI - xI * bQ
+                aI[i][j] = ci.sat_signed(aI[i][j] - ci.sat_signed(ci.rhu(pI * y, 23 + e), 32), 32)
+                aQ[i][j] = ci.sat_signed(aQ[i][j] - ci.sat_signed(ci.rhu(pQ * y, 23 + e), 32), 32)
+    return ci.Factor(lI, lQ, ldiag, rdiag, list(load), 0, 1), fails
+
+
+def cholesky(AI, AQ, load0, erased=False):
+    """Pivot guard of the Cholesky numerics around the pass with the wide reciprocal."""
+    n = len(AI)
+    if erased:
+        return ci.cholesky(AI, AQ, load0, True)
+    factor, fails = chol_pass(AI, AQ, load0, load0)
+    if not fails:
+        return factor
+    lam2, lam3 = ci.guard_loads(AI)
+    load2 = [ci.usat(load0[k] + lam2, 32) if (fails >> k) & 1 else load0[k] for k in range(n)]
+    factor, fails2 = chol_pass(AI, AQ, load0, load2)
+    factor.passes = 2
+    if not fails2:
+        return factor
+    load3 = [max(load2[k], lam3) for k in range(n)]
+    factor, fails3 = chol_pass(AI, AQ, load0, load3)
+    factor.passes = 3
+    factor.drop = fails2 | fails3
+    return factor
+
+
+def gram(pset, prb_layers, kv):
+    """Loaded Gram matrix of a position set, with the virtual positions' own loading clamp."""
+    AI, AQ, load = ci.gram(pset)
+    for k in range(prb_layers, prb_layers + kv):
+        wide = 1 << (22 - 2 * ci.sat(pset.dexp[k], -4, VIRTUAL_DEXP_MAX))
+        AI[k][k] += wide - load[k]
+        load[k] = wide
+    return AI, AQ, load
+
+
 # POSITIONS
 def position_set(hset, virtual_q, virtual_dexp):
     """H~ set in position order: the mask's layers ascending, then the virtual columns, then zero columns."""
@@ -287,7 +366,7 @@ def position_set(hset, virtual_q, virtual_dexp):
                    [0] * nl), cmap
 
 
-def layer_wset(wpos, cmap, prb_layers, kv):
+def layer_wset(wpos, factor, cmap, prb_layers, kv):
     """W rows and scalars moved from positions to the layers' own rows, zero for layers outside the mask."""
     nl, na = wpos.w.shape[:2]
     w = np.zeros((nl, na, 2), np.int64)
@@ -299,7 +378,7 @@ def layer_wset(wpos, cmap, prb_layers, kv):
         for name, values in fields.items():
             values[layer] = getattr(wpos, name)[k]
         drop |= ((wpos.drop >> k) & 1) << layer
-    dropped_virtual = bin((wpos.drop >> prb_layers) & ((1 << kv) - 1)).count("1")
+    dropped_virtual = bin((factor.drop >> prb_layers) & ((1 << kv) - 1)).count("1")
     wset = ci.WSet(w, fields["wexp"], fields["mu"], fields["var"], fields["sinr"], fields["unb"], fields["uexp"],
                    fields["llr_mult"], fields["llr_shift"], drop, False, passes=wpos.passes, load=list(wpos.load))
     return wset, dropped_virtual
@@ -328,7 +407,7 @@ def w_path(est, residual, layer_mask, hc, mods, kp, gm, gexp, dead_thresh=0x100,
     kv = 0 if erased or fallback else kp
     if kv == 0:
         AI, AQ, load = ci.gram(hset)
-        factor = ci.cholesky(AI, AQ, load, erased)
+        factor = cholesky(AI, AQ, load, erased)
         wset = ci.solve(hset, factor, mods)
         return IrcSet(hset, None, factor, wset, wset, list(range(len(hset.dexp))), 0, kp, fallback, 0, 0, 0)
 
@@ -336,10 +415,10 @@ def w_path(est, residual, layer_mask, hc, mods, kp, gm, gexp, dead_thresh=0x100,
     pset, cmap = position_set(hset, virtual_q, virtual_dexp)
     prb_layers = bin(layer_mask).count("1")
     mods_pos = [mods[cmap[k]] if k < prb_layers else None for k in range(len(cmap))]
-    AI, AQ, load = ci.gram(pset)
-    factor = ci.cholesky(AI, AQ, load)
+    AI, AQ, load = gram(pset, prb_layers, kv)
+    factor = cholesky(AI, AQ, load)
     wpos = ci.solve(pset, factor, mods_pos)
-    wset, dropped = layer_wset(wpos, cmap, prb_layers, kv)
+    wset, dropped = layer_wset(wpos, factor, cmap, prb_layers, kv)
     p_res = residual_power(residual.re, residual.im, residual.exp, hset)
     return IrcSet(hset, pset, factor, wpos, wset, cmap, kv, kp, fallback, p_res,
                   residual_power_report(p_res, hset, True), dropped)

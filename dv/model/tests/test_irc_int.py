@@ -71,7 +71,7 @@ def test_zero_and_full_scale_residuals_stay_in_range():
                             0, 1)
     zero = itf.Residual(PARAMS, np.zeros((12, PARAMS.antennas), complex))
     q, dexp = irc.cond_residual(zero.re, zero.im, zero.exp, hset, 4, gm, gexp)
-    assert not q.any() and dexp == [-4] * 4
+    assert not q.any() and dexp == [0] * 4
     assert irc.residual_power(zero.re, zero.im, zero.exp, hset) == 0
 
     full = itf.Residual(PARAMS, np.zeros((12, PARAMS.antennas), complex))
@@ -121,11 +121,29 @@ def test_no_column_or_fallback_is_the_base_set():
     est, res = _records(rng, layer_list)
     gm, gexp = irc.gamma_scale(GAMMA_ONE)
     mods = [lay.MOD_QPSK] * PARAMS.layers
-    _, _, _, base = ci.w_path(est, _mask(layer_list), NO_MASK, mods)
+    hset = ci.cond_estimate(est.re, est.im, est.exp, est.codes, _mask(layer_list), NO_MASK, 0x100, 1)
+    AI, AQ, load = ci.gram(hset)
+    base = ci.solve(hset, irc.cholesky(AI, AQ, load), mods)
+    _, _, _, release = ci.w_path(est, _mask(layer_list), NO_MASK, mods)
     for kp, fallback in ((0, False), (8, True)):
         out = irc.w_path(est, res, _mask(layer_list), NO_MASK, mods, kp, gm, gexp, fallback=fallback)
-        assert out.kv == 0 and out.p_res == 0 and out.pa == 0
+        assert out.kv == 0 and out.p_res == 0 and out.pa == 0 and out.cmap == list(range(PARAMS.layers))
         _same_layers(out.wset, base, range(PARAMS.layers))
+        for k in layer_list:
+            assert abs(out.wset.sinr[k] / release.sinr[k] - 1) < 1e-3
+
+
+def test_wide_reciprocal_over_every_mantissa():
+    fn = np.arange(1 << 23, 1 << 24, 97, dtype=np.int64)
+    worst = 0.0
+    for x in fn.tolist():
+        y, e = irc.recip_wide(x)
+        assert e == 23 and y <= 1 << 23
+        worst = max(worst, abs(y * x * 2.0 ** -46 - 1))
+    assert worst <= 2 ** -23
+    for x in (4, 5, 1000, (1 << 31) - 1):
+        y, e = irc.recip_wide(x)
+        assert abs(y * 2.0 ** -(23 + e) * x - 1) < 2 ** -22
 
 
 def test_zero_residuals_give_the_llrs_of_irc_off():
@@ -251,3 +269,46 @@ def test_ber_within_5_percent(layers, mod, snr_db, channel):
     integer, double = errors / total
     assert double > 1e-3 and bursts == 0
     assert abs(integer - double) < 0.05 * double, (integer, double)
+
+
+def test_zero_residuals_match_irc_off_through_a_guard_rerun():
+    # The wide reciprocal leaves no layer set that reruns the guard, so the rerun is forced
+    # with the guard's own loadings on a chosen fail mask.
+    rng = np.random.default_rng(87)
+    gm, gexp = irc.gamma_scale(GAMMA_ONE)
+    mods = [lay.MOD_QAM16] * PARAMS.layers
+    layer_list = [2, 3, 8, 11, 12]
+    est, _ = _records(rng, layer_list, snr_db=25.0)
+    zero = itf.Residual(PARAMS, np.zeros((12, PARAMS.antennas), complex))
+    mask = _mask(layer_list)
+    off = irc.w_path(est, zero, mask, NO_MASK, mods, 0, gm, gexp)
+    on = irc.w_path(est, zero, mask, NO_MASK, mods, 11, gm, gexp)
+    base_a = ci.gram(off.hset)
+    position_a = irc.gram(on.pset, len(layer_list), on.kv)
+    assert on.pset.dexp[len(layer_list):] == [0] * 11
+    assert ci.guard_loads(base_a[0]) == ci.guard_loads(position_a[0])
+    lam2, _ = ci.guard_loads(base_a[0])
+    for failing in ([3], [8, 12], layer_list):
+        results = []
+        for (AI, AQ, load), hset, positions, modes in ((base_a, off.hset, failing, mods),
+                                                       (position_a, on.pset, [layer_list.index(k) for k in failing],
+                                                        [mods[k] for k in layer_list] + [None] * 11)):
+            raised = [load[k] + lam2 if k in positions else load[k] for k in range(PARAMS.layers)]
+            factor, _ = irc.chol_pass(AI, AQ, load, raised)
+            results.append(ci.solve(hset, factor, modes))
+        moved, _ = irc.layer_wset(results[1], irc.cholesky(*position_a), on.cmap, len(layer_list), on.kv)
+        _same_layers(moved, results[0], layer_list)
+
+
+def test_virtual_loading_clamp_keeps_unit_loading_above_dexp_7():
+    rng = np.random.default_rng(88)
+    seen = set()
+    for snr_db, k_max, code in ((-5, 1, 16384), (0, 2, 16384), (-5, 4, 65535)):
+        icfg = itf.InterferenceConfig(rank=3, power_db=30, channel="correlated")
+        gap, out = irc.sinr_gap(rng, PARAMS, 12, icfg, snr_db, k_max, code, "correlated")
+        for k in range(12, 12 + out.kv):
+            dexp = out.pset.dexp[k]
+            seen.add(dexp)
+            assert out.factor.load[k] == 1 << (22 - 2 * min(max(dexp, -4), 10))
+        assert gap < 0.3, (snr_db, k_max, gap)
+    assert max(seen) > 7
