@@ -234,8 +234,10 @@ def test_residual_equal_to_a_user_column():
         res = itf.Residual(PARAMS, np.repeat(10 * h[None, :, 0], 12, axis=0))
         out = irc.w_path(est, res, 0xF000, NO_MASK, [lay.MOD_QAM16] * PARAMS.layers, kp, gm, gexp)
         ref = irc.double_reference(est, res, layer_list, 1.0, kp)
-        assert out.wset.drop == 0
-        assert ci.sinr_value(out.wset.sinr[12]) < 10 ** -1.5 and ref["sinr"][0] < 10 ** -1.5
+        assert out.wset.drop == 0 and out.dropped_virtual == 0 and out.factor.passes == 1
+        collapsed = ci.sinr_value(out.wset.sinr[12])
+        assert ref["sinr"][0] < 10 ** -1.5
+        assert abs(collapsed - ref["sinr"][0]) <= max(0.07 * ref["sinr"][0], 2.0 ** -ci.SINR_FRAC)
         for position in (1, 2, 3):
             got = ci.sinr_value(out.wset.sinr[layer_list[position]])
             assert abs(10 * np.log10(got / ref["sinr"][position])) < 0.3
