@@ -211,6 +211,30 @@ def double_reference(estimate, residual, layer_list, gamma, groups, floor_code=1
     return irc_augmented(hw, ew, gamma, groups, load)
 
 
+# DESCRIPTOR FIELDS
+HEADER_OFFSET = 48  # word 12
+
+
+def header_bytes(residual_base, k_max, gamma_code):
+    """Descriptor words 12 to 14."""
+    word14 = (k_max & 0xF) | ((gamma_code & 0xFFFF) << 16)
+    return (residual_base & ((1 << 40) - 1)).to_bytes(8, "little") + word14.to_bytes(4, "little")
+
+
+def decode_header(desc):
+    """(residual_base, K_max, gamma code) from a descriptor."""
+    base = int.from_bytes(desc[HEADER_OFFSET:HEADER_OFFSET + 8], "little") & ((1 << 40) - 1)
+    word14 = int.from_bytes(desc[HEADER_OFFSET + 8:HEADER_OFFSET + 12], "little")
+    return base, word14 & 0xF, word14 >> 16
+
+
+def header_fault(residual_base, k_max, gamma_code):
+    """Invalid IRC header field, checked only with IRC on."""
+    if k_max == 0 or gamma_code == 0:
+        return False
+    return k_max > GROUPS_MAX or residual_base & 0x3F != 0
+
+
 # SLOT CONSTANTS
 def gamma_scale(code):
     """(gm, gexp) with sqrt(gamma / 12) ~ gm 2^gexp for the UQ4.12 gamma code, (0, 0) for code 0."""

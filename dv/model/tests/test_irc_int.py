@@ -314,3 +314,16 @@ def test_virtual_loading_clamp_keeps_unit_loading_above_dexp_7():
             assert out.factor.load[k] == 1 << (22 - 2 * min(max(dexp, -4), 10))
         assert gap < 0.3, (snr_db, k_max, gap)
     assert max(seen) > 7
+
+
+# DESCRIPTOR FIELDS
+def test_header_fields_and_validation():
+    slot = lay.Slot(slot_id=3, allocs=[])
+    desc = bytearray(lay.encode_descriptor(slot, PARAMS))
+    desc[48:60] = irc.header_bytes(0x12_3456_7840, 12, 0xFFFF)
+    assert irc.decode_header(bytes(desc)) == (0x12_3456_7840, 12, 0xFFFF)
+    assert lay.decode_descriptor(bytes(desc), PARAMS).health_address == slot.health_address
+    assert int.from_bytes(desc[56:60], "little") == 12 | (0xFFFF << 16)
+    assert not irc.header_fault(0x1000, 12, 4096)
+    assert irc.header_fault(0x1000, 13, 4096) and irc.header_fault(0x1020, 4, 4096)
+    assert not irc.header_fault(0x1021, 13, 0) and not irc.header_fault(0x1021, 0, 4096)
