@@ -327,3 +327,21 @@ def test_header_fields_and_validation():
     assert not irc.header_fault(0x1000, 12, 4096)
     assert irc.header_fault(0x1000, 13, 4096) and irc.header_fault(0x1020, 4, 4096)
     assert not irc.header_fault(0x1021, 13, 0) and not irc.header_fault(0x1021, 0, 4096)
+
+
+def test_masked_antennas_within_0p3_db():
+    rng = np.random.default_rng(89)
+    gm, gexp = irc.gamma_scale(GAMMA_ONE)
+    health = np.zeros(PARAMS.antennas, bool)
+    health[[0, 9, 33, 63]] = True
+    for layers, k_max in ((4, 8), (8, 4)):
+        icfg = itf.InterferenceConfig(rank=2, power_db=25)
+        est, res = irc.record_case(rng, PARAMS, layers, icfg, 10.0)
+        est.re[:, 20] = 0
+        est.im[:, 20] = 0
+        out = irc.w_path(est, res, (1 << layers) - 1, health, [None] * PARAMS.layers, k_max, gm, gexp)
+        assert not out.hset.live[[0, 9, 20, 33, 63]].any() and out.hset.dead[20]
+        assert not out.pset.q[[0, 9, 20, 33, 63]].any()
+        ref = irc.double_reference(est, res, list(range(layers)), 1.0, k_max, live=out.hset.live)
+        for k in range(layers):
+            assert abs(10 * np.log10(ci.sinr_value(out.wset.sinr[k]) / ref["sinr"][k])) < 0.3
