@@ -395,16 +395,21 @@ def layer_wset(wpos, factor, cmap, prb_layers, kv):
     nl, na = wpos.w.shape[:2]
     w = np.zeros((nl, na, 2), np.int64)
     fields = {name: [0] * nl for name in ("wexp", "mu", "var", "sinr", "unb", "uexp", "llr_mult", "llr_shift")}
-    drop = 0
+    guard_drop = 0
+    # Layers outside the mask have a zero LLR multiplier, so the scale rule drops them as in the base set.
+    drop = (1 << nl) - 1
     for k in range(prb_layers):
         layer = cmap[k]
         w[layer] = wpos.w[k]
         for name, values in fields.items():
             values[layer] = getattr(wpos, name)[k]
+        guard_drop |= ((factor.drop >> k) & 1) << layer
+        drop &= ~(1 << layer)
         drop |= ((wpos.drop >> k) & 1) << layer
     dropped_virtual = bin((factor.drop >> prb_layers) & ((1 << kv) - 1)).count("1")
     wset = ci.WSet(w, fields["wexp"], fields["mu"], fields["var"], fields["sinr"], fields["unb"], fields["uexp"],
-                   fields["llr_mult"], fields["llr_shift"], drop, False, passes=wpos.passes, load=list(wpos.load))
+                   fields["llr_mult"], fields["llr_shift"], drop, False, passes=wpos.passes, load=list(wpos.load),
+                   guard_drop=guard_drop)
     return wset, dropped_virtual
 
 

@@ -234,7 +234,7 @@ def test_residual_equal_to_a_user_column():
         res = itf.Residual(PARAMS, np.repeat(10 * h[None, :, 0], 12, axis=0))
         out = irc.w_path(est, res, 0xF000, NO_MASK, [lay.MOD_QAM16] * PARAMS.layers, kp, gm, gexp)
         ref = irc.double_reference(est, res, layer_list, 1.0, kp)
-        assert out.wset.drop == 0 and out.dropped_virtual == 0 and out.factor.passes == 1
+        assert out.wset.guard_drop == 0 and out.dropped_virtual == 0 and out.factor.passes == 1
         collapsed = ci.sinr_value(out.wset.sinr[12])
         assert ref["sinr"][0] < 10 ** -1.5
         assert abs(collapsed - ref["sinr"][0]) <= max(0.07 * ref["sinr"][0], 2.0 ** -ci.SINR_FRAC)
@@ -258,7 +258,7 @@ def test_sinr_within_0p3_db(layers, rank, power_db, snr_db, k_max, channel):
     icfg = itf.InterferenceConfig(rank=rank, power_db=power_db, channel=channel)
     for _ in range(4):
         gap, out = irc.sinr_gap(rng, PARAMS, layers, icfg, snr_db, k_max, GAMMA_ONE, channel)
-        assert out.wset.drop == 0
+        assert out.wset.guard_drop == 0
         assert gap < 0.3, gap
 
 

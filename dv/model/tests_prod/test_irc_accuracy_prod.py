@@ -37,7 +37,7 @@ def test_sinr_within_0p3_db_of_the_applied_loading(layers, channel):
     for index, (rank, power_db, snr_db, k_max) in enumerate(grid):
         icfg = itf.InterferenceConfig(rank=rank, power_db=power_db, channel=channel)
         gap, out = irc.sinr_gap(rng, PARAMS, layers, icfg, snr_db, k_max, GAMMAS[index % 4], channel, applied=True)
-        assert out.wset.drop == 0, (rank, power_db, snr_db, k_max)
+        assert out.wset.guard_drop == 0, (rank, power_db, snr_db, k_max)
         assert gap < 0.3, (rank, power_db, snr_db, k_max, gap)
         worst = max(worst, gap)
     print(f"{channel} {layers} layers: worst SINR gap {worst:.3f} dB")
