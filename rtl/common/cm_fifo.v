@@ -28,7 +28,8 @@ module cm_fifo #(
 
   assign in_ready = (count_q != DEPTH[COUNT_W-1:0]);
   assign out_valid = (count_q != {COUNT_W{1'b0}});
-  assign out_data = mem_q[rd_ptr_q];
+  // With a depth that is no power of two, the pointer values past the last entry read zero.
+  assign out_data = ({1'b0, rd_ptr_q} < DEPTH[PTR_W:0]) ? mem_q[rd_ptr_q] : {WIDTH{1'b0}};
   assign count = count_q;
 
   // POINTERS
