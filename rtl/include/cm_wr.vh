@@ -5,6 +5,7 @@
 // Two live banks plus one aborted slot that is still zero-filling.
 localparam integer WR_CTX = 3;
 localparam integer WR_CTX_W = 2;
+localparam integer WR_CTX_ALL = 1 << WR_CTX_W;  // numbers a context index can take
 
 // QUEUES AND BURST CAPS
 localparam integer WR_OUTSTANDING = 32;  // bursts waiting for their B response

@@ -230,8 +230,9 @@ module cm_wr_alloc #(
   // A chunk whose own check fired counts all its PRB-symbols, so the PRB-symbols of
   // that data symbol counted before are topped up to the PRB count and later ones are
   // ignored. The two arrive in either order.
-  wire [8:0] prb_seen = tpdist_q[cnt_j*9+:9];
-  wire [8:0] chunk_seen = tpdist_q[ev_tps_j*9+:9];
+  wire [16*9-1:0] tpdist_all = {27'd0, tpdist_q};  // a 4-bit symbol number names 16 entries
+  wire [8:0] prb_seen = tpdist_all[cnt_j*9+:9];
+  wire [8:0] chunk_seen = tpdist_all[ev_tps_j*9+:9];
   wire tps_dist = hit_tps && ev_tps_dist;
   wire prb_dist = hit_tp_prb && cnt_flags[CM_FL_DIST_BURST] && (prb_seen != n_prb)
       && !(tps_dist && (ev_tps_j == cnt_j));

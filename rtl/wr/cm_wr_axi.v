@@ -97,6 +97,7 @@ module cm_wr_axi #(
   localparam [2:0] AW_SIZE = SIZE_CODE[2:0];
   localparam integer RR_SRCS = WR_SRC_ZF;  // sources below zero-fill rotate
   localparam integer RR_W = 2;
+  localparam integer PAD_SRCS = (1 << SRC_W) - WR_SRCS;
 
   // STATE
   reg aw_valid_q;
@@ -118,11 +119,18 @@ module cm_wr_axi #(
   wire [WR_TAG_W-1:0] bt_out_data;
   wire [$clog2(WR_WFIFO_DEPTH+1)-1:0] wf_count;
 
+  // SOURCE TABLES, PADDED WITH ZEROS TO EVERY SOURCE NUMBER
+  wire [(1<<SRC_W)*40-1:0] req_addr_tab = {{(PAD_SRCS * 40) {1'b0}}, src_req_addr};
+  wire [(1<<SRC_W)*9-1:0] req_len_tab = {{(PAD_SRCS * 9) {1'b0}}, src_req_len};
+  wire [(1<<SRC_W)*WR_TAG_W-1:0] req_tag_tab = {{(PAD_SRCS * WR_TAG_W) {1'b0}}, src_req_tag};
+  wire [(1<<SRC_W)*DW-1:0] beat_data_tab = {{(PAD_SRCS * DW) {1'b0}}, src_beat_data};
+  wire [(1<<SRC_W)*BEAT-1:0] beat_strb_tab = {{(PAD_SRCS * BEAT) {1'b0}}, src_beat_strb};
+
   // PUSH INTO THE W FIFO
   wire push_now = pushing_q && wf_in_ready;
   wire push_end = push_now && (push_left_q == 9'd1);
-  wire [DW-1:0] push_data = src_beat_data[push_src_q*DW+:DW];
-  wire [BEAT-1:0] push_strb = src_beat_strb[push_src_q*BEAT+:BEAT];
+  wire [DW-1:0] push_data = beat_data_tab[push_src_q*DW+:DW];
+  wire [BEAT-1:0] push_strb = beat_strb_tab[push_src_q*BEAT+:BEAT];
 
   // ARBITRATION
   wire aw_free = !aw_valid_q || m_axi_w_awready;
@@ -150,7 +158,7 @@ module cm_wr_axi #(
   end
 
   wire grant = can_grant && pick_valid;
-  wire [8:0] grant_len = src_req_len[pick*9+:9];
+  wire [8:0] grant_len = req_len_tab[pick*9+:9];
 
   genvar gsrc;
   generate
@@ -162,7 +170,7 @@ module cm_wr_axi #(
   endgenerate
 
   assign grant_valid = grant;
-  assign grant_tag   = src_req_tag[pick*WR_TAG_W+:WR_TAG_W];
+  assign grant_tag   = req_tag_tab[pick*WR_TAG_W+:WR_TAG_W];
   assign grant_last  = grant_tag[WR_TAG_END];
 
   always @(posedge clk or negedge rst_n) begin
@@ -190,7 +198,7 @@ module cm_wr_axi #(
       run_q <= 1'b1;
       if (grant) begin
         aw_valid_q <= 1'b1;
-        aw_addr_q <= src_req_addr[pick*40+:40];
+        aw_addr_q <= req_addr_tab[pick*40+:40];
         aw_len_q <= grant_len[7:0] - 8'd1;
         pushing_q <= 1'b1;
         push_src_q <= pick;

@@ -34,7 +34,9 @@ module cm_wr_cqe #(
   localparam integer BEAT = ANTENNAS;
   localparam integer BEAT_W = $clog2(BEAT);
   localparam integer DW = 8 * ANTENNAS;
-  localparam integer CQE_BEATS = (CM_CQE_BYTES + BEAT + BEAT - 1) / BEAT;
+  // The image is rounded up to a power of two beats, so every beat number reads a defined beat.
+  localparam integer CQE_IDX_W = $clog2((CM_CQE_BYTES + BEAT + BEAT - 1) / BEAT);
+  localparam integer CQE_BEATS = 1 << CQE_IDX_W;
 
   input wire clk;
   input wire rst_n;
@@ -132,11 +134,11 @@ module cm_wr_cqe #(
   );
 
   assign req_tag = {1'b0, WR_SRC_CQE[2:0], {WR_CTX_W{1'b0}}, 5'd0};
-  assign beat_data = cqe_img_q[cqe_idx*DW+:DW];
+  assign beat_data = cqe_img_q[cqe_idx[CQE_IDX_W-1:0]*DW+:DW];
   assign wr_cqe_done = cqe_done_q;
   assign wr_cqe_err = cqe_err_q;
 
-  // The beat flags and the remaining tag fields are not needed here.
-  wire unused = ^{cqe_req_last, cqe_beat_valid, cqe_beat_end, resp_tag};
+  // The beat flags, the high beat number bits and the remaining tag fields are not needed here.
+  wire unused = ^{cqe_req_last, cqe_beat_valid, cqe_beat_end, cqe_idx[15:CQE_IDX_W], resp_tag};
 
 endmodule

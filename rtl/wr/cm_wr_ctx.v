@@ -241,16 +241,20 @@ module cm_wr_ctx #(
   // An offer that meets a low wr_done_ready is held, so a context that completes later
   // cannot replace it. The hold also needs the held context to stay complete, so that a
   // context is never handed over while it is not.
+  localparam integer DONE_W = 48;
+  localparam [WR_CTX_W-1:0] CTX_ONE = 1;
+  localparam [WR_CTX_W-1:0] CTX_LAST = WR_CTX[WR_CTX_W-1:0] - CTX_ONE;
   reg [WR_CTX_W-1:0] done_turn_q;  // context searched first
   reg done_hold_q;
   reg [WR_CTX_W-1:0] done_held_q;
   reg [WR_CTX_W-1:0] done_pick;
   reg done_any;
   reg [WR_CTX_W:0] done_cand;
+  wire [WR_CTX_ALL-1:0] done_ok_all = {{(WR_CTX_ALL - WR_CTX) {1'b0}}, done_ok};
   integer dstep;
   always @* begin
     done_pick = done_held_q;
-    done_any  = done_hold_q && (done_held_q < WR_CTX[WR_CTX_W-1:0]) && done_ok[done_held_q];
+    done_any  = done_hold_q && done_ok_all[done_held_q];
     done_cand = {1'b0, done_turn_q};
     if (!done_any) begin
       for (dstep = WR_CTX - 1; dstep >= 0; dstep = dstep - 1) begin
@@ -258,7 +262,7 @@ module cm_wr_ctx #(
         if (done_cand >= WR_CTX[WR_CTX_W:0]) begin
           done_cand = done_cand - WR_CTX[WR_CTX_W:0];
         end
-        if (done_ok[done_cand[WR_CTX_W-1:0]]) begin
+        if (done_ok_all[done_cand[WR_CTX_W-1:0]]) begin
           done_pick = done_cand[WR_CTX_W-1:0];
           done_any  = 1'b1;
         end
@@ -283,8 +287,7 @@ module cm_wr_ctx #(
       done_hold_q <= done_any && !wr_done_ready;
       done_held_q <= done_pick;
       if (done_hs) begin
-        done_turn_q <= (done_pick == WR_CTX[WR_CTX_W-1:0] - 2'd1) ? {WR_CTX_W{1'b0}}
-            : done_pick + 2'd1;
+        done_turn_q <= (done_pick == CTX_LAST) ? {WR_CTX_W{1'b0}} : done_pick + CTX_ONE;
       end
     end
   end
@@ -429,10 +432,10 @@ module cm_wr_ctx #(
   wire [WR_CTX-1:0] sol_ctx_hit;  // context of the offered set, erased sets included
   wire [WR_CTX-1:0] cond_ctx_hit;
   wire [WR_CTX*8-1:0] slotnum_flat;
-  wire [WR_CTX*16-1:0] wrerr_flat;
-  wire [WR_CTX*16-1:0] erased_flat;
-  wire [WR_CTX*8-1:0] flags_flat;
+  wire [WR_CTX_ALL*DONE_W-1:0] done_info;  // {flags, erased, write errors, slot}, spare entries zero
   wire [WR_CTX-1:0] busy_flat;
+
+  assign done_info[WR_CTX_ALL*DONE_W-1:WR_CTX*DONE_W] = {((WR_CTX_ALL - WR_CTX) * DONE_W) {1'b0}};
 
   genvar gc, ga;
   generate
@@ -543,11 +546,10 @@ module cm_wr_ctx #(
       assign ctx_aborted[gc] = aborted_q;
       assign ctx_sr[gc*CM_SR_W+:CM_SR_W] = sr_q;
       assign slotnum_flat[gc*8+:8] = slotnum;
-      assign wrerr_flat[gc*16+:16] = wrerr_q;
-      assign erased_flat[gc*16+:16] = erased_q;
-      assign flags_flat[gc*8+:8] = {
+      wire [7:0] flags = {
         2'b00, |is_bad, |is_zfill, sum_drop[gc], wrerr_q != 16'd0, erased_q != 16'd0, aborted_q
       };
+      assign done_info[gc*DONE_W+:DONE_W] = {flags, erased_q, wrerr_q, slotnum_flat[gc*8+:8]};
       assign busy_flat[gc] = live_q;
 
       // PER-ALLOCATION STATE
@@ -674,10 +676,7 @@ module cm_wr_ctx #(
 
   // COMPLETION
   assign wr_done_valid = done_any;
-  assign wr_done_slot = slotnum_flat[done_pick*8+:8];
-  assign wr_done_wrerr = wrerr_flat[done_pick*16+:16];
-  assign wr_done_erased = erased_flat[done_pick*16+:16];
-  assign wr_done_flags = flags_flat[done_pick*8+:8];
+  assign {wr_done_flags, wr_done_erased, wr_done_wrerr, wr_done_slot} = done_info[done_pick*DONE_W+:DONE_W];
   assign ctx_busy = |busy_flat;
 
 endmodule

@@ -158,12 +158,13 @@ module cm_wr_img #(
   // SOURCE OUTPUTS
   wire [IDX_W-1:0] out_idx = pl_beat_idx[rd_sel*IDX_W+:IDX_W];
   wire [IMG_W-1:0] out_img = img_q[rd_sel*IMG_W+:IMG_W];
+  wire [(1<<IDX_W)*DW-1:0] out_all = {{((1 << IDX_W) * DW - IMG_W) {1'b0}}, out_img};
 
   assign req_valid = img_full_q[gr_sel] && pl_req_valid[gr_sel];
   assign req_addr = pl_req_addr[gr_sel*40+:40];
   assign req_len = pl_req_len[gr_sel*9+:9];
   assign req_tag = {pl_req_last[gr_sel], WR_SRC_CP[2:0], img_ctx_q[gr_sel], img_alloc_q[gr_sel]};
-  assign beat_data = out_img[out_idx*DW+:DW];
+  assign beat_data = out_all[out_idx*DW+:DW];
   assign beat_strb = pl_beat_strb[rd_sel*BEAT+:BEAT];
   assign busy = (img_full_q != {NIMG{1'b0}});
 

@@ -68,7 +68,10 @@ module cm_wr_rpt #(
   localparam integer BEAT = ANTENNAS;
   localparam integer DW = 8 * ANTENNAS;
   localparam integer RPT_W = CM_REPORT_BYTES * 8;
-  localparam integer IMG_BEATS = (CM_REPORT_BYTES + BEAT - 1) / BEAT;
+  // The image is rounded up to a power of two beats, so every beat number reads a defined beat.
+  localparam integer IMG_BEATS_USED = (CM_REPORT_BYTES + BEAT - 1) / BEAT;
+  localparam integer IMG_IDX_W = (IMG_BEATS_USED > 1) ? $clog2(IMG_BEATS_USED) : 1;
+  localparam integer IMG_BEATS = 1 << IMG_IDX_W;
   localparam integer IMG_W = IMG_BEATS * DW;
   localparam integer QUO_W = WR_SINR_SUM_W;
 
@@ -140,7 +143,20 @@ module cm_wr_rpt #(
     end
   end
 
-  wire [6:0] pick_slot = {5'd0, pick_ctx} * ALLOCS[6:0] + {2'd0, pick_alloc};
+  // Context tables padded with zeros to every context and allocation number
+  localparam integer PAD_CTX = WR_CTX_ALL - WR_CTX;
+  localparam integer PAD_ALLOCS = 32 - ALLOCS;
+  wire [WR_CTX_ALL*ALLOCS*CM_AR_W-1:0] ar_tab = {{(PAD_CTX * ALLOCS * CM_AR_W) {1'b0}}, ctx_ar};
+  wire [WR_CTX_ALL*ALLOCS*WR_ACC_W-1:0] acc_tab = {{(PAD_CTX * ALLOCS * WR_ACC_W) {1'b0}}, ctx_acc};
+  wire [WR_CTX_ALL*CM_SR_W-1:0] sr_tab = {{(PAD_CTX * CM_SR_W) {1'b0}}, ctx_sr};
+  wire [WR_CTX_ALL-1:0] aborted_tab = {{PAD_CTX{1'b0}}, ctx_aborted};
+  wire [32*CM_AR_W-1:0] ar_ctx = {
+    {(PAD_ALLOCS * CM_AR_W) {1'b0}}, ar_tab[pick_ctx*ALLOCS*CM_AR_W+:ALLOCS*CM_AR_W]
+  };
+  wire [32*WR_ACC_W-1:0] acc_ctx = {
+    {(PAD_ALLOCS * WR_ACC_W) {1'b0}}, acc_tab[pick_ctx*ALLOCS*WR_ACC_W+:ALLOCS*WR_ACC_W]
+  };
+
   wire [WR_NSET_W-1:0] nset = sum_q[WR_SUM_NSET_LO+:WR_NSET_W];
   wire planner_idle;
 
@@ -270,10 +286,10 @@ module cm_wr_rpt #(
     if (state_q == ST_IDLE) begin
       ctx_q <= pick_ctx;
       alloc_q <= pick_alloc;
-      rec_q <= ctx_ar[pick_slot*CM_AR_W+:CM_AR_W];
-      acc_q <= ctx_acc[pick_slot*WR_ACC_W+:WR_ACC_W];
-      sr_q <= ctx_sr[pick_ctx*CM_SR_W+:CM_SR_W];
-      aborted_q <= ctx_aborted[pick_ctx];
+      rec_q <= ar_ctx[pick_alloc*CM_AR_W+:CM_AR_W];
+      acc_q <= acc_ctx[pick_alloc*WR_ACC_W+:WR_ACC_W];
+      sr_q <= sr_tab[pick_ctx*CM_SR_W+:CM_SR_W];
+      aborted_q <= aborted_tab[pick_ctx];
     end
     if (state_q == ST_SUMS) begin
       sum_q <= sum_data;
@@ -333,12 +349,12 @@ module cm_wr_rpt #(
 
   assign sum_req = (state_q == ST_READ);
   assign req_tag = {1'b0, WR_SRC_RPT[2:0], ctx_q, alloc_q};
-  assign beat_data = img_q[pl_idx*DW+:DW];
+  assign beat_data = img_q[pl_idx[IMG_IDX_W-1:0]*DW+:DW];
 
   assign ev_done_valid = (state_q == ST_DONE);
   assign ev_done_ctx = ctx_q;
   assign ev_done_alloc = alloc_q;
 
-  wire unused = ^{pl_req_last, pl_beat_valid, pl_beat_end};
+  wire unused = ^{pl_req_last, pl_beat_valid, pl_beat_end, pl_idx[15:IMG_IDX_W]};
 
 endmodule

@@ -129,7 +129,8 @@ module cm_wr_sched #(
     for (ga = 0; ga < ALLOCS; ga = ga + 1) begin : g_cand
       wire [CM_AR_W-1:0] rec = bank_recs[ga*CM_AR_W+:CM_AR_W];
       wire [13:0] bitmap = rec[CM_AR_BITMAP_LO+:14];
-      wire on_symbol = job_amap[ga] && rec[CM_AR_ACTIVE] && bitmap[job_sym];
+      wire [15:0] bitmap_sym = {2'b00, bitmap};
+      wire on_symbol = job_amap[ga] && rec[CM_AR_ACTIVE] && bitmap_sym[job_sym];
       assign cand[ga] = on_symbol && !rec[CM_AR_TP];
       assign tp_cand[ga] = on_symbol && rec[CM_AR_TP]
           && ((job_erase && ((bitmap & sym_below) == 14'd0)) || job_flags[CM_FL_DIST_BURST]
@@ -172,7 +173,8 @@ module cm_wr_sched #(
   wire issue = (state_q == ST_RUN) && adv && (todo_now != {ALLOCS{1'b0}}) && job_live;
   // Only some fields of the record are used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CM_AR_W-1:0] prec = bank_recs[pick*CM_AR_W+:CM_AR_W];
+  wire [32*CM_AR_W-1:0] bank_tab = {{((32 - ALLOCS) * CM_AR_W) {1'b0}}, bank_recs};
+  wire [CM_AR_W-1:0] prec = bank_tab[pick*CM_AR_W+:CM_AR_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire p_tp = prec[CM_AR_TP];
 

@@ -45,7 +45,10 @@ module cm_wr_sum #(
 
   localparam integer ENTRIES = WR_CTX * ALLOCS;
   localparam integer ENTRY_W = $clog2(ENTRIES);
+  localparam integer PAD_ENTRIES = (1 << ENTRY_W) - ENTRIES;
   localparam integer ALLOC_W = (ALLOCS > 1) ? $clog2(ALLOCS) : 1;
+  localparam integer PAD_CTX = WR_CTX_ALL - WR_CTX;
+  localparam integer PAD_ALLOCS = (1 << ALLOC_W) - ALLOCS;
 
   input wire clk;
   input wire rst_n;
@@ -159,10 +162,14 @@ module cm_wr_sum #(
   end
 
   wire issue = (walk_q != {ALLOCS{1'b0}});
+  wire [WR_CTX_ALL*ALLOCS*CM_AR_W-1:0] ar_tab = {{(PAD_CTX * ALLOCS * CM_AR_W) {1'b0}}, ctx_ar};
+  wire [(1<<ALLOC_W)*CM_AR_W-1:0] ar_ctx = {
+    {(PAD_ALLOCS * CM_AR_W) {1'b0}}, ar_tab[walk_ctx_q*ALLOCS*CM_AR_W+:ALLOCS*CM_AR_W]
+  };
   wire [ENTRY_W-1:0] issue_entry = walk_ctx_q * ALLOCS[ENTRY_W-1:0] + {{(ENTRY_W - ALLOC_W) {1'b0}}, pick};
   // Only the layer list and count of the record are used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CM_AR_W-1:0] issue_rec = ctx_ar[issue_entry*CM_AR_W+:CM_AR_W];
+  wire [CM_AR_W-1:0] issue_rec = ar_ctx[pick*CM_AR_W+:CM_AR_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [15:0] issue_layers = issue_rec[CM_AR_LAYERS_LO+:16];
   wire [2:0] issue_nu = issue_rec[CM_AR_NLAY_LO+:3];
@@ -219,6 +226,7 @@ module cm_wr_sum #(
   reg [3:0] upd_drop_q;
   reg upd_fresh_q;
   reg [ENTRIES-1:0] fresh_q;  // entries not written since their slot started
+  wire [(1<<ENTRY_W)-1:0] fresh_tab = {{PAD_ENTRIES{1'b0}}, fresh_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -238,7 +246,7 @@ module cm_wr_sum #(
       upd_sinr_q <= sel_sinr;
       upd_mu_q <= sel_mu;
       upd_drop_q <= sel_drop;
-      upd_fresh_q <= fresh_q[issue_entry];
+      upd_fresh_q <= fresh_tab[issue_entry];
     end
   end
 
@@ -330,7 +338,7 @@ module cm_wr_sum #(
       rd_fresh_q <= 1'b0;
     end else begin
       if (rd_grant) begin
-        rd_fresh_q <= fresh_q[rd_entry];
+        rd_fresh_q <= fresh_tab[rd_entry];
       end
       if (upd_valid_q) begin
         fresh_q[upd_entry_q] <= 1'b0;

@@ -121,10 +121,13 @@ module cm_wr_tp #(
   wire h_bank = dt_llr_chk[CM_CHK_BANK];
   wire [4:0] h_alloc = dt_llr_chk[CM_CHK_ALLOC_LO+:5];
   wire [3:0] h_j = dt_llr_chk[CM_CHK_J_LO+:4];
-  wire [CM_BANK_W-1:0] h_tab = h_bank ? ctl_tab[CM_BANK_W+:CM_BANK_W] : ctl_tab[0+:CM_BANK_W];
-  // Only some fields of the record are used here.
+  // Only the allocation records, and some fields of them, are used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CM_AR_W-1:0] h_rec = h_tab[CM_SR_W+h_alloc*CM_AR_W+:CM_AR_W];
+  wire [CM_BANK_W-1:0] h_tab = h_bank ? ctl_tab[CM_BANK_W+:CM_BANK_W] : ctl_tab[0+:CM_BANK_W];
+  wire [32*CM_AR_W-1:0] h_recs = {
+    {((32 - CM_MAX_ALLOCS) * CM_AR_W) {1'b0}}, h_tab[CM_SR_W+:CM_MAX_ALLOCS*CM_AR_W]
+  };
+  wire [CM_AR_W-1:0] h_rec = h_recs[h_alloc*CM_AR_W+:CM_AR_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire h_live = bank_ctx_valid[h_bank] && !ctl_abort[h_bank] && ({27'd0, h_alloc} < ALLOCS);
 

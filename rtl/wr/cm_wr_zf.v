@@ -70,7 +70,8 @@ module cm_wr_zf #(
 
   localparam integer BEAT = ANTENNAS;
   localparam integer SLOTS = WR_CTX * ALLOCS;
-  localparam integer SLOT_W = $clog2(SLOTS);
+  localparam integer PAD_CTX = WR_CTX_ALL - WR_CTX;
+  localparam integer PAD_ALLOCS = 32 - ALLOCS;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_CALC1 = 3'd1;
@@ -96,24 +97,16 @@ module cm_wr_zf #(
   reg [4:0] alloc_q;
 
   // NEXT ALLOCATION WITH WORK
-  reg [SLOT_W-1:0] pick;
   reg [WR_CTX_W-1:0] pick_ctx;
   reg [4:0] pick_alloc;
   integer c, a;
-  /* verilator lint_off UNUSEDSIGNAL */
-  integer flat;
-  /* verilator lint_on UNUSEDSIGNAL */
   always @* begin
-    pick = {SLOT_W{1'b0}};
-    flat = 0;
-    pick_ctx = {WR_CTX_W{1'b0}};
+    pick_ctx   = {WR_CTX_W{1'b0}};
     pick_alloc = 5'd0;
     for (c = WR_CTX - 1; c >= 0; c = c - 1) begin
       for (a = ALLOCS - 1; a >= 0; a = a - 1) begin
         if (ctx_zf_pend[c*ALLOCS+a]) begin
-          flat = c * ALLOCS + a;
-          pick = flat[SLOT_W-1:0];
-          pick_ctx = c[WR_CTX_W-1:0];
+          pick_ctx   = c[WR_CTX_W-1:0];
           pick_alloc = a[4:0];
         end
       end
@@ -132,6 +125,7 @@ module cm_wr_zf #(
   wire [6:0] re_bytes = {rec_qm, 3'b000} + {1'b0, rec_qm, 2'b00};  // 12 Qm
 
   wire [8:0] first = ndone_q + {8'd0, (j_q < jdone_q)};
+  wire [15:0] tpmask_sym = {3'b111, tpmask_q};  // symbols past the thirteenth are skipped
   wire planner_idle;
 
   always @(posedge clk or negedge rst_n) begin
@@ -171,18 +165,32 @@ module cm_wr_zf #(
         default:  state_q <= ST_IDLE;
       endcase
       if (state_q == ST_CALC1) begin
-        skip_q <= rec_zfill ? (rec_count == 32'd0) : rec_tp ? tpmask_q[j_q] : (first >= rec_n);
+        skip_q <= rec_zfill ? (rec_count == 32'd0) : rec_tp ? tpmask_sym[j_q] : (first >= rec_n);
       end
     end
   end
 
   // RANGE ARITHMETIC
+  // The context tables are padded with zeros to every context and allocation number.
+  wire [WR_CTX_ALL*ALLOCS*CM_AR_W-1:0] ar_tab = {{(PAD_CTX * ALLOCS * CM_AR_W) {1'b0}}, ctx_ar};
+  wire [WR_CTX_ALL*ALLOCS*9-1:0] ndone_tab = {{(PAD_CTX * ALLOCS * 9) {1'b0}}, ctx_ndone};
+  wire [WR_CTX_ALL*ALLOCS*4-1:0] jdone_tab = {{(PAD_CTX * ALLOCS * 4) {1'b0}}, ctx_jdone};
+  wire [WR_CTX_ALL*ALLOCS*13-1:0] tpmask_tab = {{(PAD_CTX * ALLOCS * 13) {1'b0}}, ctx_tpmask};
+  wire [32*CM_AR_W-1:0] ar_ctx = {
+    {(PAD_ALLOCS * CM_AR_W) {1'b0}}, ar_tab[pick_ctx*ALLOCS*CM_AR_W+:ALLOCS*CM_AR_W]
+  };
+  wire [32*9-1:0] ndone_ctx = {{(PAD_ALLOCS * 9) {1'b0}}, ndone_tab[pick_ctx*ALLOCS*9+:ALLOCS*9]};
+  wire [32*4-1:0] jdone_ctx = {{(PAD_ALLOCS * 4) {1'b0}}, jdone_tab[pick_ctx*ALLOCS*4+:ALLOCS*4]};
+  wire [32*13-1:0] tpmask_ctx = {
+    {(PAD_ALLOCS * 13) {1'b0}}, tpmask_tab[pick_ctx*ALLOCS*13+:ALLOCS*13]
+  };
+
   always @(posedge clk) begin
     if (state_q == ST_IDLE) begin
-      rec_q <= ctx_ar[pick*CM_AR_W+:CM_AR_W];
-      ndone_q <= ctx_ndone[pick*9+:9];
-      jdone_q <= ctx_jdone[pick*4+:4];
-      tpmask_q <= ctx_tpmask[pick*13+:13];
+      rec_q <= ar_ctx[pick_alloc*CM_AR_W+:CM_AR_W];
+      ndone_q <= ndone_ctx[pick_alloc*9+:9];
+      jdone_q <= jdone_ctx[pick_alloc*4+:4];
+      tpmask_q <= tpmask_ctx[pick_alloc*13+:13];
       ctx_q <= pick_ctx;
       alloc_q <= pick_alloc;
     end
