@@ -474,10 +474,19 @@ Report
 ~~~~~~
 
 Each allocation of a slot that is not refused gets one 128-byte report at its report
-address. The report's first write burst is issued only after every LLR write of the
-allocation (zero-fill included) has its B response and, for an admitted allocation that
-was not aborted, after the W sets and the antenna report of its last PRB have been added
-to its sums (``sol_rpt`` and ``cond_rpt`` accepted and their update finished).
+address. A malformed allocation has no LLR writes, and its report waits for none. For
+every other allocation, the report's first write burst is issued only when all of these
+hold:
+
+* Every LLR write of the allocation, zero-fill included, has been started.
+* Every LLR and zero-fill write of its slot that has been started, for any allocation of
+  the slot, has its B response.
+* For an admitted allocation that was not aborted, the W sets and antenna measurements
+  of the allocation's last PRB have been added to its report.
+
+The second condition covers the whole slot, so the report of a finished allocation can
+wait for writes of other allocations. In an aborted slot it can be held back by the
+zero-fill writes of the other allocations of the slot.
 
 .. list-table::
    :header-rows: 1
@@ -812,16 +821,21 @@ Order where requests meet
 * Write port. The write manager grants whole bursts. Completion entries, reports,
   CP-OFDM chunks and DFT-s-OFDM chunks are served round-robin, and a source that has been
   granted has the lowest priority of the four for the next grant. Zero-fill is granted
-  when none of the four requests, and ahead of them once they have been granted three or
-  more write beats since its last grant. A burst offered by one of the four sources is
-  therefore granted before more than one burst of each other of the four and more than
-  four zero-fill bursts are granted, so at most seven grants pass it. A zero-fill burst is
-  passed by at most three grants, which gives zero-fill at least one write beat in four.
-* Reports. Reports that are ready to be written are built one at a time, those of the
-  oldest slot first and lowest allocation index first within a slot. A ready report is
-  passed only by reports of the at most two slots in the writer that started before its
-  own and by reports of its own slot with a lower index, so by at most
-  ``3 x ALLOCS - 1`` reports in all.
+  when none of the four requests. It is also granted ahead of them once they have been
+  granted three or more write beats since its last grant, counting only beats granted
+  while zero-fill had writes left to issue. The count restarts at every zero-fill grant
+  and whenever zero-fill has no write left to issue. A burst offered by one of the four
+  sources is therefore granted before more than one burst of each other of the four and
+  more than four zero-fill bursts are granted, so at most seven grants pass it. A
+  zero-fill burst is passed by at most three grants, which gives zero-fill at least one
+  write beat in four.
+* Reports. A report is ready when the conditions under Report hold. Ready reports are
+  built one at a time, those of the oldest slot first and lowest allocation index first
+  within a slot. A report that is not ready holds back no other report, so ready reports
+  of a younger slot can be written while a report of an aborted slot is held back by the
+  zero-fill writes of its slot. A ready report is passed only by reports of the at most
+  two slots in the writer that started before its own and by reports of its own slot
+  with a lower index, so by at most ``3 x ALLOCS - 1`` reports in all.
 * Overlapping output ranges. If software gives two allocations overlapping LLR ranges or
   report addresses, the order of the writes to the shared bytes is free.
 * Register port. A read and a write that arrive in the same cycle are both accepted; the

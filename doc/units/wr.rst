@@ -91,7 +91,9 @@ round-robin at burst granularity. A pointer names the source with the highest pr
 and on every grant to one of the four it moves to the source after the one granted.
 Zero-fill is served when none of the four requests. A credit counter adds the beats
 granted to other sources while zero-fill has work, and at three or more the next grant
-goes to zero-fill. Zero-fill bursts are at most 16 beats.
+goes to zero-fill. The credit is cleared by a zero-fill grant and in every cycle in which
+zero-fill has no work (no request and no allocation left to fill). Zero-fill bursts are
+at most 16 beats.
 
 Every source holds its request until it is granted, so the bounds of the interface
 specification follow from these rules:
@@ -109,8 +111,8 @@ specification follow from these rules:
 
 Live LLR traffic at full load comes from one source at a time (CP-OFDM chunks, or
 DFT-s-OFDM chunks on a DFT-s-OFDM slot), so the rotation costs the live slot nothing
-there. A report or completion entry can wait behind up to three bursts, a few cycles
-per slot. With the rotation, ``make test TESTS="top_full_load top_dfts_long_prod
+there. A report or completion entry can wait behind up to seven bursts, as bounded
+above. With the rotation, ``make test TESTS="top_full_load top_dfts_long_prod
 top_back_to_back_prod_short"`` measured 178,271, 189,387 and 126,445 cycles, the same
 counts as with the fixed priority.
 
@@ -250,6 +252,13 @@ Rules decided here
 * A DFT-s-OFDM allocation counts PRB-symbols flagged by the power check (0x10) from the
   CP-OFDM demapper's side items, as a CP-OFDM allocation does. The scheduler walks it on
   each staged symbol with the power flag, and the power flag of its chunks is not used.
+* A read indexed by a context, allocation, source, data-symbol or beat number returns a
+  defined value for every value of its index. The table it reads is padded with zero
+  entries up to the power of two that the index can name, and the W FIFO output is
+  forced to zero for a pointer past its six entries. The DFT-s-OFDM symbol mask of the
+  zero-fill engine is padded with ones instead, so a symbol past the thirteenth is
+  skipped. No reachable state reads a padded entry, and ``make elab`` checks both builds
+  for index reads that can pass the end of their array.
 
 Verification
 ------------
