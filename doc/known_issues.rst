@@ -4,6 +4,28 @@ Known issues
 Each entry is one missed target, sign-off step not run or weakness, with its reason. No
 test in ``dv/tests.list`` is marked ``xfail`` at present.
 
+Features not yet built
+----------------------
+
+* MMSE-IRC is specified (:doc:`interface`, MMSE-IRC, and :doc:`numerics/irc`) and has its
+  integer and double models (``dv/model/cm_irc.py``), but no RTL. The block ignores
+  descriptor words 12 to 14.
+* The MMSE-IRC widths rest on a fixed-point experiment and on ``cm_irc.py``, which
+  carries its own 24-bit pivot reciprocal. The base model and the RTL still use the
+  18-bit one, so adopting it will change base rounding, and the accuracy, BER and
+  robustness figures must then be measured again.
+* The MMSE-IRC budgets are estimates: a Cholesky pass of 258 to 287 cycles against the
+  224-cycle budget, a W latency of 626 to 655 against 640, and 20 beats to spare in the
+  estimate ring (four 123-beat records in 512).
+* With MMSE-IRC, a residual equal to a layer's channel does not fail the guard, because
+  the collapsed virtual column's pivot equals its loading. It stays within 0.3 dB only
+  up to ``gamma`` = 2 (0.48 dB at 4, 2.4 dB at 16), beyond the 50 dB design bound.
+* MMSE-IRC counts white noise ``1 + gamma`` times, so its reported SINR is conservative
+  by up to ``10 log10(1 + gamma)`` dB where noise dominates. The double model has the
+  same property.
+* Finding I3 did not reproduce at the release word widths in the experiment (no guard
+  rerun in 300 trials, 0.018 dB worst error), so the widths follow from finding I2.
+
 Missed targets
 --------------
 
@@ -57,17 +79,12 @@ Weaknesses found by reasoning or by probes
   57 judged points (+0.27% on average), inside the 5% bound.
 * The full-size fault case (``make robustness``) runs at one operating point (per-layer
   SNR from -9 to +9 dB). Dead and clipping antennas at high SNR run only at the small size.
-* A raised loading of 0x8200 on 16 identical columns gives layers 1 to 15 gain 0 and zero
-  LLRs, but the report does not flag them as dropped (``top_guard_raise_prod``).
 * Identical columns at the small size never trip the pivot guard, because every pivot
   stays at least its loading. That bound does not hold at 64 antennas (the Cholesky
   numerics, "When pass 1 fails").
 * Transform-precoded counts of an aborted slot are checked at the top level only when the
   abort precedes the first PRB (``top_tp_abort_counts``), because the model cannot know
   which PRB-symbols reached the writer. The writer bench checks them exactly or in a range.
-* A writer report relies on a PRB's sums landing before the B response of the
-  allocation's last chunk on it. No port check sees the sums, so a late sum shows only as
-  a wrong report byte. ``top_allocs_limit`` stresses this timing and passes.
 * The writer's per-allocation flops (table copy, report counters, distance tally) and
   their selection logic are over half of its cells and registers at the small size.
 * The distance count of transform-precoded allocations keeps 13 nine-bit counts per
@@ -84,11 +101,6 @@ Weaknesses found by reasoning or by probes
 * The helper invariants of ``chol_order``, ``solve_retire`` and ``m27_wr_tp_drop_reset``
   name internal registers, so an added pipeline register breaks the induction until it
   is listed.
-* About 40 indexed reads can pass the end of an array whose depth is not a power of two
-  (``cm_chol``, ``cm_ram_2p``, ``cm_cond_rx``, ``cm_solve_store``, ``cm_tpd_in``,
-  ``cm_tpd_pass``, ``cm_tpd_seq``, ``cm_tpd_out``), and two write indices of ``cm_tpd_in``
-  are wider than their array. Only the Cholesky reads are reasoned safe, and the others
-  rely on indices staying in range, which no proof shows.
 * The zero-fill grant check (``a_zf_grant_gap``) never saw a request wait in any
   top-level case, so no limit planted at the ports can make it fail. The wait and push
   checks do fail with planted limits (``doc/testplan.rst``).
@@ -113,21 +125,32 @@ Weaknesses found by reasoning or by probes
   full-load PRBs), because a PRB's estimate head waits for its sample reads.
 * A soft reset waits for every outstanding read, as AXI requires of a manager, so a
   subordinate that never answers can be cleared only by ``rst_n``.
-* The writer takes finished contexts for ``wr_done`` in a fixed priority, so by reasoning
-  a stream of lower contexts could hold one back without bound (``done_wait`` bounds it
-  while no slot starts). No test reaches such a stream.
-* Completion entries go first at the write arbiter, so by reasoning refused slots that
-  keep adding entries could, with another slot's zero-fill, hold back a report burst
-  without bound. No test reaches this.
 * ``a_done_gap`` met no wait in ``top_abort_partial``, ``top_abort_random_seed3`` or
   ``top_abort_random_hang``, so no test shows that it fires.
 * ``rtl/top/cm_top.v`` has 739 lines of logic, past the 600-line guide, because it holds
   the wiring of every unit (no ``assign`` or ``always``). ``cm_comb.v`` is at 600.
-* Three coverage points stay unreached: the de-weighting threshold saturation in
-  ``cm_comb``, the read timeout of manager C in ``cm_fetch_drd`` and scalar shifts above
-  8 in ``cm_solve_scalar``.
-* The first line of ``cm_wr_sum.v`` says the sums sit in one RAM, where there are two. It
-  was left so because the RTL was frozen for the layout run.
+* Column shifts above 8 in the solve scalars never occur through ``cm_gram``, whose
+  loading is at least 2^8. Only the direct factors of ``wpath_unit_small`` and
+  ``wpath_unit_prod`` reach them, and the coverage build leaves the unit benches out, so
+  line coverage still shows that branch unhit. The saturation in that branch is not
+  reached at all.
+* SINR codes 1 to 15 occur at the Gram loading only in steps of about 16 (clamped
+  ``dexp``), so the LLR-scale drop bound is placed exactly only by the direct factors of
+  the W path bench.
+* The completion-order check of ``cm_slot_sva`` has never fired. No test made a complete
+  slot's entry wait while another passed it, even with three complete slots behind a full
+  queue, so a planted bound of 0 cannot fail there.
+* Report order is checked at the ports only in total for aborted slots, because the ports
+  cannot show when the rest of a slot's zero-fill holds a report back
+  (``top_abort_random``).
+* An ``RD_TIMEOUT`` of 0x400 erased 4 of 6 PRBs per slot at the small size with no fault,
+  and 0x800 none. The interface states no lower limit for it.
+* ``sum_land`` assumes one W set per PRB and update and one antenna record per PRB, which
+  upstream guarantees but no proof shows. That each report is built once per slot rests
+  on the report-done wiring in ``cm_wr``, which was read, not proved.
+* ``cm_wr`` meets 2,500 ps at full size with 13 ps to spare by the layout estimate
+  (``make synth SYN_UNITS=cm_wr``). The latest path is the sums-RAM update, whose margin
+  moved by tens of picoseconds between netlists with unrelated changes.
 * Design-review finding B4 is accepted. Update symbols 1 and 2 make the combiner wait on
   W, as measured in ``top_mu_mix``.
 * The reset checks of ``cm_axi_sva`` and the unit checkers skip the first clock edge of a
