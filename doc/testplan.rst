@@ -79,11 +79,14 @@ Test                             Checks
 ``model_tests``                  models, layouts, constellations against py3gpp, generator, committed cases
 ``model_accuracy_prod``          short SINR and BER sweeps at 16 by 64, both rules failing planted errors
 ``model_sinr_30db_prod``         the short SINR sweep at 30 dB
+``model_irc_accuracy_prod``      MMSE-IRC integer model against double IRC at 16 by 64, SINR 0.3 dB, BER 5%
+``model_irc_sinr_range_prod``    MMSE-IRC SINR over rank 1 to 4 at 0 to 30 dB, ``K_max`` 1 to 12
 ``fetch_unit_small``             ``cm_fetch`` items, heads, clip masks, 4 KB splits, errors, hangs, abort, clear
 ``fetch_unit_small_rand``        the same from a random start state
 ``fetch_unit_layout``            the same at the laid-out size (``RING_TILE_DEPTH_MAX`` 64)
 ``fetch_unit_prod``              the same at production size
-``wr_unit_small``                ``cm_wr`` LLR bytes once each, reports, entries, aborts, write errors, resets
+``wr_unit_small``                ``cm_wr`` LLR bytes once each, reports, entries, aborts, write errors, resets,
+                                 a gain-0 dropped layer, sums held back past the last B response
 ``wr_unit_small_seed2``          the same at seed 2
 ``wr_unit_small_rand``           the same from a random start state
 ``wr_unit_prod``                 the same at production size, with a second abort during a zero-fill
@@ -92,7 +95,8 @@ Test                             Checks
 ``tpd_unit_small``               ``cm_tpd`` on 75 cases (53 lengths, edge inputs, aborts, resets) against NumPy
 ``tpd_unit_small_rand``          the same from a random start state
 ``tpd_unit_prod``                ``cm_tpd`` at 16 layers, and the DFT-s-OFDM tail
-``wpath_unit_small``             W sets, scalars and tags of ``cm_gram``, ``cm_chol`` and ``cm_solve``, H~ ownership
+``wpath_unit_small``             W sets, scalars and tags of ``cm_gram``, ``cm_chol`` and ``cm_solve``, H~ ownership,
+                                 direct factors with column shifts 9 and 10, layers on each side of the drop bound
 ``wpath_unit_prod``              the same at 16 by 64, with the W interval and latency
 ``top_regs``                     reset values, field access, strobes, unmapped offsets, read and write at once
 ``top_hard_reset_regs``          registers back to reset, first access after each of two hard resets
@@ -162,6 +166,11 @@ Test                             Checks
 ``top_cov_zf_wait_gaps``         the same with both ready signals at 90%
 ``top_cov_tp_limits``            at 69 PRBs, rejection for size (reason 20) and store capacity (21)
 ``top_cov_abort_flags``          allocations not admitted in aborted slots, completion flags 0x31
+``top_power_thresh_limits``      power threshold saturating and shifting to zero at extreme exponents
+``top_power_thresh_zero``        ``BURST_THRESH`` 0, every PRB-symbol a de-weighted burst
+``top_c_timeouts``               hung estimate, descriptor and health reads on manager C, then a clean slot
+``top_order_refused_reports``    12 refused slots beside 24-report slots and a zero-fill, port order bounds
+``top_order_completion_cycle``   short slots cycling past an aborted slot, completion order bound
 ``top_ten_slots``                ten 273-PRB slots with deadlines (``make ten-slots``)
 ``top_accuracy_prod``            the base 0 dB BER slot on 273 PRBs (``make accuracy-slot``)
 ``top_fault_prod``               the fault scenario on 273 PRBs (``make robustness``)
@@ -179,7 +188,7 @@ which whitens to ``dexp`` 7 and takes the regularization floor (256) in the firs
 ========================  =====  ===========  ======  ==========================================  =================
 Test                      I = Q  ``A00``      Passes  Loading of the result pass                  Dropped
 ========================  =====  ===========  ======  ==========================================  =================
-``top_guard_raise_prod``  20311  206,227,997  2       0x100 on layer 0, 0x8200 on layers 1 to 15  none
+``top_guard_raise_prod``  20311  206,227,997  2       0x100 on layer 0, 0x8200 on layers 1 to 15  1 to 15 (gain 0)
 ``top_guard_drop_prod``   22354  249,806,208  3       0x81000 on every layer                      layer 15 (0x8000)
 ========================  =====  ===========  ======  ==========================================  =================
 
@@ -290,4 +299,5 @@ Property                       Hit when                                         
 ``c_cq_full``                  the completion queue is full (``CQ_WAIT``)                    ``top_cq_full``
 ``c_cq_wrap``                  an entry is posted at the queue base after an earlier one     ``top_cq_full``
 ``c_completion_out_of_order``  an entry's ring index is below the previous one (not 0)       ``top_cov_completion_order``
+``c_descriptor_timeout``       a descriptor read on manager C times out                      ``top_c_timeouts``
 =============================  ============================================================  ============================
