@@ -64,7 +64,17 @@ FORMAL_PROOFS := \
 	gram_own:gram_own:prove \
 	gram_own_cover:gram_own:cover \
 	solve_own:solve_own:prove \
-	solve_own_cover:solve_own:cover
+	solve_own_cover:solve_own:cover \
+	tpd_readout:tpd_rdout:prove \
+	tpd_readout_cover:tpd_rdout:cover \
+	demap_tp_gap:demap_tp:prove \
+	demap_tp_gap_cover:demap_tp:cover \
+	wr_tp_drain:wr_tp_drain:prove \
+	wr_tp_drain_cover:wr_tp_drain:cover
+
+# Proofs that fail on the current RTL with a counterexample (formal/README.rst). Each must
+# end with a counterexample, and any other end, a pass included, fails the summary.
+FORMAL_XFAIL := wr_tp_drain
 
 FORMAL_NAMES = $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
 formal_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
@@ -76,7 +86,15 @@ formal_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
 formal: $(addprefix formal-run-,$(FORMAL_NAMES))
 	@failed=""; \
 	for name in $(FORMAL_NAMES); do \
-	  grep -qx PASS $(FORMAL_BUILD)/$$name.status 2>/dev/null || failed="$$failed $$name"; \
+	  case " $(FORMAL_XFAIL) " in \
+	  *" $$name "*) \
+	    if grep -q 'DONE (FAIL, rc=2)' $(FORMAL_BUILD)/$$name.log 2>/dev/null; then \
+	      echo "XFAIL $$name"; \
+	    else \
+	      failed="$$failed $$name(xpass)"; \
+	    fi ;; \
+	  *) grep -qx PASS $(FORMAL_BUILD)/$$name.status 2>/dev/null || failed="$$failed $$name" ;; \
+	  esac; \
 	done; \
 	test -z "$$failed" || { echo "formal proofs failed:$$failed"; exit 1; }
 
