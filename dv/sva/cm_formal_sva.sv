@@ -2059,3 +2059,139 @@ bind cm_wr_rpt cm_formal_rpt_order_sva #(
     .done_ctx  (ev_done_ctx),
     .done_alloc(ev_done_alloc)
 );
+
+// DFT-S-OFDM CHUNK AFTER ITS HEAD
+// Readout: once a chunk's head is issued, the deprecoder output is never empty for more
+// than READOUT_GAP cycles while items of the chunk are owed, and a chunk issues at most
+// ceil(3 N / 2) data items.
+module cm_formal_readout_sva #(
+    parameter integer READOUT_GAP = 5
+) (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        ctl_clear,
+    input wire        owed,
+    input wire        out_valid,
+    input wire        data_phase,
+    input wire [ 9:0] group,
+    input wire [10:0] nprb_three
+);
+
+  reg [7:0] wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= 8'd0;
+    end else if (ctl_clear) begin
+      wait_q <= 8'd0;
+    end else begin
+      wait_q <= (owed && !out_valid) ? wait_q + 8'd1 : 8'd0;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_tpd_readout_gap :
+  assert property (wait_q <= READOUT_GAP);
+  a_tpd_readout_items :
+  assert property (data_phase |-> {group, 1'b0} < nprb_three);
+
+endmodule
+
+// Demapper: while an item is offered to it or held inside, its output is empty for at most
+// DEMAP_GAP cycles in a row.
+module cm_formal_demap_tp_sva #(
+    parameter integer DEMAP_GAP = 15
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire ctl_clear,
+    input wire in_valid,
+    input wire holding,
+    input wire out_valid
+);
+
+  reg [7:0] wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= 8'd0;
+    end else if (ctl_clear) begin
+      wait_q <= 8'd0;
+    end else begin
+      wait_q <= (!out_valid && (in_valid || holding)) ? wait_q + 8'd1 : 8'd0;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_dtp_gap :
+  assert property (wait_q <= DEMAP_GAP);
+
+endmodule
+
+// Writer: a kept chunk spends at most OWN_GAP cycles in a row without taking an item,
+// waiting on the demapper, offering a burst or holding a granted beat.
+module cm_formal_tp_drain_sva #(
+    parameter integer OWN_GAP = 4
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire ctl_clear,
+    input wire kept,
+    input wire moving
+);
+
+  reg [7:0] own_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_q <= 8'd0;
+    end else if (ctl_clear) begin
+      own_q <= 8'd0;
+    end else begin
+      own_q <= (kept && !moving) ? own_q + 8'd1 : 8'd0;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_clear);
+
+  a_tp_own_gap :
+  assert property (own_q <= OWN_GAP);
+
+endmodule
+
+bind cm_tpd cm_formal_readout_sva u_cm_formal_readout_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ctl_clear (ctl_clear),
+    .owed      (u_seq.st_q == 4'd11 || ro_valid || (|u_out.v_q)),
+    .out_valid (tpd_x_valid),
+    .data_phase(u_seq.st_q == 4'd11),
+    .group     (u_seq.u_rdout.grp_q),
+    .nprb_three(u_seq.nprb_three)
+);
+
+bind cm_demap_tp cm_formal_demap_tp_sva u_cm_formal_demap_tp_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ctl_clear(ctl_clear),
+    .in_valid (tpd_x_valid),
+    .holding  ((|tok_valid_q) || side_pending_q),
+    .out_valid(dt_llr_valid)
+);
+
+bind cm_wr_tp cm_formal_tp_drain_sva u_cm_formal_tp_drain_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ctl_clear(ctl_clear),
+    .kept     ((state_q != 3'd0 && !drop_q) || !pl_idle || bf_out_valid),
+    .moving   ((dt_llr_valid && dt_llr_ready) || (state_q == 3'd3 && !dt_llr_valid) || req_valid
+        || pl_beat_valid)
+);
