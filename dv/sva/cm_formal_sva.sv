@@ -2135,7 +2135,8 @@ module cm_formal_demap_tp_sva #(
 endmodule
 
 // Writer: a kept chunk spends at most OWN_GAP cycles in a row without taking an item,
-// waiting on the demapper, offering a burst or holding a granted beat.
+// waiting on the demapper, offering a burst or holding a granted beat. The write port
+// never takes a beat that has not been packed, which the writer's early offer can break.
 module cm_formal_tp_drain_sva #(
     parameter integer OWN_GAP = 4
 ) (
@@ -2143,7 +2144,9 @@ module cm_formal_tp_drain_sva #(
     input wire rst_n,
     input wire ctl_clear,
     input wire kept,
-    input wire moving
+    input wire moving,
+    input wire take,
+    input wire fifo_valid
 );
 
   reg [7:0] own_q;
@@ -2164,6 +2167,8 @@ module cm_formal_tp_drain_sva #(
 
   a_tp_own_gap :
   assert property (own_q <= OWN_GAP);
+  a_tp_take_packed :
+  assert property (take |-> fifo_valid);
 
 endmodule
 
@@ -2188,10 +2193,12 @@ bind cm_demap_tp cm_formal_demap_tp_sva u_cm_formal_demap_tp_sva (
 );
 
 bind cm_wr_tp cm_formal_tp_drain_sva u_cm_formal_tp_drain_sva (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .ctl_clear(ctl_clear),
-    .kept     ((state_q != 3'd0 && !drop_q) || !pl_idle || bf_out_valid),
-    .moving   ((dt_llr_valid && dt_llr_ready) || (state_q == 3'd3 && !dt_llr_valid) || req_valid
-        || pl_beat_valid)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ctl_clear (ctl_clear),
+    .kept      ((state_q != 3'd0 && !drop_q) || !pl_idle || bf_out_valid),
+    .moving    ((dt_llr_valid && dt_llr_ready) || (state_q == 3'd3 && !dt_llr_valid) || req_valid
+        || pl_beat_valid),
+    .take      (take),
+    .fifo_valid(bf_out_valid)
 );
