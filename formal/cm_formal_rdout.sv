@@ -27,7 +27,6 @@ module cm_formal_rdout (
   localparam integer NJ = CM_TPD_LANES;
   localparam integer NB = CM_TPD_BANKS;
   localparam integer ZW = CM_TPD_Z_W;
-  localparam integer RW = CM_TPD_ROW_W;
 
   input wire clk;
   input wire rst_n;
@@ -143,7 +142,6 @@ module cm_formal_rdout (
   // bank stays busy and a busy bank is not released. Validated allocations have 1 to PRBS
   // PRBs.
   localparam [3:0] S_IDLE = 4'd0;
-  localparam [3:0] S_RO_HEAD = 4'd10;
   localparam [3:0] S_RO_DATA = 4'd11;
 
   wire [3:0] state = u_seq.st_q;
