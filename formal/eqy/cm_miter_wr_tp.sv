@@ -193,6 +193,7 @@ module cm_miter_wr_tp (
       assert (u_gold.base_q == u_gate.base_q);
       assert (u_gold.off_q == u_gate.off_q);
       assert (u_gold.win_q == u_gate.win_q);
+      assert (u_gold.owed_q == u_gate.owed_q);
       assert (u_gold.u_burst.addr_q == u_gate.u_burst.addr_q);
       assert (u_gold.u_burst.left_q == u_gate.u_burst.left_q);
       assert (u_gold.u_burst.total_q == u_gate.u_burst.total_q);

@@ -96,6 +96,7 @@ module cm_wr_tp #(
   localparam integer BF_CNT_W = $clog2(WR_TP_FIFO_DEPTH + 1);
   localparam integer FILL_W = $clog2(WIN + 1);
   localparam [FILL_W-1:0] BEAT_F = BEAT[FILL_W-1:0];
+  localparam integer OWED_W = $clog2(WR_TP_MAX_BEATS + 1);
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_CALC1 = 3'd1;
@@ -116,6 +117,7 @@ module cm_wr_tp #(
   reg [WIN*8-1:0] win_q;
   reg [WIN-1:0] mask_q;
   reg [FILL_W-1:0] fill_q;
+  reg [OWED_W-1:0] owed_q;  // beats of the granted burst not yet taken
 
   // HEAD FIELDS
   wire h_bank = dt_llr_chk[CM_CHK_BANK];
@@ -302,8 +304,27 @@ module cm_wr_tp #(
       .count    (bf_count)
   );
 
+  // BURST OFFER
   // A burst is offered only when all its beats are packed, so the W channel never waits on it.
-  assign req_valid = pl_req_valid && ({{(9 - BF_CNT_W) {1'b0}}, bf_count} >= pl_req_len);
+  // The arbiter can grant it in the cycle in which the previous burst hands over its last
+  // beat, so the beats still owed to that burst do not count.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= {OWED_W{1'b0}};
+    end else if (ctl_clear) begin
+      owed_q <= {OWED_W{1'b0}};
+    end else if (grant) begin
+      owed_q <= pl_req_len[OWED_W-1:0];
+    end else if (take) begin
+      owed_q <= owed_q - 1'b1;
+    end
+  end
+
+  wire [9:0] fifo_beats = {{(10 - BF_CNT_W) {1'b0}}, bf_count};
+  wire [9:0] owed_beats = {{(10 - OWED_W) {1'b0}}, owed_q};
+  wire [9:0] spare_beats = fifo_beats - owed_beats;
+
+  assign req_valid = pl_req_valid && (fifo_beats >= owed_beats) && (spare_beats >= {1'b0, pl_req_len});
   assign req_addr = pl_req_addr;
   assign req_len = pl_req_len;
   assign req_tag = {pl_req_last, WR_SRC_TP[2:0], ctx_q, alloc_q};
