@@ -59,6 +59,9 @@ module cm_wr_sva #(
     // chunk bookkeeping of the slot contexts
     input logic ev_tph_valid,
     input logic [1:0] ev_tph_ctx,
+    // DFT-s-OFDM write source
+    input logic tp_take,
+    input logic tp_beat_valid,
     input logic grant_chunk_end,
     input logic [1:0] grant_ctx,
     input logic [3*6-1:0] ctx_pend,
@@ -469,6 +472,10 @@ module cm_wr_sva #(
   a_rpt_after_sums :
   assert property (sum_rd_grant && rd_rec[CM_AR_ACTIVE] && !ctx_aborted[sum_rd_ctx] |-> rd_sums_in);
 
+  // The write port takes a DFT-s-OFDM beat with no wait, so the beat must already be packed.
+  a_tp_take_beat :
+  assert property (tp_take |-> tp_beat_valid);
+
   // COVERAGE
   c_chunk :
   cover property (ev_chunk_valid);
@@ -545,6 +552,8 @@ bind cm_wr cm_wr_sva #(
     .bank_live       (bank_ctx_valid),
     .ev_tph_valid    (ev_tph_valid),
     .ev_tph_ctx      (ev_tph_ctx),
+    .tp_take         (u_tp.take),
+    .tp_beat_valid   (u_tp.bf_out_valid),
     .grant_chunk_end (u_ctx.grant_chunk_end),
     .grant_ctx       (u_ctx.grant_ctx),
     .ctx_pend        ({u_ctx.g_ctx[2].pend_q, u_ctx.g_ctx[1].pend_q, u_ctx.g_ctx[0].pend_q}),

@@ -214,6 +214,7 @@ module wr_bench #(
   bit s_abort_settled[NSLOT];  // abort only after every PRB sent so far has retired
   int s_gain0[NSLOT];  // layer sent with gain 0 and the dropped flag on every W set
   bit s_late_sums[NSLOT];  // records of the last PRB only after its LLRs are answered
+  int s_side_wait[NSLOT];  // cycles before each DFT-s-OFDM side item
   longint late_records_at[NSLOT];
   bit early_report[int];
   bit [63:0] s_health[NSLOT];
@@ -405,6 +406,7 @@ module wr_bench #(
     s_gain0[s] = -1;
     s_late_sums[s] = 0;
     late_records_at[s] = 0;
+    s_side_wait[s] = 0;
     s_health[s] = {$urandom, $urandom};
     return s;
   endfunction
@@ -480,6 +482,15 @@ module wr_bench #(
       add_alloc(s, AK_ACTIVE, 0, 4, 1, 0, 0, 0, 0, 2, 1, all, 0);
       add_alloc(s, AK_ACTIVE, 0, 6, 2, 1, 3, 0, 0, 1, 0, all, 0);
       add_alloc(s, AK_ACTIVE, 4, 2, 1, 0, 0, 0, 0, 3, 1, half, 0);
+      // Each 12-byte chunk starts 2 bytes into the last beat of a 4 KB page, so it takes two
+      // one-beat bursts, and its side item comes late. The second burst must then not be
+      // granted while the first pushes its beat, because its own beat waits for the flush.
+      s = new_slot("DFT-s-OFDM chunks across a 4 KB page", -1, 0, 0, 0);
+      s_side_wait[s] = 8;
+      for (int a = 0; a < 4; a++) begin
+        add_alloc(s, AK_ACTIVE, a, 1, 1, a, 0, 0, 0, 0, 1, one, 0);
+        a_base[s][a] = (a_base[s][a] / 4096 + 1) * 4096 - 6;
+      end
     end else begin
       s = new_slot("16 layers of 256QAM", -1, 0, 0, 0);
       for (int a = 0; a < 4; a++)
@@ -963,6 +974,7 @@ module wr_bench #(
     dt_sat = t_sat[s][a][j];
     dt_zero = t_zero[s][a][j];
     dt_flags = t_flags[s][a][j];
+    repeat (s_side_wait[s]) @(negedge clk);
     dt_send(CM_KIND_EXP);
     tp_sent[s][a]++;
   endtask
