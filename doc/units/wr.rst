@@ -73,7 +73,11 @@ the job's last chunk has its image, and the PRB is retired after its last symbol
 DFT-s-OFDM chunks arrive whole on ``dt_llr``. The head is looked up in the table, the
 address ``base + j 12 N Qm`` is formed in two cycles, and the items are compacted to
 ``8 Qm`` bytes and appended to a window that emits one beat per cycle into the FIFO. A
-burst (at most four beats) is offered only when all its beats are in the FIFO. The next
+burst (at most four beats) is offered only when all its beats are in the FIFO, beyond
+the beats that the granted burst has not yet handed over (``owed_q``). The arbiter may
+grant the next burst in the cycle in which the previous one pushes its last beat, and that
+beat still counts in the FIFO then, so without ``owed_q`` a burst could be granted one
+beat short and take a stale beat. The next
 chunk's head is taken when the previous chunk has left the FIFO. The FIFO and the W FIFO
 are kept under 4,096 bits so that synthesis builds them from flops.
 
@@ -114,7 +118,8 @@ DFT-s-OFDM chunks on a DFT-s-OFDM slot), so the rotation costs the live slot not
 there. A report or completion entry can wait behind up to seven bursts, as bounded
 above. With the rotation, ``make test TESTS="top_full_load top_dfts_long_prod
 top_back_to_back_prod_short"`` measured 178,271, 189,387 and 126,445 cycles, the same
-counts as with the fixed priority.
+counts as with the fixed priority. With the owed-beat count of ``cm_wr_tp`` the same
+command measured 178,271, 189,353 and 126,445 cycles.
 
 Slot contexts and reports
 -------------------------
@@ -280,6 +285,15 @@ running beside the zero-fill, a second abort while the first zero-fill runs (pro
 size), DFT-s-OFDM chunks (odd and even PRB counts), erased PRBs, write errors, and a soft
 and a hard reset in mid-slot, each followed by a slot that starts in the first cycle
 after the reset. A watchdog bounds the run.
+
+The last slot at the small size has four DFT-s-OFDM allocations of one PRB and BPSK,
+each with a 12-byte chunk that starts 2 bytes into the last beat of a 4 KB page, and
+the bench holds each side item back for 8 cycles. Each chunk then has two one-beat
+bursts, and the second one's beat is packed only on the side item's flush, after the
+first burst has pushed its beat. The chunk bytes must read back as sent, and the
+writer's checker asserts that the write port never takes a DFT-s-OFDM beat from an empty
+FIFO (``a_tp_take_beat``). Without ``owed_q`` this slot writes a stale beat, the check
+fires and the run ends on the watchdog.
 
 Two slots at each size cover the report sums:
 
