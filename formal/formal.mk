@@ -81,9 +81,11 @@ formal_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
 
 .PHONY: formal
 
-# Each proof leaves PASS or FAIL in its status file and never stops the others, so
-# make -j runs them side by side. The summary fails if any proof did not pass.
-formal: $(addprefix formal-run-,$(FORMAL_NAMES))
+# Each proof leaves PASS or FAIL in its status file and fails its own target. The proofs
+# run with -k, so one failure never stops the others, and the summary fails if any proof
+# did not pass.
+formal:
+	@$(MAKE) --no-print-directory -k $(addprefix formal-run-,$(FORMAL_NAMES)) || true
 	@failed=""; \
 	for name in $(FORMAL_NAMES); do \
 	  case " $(FORMAL_XFAIL) " in \
@@ -106,6 +108,7 @@ formal-run-%:
 	  echo PASS > $(FORMAL_BUILD)/$*.status; echo "PASS  $*"; \
 	else \
 	  echo FAIL > $(FORMAL_BUILD)/$*.status; echo "FAIL  $*  ($(FORMAL_BUILD)/$*.log)"; \
+	  exit 1; \
 	fi
 
 # Bounded runs over 5 minutes, kept out of make formal
