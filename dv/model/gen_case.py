@@ -17,6 +17,7 @@ import cm_scenarios_prod  # noqa: E402
 import cm_scenarios_guard  # noqa: E402
 import cm_scenarios_limits  # noqa: E402
 import cm_scenarios_order  # noqa: E402
+import cm_scenarios_page  # noqa: E402
 import cm_scenarios_stress  # noqa: E402
 import cm_scenarios_two_layers  # noqa: E402
 import wpath_vectors  # noqa: E402
@@ -515,6 +516,7 @@ SCENARIOS.update(cm_scenarios_prod.SCENARIOS)
 SCENARIOS.update(cm_scenarios_guard.SCENARIOS)
 SCENARIOS.update(cm_scenarios_limits.SCENARIOS)
 SCENARIOS.update(cm_scenarios_order.SCENARIOS)
+SCENARIOS.update(cm_scenarios_page.SCENARIOS)
 SCENARIOS.update(cm_scenarios_stress.SCENARIOS)
 SCENARIOS.update(cm_scenarios_two_layers.SCENARIOS)
 
