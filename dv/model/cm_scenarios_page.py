@@ -215,6 +215,7 @@ def _version(case_seed, wready, awready):
 VERSIONS = {
     "tp_page_cross": (1, 100, 100),  # (case seed, WREADY %, AWREADY %)
     "tp_page_cross_slow": (2, 30, 60),
+    "tp_page_cross_seed31": (31, 100, 100),
 }
 
 SCENARIOS = {name: (_version(*setting), lay.SMALL) for name, setting in VERSIONS.items()}
