@@ -29,7 +29,7 @@ def _require(condition, message):
 
 # PAGE SPLITS
 def burst_parts(start, size, beat):
-    """Beats of each write burst of a byte range that is split at 4 KB pages."""
+    """Beats of a byte range on each page it touches, as the writer splits it at 4 KB."""
     parts = []
     address, end = start, start + size
     while address < end:
