@@ -480,7 +480,9 @@ hold:
 
 * Every LLR write of the allocation, zero-fill included, has been started.
 * Every LLR and zero-fill write of its slot that has been started, for any allocation of
-  the slot, has its B response.
+  the slot, has its B response, and no LLR chunk that the writer has formed for the slot
+  is waiting to be started. A chunk is formed when its PRB-symbol reaches the writer,
+  which the ports do not show.
 * For an admitted allocation that was not aborted, the W sets and antenna measurements
   of the allocation's last PRB have been added to its report.
 
