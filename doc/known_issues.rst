@@ -29,10 +29,14 @@ Features not yet built
 Missed targets
 --------------
 
-* Abort bound at 4 layers by 8 antennas. Two waits in the composed bound of 989,362 cycles
-  have no proof (completion entries of other slots that pass a report burst, and chunk
-  bursts still waiting for the write port after the zero-fill), so ``cm_slot_sva`` checks
-  a bound in every top-level test instead (``formal/README.rst``, Abort bound).
+* Abort bound at 4 layers by 8 antennas, composed from unbounded proofs: 1,495,186 cycles
+  for the largest slot at the small size plus the wait for software, 66,624 more for
+  CP-OFDM chunks in flight and 73,094 more for an open DFT-s-OFDM chunk. It still reads
+  from the RTL, not from a proof, the scheduler model inside ``abort_chain``, that at most
+  one DFT-s-OFDM chunk is open at the abort and is issued to its end, that the readout,
+  chunk demapper and writer count the same N, the arbiter's grant and take rules that
+  ``wr_tp_drain`` assumes, and the report-done and chunk-grant wiring of ``cm_wr``
+  (``formal/README.rst``, Abort bound). Two attempts were made.
 * Exactly-once writes at 4 layers by 8 antennas. No proof covers a PRB command reaching
   the staging buffer as one head and side item per data symbol, or the deprecoder's one
   head per data symbol, so ``a_chunk_order``, ``a_tp_chunk_inside`` and ``cm_slot_sva``
@@ -151,6 +155,18 @@ Weaknesses found by reasoning or by probes
 * ``cm_wr`` meets 2,500 ps at full size with 13 ps to spare by the layout estimate
   (``make synth SYN_UNITS=cm_wr``). The latest path is the sums-RAM update, whose margin
   moved by tens of picoseconds between netlists with unrelated changes.
+* ``top_tp_page_cross_seed31`` is ``xfail``. ``cm_slot_sva`` sees an older slot's report
+  passed by the reports of two zero-filled allocations of the next slot, while every byte
+  matches the model. The writer also holds a report for the chunks its slot has formed
+  and not yet started (interface, Report), which the ports do not show, so the port
+  checker's slack is too small for that case.
+* The DFT-s-OFDM writer hazard that ``wr_tp_drain`` found (a burst granted one beat short,
+  then a hang) is shown only by the proof and the writer bench. From the ports no case
+  reached it in 207 runs of ``top_tp_page_cross``, because a 64-byte-aligned LLR base
+  cannot start a chunk 2 bytes into a beat.
+* ``seed=N`` in ``dv/tests.list`` does not change a generated case. The generator always
+  uses seed 1, and the testbench's ready and latency draws follow the case file's seed,
+  so ``seed=N`` changes only the simulator seed and the random start state.
 * Design-review finding B4 is accepted. Update symbols 1 and 2 make the combiner wait on
   W, as measured in ``top_mu_mix``.
 * The reset checks of ``cm_axi_sva`` and the unit checkers skip the first clock edge of a
