@@ -1,8 +1,8 @@
 Known issues
 ============
 
-Each entry is one missed target, sign-off step not run or weakness, with its reason. No
-test in ``dv/tests.list`` is marked ``xfail`` at present.
+Each entry is one missed target, sign-off step not run or weakness, with its reason. One
+test in ``dv/tests.list`` is marked ``xfail``: ``top_tp_page_cross_seed31`` (below).
 
 Features not yet built
 ----------------------

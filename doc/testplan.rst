@@ -171,6 +171,9 @@ Test                             Checks
 ``top_c_timeouts``               hung estimate, descriptor and health reads on manager C, then a clean slot
 ``top_order_refused_reports``    12 refused slots beside 24-report slots and a zero-fill, port order bounds
 ``top_order_completion_cycle``   short slots cycling past an aborted slot, completion order bound
+``top_tp_page_cross``            transform-precoded chunks split at 4 KB pages in one-beat parts, nine slots
+``top_tp_page_cross_slow``       the same from case seed 2, ``wready`` at 30% and ``awready`` at 60%
+``top_tp_page_cross_seed31``     the same from case seed 31 (``xfail``, report order, known issues)
 ``top_ten_slots``                ten 273-PRB slots with deadlines (``make ten-slots``)
 ``top_accuracy_prod``            the base 0 dB BER slot on 273 PRBs (``make accuracy-slot``)
 ``top_fault_prod``               the fault scenario on 273 PRBs (``make robustness``)
