@@ -42,13 +42,11 @@ Missed targets
   head per data symbol, so ``a_chunk_order``, ``a_tp_chunk_inside`` and ``cm_slot_sva``
   check them in simulation. H~ ownership is composed from unit proofs by reasoning
   (``formal/README.rst``, H~ buffer ownership).
-* Equivalence of ``cm_demap``, ``cm_demap_tp``, ``cm_solve``, ``cm_tpd`` and ``cm_wr``
-  synthesized whole. Every whole-unit proof ran out of time or memory, also with
-  ``rst_n`` named and, on ``cm_demap`` and ``cm_demap_tp``, by the Yosys and ABC
-  stand-in, so they are proved module by module only (``cm_wr_ctx`` with an 8 GB
-  budget).
-  ``cm_chol`` is proved whole on the RTL before its bank row was widened
-  (``syn/gatesim.rst``).
+* Equivalence of ``cm_tpd`` and ``cm_wr`` synthesized whole. With ``rst_n`` named, 1,800 s
+  and 9 GB, ``cm_tpd`` spent its search budget with no stage usable as a hint and
+  ``cm_wr`` reached the wall limit, so both are proved module by module only. Neither
+  proof is of the current RTL (``syn/gatesim.rst``). ``cm_demap``, ``cm_demap_tp`` and
+  ``cm_solve`` are now proved whole.
 
 Sign-off steps not yet run
 --------------------------
