@@ -22,7 +22,9 @@ bit that can only lead past the end is ignored (of 28 words, addresses 28 to 31 
 words 24 to 27). Every tool then builds the same read, with no logic beyond the mux of the
 real words. Zero there cost ``cm_chol`` 53 ps at full size (``make synth
 SYN_UNITS=cm_chol``). A write past the last word is dropped. No user addresses past the
-end in operation. The flop FIFO ``cm_fifo`` reads its words the same way.
+end in operation. The flop FIFO ``cm_fifo`` reads zero past its last word instead,
+because the folded read slowed the proofs of the write arbiter (``rr_share``) from seconds
+to past five minutes.
 
 The tile is the macro that gives the least total Liberty area for the array, counting
 whole macros in both directions. ``cm_ram_2p`` takes only register files no deeper than

@@ -17,25 +17,8 @@ module cm_fifo #(
 );
 
   localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam integer SPAN = 1 << PTR_W;
-
-  // Word that the output reads for a pointer past the last word. Each pointer bit that,
-  // with the bits above it, can only reach words past the end is ignored, so the read mux
-  // needs no added logic.
-  function integer fold_pointer(input integer pointer);
-    integer bit_index;
-    begin
-      fold_pointer = pointer;
-      for (bit_index = PTR_W - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (fold_pointer[bit_index] && ((fold_pointer >> bit_index) << bit_index) >= DEPTH) begin
-          fold_pointer = fold_pointer - (1 << bit_index);
-        end
-      end
-    end
-  endfunction
 
   reg [WIDTH-1:0] mem_q[0:DEPTH-1];
-  wire [WIDTH-1:0] read_word[0:SPAN-1];
   reg [PTR_W-1:0] wr_ptr_q;
   reg [PTR_W-1:0] rd_ptr_q;
   reg [COUNT_W-1:0] count_q;
@@ -45,7 +28,8 @@ module cm_fifo #(
 
   assign in_ready = (count_q != DEPTH[COUNT_W-1:0]);
   assign out_valid = (count_q != {COUNT_W{1'b0}});
-  assign out_data = read_word[rd_ptr_q];
+  // With a depth that is no power of two, the pointer values past the last entry read zero.
+  assign out_data = ({1'b0, rd_ptr_q} < DEPTH[PTR_W:0]) ? mem_q[rd_ptr_q] : {WIDTH{1'b0}};
   assign count = count_q;
 
   // POINTERS
@@ -76,14 +60,6 @@ module cm_fifo #(
   end
 
   // STORAGE
-  genvar word;
-  generate
-    for (word = 0; word < SPAN; word = word + 1) begin : g_word
-      localparam integer SOURCE = fold_pointer(word);
-      assign read_word[word] = mem_q[SOURCE];
-    end
-  endgenerate
-
   always @(posedge clk) begin
     if (push) begin
       mem_q[wr_ptr_q] <= in_data;
