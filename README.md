@@ -45,14 +45,22 @@ written in Verilog-2005 for one 400 MHz clock on ASAP7.
 
 ## Release 1.0
 
-This is release 1.0. Every feature above is in the RTL and tested at the top level, every
-unit is laid out with every net routed, no DRC violation, no negative slack at either
-corner and its routed netlist proved equal to its RTL (`make pnr`, one run over all 22
-blocks on commit 6951d1f), and the known-issues list holds no data corruption or hang.
-The targets that are still missed (two waits of the abort bound and one link of the
-exactly-once writes in the formal proofs, and whole-unit equivalence of five synthesized
-units) and every other open item are listed in
-[doc/known_issues.rst](doc/known_issues.rst).
+This is release 1.0 with the fixes of its design review: round-robin write arbitration
+and completion order with stated bounds, reports that wait for their sums by count, gain-0
+layers flagged as dropped, every array index in range by construction, and a DFT-s-OFDM
+writer hazard that a proof found. Every feature above is in the RTL and tested at the top
+level. Every block was laid out again after the fixes with every net routed, no DRC
+violation, no negative slack at either corner and its routed netlist proved equal to its
+RTL (`make pnr`, 22 of 22 blocks, [pnr/README.rst](pnr/README.rst) names the commits), and
+the known-issues list holds no data corruption or hang. The targets that are still missed
+(facts read from the RTL in the composed abort bound and one link of the exactly-once
+writes in the formal proofs, and whole-unit equivalence of two synthesized units) and every
+other open item are listed in [doc/known_issues.rst](doc/known_issues.rst).
+
+MMSE-IRC, the first item of later work, is specified in
+[doc/interface.rst](doc/interface.rst) and [doc/numerics/irc.rst](doc/numerics/irc.rst)
+and has its reference models, but it is not in the RTL yet, and the block ignores
+descriptor words 12 to 14.
 
 ## Layout
 
@@ -97,7 +105,7 @@ listed in [tools/README.rst](tools/README.rst).
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Full-load slot (16 layers, 64 antennas, 273 PRBs, 13 data symbols), doorbell to completion | 190,000 cycles | 178,271 cycles | `make test` (`top_full_load`) |
-| Full-load slot whose 270-PRB allocation is transform-precoded | 190,000 cycles | 189,387 cycles | `make test` (`top_dfts_long_prod`) |
+| Full-load slot whose 270-PRB allocation is transform-precoded | 190,000 cycles | 189,353 cycles | `make test` (`top_dfts_long_prod`) |
 | Three back-to-back production slots of 64 PRBs | no missed deadline (190,000 cycles a slot, scaled to 64 PRBs: 133,627) | 126,445 cycles | `make test` (`top_back_to_back_prod_short`) |
 | Ten back-to-back full-load slots | no missed deadline | 1,750,744 cycles, no missed deadline, every byte exact | `make ten-slots` |
 | W path interval per channel update, full size | 128 cycles | 85 cycles | `make test` (`wpath_unit_prod`) |
@@ -109,13 +117,13 @@ listed in [tools/README.rst](tools/README.rst).
 | Fault scenario at full size (4 dead, 2 clipping, bursts on every fourth PRB), affected layers' BER against the double model with fault knowledge | 10% | 1.62% ± 0.87% worst per allocation, 3.19% ± 1.00% on burst symbols, every dead and clipping antenna flagged, 69 of 69 bursts counted, bit-exact | `make robustness` |
 | Line and branch coverage, small size | 90% each | 98.5% and 96.3%, every unit above 90%, every cover point of the test plan hit, 53 runs at the small size and one at 69 PRBs | `make coverage` |
 | Formal proofs at 4 layers by 8 antennas: commit ordering, exclusive ownership, LLR count and address uniqueness | proved, a bounded proof stating its depth | proved unit by unit and link by link, except that a PRB command reaches the writer's staging as one head per data symbol (missed, checked in every top-level test) | `make formal` |
-| Formal proof at 4 layers by 8 antennas: deadline abort to completion entry within a bound | proved bound | 989,362 cycles for the largest slot at this size plus the wait for software, composed from 15 proofs; two waits in it are not bounded by a proof (missed) | `make formal` |
+| Formal proof at 4 layers by 8 antennas: deadline abort to completion entry within a bound | proved bound | 1,495,186 cycles for the largest slot at this size plus the wait for software, 66,624 more for CP-OFDM chunks in flight and 73,094 more for an open DFT-s-OFDM chunk, composed from unbounded proofs; the scheduler model, the one open DFT-s-OFDM chunk, the shared chunk length and some writer wiring are read from the RTL, not proved (missed) | `make formal` |
 | Deliberate faults killed or proved equivalent | 30, at most 2 waived | 23 killed, 7 proved equivalent, none waived, none survive | `make mutants` |
-| Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every unit at reduced sizes: eight whole, `cm_tpd` in 5 modules and `cm_wr` in 9, least setup slack 128.9 ps and hold slack 10.0 ps, 22 of 22 rows passing in one run on commit 6951d1f | `make pnr` |
+| Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every unit at reduced sizes: eight whole, `cm_tpd` in 5 modules and `cm_wr` in 9, least setup slack 17.7 ps and hold slack 9.9 ps, 22 of 22 rows passing after the design-review fixes | `make pnr` |
 | Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | every unit meets on the current RTL, the closest with 3 ps to spare (`cm_tpd`) | `make synth` |
 | Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +24 ps, latest path inside a `cm_tpd` lane | `make synth-top` |
 | Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | nine cases pass in the same cycles as RTL (192,624 bytes, each written once, the six generated cases equal to the model), no unknown control output at 116,470 edges | `make gatesim-test`, `make gatesim-xcheck` |
-| Synthesized units equal to their RTL, small size | every unit | 6 of 11 proved whole, the other 5 only module by module, undecided with `rst_n` named (3 GB) and by the Yosys and ABC stand-in (`cm_demap` no answer in 2,400 s with 9 GB, `cm_demap_tp` out of 9 GB) (missed) | `make gatesim-equiv-units`, `make gatesim-equiv-modules`, `make gatesim-dsec-units` |
+| Synthesized units equal to their RTL, small size | every unit | 9 of 11 proved whole (`cm_demap`, `cm_demap_tp` and `cm_solve` with `rst_n` named), `cm_tpd` and `cm_wr` only module by module after no answer in 1,800 s with 9 GB (missed) | `make gatesim-equiv-units`, `make gatesim-equiv-modules` |
 
 The generated top-level tests compare every LLR and report byte with the integer model and check
 that each byte of each allocation is written exactly once, and a checker at the write
