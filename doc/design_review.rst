@@ -171,6 +171,56 @@ Second review
        zero-filled for its full count.
      - ``top_rejected`` (reason 17)
 
+Release review
+--------------
+
+Release 1.0 was read again as a design review would read it, and a proof written in that
+work found one more fault. Each row was fixed in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - A stream of slots that start and finish in a lower writer context, or of refused
+       slots that keep adding completion entries, holds back another slot's completion
+       or report burst for ever (fixed priority at ``wr_done`` and at the write port).
+     - major
+     - Round-robin completion over the three contexts and round-robin write port with the
+       zero-fill credit kept; the bounds are stated in the interface.
+     - ``rr_share``, ``done_wait``, ``ctx_order``, ``rpt_order``,
+       ``top_order_refused_reports``, ``top_order_completion_cycle``
+   * - V2
+     - A report is written after its last chunk's B response on the assumption that the
+       PRB's sums have landed by then; a held-back sum gives a wrong report byte.
+     - major
+     - Landed marks per context; a report waits until they cover its last PRB.
+     - ``sum_land``, ``a_rpt_after_sums`` in every top-level test, ``wr_unit_small``
+   * - V3
+     - A loading of 0x8200 on 16 identical columns gives layers 1 to 15 gain 0 and
+       all-zero LLRs, and the report does not flag them.
+     - minor
+     - A layer whose LLR scale can give no nonzero LLR is dropped like a guard drop.
+     - ``top_guard_raise_prod``, ``wr_unit_small``, ``a_llr_drop``
+   * - V4
+     - About 40 reads can pass the end of a non-power-of-two array and return an undefined
+       value.
+     - minor
+     - Every index in range by construction; ``make elab`` fails on such a read.
+     - ``make elab``
+   * - V5
+     - A DFT-s-OFDM chunk split at a 4 KB page is granted one beat short when its second
+       burst is granted in the cycle of the first's last push: a stale beat is written
+       and the writer takes no more DFT-s-OFDM chunks.
+     - critical
+     - ``cm_wr_tp`` counts the beats a granted burst still owes before it offers the next.
+     - ``wr_tp_drain``, ``wr_unit_small``, ``a_tp_take_beat``
+
 MMSE-IRC review
 ---------------
 
