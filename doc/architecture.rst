@@ -418,7 +418,7 @@ after the first issues two butterflies a cycle:
 This takes the passes of 3,240 points from 7,398 to 4,428 butterfly cycles, with the same
 arithmetic, so every output is bit-exact as before. The tail measured in the unit bench
 falls from 12,811 to 9,841 cycles (``make test``, ``tpd_unit_prod``), and the full-load
-slot whose 270-PRB allocation is transform-precoded completes in 189,387 cycles from its
+slot whose 270-PRB allocation is transform-precoded completes in 189,353 cycles from its
 doorbell, against 192,275 before (``make test``, ``top_dfts_long_prod``). Two other ways
 were weighed by estimate only, not built. A readout of 16 REs a cycle would save about
 2,300 cycles in a 16QAM slot, because the write port then limits it, but it widens the

@@ -116,10 +116,8 @@ specification follow from these rules:
 Live LLR traffic at full load comes from one source at a time (CP-OFDM chunks, or
 DFT-s-OFDM chunks on a DFT-s-OFDM slot), so the rotation costs the live slot nothing
 there. A report or completion entry can wait behind up to seven bursts, as bounded
-above. With the rotation, ``make test TESTS="top_full_load top_dfts_long_prod
-top_back_to_back_prod_short"`` measured 178,271, 189,387 and 126,445 cycles, the same
-counts as with the fixed priority. With the owed-beat count of ``cm_wr_tp`` the same
-command measured 178,271, 189,353 and 126,445 cycles.
+above. ``make test TESTS="top_full_load top_dfts_long_prod top_back_to_back_prod_short"``
+measures 178,271, 189,353 and 126,445 cycles.
 
 Slot contexts and reports
 -------------------------

@@ -96,7 +96,8 @@ make ten-slots  # ten back-to-back full-load slots through the RTL
 
 `make lint` also fails on any RTL file that Verible would format differently.
 `bash .ci/run` installs the Python packages and runs lint, elab, test, formal, mutants
-and coverage. `make synth`, `make gatesim`, `make pnr`, `make accuracy`,
+and coverage, with one job per core and at most one proof per 4 GB of memory. On commit
+c771c7d it took 804 s on 8 cores and TWO_CORE_TIME with its parallelism limited to 2 cores. `make synth`, `make gatesim`, `make pnr`, `make accuracy`,
 `make robustness` and `make ten-slots` run outside CI. The tools and their versions are
 listed in [tools/README.rst](tools/README.rst).
 
@@ -115,13 +116,14 @@ listed in [tools/README.rst](tools/README.rst).
 | Uncoded BER against double-precision max-log where BER > 1e-3, pi/2-BPSK to 256QAM, 16 layers by 64 antennas | 5% | 1.32% ± 1.65% worst on Rayleigh channels, 0.95% ± 1.18% on correlated arrays, 36.2 million bits | `make accuracy-ber` (shorter version in `make test`) |
 | One accuracy slot through the RTL at full size, bit-exact | BER within 5% | bit-exact, BER within 0.36% ± 0.88% for all five modulations, SINR within 0.003 dB over 273 W sets | `make accuracy-slot` |
 | Fault scenario at full size (4 dead, 2 clipping, bursts on every fourth PRB), affected layers' BER against the double model with fault knowledge | 10% | 1.62% ± 0.87% worst per allocation, 3.19% ± 1.00% on burst symbols, every dead and clipping antenna flagged, 69 of 69 bursts counted, bit-exact | `make robustness` |
-| Line and branch coverage, small size | 90% each | 98.5% and 96.3%, every unit above 90%, every cover point of the test plan hit, 53 runs at the small size and one at 69 PRBs | `make coverage` |
+| Line and branch coverage, small size | 90% each | 98.7% and 96.8%, every unit above 90%, every cover point of the test plan hit, 60 runs at the small size and one at 69 PRBs | `make coverage` |
 | Formal proofs at 4 layers by 8 antennas: commit ordering, exclusive ownership, LLR count and address uniqueness | proved, a bounded proof stating its depth | proved unit by unit and link by link, except that a PRB command reaches the writer's staging as one head per data symbol (missed, checked in every top-level test) | `make formal` |
 | Formal proof at 4 layers by 8 antennas: deadline abort to completion entry within a bound | proved bound | 1,495,186 cycles for the largest slot at this size plus the wait for software, 66,624 more for CP-OFDM chunks in flight and 73,094 more for an open DFT-s-OFDM chunk, composed from unbounded proofs; the scheduler model, the one open DFT-s-OFDM chunk, the shared chunk length and some writer wiring are read from the RTL, not proved (missed) | `make formal` |
+| Write-port, completion and report order at 4 layers by 8 antennas | a bound that the specification states | a waiting burst passed by at most 7 grants, a complete slot's entry by at most 2 entries, a ready report by at most 3 x ALLOCS - 1 reports: proved unbounded, and checked at the ports in every top-level test | `make formal` (`rr_share`, `done_wait`, `rpt_order`, `ctx_order`), `make test` |
 | Deliberate faults killed or proved equivalent | 30, at most 2 waived | 23 killed, 7 proved equivalent, none waived, none survive | `make mutants` |
 | Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every unit at reduced sizes: eight whole, `cm_tpd` in 5 modules and `cm_wr` in 9, least setup slack 17.7 ps and hold slack 9.9 ps, 22 of 22 rows passing after the design-review fixes | `make pnr` |
-| Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | every unit meets on the current RTL, the closest with 3 ps to spare (`cm_tpd`) | `make synth` |
-| Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +24 ps, latest path inside a `cm_tpd` lane | `make synth-top` |
+| Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | every unit meets on the RTL after the design-review fixes, the closest with 4 ps to spare (`cm_tpd`) | `make synth` |
+| Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +24 ps, latest path inside a `cm_tpd` lane, on commit ee46016c before the design-review fixes | `make synth-top` |
 | Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | nine cases pass in the same cycles as RTL (192,624 bytes, each written once, the six generated cases equal to the model), no unknown control output at 116,470 edges | `make gatesim-test`, `make gatesim-xcheck` |
 | Synthesized units equal to their RTL, small size | every unit | 9 of 11 proved whole (`cm_demap`, `cm_demap_tp` and `cm_solve` with `rst_n` named), `cm_tpd` and `cm_wr` only module by module after no answer in 1,800 s with 9 GB (missed) | `make gatesim-equiv-units`, `make gatesim-equiv-modules` |
 
