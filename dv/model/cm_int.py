@@ -67,6 +67,14 @@ def recip(x):
     return min(rhu(y0 * u, 18), 1 << 17), e
 
 
+def recip_wide(x):
+    """1/x ~ y 2^-(23 + e): the pivot stages' second Newton step on the release cell."""
+    y1, e = recip(x)
+    fn, _ = _normalize(x)
+    u2 = (1 << 41) - fn * y1
+    return min(rhu(y1 * u2, 34), 1 << 23), e
+
+
 def rsqrt(x):
     """1/sqrt(x) ~ y 2^-(17 + floor(e/2))."""
     fn, e = _normalize(x)
@@ -235,7 +243,7 @@ def chol_pass(AI, AQ, load0, load):
         if d < max(load[k] >> 1, 4):
             fails |= 1 << k
         x = max(d, 4)
-        y, e = recip(x)
+        y, e = recip_wide(x)
         s, f = rsqrt(x)
         h = f // 2
         ldiag[k] = rhu(x * s, 6 + h)
@@ -249,8 +257,8 @@ def chol_pass(AI, AQ, load0, load):
                 xI, xQ = aI[i][k], aQ[i][k]
                 pI = xI * bI + xQ * bQ
                 pQ = xQ * bI - xI * bQ
-                aI[i][j] = sat_signed(aI[i][j] - sat_signed(rhu(pI * y, 17 + e), 32), 32)
-                aQ[i][j] = sat_signed(aQ[i][j] - sat_signed(rhu(pQ * y, 17 + e), 32), 32)
+                aI[i][j] = sat_signed(aI[i][j] - sat_signed(rhu(pI * y, 23 + e), 32), 32)
+                aQ[i][j] = sat_signed(aQ[i][j] - sat_signed(rhu(pQ * y, 23 + e), 32), 32)
     return Factor(lI, lQ, ldiag, rdiag, list(load), 0, 1), fails
 
 

@@ -296,73 +296,8 @@ def residual_power_report(p_res, hset, read):
     return min(256 * p_res // live, (1 << 32) - 1)
 
 
-# CHOLESKY WITH THE WIDE RECIPROCAL
+# GRAM OF A POSITION SET
 VIRTUAL_DEXP_MAX = 10  # loading clamp of virtual positions
-
-
-def recip_wide(x):
-    """1/x ~ y 2^-(23 + e): one more Newton step on the release reciprocal."""
-    y1, e = ci.recip(x)
-    fn, _ = ci._normalize(x)
-    u2 = (1 << 41) - fn * y1
-    return min(ci.rhu(y1 * u2, 34), 1 << 23), e
-
-
-def chol_pass(AI, AQ, load0, load):
-    n = len(AI)
-    aI = [[0] * n for _ in range(n)]
-    aQ = [[0] * n for _ in range(n)]
-    for i in range(n):
-        for j in range(i):
-            aI[i][j], aQ[i][j] = AI[i][j], AQ[i][j]
-        aI[i][i] = ci.sat_signed(AI[i][i] + load[i] - load0[i], 32)
-    fails = 0
-    lI = [[0] * n for _ in range(n)]
-    lQ = [[0] * n for _ in range(n)]
-    ldiag, rdiag = [0] * n, [0] * n
-    for k in range(n):
-        d = aI[k][k]
-        if d < max(load[k] >> 1, 4):
-            fails |= 1 << k
-        x = max(d, 4)
-        y, e = recip_wide(x)
-        s, f = ci.rsqrt(x)
-        h = f // 2
-        ldiag[k] = ci.rhu(x * s, 6 + h)
-        rdiag[k] = s << (14 - h) if h <= 14 else ci.rhu(s, h - 14)
-        for i in range(k + 1, n):
-            lI[i][k] = ci.sat_signed(ci.rhu(aI[i][k] * s, 6 + h), 32)
-            lQ[i][k] = ci.sat_signed(ci.rhu(aQ[i][k] * s, 6 + h), 32)
-        for j in range(k + 1, n):
-            bI, bQ = aI[j][k], aQ[j][k]
-            for i in range(j, n):
-                xI, xQ = aI[i][k], aQ[i][k]
-                pI = xI * bI + xQ * bQ
-                pQ = xQ * bI - xI * bQ
-                aI[i][j] = ci.sat_signed(aI[i][j] - ci.sat_signed(ci.rhu(pI * y, 23 + e), 32), 32)
-                aQ[i][j] = ci.sat_signed(aQ[i][j] - ci.sat_signed(ci.rhu(pQ * y, 23 + e), 32), 32)
-    return ci.Factor(lI, lQ, ldiag, rdiag, list(load), 0, 1), fails
-
-
-def cholesky(AI, AQ, load0, erased=False):
-    """Pivot guard of the Cholesky numerics around the pass with the wide reciprocal."""
-    n = len(AI)
-    if erased:
-        return ci.cholesky(AI, AQ, load0, True)
-    factor, fails = chol_pass(AI, AQ, load0, load0)
-    if not fails:
-        return factor
-    lam2, lam3 = ci.guard_loads(AI)
-    load2 = [ci.usat(load0[k] + lam2, 32) if (fails >> k) & 1 else load0[k] for k in range(n)]
-    factor, fails2 = chol_pass(AI, AQ, load0, load2)
-    factor.passes = 2
-    if not fails2:
-        return factor
-    load3 = [max(load2[k], lam3) for k in range(n)]
-    factor, fails3 = chol_pass(AI, AQ, load0, load3)
-    factor.passes = 3
-    factor.drop = fails2 | fails3
-    return factor
 
 
 def gram(pset, prb_layers, kv):
@@ -436,7 +371,7 @@ def w_path(est, residual, layer_mask, hc, mods, kp, gm, gexp, dead_thresh=0x100,
     kv = 0 if erased or fallback else kp
     if kv == 0:
         AI, AQ, load = ci.gram(hset)
-        factor = cholesky(AI, AQ, load, erased)
+        factor = ci.cholesky(AI, AQ, load, erased)
         wset = ci.solve(hset, factor, mods)
         return IrcSet(hset, None, factor, wset, wset, list(range(len(hset.dexp))), 0, kp, fallback, 0, 0, 0)
 
@@ -445,7 +380,7 @@ def w_path(est, residual, layer_mask, hc, mods, kp, gm, gexp, dead_thresh=0x100,
     prb_layers = bin(layer_mask).count("1")
     mods_pos = [mods[cmap[k]] if k < prb_layers else None for k in range(len(cmap))]
     AI, AQ, load = gram(pset, prb_layers, kv)
-    factor = cholesky(AI, AQ, load)
+    factor = ci.cholesky(AI, AQ, load)
     wpos = ci.solve(pset, factor, mods_pos)
     wset, dropped = layer_wset(wpos, factor, cmap, prb_layers, kv)
     p_res = residual_power(residual.re, residual.im, residual.exp, hset)

@@ -26,6 +26,19 @@ def test_reciprocal_cells_error():
     assert worst_rsqrt < 2 ** -16.25
 
 
+def test_wide_reciprocal_over_every_mantissa():
+    fn = np.arange(1 << 23, 1 << 24, 97, dtype=np.int64)
+    worst = 0.0
+    for x in fn.tolist():
+        y, e = ci.recip_wide(x)
+        assert e == 23 and y <= 1 << 23
+        worst = max(worst, abs(y * x * 2.0 ** -46 - 1))
+    assert worst <= 2 ** -23
+    for x in (4, 5, 1000, (1 << 31) - 1):
+        y, e = ci.recip_wide(x)
+        assert abs(y * 2.0 ** -(23 + e) * x - 1) < 2 ** -22
+
+
 def test_whitening_factor_every_mantissa():
     worst = 0.0
     for exponent in (0, 3, 31):
@@ -117,26 +130,27 @@ def full_scale_set(rng, pairs):
                    [0] * 64, [0] * 64, [0] * 16)
 
 
-def test_guard_reruns_on_full_scale_identical_columns():
-    # Whitened entries near 128 with the loading at its floor of 2^-14 leave the pivots of
-    # identical columns within the reciprocal error, so the guard has to rerun.
+def test_full_scale_identical_columns_keep_their_pivots():
+    # The pass-1 pivot error of the wide reciprocal is at most 2^-23 of the diagonal, 64 LSBs
+    # at full scale, so identical columns at the loading floor of 256 never reach the guard
+    # floor of 128. No set without virtual columns reruns the guard.
     rng = np.random.default_rng(1)
     pairs = ((0, 1), (2, 3), (4, 5), (6, 7))
-    passes = []
     for trial in range(8):
         hset = full_scale_set(rng, pairs)
         AI, AQ, load = ci.gram(hset)
         factor = ci.cholesky(AI, AQ, load)
         wset = ci.solve(hset, factor, [lay.MOD_QPSK] * 16)
-        passes.append(factor.passes)
+        assert factor.passes == 1 and factor.load == load
+        assert max(AI[k][k] for k in range(16)) < 1 << 30
+        for first, second in pairs:
+            pivot = factor.ldiag[second] ** 2 * 2.0 ** -22
+            assert abs(pivot - 256 * (1 + AI[second][first] / AI[first][first])) < 80
         hw = ci.whitened_value(hset)
         _, _, sinr, _ = flt.mmse(hw, ci.applied_loading(hset, factor))
         for first, second in pairs:
             for k in (first, second):
                 assert ci.sinr_value(wset.sinr[k]) < 4.0 and sinr[k] < 4.0
-        if factor.passes > 1:
-            assert all(factor.load[k] >= load[k] for k in range(16))
-    assert max(passes) >= 2
 
 
 @pytest.mark.parametrize("mod", [lay.MOD_QPSK, lay.MOD_QAM16, lay.MOD_QAM64, lay.MOD_QAM256])

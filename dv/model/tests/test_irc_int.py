@@ -123,7 +123,7 @@ def test_no_column_or_fallback_is_the_base_set():
     mods = [lay.MOD_QPSK] * PARAMS.layers
     hset = ci.cond_estimate(est.re, est.im, est.exp, est.codes, _mask(layer_list), NO_MASK, 0x100, 1)
     AI, AQ, load = ci.gram(hset)
-    base = ci.solve(hset, irc.cholesky(AI, AQ, load), mods)
+    base = ci.solve(hset, ci.cholesky(AI, AQ, load), mods)
     _, _, _, release = ci.w_path(est, _mask(layer_list), NO_MASK, mods)
     for kp, fallback in ((0, False), (8, True)):
         out = irc.w_path(est, res, _mask(layer_list), NO_MASK, mods, kp, gm, gexp, fallback=fallback)
@@ -131,19 +131,6 @@ def test_no_column_or_fallback_is_the_base_set():
         _same_layers(out.wset, base, range(PARAMS.layers))
         for k in layer_list:
             assert abs(out.wset.sinr[k] / release.sinr[k] - 1) < 1e-3
-
-
-def test_wide_reciprocal_over_every_mantissa():
-    fn = np.arange(1 << 23, 1 << 24, 97, dtype=np.int64)
-    worst = 0.0
-    for x in fn.tolist():
-        y, e = irc.recip_wide(x)
-        assert e == 23 and y <= 1 << 23
-        worst = max(worst, abs(y * x * 2.0 ** -46 - 1))
-    assert worst <= 2 ** -23
-    for x in (4, 5, 1000, (1 << 31) - 1):
-        y, e = irc.recip_wide(x)
-        assert abs(y * 2.0 ** -(23 + e) * x - 1) < 2 ** -22
 
 
 def test_zero_residuals_give_the_llrs_of_irc_off():
@@ -296,9 +283,9 @@ def test_zero_residuals_match_irc_off_through_a_guard_rerun():
                                                        (position_a, on.pset, [layer_list.index(k) for k in failing],
                                                         [mods[k] for k in layer_list] + [None] * 11)):
             raised = [load[k] + lam2 if k in positions else load[k] for k in range(PARAMS.layers)]
-            factor, _ = irc.chol_pass(AI, AQ, load, raised)
+            factor, _ = ci.chol_pass(AI, AQ, load, raised)
             results.append(ci.solve(hset, factor, modes))
-        moved, _ = irc.layer_wset(results[1], irc.cholesky(*position_a), on.cmap, len(layer_list), on.kv)
+        moved, _ = irc.layer_wset(results[1], ci.cholesky(*position_a), on.cmap, len(layer_list), on.kv)
         _same_layers(moved, results[0], layer_list)
 
 
