@@ -233,8 +233,12 @@ def _channel(rng, cfg, antennas, layers):
     return rayleigh(rng, antennas, layers)
 
 
-def synthesize(params, slot, result, cfg, rng):
-    """Transmit every active allocation through the channel and write memory images."""
+def synthesize(params, slot, result, cfg, rng, interference=None):
+    """Transmit every active allocation through the channel and write memory images.
+
+    interference, when given, estimates the channel from the DMRS with its interferers,
+    keeps the residual records and adds the interferers to the data symbols.
+    """
     na, nl, npr = params.antennas, params.layers, params.prbs
     signal = SlotSignal()
     grid = np.zeros((lay.SYMBOLS, npr, 12, nl), complex)
@@ -278,7 +282,10 @@ def synthesize(params, slot, result, cfg, rng):
             h = amplitude[:, None] * h
             h[list(cfg.dead_antennas), :] = 0
             signal.h_true[(update, p)] = h
-            est = Estimate(params, h, noise, cfg.est_error, rng, cfg.degenerate.get((update, p)))
+            h_est = h
+            if interference is not None and (cmd.upd_mask >> update) & 1:
+                h_est = interference.estimate(rng, cmd, update, h, noise, cfg.dead_antennas)
+            est = Estimate(params, h_est, noise, cfg.est_error, rng, cfg.degenerate.get((update, p)))
             for (u, prb, a), code in cfg.noise_code_override.items():
                 if u == update and prb == p:
                     est.codes[a] = code
@@ -287,6 +294,8 @@ def synthesize(params, slot, result, cfg, rng):
             h = signal.h_true[(lay.update_of_symbol(slot, symbol), p)]
             y = grid[symbol, p] @ h.T
             y += np.sqrt(noise / 2)[None, :] * (rng.standard_normal((12, na)) + 1j * rng.standard_normal((12, na)))
+            if interference is not None:
+                y += interference.data(rng, lay.update_of_symbol(slot, symbol), p)
             if cfg.burst is not None:
                 burst_symbol, predicate, level_db = cfg.burst
                 if symbol == burst_symbol and predicate(p):

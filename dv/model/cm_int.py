@@ -183,8 +183,8 @@ def cond_samples(mant_re, mant_im, exps, hset):
     return s, sexp
 
 
-def expected_power(hset, layers_with_data):
-    total = sum(hset.nq[k] for k in layers_with_data) + 256 * int(hset.live.sum())
+def expected_power(hset, layers_with_data, p_res=0):
+    total = sum(hset.nq[k] for k in layers_with_data) + max(256 * int(hset.live.sum()), p_res)
     return min(total, 2 ** 32 - 1)
 
 
@@ -602,6 +602,11 @@ class AllocStats:
     power: int = 0
     distance: int = 0
     drop: int = 0
+    kp_min: int = None
+    virtual_dropped: int = 0
+    pa_sum: int = 0
+    pa_sets: int = 0
+    fallback: int = 0  # PRBs
 
     def __post_init__(self):
         self.sinr_sum = [0] * 4
@@ -615,6 +620,36 @@ class AllocStats:
         mu = [m // count if self.sets else 0 for m in self.mu_sum]
         return sinr, mu
 
+    def irc_fields(self):
+        """MMSE-IRC flag bits of report word 0x04 and the upper halves of the words at 0x30 to 0x3C."""
+        pa = self.pa_sum // self.pa_sets if self.pa_sets else 0
+        fallback = min(self.fallback, 65535)
+        dropped = min(self.virtual_dropped, 65535)
+        flags = (lay.RF_FALLBACK if fallback else 0) | (lay.RF_VIRTUAL_DROP if dropped else 0) | (
+            (self.kp_min or 0) << lay.RF_KP_LO)
+        return flags, [pa & 0xFFFF, pa >> 16, fallback, dropped]
+
+
+@dataclass
+class PathSet:
+    """One W set as the slot model uses it, with the MMSE-IRC results of the set."""
+    hset: HSet
+    wset: WSet
+    kp: int = 0
+    kv: int = 0
+    fb: bool = False
+    p_res: int = 0
+    pa: int = 0
+    dropped_virtual: int = 0
+
+
+def base_builder(inputs, cmd, update, hc, mods, erased):
+    est = inputs.estimates[update][cmd.prb]
+    hset = cond_estimate(est.re, est.im, est.exp, est.codes, cmd.layer_mask, hc, inputs.cfg["dead_thresh"],
+                         inputs.cfg["noise_floor"], erased)
+    AI, AQ, load = gram(hset)
+    return PathSet(hset, solve(hset, cholesky(AI, AQ, load, erased), mods))
+
 
 def clip_mask(front, prb, sym_map, clip_thresh, antennas):
     counts = np.zeros(antennas, np.int64)
@@ -624,12 +659,14 @@ def clip_mask(front, prb, sym_map, clip_thresh, antennas):
     return counts >= clip_thresh
 
 
-def run_slot(inputs, result, burst_thresh=0x2000, evm_thresh=0x4000, keep=None, tp_keep=None):
+def run_slot(inputs, result, burst_thresh=0x2000, evm_thresh=0x4000, keep=None, tp_keep=None, builder=None):
     """Bit-exact LLR bytes of every admitted allocation and the report statistics.
 
     tp_store holds the deprecoder's input per transform-precoded allocation and (j, prb),
-    and tp_results its chunks.
+    and tp_results its chunks. builder forms the W set of one PRB command and update, the
+    base path by default.
     """
+    builder = builder or base_builder
     params, slot = inputs.params, inputs.slot
     cfg = inputs.cfg
     na, nl = params.antennas, params.layers
@@ -648,32 +685,38 @@ def run_slot(inputs, result, burst_thresh=0x2000, evm_thresh=0x4000, keep=None, 
         for k, owner in cmd.owner.items():
             if slot.allocs[owner].tp:
                 tp_layers |= 1 << k
-        hsets, wsets = {}, {}
+        hsets, wsets, paths = {}, {}, {}
         dead_bits = floor_bits = 0
         for update in range(2):
             if not (cmd.upd_mask >> update) & 1:
                 continue
-            est = inputs.estimates[update][cmd.prb]
-            hset = cond_estimate(est.re, est.im, est.exp, est.codes, cmd.layer_mask, hc, cfg["dead_thresh"],
-                                 cfg["noise_floor"], erased)
-            AI, AQ, load = gram(hset)
-            factor = cholesky(AI, AQ, load, erased)
-            wsets[update] = solve(hset, factor, mods)
+            path = builder(inputs, cmd, update, hc, mods, erased)
+            hset = path.hset
+            wsets[update] = path.wset
             hsets[update] = hset
+            paths[update] = path
             dead_bits |= sum(1 << a for a in range(na) if hset.dead[a])
             floor_bits |= sum(1 << a for a in range(na) if hset.floored[a])
             sets.append((cmd.prb, update, hset, wsets[update]))
         clip_bits = sum(1 << a for a in range(na) if clip[a])
         prb_flags[cmd.prb] = (0, 0, 0) if erased else (clip_bits, dead_bits, floor_bits)
+        fell_back = not erased and any(path.fb for path in paths.values())
         for index in sorted(set(cmd.owner.values())):
             alloc = slot.allocs[index]
             used = {lay.update_of_symbol(slot, s) for s in lay.data_symbols(alloc.bitmap)}
+            stats[index].fallback += int(fell_back)
             for update in sorted(used):
                 wset = wsets[update]
                 if wset.erased:
                     continue
                 st = stats[index]
                 st.sets += 1
+                path = paths[update]
+                st.kp_min = path.kp if st.kp_min is None else min(st.kp_min, path.kp)
+                st.virtual_dropped += path.dropped_virtual
+                if path.kv:
+                    st.pa_sum += path.pa
+                    st.pa_sets += 1
                 for position, layer in enumerate(alloc.layers[:alloc.nu]):
                     st.sinr_sum[position] += wset.sinr[layer]
                     st.mu_sum[position] += wset.mu[layer]
@@ -685,7 +728,7 @@ def run_slot(inputs, result, burst_thresh=0x2000, evm_thresh=0x4000, keep=None, 
             s, sexp = cond_samples(inputs.front.re[symbol, cmd.prb], inputs.front.im[symbol, cmd.prb],
                                    inputs.front.exp[symbol, cmd.prb], hset)
             with_data = [k for k, owner in cmd.owner.items() if (slot.allocs[owner].bitmap >> symbol) & 1]
-            epow = expected_power(hset, with_data)
+            epow = expected_power(hset, with_data, paths[update].p_res)
             x = combine(wset, s, sexp, tp_layers)
             sym_erased = erased or wset.erased
             burst = False if sym_erased else power_burst(s, sexp, epow, burst_thresh)

@@ -131,6 +131,54 @@ def prb_trial(rng, h, noise, icfg, data_symbols, mod, g=None):
     return h_hat, residual, y, bits.reshape(count, layers, qm), g
 
 
+# INTERFERENCE OF A GENERATED SLOT
+class SlotInterference:
+    """Interferers and the DMRS estimator of one slot for the channel model's synthesis.
+
+    residual_hook(update, prb, h_hat, residual) may replace the residual values [12, antennas]
+    or return a Residual record. Records are kept in residuals[u][p].
+    """
+
+    def __init__(self, params, icfg, residual_hook=None):
+        self.params = params
+        self.icfg = icfg
+        self.residual_hook = residual_hook
+        self.residuals = [[None] * params.prbs for _ in range(2)]
+        self.g = {}
+
+    def _channel(self, rng, update, prb, noise):
+        if (0, prb) not in self.g:
+            g0 = interferer_channel(rng, self.icfg, noise) if self.icfg.rank else np.zeros((len(noise), 0))
+            g1 = g0
+            if self.icfg.rank:
+                g1 = np.sqrt(1 - self.icfg.doppler) * g0 + np.sqrt(self.icfg.doppler) * interferer_channel(
+                    rng, self.icfg, noise)
+            self.g[(0, prb)], self.g[(1, prb)] = g0, g1
+        return self.g[(update, prb)]
+
+    def estimate(self, rng, cmd, update, h, noise, dead=()):
+        """Least-squares estimate [antennas, layers] of the PRB's layers, zero elsewhere and on dead antennas."""
+        layer_list = sorted(cmd.owner)
+        g = self._channel(rng, update, cmd.prb, noise)
+        pilots = dmrs_pilots(rng, len(layer_list))
+        h_hat, residual = ls_estimate(dmrs_observation(rng, h[:, layer_list], pilots, noise, g, self.icfg), pilots)
+        full = np.zeros_like(h)
+        full[:, layer_list] = h_hat
+        full[list(dead), :] = 0
+        record = residual
+        if self.residual_hook is not None:
+            record = self.residual_hook(update, cmd.prb, full, residual)
+        self.residuals[update][cmd.prb] = record if isinstance(record, Residual) else Residual(self.params, record)
+        return full
+
+    def data(self, rng, update, prb):
+        """Interference on the 12 REs of one data symbol [12, antennas]."""
+        g = self.g[(update, prb)]
+        if not (self.icfg.on_data and self.icfg.rank):
+            return np.zeros((DMRS_RES, g.shape[0]), complex)
+        return interferer_symbols(rng, self.icfg, DMRS_RES) @ g.T
+
+
 # SLOT SYNTHESIS
 class IrcSignal(chan.SlotSignal):
     def __init__(self):

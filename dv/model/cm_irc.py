@@ -479,7 +479,7 @@ def ber_pair(rng, params, prbs, layers, mod, icfg, snr_db, k_max, gamma_code, ch
 
 # SLOT HOOK
 def set_builder(residuals, k_max, gamma_code, fallback=()):
-    """W set of one PRB command and update for the integer slot model, as (base H~ set, W set by layer, P_res).
+    """Builder of the W sets of an IRC slot for the integer slot model.
 
     residuals[u][p] are the residual records and fallback holds the PRBs whose residual read failed.
     """
@@ -487,8 +487,8 @@ def set_builder(residuals, k_max, gamma_code, fallback=()):
 
     def build(inputs, cmd, update, hc, mods, erased):
         kp = virtual_columns(k_max, gamma_code, inputs.params.layers, bin(cmd.layer_mask).count("1"))
-        out = w_path(inputs.estimates[update][cmd.prb], residuals[update][cmd.prb], cmd.layer_mask, hc, mods, kp,
-                     gm, gexp, inputs.cfg["dead_thresh"], inputs.cfg["noise_floor"], erased, cmd.prb in fallback)
-        return out.hset, out.wset, out.p_res
+        fell_back = kp > 0 and cmd.prb in fallback
+        return w_path(inputs.estimates[update][cmd.prb], residuals[update][cmd.prb], cmd.layer_mask, hc, mods, kp,
+                      gm, gexp, inputs.cfg["dead_thresh"], inputs.cfg["noise_floor"], erased, fell_back)
 
     return build

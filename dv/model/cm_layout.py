@@ -51,6 +51,9 @@ RF_NFLOOR = 1 << 8
 RF_WRERR = 1 << 9
 RF_POWER_BURST = 1 << 10
 RF_DIST_BURST = 1 << 11
+RF_FALLBACK = 1 << 12
+RF_VIRTUAL_DROP = 1 << 13
+RF_KP_LO = 16
 
 # COMPLETION FLAGS
 CF_ABORTED = 1 << 0
@@ -59,6 +62,7 @@ CF_WRERR = 1 << 2
 CF_DROPPED = 1 << 3
 CF_ZFILL = 1 << 4
 CF_MALFORMED = 1 << 5
+CF_FALLBACK = 1 << 6
 
 # REGISTERS
 REG = {
@@ -127,10 +131,17 @@ class Slot:
     estimate_base: int = 0
     health_address: int = 0
     nalloc: int = None  # encoded allocation count, defaults to len(allocs)
+    residual_base: int = 0
+    k_max: int = 0
+    gamma: int = 0  # UQ4.12 code
 
     def __post_init__(self):
         if self.nalloc is None:
             self.nalloc = len(self.allocs)
+
+    @property
+    def irc(self):
+        return self.k_max != 0 and self.gamma != 0
 
 
 # ENCODING
@@ -161,6 +172,8 @@ def encode_descriptor(slot, params):
     _put(desc, 24, slot.exponent_base, 8)
     _put(desc, 32, slot.estimate_base, 8)
     _put(desc, 40, slot.health_address, 8)
+    _put(desc, 48, slot.residual_base, 8)
+    _put(desc, 56, (slot.k_max & 0xF) | ((slot.gamma & 0xFFFF) << 16), 4)
     for index, alloc in enumerate(slot.allocs[:params.allocs]):
         start = DESC_HDR_BYTES + index * ALLOC_REC_BYTES
         desc[start:start + ALLOC_REC_BYTES] = encode_alloc(alloc)
@@ -174,7 +187,8 @@ def decode_descriptor(data, params):
     slot = Slot(slot_id=w0 & 0xFFFF, allocs=[], nupd=(w0 >> 24) & 0xF, s0=word(4) & 0xF,
                 s1=(word(4) >> 8) & 0xF, deadline=dword(8), sample_base=dword(16) & (ADDR_LIMIT - 1),
                 exponent_base=dword(24) & (ADDR_LIMIT - 1), estimate_base=dword(32) & (ADDR_LIMIT - 1),
-                health_address=dword(40) & (ADDR_LIMIT - 1), nalloc=(w0 >> 16) & 0xFF)
+                health_address=dword(40) & (ADDR_LIMIT - 1), nalloc=(w0 >> 16) & 0xFF,
+                residual_base=dword(48) & (ADDR_LIMIT - 1), k_max=word(56) & 0xF, gamma=word(56) >> 16)
     for index in range(min(slot.nalloc, params.allocs)):
         base = DESC_HDR_BYTES + index * ALLOC_REC_BYTES
         a0, a1, a2 = word(base), word(base + 4), word(base + 8)
@@ -262,6 +276,8 @@ def malformed_reason(alloc, params):
 
 def header_fault(slot):
     if slot.nupd not in (1, 2) or slot.s0 > 13:
+        return True
+    if slot.irc and (slot.k_max > 12 or slot.residual_base & 0x3F):
         return True
     return slot.nupd == 2 and (slot.s1 > 13 or slot.s0 >= slot.s1)
 

@@ -10,11 +10,14 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import cm_channel as chan  # noqa: E402
 import cm_float as flt  # noqa: E402
 import cm_int as ci  # noqa: E402
+import cm_interference as itf  # noqa: E402
+import cm_irc as irc  # noqa: E402
 import cm_layout as lay  # noqa: E402
 import cm_scenarios_extra  # noqa: E402
 import cm_scenarios_report  # noqa: E402
 import cm_scenarios_prod  # noqa: E402
 import cm_scenarios_guard  # noqa: E402
+import cm_scenarios_irc  # noqa: E402
 import cm_scenarios_limits  # noqa: E402
 import cm_scenarios_order  # noqa: E402
 import cm_scenarios_stress  # noqa: E402
@@ -28,6 +31,7 @@ SLOT_STRIDE = 0x1000_0000  # each slot of a case gets its own input and output a
 SAMPLE_OFFSET = 0x0000_0000
 EXPONENT_OFFSET = 0x0800_0000
 ESTIMATE_OFFSET = 0x0A00_0000
+RESIDUAL_OFFSET = 0x0B00_0000
 LLR_OFFSET = 0x0C00_0000
 REPORT_OFFSET = 0x0F80_0000
 ALLOC_LLR_STRIDE = 0x0020_0000
@@ -94,6 +98,8 @@ def place_slot(slot, number):
     slot.exponent_base = area + EXPONENT_OFFSET
     slot.estimate_base = area + ESTIMATE_OFFSET
     slot.health_address = HEALTH_BASE + 8 * number
+    if slot.irc and not slot.residual_base:
+        slot.residual_base = area + RESIDUAL_OFFSET
 
 
 def alloc_at(number, index, p0, nprb, layers, mod, bitmap, tp=False, **fields):
@@ -119,7 +125,8 @@ DATA13 = bitmap_of(s for s in range(14) if s != 2)
 # SLOT WRITER
 class SlotPlan:
     def __init__(self, slot, number, cfg=None, health=0, erased=(), faults=(), check_llr=True,
-                 check_report=True, check_cqe=True, desc_error=False, health_error=False):
+                 check_report=True, check_cqe=True, desc_error=False, health_error=False, interference=None,
+                 fallback=(), check=None):
         self.slot = slot
         self.number = number
         self.cfg = cfg or chan.SlotConfig()
@@ -131,6 +138,9 @@ class SlotPlan:
         self.check_cqe = check_cqe
         self.desc_error = desc_error
         self.health_error = health_error  # the mask in memory is never delivered
+        self.interference = interference  # cm_interference.SlotInterference of an IRC slot
+        self.fallback = set(fallback)  # PRBs whose residual read fails
+        self.check = check  # check(inputs, result, llrs, stats, builder) raises when the draw misses the scenario
 
 
 def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
@@ -149,8 +159,11 @@ def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
     front = estimates = inputs = None
     prb_flags = {}
     floored_prbs = set()
+    interference = plan.interference
+    if slot.irc and interference is None:
+        interference = itf.SlotInterference(params, itf.InterferenceConfig(rank=0))
     if commands and not result.header_fault:
-        front, estimates, signal = chan.synthesize(params, slot, result, plan.cfg, rng)
+        front, estimates, signal = chan.synthesize(params, slot, result, plan.cfg, rng, interference)
         for cmd in commands:
             for symbol in lay.data_symbols(cmd.sym_map):
                 case.mem(lay.sample_address(params, slot.sample_base, symbol, cmd.prb, 0, 0),
@@ -163,15 +176,21 @@ def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
                     case.mem(lay.estimate_address(params, slot.estimate_base, update, cmd.prb), est.record())
                     if np.any(est.floored(cfg_regs["noise_floor"])):
                         floored_prbs.add((update, cmd.prb))
+        write_residuals(case, plan, commands, interference)
         inputs = flt.SlotInputs(params, slot, front, estimates, health, cfg_regs, plan.erased)
+        builder = None
+        if interference is not None:
+            builder = irc.set_builder(interference.residuals, slot.k_max, slot.gamma, plan.fallback)
         int_llrs, stats, _, prb_flags = ci.run_slot(inputs, result, cfg_regs["burst_thresh"],
-                                                    cfg_regs["evm_thresh"])
+                                                    cfg_regs["evm_thresh"], builder=builder)
+        if plan.check is not None:
+            plan.check(inputs, result, int_llrs, stats, builder)
 
     # expected LLRs and zero ranges
     erased_total = 0
     any_zfill = any(r.cls == lay.ZFILL for r in result.results)
     any_malformed = any(r.cls == lay.MALFORMED for r in result.results)
-    any_dropped = False
+    any_dropped = any_fallback = False
     for index, (alloc, res) in enumerate(zip(slot.allocs, result.results)):
         if result.refused:
             break
@@ -217,14 +236,17 @@ def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
                     clip |= prb_flags[p][0]
                     dead |= prb_flags[p][1]
                     nfloor |= prb_flags[p][2]
+            irc_flags, irc_upper = st.irc_fields()
             flags = (lay.RF_ERASED if erased_here else 0) | (st.drop << lay.RF_DROP_LO) | (
                 lay.RF_NFLOOR if nfloor else 0) | (lay.RF_POWER_BURST if st.power else 0) | (
-                lay.RF_DIST_BURST if st.distance else 0)
+                lay.RF_DIST_BURST if st.distance else 0) | irc_flags
+            any_fallback |= st.fallback != 0
             forced = sum(st.zero)
             words = lay.report_header_words(slot.slot_id, index, res.reason, flags, res.count, forced)
             words += (st.power, len(erased_here), 0, st.distance)
             case.exact(alloc.report_addr, lay.pack_words(words))
             sinr, mu = st.report_fields()
+            mu = [value | (upper << 16) for value, upper in zip(mu, irc_upper)]
             case.exact(alloc.report_addr + 0x20, lay.pack_words(sinr + mu + st.sat + st.zero))
             case.exact(alloc.report_addr + 0x60, lay.pack_words((health, health >> 32, clip, clip >> 32,
                                                                  dead, dead >> 32, nfloor, nfloor >> 32)))
@@ -235,7 +257,8 @@ def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
     case.written(cq_addr, lay.CQE_BYTES)
     if plan.check_cqe:
         flags = (lay.CF_ERASED if erased_total or plan.health_error else 0) | (lay.CF_ZFILL if any_zfill else 0) | (
-            lay.CF_MALFORMED if any_malformed else 0) | (lay.CF_DROPPED if any_dropped else 0)
+            lay.CF_MALFORMED if any_malformed else 0) | (lay.CF_DROPPED if any_dropped else 0) | (
+            lay.CF_FALLBACK if any_fallback else 0)
         nalloc = slot.nalloc
         if result.refused:
             flags = 0
@@ -249,6 +272,29 @@ def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
         case.exact(cq_addr + 0x1C, bytes(4))
     used_sets = sum(lay.popcount(cmd.upd_mask) for cmd in commands)
     return (wseq_base + used_sets) & 0xFFFF
+
+
+def write_residuals(case, plan, commands, interference):
+    """Residual records of the PRBs with K_p > 0, and a read fault where a record must not be read.
+
+    A PRB with K_p = 0 of a slot with K_max or gamma set gets SLVERR at its record address, so
+    a stray read shows as a fallback or an erased PRB. With residual_base zero this is done
+    only below the ring, where the address holds nothing else.
+    """
+    params, slot = case.params, plan.slot
+    if not (slot.k_max or slot.gamma):
+        return
+    record_bytes = 49 * params.antennas
+    for cmd in commands:
+        kp = irc.virtual_columns(slot.k_max, slot.gamma, params.layers, lay.popcount(cmd.layer_mask))
+        for update in range(2):
+            if not (cmd.upd_mask >> update) & 1:
+                continue
+            address = itf.residual_address(params, slot.residual_base, update, cmd.prb)
+            if kp:
+                case.mem(address, interference.residuals[update][cmd.prb].record())
+            elif slot.residual_base or address + record_bytes <= RING_BASE:
+                case.fault(f"SLVERR c {address:x}")
 
 
 def mask_bits(mask):
@@ -513,6 +559,7 @@ SCENARIOS.update(cm_scenarios_extra.SCENARIOS)
 SCENARIOS.update(cm_scenarios_report.SCENARIOS)
 SCENARIOS.update(cm_scenarios_prod.SCENARIOS)
 SCENARIOS.update(cm_scenarios_guard.SCENARIOS)
+SCENARIOS.update(cm_scenarios_irc.SCENARIOS)
 SCENARIOS.update(cm_scenarios_limits.SCENARIOS)
 SCENARIOS.update(cm_scenarios_order.SCENARIOS)
 SCENARIOS.update(cm_scenarios_stress.SCENARIOS)

@@ -160,13 +160,15 @@ def test_set_builder_on_a_synthesized_slot():
             if not (cmd.upd_mask >> update) & 1:
                 continue
             mods = [lay.MOD_QPSK] * params.layers
-            hset, wset, p_res = build(inputs, cmd, update, hc, mods, False)
+            on = build(inputs, cmd, update, hc, mods, False)
+            hset, wset, p_res = on.hset, on.wset, on.p_res
             _, _, _, base = ci.w_path(estimates[update][cmd.prb], cmd.layer_mask, hc, mods)
-            _, plain, plain_res = off(inputs, cmd, update, hc, mods, False)
-            assert plain_res == 0 and all(np.array_equal(plain.w[k], base.w[k]) for k in range(params.layers))
+            plain = off(inputs, cmd, update, hc, mods, False)
+            assert plain.p_res == 0 and plain.kp == 0
+            assert all(np.array_equal(plain.wset.w[k], base.w[k]) for k in range(params.layers))
             layers = bin(cmd.layer_mask).count("1")
             if cmd.prb == 4:
-                assert p_res == 0 and np.array_equal(wset.w, base.w)
+                assert p_res == 0 and on.fb and on.kv == 0 and np.array_equal(wset.w, base.w)
             else:
                 assert p_res > 256 * int(hset.live.sum())
                 assert irc.virtual_columns(4, 4096, params.layers, layers) == min(4, params.layers - layers)
