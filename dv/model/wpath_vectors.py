@@ -2,6 +2,7 @@ import numpy as np
 
 import cm_channel as chan
 import cm_int as ci
+import cm_irc as irc
 import cm_layout as lay
 
 TAG_W = 36
@@ -102,7 +103,7 @@ def full_scale_set(params, rng, mask, mods, want_rerun, attempts=200):
         hset = ci.HSet(q, [7] * nl, mask, False, np.ones(na, bool), np.zeros(na, bool), np.zeros(na, bool),
                        [0] * na, [0] * na, [0] * nl)
         AI, AQ, load = ci.gram(hset)
-        factor = ci.cholesky(AI, AQ, load)
+        factor = irc.cholesky(AI, AQ, load)
         if (factor.passes > 1) == want_rerun:
             break
     return hset, (AI, AQ, load), factor, ci.solve(hset, factor, mods)
@@ -113,7 +114,7 @@ def loaded_set(hset, loads, mods):
     AI, AQ, gram_load = ci.gram(hset)
     for k in range(len(loads)):
         AI[k][k] += loads[k] - gram_load[k]
-    factor = ci.cholesky(AI, AQ, list(loads))
+    factor = irc.cholesky(AI, AQ, list(loads))
     return (AI, AQ, list(loads)), factor, ci.solve(hset, factor, mods)
 
 
@@ -144,6 +145,14 @@ def weak_layer_set(params, rng, target):
         else:
             high = middle
     raise ValueError(f"no weak-layer gain gives SINR code {target}")
+
+
+def w_path(est, layer_mask, hc, mods, dead_thresh=0x100, floor_code=1, erased=False):
+    """Base W path of one estimate record with the wide pivot reciprocal."""
+    hset = ci.cond_estimate(est.re, est.im, est.exp, est.codes, layer_mask, hc, dead_thresh, floor_code, erased)
+    AI, AQ, load = ci.gram(hset)
+    factor = irc.cholesky(AI, AQ, load, erased)
+    return hset, (AI, AQ, load), factor, ci.solve(hset, factor, mods)
 
 
 def _fields(est):
@@ -192,7 +201,7 @@ def build_sets(params, rng):
             hset, gram, factor, wset = full_scale_set(params, rng, case["mask"], mods, case["want_rerun"])
         else:
             hc = case.get("hc", np.zeros(na, bool))
-            hset, gram, factor, wset = ci.w_path(case["est"], case["mask"], hc, mods, 0x100, case.get("floor", 1),
+            hset, gram, factor, wset = w_path(case["est"], case["mask"], hc, mods, 0x100, case.get("floor", 1),
                                                  erased)
         tag = tag_word(seq, seq % params.prbs, seq % 2, bank, erased, seq // 7)
         out.append(dict(hset=hset, gram=gram, factor=factor, wset=wset, info=info_word(owner, case["mask"], tag),
@@ -206,7 +215,7 @@ def build_sets(params, rng):
     bank = seq % 2
     owner = [int(rng.integers(0, 24)) for _ in range(nl)]
     mods = [table_mod(bank, owner[k]) for k in range(nl)]
-    hset, gram, factor, wset = ci.w_path(blank, full, np.zeros(na, bool), mods)
+    hset, gram, factor, wset = w_path(blank, full, np.zeros(na, bool), mods)
     tag = tag_word(seq, seq % params.prbs, seq % 2, bank, 0, seq // 7)
     out.append(dict(hset=hset, gram=gram, factor=factor, wset=wset, info=info_word(owner, full, tag), tag=tag,
                     drop=expected_drop(wset, mods), direct=False))

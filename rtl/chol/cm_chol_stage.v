@@ -21,7 +21,12 @@ module cm_chol_stage #(
   localparam integer LEAD = START_NEXT / 2 - START / 2;
   localparam integer DEPTH = 8;  // head of the stream to the output register
   localparam integer Y_AT = 4;  // head to the product with the reciprocal
-  localparam integer RECIP_CYCLES = 7;  // pivot at the input to its reciprocal
+  localparam integer RECIP_CYCLES = 10;  // pivot at the input to its reciprocal
+  localparam integer MANT_W = 24;
+  localparam integer Y_W = 24;  // reciprocal, UQ1.23
+  localparam [17:0] ONE_Y1 = 18'd131072;
+  localparam [Y_W-1:0] ONE_Y = 24'd8388608;
+  localparam integer T_W = 65 + Y_W;  // P y
   localparam integer NEED = RECIP_CYCLES - Y_AT;
   localparam integer PRE = (LEAD >= NEED) ? 0 : NEED - LEAD;
   localparam [31:0] K32 = K;
@@ -30,11 +35,24 @@ module cm_chol_stage #(
   localparam signed [31:0] MAX32 = 32'sh7fffffff;
   localparam signed [31:0] MIN32 = 32'sh80000000;
 
-  function automatic [31:0] sat32;
-    input signed [83:0] value;
+  `include "cm_seed_tab.vh"
+
+  function automatic [5:0] msb_index;
+    input [31:0] value;
+    integer b;
     begin
-      if (value > $signed({{52{1'b0}}, MAX32})) sat32 = MAX32;
-      else if (value < $signed({{52{1'b1}}, MIN32})) sat32 = MIN32;
+      msb_index = 6'd0;
+      for (b = 0; b < 32; b = b + 1) begin
+        if (value[b]) msb_index = b[5:0];
+      end
+    end
+  endfunction
+
+  function automatic [31:0] sat32;
+    input signed [T_W-1:0] value;
+    begin
+      if (value > $signed({{(T_W - 32) {1'b0}}, MAX32})) sat32 = MAX32;
+      else if (value < $signed({{(T_W - 32) {1'b1}}, MIN32})) sat32 = MIN32;
       else sat32 = value[31:0];
     end
   endfunction
@@ -58,10 +76,10 @@ module cm_chol_stage #(
                                             in_pair[CH_P_DATA_LO+64+:32];
 
   reg [31:0] recip_x_q;
-  reg [6:0] recip_valid_q;
-  reg [17:0] recip_y_q;
+  reg [RECIP_CYCLES-1:0] recip_valid_q;
+  reg [Y_W-1:0] recip_y_q;
   reg [5:0] recip_e_q;
-  wire [17:0] recip_y;
+  wire [Y_W-1:0] recip_y;
   wire [5:0] recip_e;
 
   always @(posedge clk) begin
@@ -70,35 +88,122 @@ module cm_chol_stage #(
     end
   end
 
-  cm_recip #(
-      .IN_W(32)
-  ) u_recip (
-      .clk  (clk),
-      .en   (en),
-      .in_x (recip_x_q),
-      .out_y(recip_y),
-      .out_e(recip_e)
-  );
+  // The seed and first step repeat cm_recip, and the second step reuses its 24-bit mantissa.
+  reg [MANT_W-1:0] r2_f;
+  reg [17:0] r2_y0;
+  reg [5:0] r2_e;
+  reg [36:0] r3_t;  // f y0, UQ2.35
+  reg [17:0] r3_y0;
+  reg [MANT_W-1:0] r3_f;
+  reg [5:0] r3_e;
+  reg [19:0] r4_u;  // 2 - f y0, UQ1.18
+  reg [17:0] r4_y0;
+  reg [MANT_W-1:0] r4_f;
+  reg [5:0] r4_e;
+  reg [37:0] r5_p;
+  reg [MANT_W-1:0] r5_f;
+  reg [5:0] r5_e;
+  reg [17:0] r6_y1;
+  reg [MANT_W-1:0] r6_f;
+  reg [5:0] r6_e;
+  reg [41:0] r7_t2;  // fn y1
+  reg [17:0] r7_y1;
+  reg [5:0] r7_e;
+  reg [40:0] r8_u2;
+  reg [17:0] r8_y1;
+  reg [5:0] r8_e;
+  reg [34:0] r9_q0;  // y1 u2 in three column bands
+  reg [34:0] r9_q1;
+  reg [24:0] r9_q2;
+  reg [5:0] r9_e;
+  reg [Y_W-1:0] r10_y;
+  reg [5:0] r10_e;
+
+  // Bits below the top 24 of the pivot are dropped by design.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [5:0] norm_e = msb_index(recip_x_q);
+  wire [31:0] norm_x = recip_x_q << (6'd31 - norm_e);
+  // verilator lint_on UNUSEDSIGNAL
+  wire [MANT_W-1:0] norm_f = norm_x[31:32-MANT_W];
+
+  // Rounding drops the low bits of these sums.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [37:0] two_minus_t = {2'b01, 36'd0} - {1'b0, r3_t} + {21'd0, 1'b1, 16'd0};
+  wire [38:0] y1_round = {1'b0, r5_p} + 39'd131072;
+  wire [41:0] u2_full = {1'b1, 41'd0} - r7_t2;
+  wire [59:0] y2_round = {25'd0, r9_q0} + {8'd0, r9_q1, 17'd0} + {1'b0, r9_q2, 34'd0} +
+      {27'd1, 33'd0};
+  // verilator lint_on UNUSEDSIGNAL
+  wire [20:0] y1 = y1_round[38:18];
+  wire [25:0] y2 = y2_round[59:34];
+
+  always @(posedge clk) begin
+    if (en) begin
+      // NORMALIZE AND SEED
+      r2_f  <= norm_f;
+      r2_y0 <= cm_recip_seed(norm_f[22:15]);
+      r2_e  <= norm_e;
+
+      // FIRST NEWTON STEP
+      r3_t  <= r2_f[23:5] * r2_y0;
+      r3_y0 <= r2_y0;
+      r3_f  <= r2_f;
+      r3_e  <= r2_e;
+
+      r4_u  <= two_minus_t[36:17];
+      r4_y0 <= r3_y0;
+      r4_f  <= r3_f;
+      r4_e  <= r3_e;
+
+      r5_p  <= r4_y0 * r4_u;
+      r5_f  <= r4_f;
+      r5_e  <= r4_e;
+
+      r6_y1 <= (y1 > {3'd0, ONE_Y1}) ? ONE_Y1 : y1[17:0];
+      r6_f  <= r5_f;
+      r6_e  <= r5_e;
+
+      // SECOND NEWTON STEP
+      r7_t2 <= r6_f * r6_y1;
+      r7_y1 <= r6_y1;
+      r7_e  <= r6_e;
+
+      r8_u2 <= u2_full[40:0];
+      r8_y1 <= r7_y1;
+      r8_e  <= r7_e;
+
+      r9_q0 <= r8_y1 * r8_u2[16:0];
+      r9_q1 <= r8_y1 * r8_u2[33:17];
+      r9_q2 <= r8_y1 * r8_u2[40:34];
+      r9_e  <= r8_e;
+
+      r10_y <= (y2 > {2'd0, ONE_Y}) ? ONE_Y : y2[Y_W-1:0];
+      r10_e <= r9_e;
+    end
+  end
+
+  assign recip_y = r10_y;
+  assign recip_e = r10_e;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      recip_valid_q <= 7'd0;
+      recip_valid_q <= {RECIP_CYCLES{1'b0}};
     end else if (clear) begin
-      recip_valid_q <= 7'd0;
+      recip_valid_q <= {RECIP_CYCLES{1'b0}};
     end else if (en) begin
-      recip_valid_q <= {recip_valid_q[5:0], pivot0 || pivot1};
+      recip_valid_q <= {recip_valid_q[RECIP_CYCLES-2:0], pivot0 || pivot1};
     end
   end
 
   always @(posedge clk) begin
-    if (en && recip_valid_q[6]) begin
+    if (en && recip_valid_q[RECIP_CYCLES-1]) begin
       recip_y_q <= recip_y;
       recip_e_q <= recip_e;
     end
   end
 
-  wire [17:0] y_use = recip_valid_q[6] ? recip_y : recip_y_q;
-  wire [5:0] e_use = recip_valid_q[6] ? recip_e : recip_e_q;
+  wire [Y_W-1:0] y_use = recip_valid_q[RECIP_CYCLES-1] ? recip_y : recip_y_q;
+  wire [5:0] e_use = recip_valid_q[RECIP_CYCLES-1] ? recip_e : recip_e_q;
 
   // ALIGN TRAILING ELEMENTS WITH THE RECIPROCAL
   wire [PAIR_W-1:0] head_pair;
@@ -171,7 +276,7 @@ module cm_chol_stage #(
   end
 
   // P = a conj(b), three cycles
-  wire [83:0] c6_t[0:1][0:1];
+  wire [T_W-1:0] c6_t[0:1][0:1];
   wire [64:0] c4_p[0:1][0:1];
 
   genvar gs;
@@ -207,13 +312,13 @@ module cm_chol_stage #(
           .p  (c4_p[gs][1])
       );
 
-      // T = P y 2^-(17 + e), product in two cycles
+      // T = P y 2^-(23 + e), product in two cycles
       cm_chol_mul #(
           .A_W     (65),
-          .B_W     (18),
+          .B_W     (Y_W),
           .A_SIGNED(1),
           .B_SIGNED(0),
-          .P_W     (84)
+          .P_W     (T_W)
       ) u_t_i (
           .clk(clk),
           .en (en),
@@ -224,10 +329,10 @@ module cm_chol_stage #(
 
       cm_chol_mul #(
           .A_W     (65),
-          .B_W     (18),
+          .B_W     (Y_W),
           .A_SIGNED(1),
           .B_SIGNED(0),
-          .P_W     (84)
+          .P_W     (T_W)
       ) u_t_q (
           .clk(clk),
           .en (en),
@@ -249,12 +354,12 @@ module cm_chol_stage #(
 
   // rhu(v, n) = ((v >>> (n - 1)) + 1) >>> 1 for n >= 1
   function automatic [31:0] round_sat;
-    input signed [83:0] value;
+    input signed [T_W-1:0] value;
     input [5:0] shift;
-    reg signed [83:0] half;
+    reg signed [T_W-1:0] half;
     begin
       half = value >>> (shift - 6'd1);
-      round_sat = sat32((half + 84'sd1) >>> 1);
+      round_sat = sat32((half + 1) >>> 1);
     end
   endfunction
 
@@ -263,7 +368,7 @@ module cm_chol_stage #(
       for (s = 0; s < 2; s = s + 1) begin
         for (c = 0; c < 2; c = c + 1) c7_t[s][c] <= round_sat(c6_t[s][c], c6_shift);
       end
-      c5_shift <= e_use + 6'd17;
+      c5_shift <= e_use + 6'd23;
       c6_shift <= c5_shift;
     end
   end
