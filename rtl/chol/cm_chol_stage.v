@@ -106,7 +106,8 @@ module cm_chol_stage #(
   reg [17:0] r6_y1;
   reg [MANT_W-1:0] r6_f;
   reg [5:0] r6_e;
-  reg [41:0] r7_t2;  // fn y1
+  reg [29:0] r7_t2_hi;  // fn y1 in two row bands
+  reg [29:0] r7_t2_lo;
   reg [17:0] r7_y1;
   reg [5:0] r7_e;
   reg [40:0] r8_u2;
@@ -130,7 +131,7 @@ module cm_chol_stage #(
   // verilator lint_off UNUSEDSIGNAL
   wire [37:0] two_minus_t = {2'b01, 36'd0} - {1'b0, r3_t} + {21'd0, 1'b1, 16'd0};
   wire [38:0] y1_round = {1'b0, r5_p} + 39'd131072;
-  wire [41:0] u2_full = {1'b1, 41'd0} - r7_t2;
+  wire [41:0] u2_full = {1'b1, 41'd0} - {r7_t2_hi, 12'd0} - {12'd0, r7_t2_lo};
   wire [59:0] y2_round = {25'd0, r9_q0} + {8'd0, r9_q1, 17'd0} + {1'b0, r9_q2, 34'd0} +
       {27'd1, 33'd0};
   // verilator lint_on UNUSEDSIGNAL
@@ -140,42 +141,43 @@ module cm_chol_stage #(
   always @(posedge clk) begin
     if (en) begin
       // NORMALIZE AND SEED
-      r2_f  <= norm_f;
+      r2_f <= norm_f;
       r2_y0 <= cm_recip_seed(norm_f[22:15]);
-      r2_e  <= norm_e;
+      r2_e <= norm_e;
 
       // FIRST NEWTON STEP
-      r3_t  <= r2_f[23:5] * r2_y0;
+      r3_t <= r2_f[23:5] * r2_y0;
       r3_y0 <= r2_y0;
-      r3_f  <= r2_f;
-      r3_e  <= r2_e;
+      r3_f <= r2_f;
+      r3_e <= r2_e;
 
-      r4_u  <= two_minus_t[36:17];
+      r4_u <= two_minus_t[36:17];
       r4_y0 <= r3_y0;
-      r4_f  <= r3_f;
-      r4_e  <= r3_e;
+      r4_f <= r3_f;
+      r4_e <= r3_e;
 
-      r5_p  <= r4_y0 * r4_u;
-      r5_f  <= r4_f;
-      r5_e  <= r4_e;
+      r5_p <= r4_y0 * r4_u;
+      r5_f <= r4_f;
+      r5_e <= r4_e;
 
       r6_y1 <= (y1 > {3'd0, ONE_Y1}) ? ONE_Y1 : y1[17:0];
-      r6_f  <= r5_f;
-      r6_e  <= r5_e;
+      r6_f <= r5_f;
+      r6_e <= r5_e;
 
       // SECOND NEWTON STEP
-      r7_t2 <= r6_f * r6_y1;
+      r7_t2_hi <= r6_f[23:12] * r6_y1;
+      r7_t2_lo <= r6_f[11:0] * r6_y1;
       r7_y1 <= r6_y1;
-      r7_e  <= r6_e;
+      r7_e <= r6_e;
 
       r8_u2 <= u2_full[40:0];
       r8_y1 <= r7_y1;
-      r8_e  <= r7_e;
+      r8_e <= r7_e;
 
       r9_q0 <= r8_y1 * r8_u2[16:0];
       r9_q1 <= r8_y1 * r8_u2[33:17];
       r9_q2 <= r8_y1 * r8_u2[40:34];
-      r9_e  <= r8_e;
+      r9_e <= r8_e;
 
       r10_y <= (y2 > {2'd0, ONE_Y}) ? ONE_Y : y2[Y_W-1:0];
       r10_e <= r9_e;
