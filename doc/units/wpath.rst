@@ -18,13 +18,14 @@ reaches its interval with a pass latency of about two intervals.
 * The lower triangle travels in column-major order, two elements per cycle (a *pair*),
   with the row and column of each element beside it. A 16-layer matrix is 68 pairs.
 * Elements keep their position in the stream. Stage ``k`` captures column ``k`` as it
-  passes, starts ``cm_recip`` on the pivot, and rewrites every element of a later column
-  with ``a - P y 2^-(17+e)``. Earlier columns and column ``k`` pass unchanged.
-* The reciprocal is ready 7 cycles after the pivot enters a stage, and a trailing
-  element needs it 4 cycles after it enters. When fewer than 3 pairs separate the pivot
-  from the first trailing element (the last columns), the stage delays the whole stream
-  by the difference. Every stage is then a fixed delay of 8 to 10 cycles, which keeps the
-  control to a valid bit per pair.
+  passes, starts its 24-bit reciprocal (``recip24`` of the Cholesky numerics) on the
+  pivot, and rewrites every element of a later column with ``a - P y 2^-(23+e)``. Earlier
+  columns and column ``k`` pass unchanged.
+* The reciprocal is ready 10 cycles after the pivot enters a stage, and a trailing
+  element needs it 4 cycles after it enters. When fewer than 6 pairs separate the pivot
+  from the first trailing element, the stage delays the whole stream by the difference.
+  Every stage is then a fixed delay of 8 to 13 cycles, which keeps the control to a valid
+  bit per pair.
 * After the last stage a collector takes the reciprocal square root of each diagonal
   element with ``cm_rsqrt``, scales its column, and writes the factor into the factor
   buffer. The collector compares each pivot with its floor on the way.
@@ -41,9 +42,10 @@ column and row parity (see the RAM section of the architecture).
    * - Figure
      - Value
    * - Stage delays, pivots 0 to 14
-     - 8 cycles for pivots 0 to 11, then 9, 10, 10 (125 in all)
+     - 8 cycles for pivots 0 to 4, then 9, 9, 9, 10, 11, 11, 11, 12, 13, 13 (148 in all)
    * - Last matrix row accepted to last factor row sent
-     - 224 cycles (bound 224), in an earlier bench that no make target runs
+     - 247 cycles, the 224 measured with the 18-bit reciprocal in an earlier bench that no
+       make target runs, plus the 23 cycles of stage delay that the wide reciprocal adds
    * - Factors sent back to back
      - one every 83 cycles over the throughput run of ``wpath_unit_prod`` (``make
        test``), bound 128
@@ -82,7 +84,7 @@ matrices still leave in sequence order. A one-bit generation is enough: the next
 decision can only come from the rerun itself, which enters the pipeline after every pair
 of the old generation.
 
-Each rerun costs one pass latency (about 200 cycles) for the failing matrix and holds the
+Each rerun costs one pass latency (about 250 cycles) for the failing matrix and holds the
 matrices behind it for the same time. The third pass uses the proven loading, so a set
 takes at most three passes.
 
@@ -147,13 +149,13 @@ last W column.
      - one every 85 cycles (bound 128)
      - ``make test`` (``wpath_unit_prod``)
    * - H~ set complete to commit, empty pipeline
-     - 592 cycles (bound 640)
+     - 615 cycles (bound 640)
      - ``make test`` (``wpath_unit_prod``)
    * - Factor head accepted to commit
      - 298 cycles
      - timestamps added to a copy of the ``wpath_unit_prod`` bench
    * - Gram head accepted by ``cm_chol`` to commit, both units together
-     - 522 cycles
+     - 545 cycles, the 522 measured before the wide reciprocal plus its 23 cycles
      - the same copy
 
 The two-cycle entry update added one cycle to each of the 32 stages, so every latency
@@ -265,10 +267,12 @@ default medium effort. Their cells, slack and latest paths are in the synthesis 
 
 The module rows below show where the time goes. ``cm_solve_stage`` is the six-cycle
 stage, from ``make synth SYN_UNITS=cm_solve_stage SYN_PARAMS="LAYERS=16 ANTENNAS=64
-K=15 BACK=1"`` at medium effort with the unit constraints of ``syn/cm_top.sdc``. The
+K=15 BACK=1"`` at medium effort with the unit constraints of ``syn/cm_top.sdc``, and
+``cm_chol_stage`` is the pivot stage with the wide reciprocal, from ``make synth
+SYN_UNITS=cm_chol_stage SYN_PARAMS="LAYERS=16 K=9 PAIR_W=152"`` run the same way. The
 other rows were synthesized alone at speed effort with zero input delay, on RTL of these
-modules that has not changed since. The pivot stage and the scalar pipeline have changed
-since their module runs, so they are left out here.
+modules that has not changed since. The scalar pipeline has changed since its module
+run, so it is left out here.
 
 .. list-table::
    :header-rows: 1
@@ -283,6 +287,11 @@ since their module runs, so they are left out here.
      - 2,814
      - 1,027 ps
      - met
+   * - ``cm_chol_stage`` (pivot 9)
+     - 53,969
+     - 5,975
+     - met with 1 ps
+     - -237 ps (a partial product of the dot behind its operand register)
    * - ``cm_solve_stage`` (back, pivot 15)
      - 159,850
      - 16,710
