@@ -151,6 +151,12 @@ every stream downstream. The header is ``CM_HDR_W`` = 256 bits with the fields b
    * - slot
      - 8
      - slot number modulo 256
+   * - kp
+     - 4
+     - MMSE-IRC interference columns ``K_p`` of the PRB, 0 with MMSE-IRC off
+   * - fallback
+     - 1
+     - a residual read of the PRB failed, so the PRB runs plain MMSE (set by ``cm_fetch``)
    * - owner
      - 16 x 5
      - allocation index that owns each layer on this PRB
@@ -176,7 +182,8 @@ values and set flags.
        (``kind`` = side, ``4 NA`` exponent bits in memory order) and 48 sample beats
    * - ``fet_est`` (fetch to cond)
      - head (with the 64-bit clip mask ``fet_est_clip``); then for each used update in
-       ascending order the ``4 NL + NL/2 + 2`` beats of its estimate record
+       ascending order the ``4 NL + NL/2 + 2`` beats of its estimate record, followed,
+       when ``kp`` is nonzero, by the 49 beats of its residual record
    * - ``cond_smp`` (cond to comb)
      - head; then for each symbol of ``sym_map`` one side item with the signed block
        exponent ``cond_smp_sexp`` and expected power ``cond_smp_epow``, and 48 beats of
@@ -220,9 +227,9 @@ Allocation tables
 
 ``cm_ctl`` exports both table banks as one flat vector ``ctl_tab`` of
 ``2 x CM_BANK_W`` bits, laid out as in ``rtl/include/cm_tab.vh``: a slot record followed
-by ``CM_MAX_ALLOCS`` allocation records. The layout is the same in every build. Only the
-first ``ALLOCS`` records of a bank are held in flops, the rest read as zero, and the units
-look at the first ``ALLOCS`` records alone. Units index it with the header's bank and owner
+by ``CM_MAX_ALLOCS`` allocation records and the MMSE-IRC record. The layout is the same
+in every build. Only the first ``ALLOCS`` allocation records of a bank are held in flops,
+the rest read as zero, and the units look at the first ``ALLOCS`` records alone. Units index it with the header's bank and owner
 fields. A bank is written only by validation and stays unchanged from the moment its slot
 starts until it is released.
 
@@ -356,12 +363,19 @@ unit that drives them.
    * - ``sol_rpt_valid/ready/tag/sinr/mu/drop``
      - solve, wr
      - per-layer SINR, gain and drop flags of each committed set
+   * - ``sol_rpt_vdrop``
+     - solve, wr
+     - virtual columns that the pivot guard dropped in the set (MMSE-IRC)
    * - ``cond_rpt_valid/ready/hdr/clip/dead/nfloor``
      - cond, wr
      - per-PRB antenna flags
+   * - ``cond_rpt_pres``
+     - cond, wr
+     - residual power per live antenna of each used update (MMSE-IRC)
 
 ``info`` is the set's travelling record ``{owner, layer_mask, tag, idx}`` of
-``80 + 16 + CM_TAG_W + 3`` bits, least significant field last.
+``80 + 16 + CM_TAG_W + 3`` bits, least significant field last. MMSE-IRC extends it (IRC
+streams, below).
 
 Samples, look-ahead and conditioning
 ------------------------------------
@@ -617,6 +631,96 @@ Cholesky pass longer.
      - none, they see the layer mask and the expected power as before
    * - ``cm_wr``
      - the new report fields and completion flag
+
+IRC streams
+~~~~~~~~~~~
+
+The new fields use bits that are zero with MMSE-IRC off, so a unit that ignores them
+behaves as before. Their offsets and widths are in ``rtl/include/cm_defs.vh`` and
+``rtl/include/cm_tab.vh``.
+
+Slot constants travel in a record of their own after the last allocation record of each
+table bank (``CM_IR_LO``), so the slot record keeps its layout. ``cm_ctl`` writes them at
+validation, and all four are zero when ``gamma`` or ``K_max`` is zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``CM_IR_RESBASE``
+     - 40
+     - ``residual_base``
+   * - ``CM_IR_KMAX``
+     - 4
+     - ``K_max``
+   * - ``CM_IR_GM``, ``CM_IR_GEXP``
+     - 16, 6
+     - ``gm`` and signed ``gexp`` of the virtual-column scale
+
+The PRB command carries ``kp`` (``CM_HDR_KP_LO``, bits [99:96]) with
+``K_p = min(K_max, NL - L_p, 12)``. ``cm_fetch`` sets ``fallback`` (``CM_HDR_FALLBACK``,
+bit 100) in the heads of both of its streams when a residual read of the PRB ended with
+SLVERR, DECERR or a timeout. An erased PRB never has ``fallback`` set, because erasure
+takes precedence and the PRB is not counted as fallen back. ``kp`` keeps its value on an
+erased or fallen-back PRB.
+
+On ``fet_est``, each used update with ``kp`` nonzero brings ``4 NL + NL/2 + 2 + 49`` data
+beats: the estimate record, then the residual record in memory order (its exponent beat,
+then 12 REs of four beats). Every item is of kind data, and the count follows from the
+header alone. ``cm_fetch`` sends the residual beats right behind the estimate beats with no
+idle cycle while ``fet_est_ready`` is high, so a consumer that takes one beat per cycle
+sees 123 beats in 123 cycles at full size. The residual beats are zero when ``fallback``
+is set, and every beat is zero on an erased PRB, as before.
+
+The H~ set record grows to ``CM_INFO_IRC_W`` bits. The base record stays in the low
+``CM_INFO_W`` bits, and the fields below sit above it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Offset
+     - Bits
+     - Value
+   * - ``cmap``
+     - ``CM_INFO_CMAP_LO``
+     - 16 x 4
+     - layer at position ``k`` in bits ``4k + 3`` to ``4k``
+   * - ``kv``
+     - ``CM_INFO_KV_LO``
+     - 4
+     - virtual columns used by the set, 0 on fallback and for an erased set
+   * - ``kp``
+     - ``CM_INFO_KP_LO``
+     - 4
+     - ``kp`` of the header
+   * - ``fb``
+     - ``CM_INFO_FB``
+     - 1
+     - ``fallback`` of the header
+
+Positions at and above ``NL`` hold zero in ``cmap``. ``cm_cond`` fills the fields, and
+``cm_gram`` and ``cm_chol`` pass them on unchanged with the rest of ``info``. The record
+reaches ``cm_wr`` on ``sol_rpt_info``, which then carries ``kp`` and ``fb`` of every set.
+
+The two report streams add one field each:
+
+* ``sol_rpt_vdrop`` (``CM_VDROP_W`` = 4 bits) is the popcount of the drop flags of
+  positions ``L_p`` to ``L_p + kv - 1``, and zero when ``kv`` is zero.
+* ``cond_rpt_pres`` (2 x ``CM_PRES_W`` = 64 bits) holds ``pa`` of update 0 in bits
+  [31:0] and of update 1 in [63:32], in UQ16.16. A field is zero for an unused update, on
+  an erased PRB, with ``kp`` zero and on fallback.
+
+The writer counts a set into the mean residual power when its PRB has ``kp`` nonzero and
+neither ``fallback`` nor erase, so no valid bit travels with ``pa``.
+
+Until a unit implements MMSE-IRC its ports keep the base widths. ``cm_cond``, ``cm_gram``,
+``cm_chol`` and ``cm_solve`` move their ``info`` ports to ``CM_INFO_IRC_W`` together, and
+the four ``info`` nets of ``cm_top`` move with them. ``cm_wr`` takes the low ``CM_INFO_W``
+bits of ``sol_rpt_info`` until it uses the new fields. ``sol_rpt_vdrop`` and
+``cond_rpt_pres`` are connected when both their driver and ``cm_wr`` have the ports.
 
 Estimate path of ``cm_cond``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -155,6 +155,9 @@ module cm_ctl_tab #(
         assign tab[bank*CM_BANK_W+CM_SR_W+ALLOCS*CM_AR_W+:(CM_MAX_ALLOCS-ALLOCS)*CM_AR_W] =
             {((CM_MAX_ALLOCS - ALLOCS) * CM_AR_W) {1'b0}};
       end
+
+      // MMSE-IRC RECORD
+      assign tab[bank*CM_BANK_W+CM_IR_LO+:CM_IR_W] = {CM_IR_W{1'b0}};
     end
   endgenerate
 

@@ -4,7 +4,7 @@ module cm_fetch #(
     parameter integer ANTENNAS = 64,
     parameter integer PRBS = 273,
     parameter integer HDR_W = 256,  // CM_HDR_W
-    parameter integer TAB_W = 10704,  // 2 x CM_BANK_W
+    parameter integer TAB_W = 10836,  // 2 x CM_BANK_W
     parameter integer RING_TILE_DEPTH_MAX = 64  // deepest register file of the rings
 ) (
     input  wire clk,

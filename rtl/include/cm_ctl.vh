@@ -19,10 +19,12 @@ localparam integer CM_CF_WRERR = 2;
 localparam integer CM_CF_DROPPED = 3;
 localparam integer CM_CF_ZFILL = 4;
 localparam integer CM_CF_MALFORMED = 5;
+localparam integer CM_CF_FALLBACK = 6;  // a PRB of the slot fell back to plain MMSE
 
 // VALIDATION LIMITS
 localparam integer CM_CTL_TP_STORE_PRBS = 273;  // 3,276 subcarriers of the deprecoding store
 localparam integer CM_CTL_HEALTH_BYTES = 8;
+localparam integer CM_CTL_IRC_WORD = 14;  // K_max in [3:0], gamma in [31:16]
 
 // Bit n is set when n is a product of powers of 2, 3 and 5, for n below 512.
 localparam [511:0] CM_CTL_TP_SIZES =

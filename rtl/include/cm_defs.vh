@@ -41,7 +41,19 @@ localparam integer CM_HDR_AMAP_LO = 48;  // active-allocation bitmap, 24 bits
 localparam integer CM_HDR_WSEQ_LO = 72;  // sequence number of the PRB's first W set
 localparam integer CM_HDR_SLOT_LO = 88;  // slot number modulo 256, for tags
 localparam integer CM_HDR_SLOT_W = 8;
+localparam integer CM_HDR_KP_LO = 96;  // interference columns K_p, 4 bits, 0 with MMSE-IRC off
+localparam integer CM_HDR_FALLBACK = 100;  // residual read failed, the PRB runs plain MMSE
 localparam integer CM_HDR_OWNER_LO = 128;  // allocation index owning layer k, 5 bits a layer
+
+// MMSE-IRC
+localparam integer CM_KP_W = 4;
+localparam integer CM_KP_MAX = 12;  // interference columns on one PRB
+localparam integer CM_RES_BEATS = 49;  // residual record: exponent beat, then 12 REs of 4 beats
+localparam integer CM_RES_RE_BEATS = 48;
+localparam integer CM_GM_W = 16;  // virtual-column scale mantissa, [2^15, 2^16)
+localparam integer CM_GEXP_W = 6;  // its signed exponent, -23 to -15
+localparam integer CM_PRES_W = 32;  // residual power per live antenna, UQ16.16
+localparam integer CM_VDROP_W = 4;  // dropped virtual columns of one W set
 
 // STREAM ITEM KINDS
 localparam [1:0] CM_KIND_HEAD = 2'd0;
@@ -141,6 +153,14 @@ localparam integer CM_INFO_TAG_LO = 3;  // W set tag, CM_TAG_W bits
 localparam integer CM_INFO_LMASK_LO = CM_INFO_TAG_LO + CM_TAG_W;  // 16 bits
 localparam integer CM_INFO_OWNER_LO = CM_INFO_LMASK_LO + 16;  // 16 x 5 bits
 localparam integer CM_INFO_W = CM_INFO_OWNER_LO + 80;
+
+// MMSE-IRC FIELDS ABOVE THE BASE SET RECORD
+// A unit that carries CM_INFO_IRC_W bits keeps the base record in the low CM_INFO_W bits.
+localparam integer CM_INFO_CMAP_LO = CM_INFO_W;  // layer at position k, 16 x 4 bits
+localparam integer CM_INFO_KV_LO = CM_INFO_CMAP_LO + 64;  // virtual columns of the set, 4 bits
+localparam integer CM_INFO_KP_LO = CM_INFO_KV_LO + 4;  // K_p of the PRB command, 4 bits
+localparam integer CM_INFO_FB = CM_INFO_KP_LO + 4;  // the PRB fell back
+localparam integer CM_INFO_IRC_W = CM_INFO_FB + 1;
 
 // DFT-S-OFDM CHUNK HEAD
 localparam integer CM_CHK_BANK = 0;

@@ -1,5 +1,6 @@
 // Layout of the allocation-table banks that cm_ctl exports to the units.
-// Each bank is one flat vector: the slot record, then CM_MAX_ALLOCS allocation records.
+// Each bank is one flat vector: the slot record, CM_MAX_ALLOCS allocation records and the
+// MMSE-IRC record.
 
 // ALLOCATION RECORD
 localparam integer CM_AR_ACTIVE = 0;  // admitted, processed PRB by PRB
@@ -38,4 +39,13 @@ localparam integer CM_SR_HEALTH_LO = 184;  // health mask, 64 bits, 1 = antenna 
 localparam integer CM_SR_RING_IDX_LO = 248;  // descriptor ring index, 16 bits
 localparam integer CM_SR_W = 264;
 
-localparam integer CM_BANK_W = CM_SR_W + CM_MAX_ALLOCS * CM_AR_W;
+// MMSE-IRC RECORD, AFTER THE LAST ALLOCATION RECORD
+// All fields are zero when gamma or K_max is zero.
+localparam integer CM_IR_RESBASE_LO = 0;  // residual_base, 40 bits
+localparam integer CM_IR_KMAX_LO = 40;  // K_max, 4 bits
+localparam integer CM_IR_GM_LO = 44;  // sqrt(gamma/12) mantissa, 16 bits
+localparam integer CM_IR_GEXP_LO = 60;  // its exponent, 6 bits signed
+localparam integer CM_IR_W = 66;
+
+localparam integer CM_IR_LO = CM_SR_W + CM_MAX_ALLOCS * CM_AR_W;  // offset inside a bank
+localparam integer CM_BANK_W = CM_IR_LO + CM_IR_W;

@@ -362,7 +362,8 @@ module cm_top #(
   cm_fetch #(
       .LAYERS  (LAYERS),
       .ANTENNAS(ANTENNAS),
-      .PRBS    (PRBS)
+      .PRBS    (PRBS),
+      .TAB_W   (TAB_W)
   ) u_fetch (
       .clk                (clk),
       .rst_n              (rst_sync_n),

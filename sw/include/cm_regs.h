@@ -132,7 +132,10 @@ struct cm_desc_header {
     uint32_t estimate_base_hi;
     uint32_t health_address_lo;
     uint32_t health_address_hi;
-    uint32_t reserved[4];
+    uint32_t residual_base_lo;  /* MMSE-IRC, 64-byte aligned */
+    uint32_t residual_base_hi;
+    uint32_t irc;           /* K_max, gamma */
+    uint32_t reserved;
 };
 
 #define CM_DESC_SLOT_ID_SHIFT    0
@@ -146,6 +149,12 @@ struct cm_desc_header {
 #define CM_DESC_USYM1_SHIFT      8
 #define CM_DESC_USYM1_MASK       0x00000F00u
 #define CM_DESC_ADDR_HI_MASK     0x000000FFu /* bits [39:32] of a 40-bit address */
+#define CM_DESC_KMAX_SHIFT       0
+#define CM_DESC_KMAX_MASK        0x0000000Fu /* 0 to 12 */
+#define CM_DESC_GAMMA_SHIFT      16
+#define CM_DESC_GAMMA_MASK       0xFFFF0000u /* UQ4.12 */
+#define CM_KMAX_LIMIT            12u
+#define CM_RESIDUAL_ALIGN        64u
 
 /* ALLOCATION RECORD, EIGHT 32-BIT WORDS AT BYTE 64 + 32 i */
 struct cm_alloc_record {
@@ -197,7 +206,7 @@ struct cm_report {
     uint32_t write_errors;
     uint32_t distance_bursts;   /* PRB-symbols flagged by the distance check */
     uint32_t sinr[4];           /* UQ20.12 linear, list order */
-    uint32_t gain[4];           /* UQ0.16 in [15:0] */
+    uint32_t gain[4];           /* UQ0.16 in [15:0], MMSE-IRC fields in [31:16] */
     uint32_t saturated[4];
     uint32_t layer_zero[4];
     uint64_t health_mask;
@@ -223,6 +232,12 @@ struct cm_report {
 #define CM_RPT_WRITE_ERROR       (1u << 9)
 #define CM_RPT_POWER_BURST       (1u << 10)
 #define CM_RPT_DISTANCE_BURST    (1u << 11)
+#define CM_RPT_IRC_FALLBACK      (1u << 12)
+#define CM_RPT_IRC_VDROP         (1u << 13)
+#define CM_RPT_MIN_KP_SHIFT      16
+#define CM_RPT_MIN_KP_MASK       0x000F0000u
+#define CM_RPT_IRC_SHIFT         16 /* MMSE-IRC half of each gain word */
+#define CM_RPT_IRC_MASK          0xFFFF0000u
 
 /* REASON CODES */
 #define CM_RS_OK                 0u
@@ -266,6 +281,7 @@ struct cm_cqe {
 #define CM_CQE_DROPPED           (1u << 3)
 #define CM_CQE_ZFILL             (1u << 4)
 #define CM_CQE_MALFORMED         (1u << 5)
+#define CM_CQE_IRC_FALLBACK      (1u << 6)
 
 /* COMPLETION STATUS */
 #define CM_ST_OK                 0u
