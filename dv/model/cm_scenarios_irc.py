@@ -148,6 +148,40 @@ def scenario_irc_residual_equals_layer(case, rng):
     case.comment(f"{name}: virtual columns dropped per allocation {dropped}")
 
 
+def guard_reruns(name, passes):
+    def check(inputs, result, llrs, stats, builder):
+        sets = []
+        ci.run_slot(inputs, result, inputs.cfg["burst_thresh"], inputs.cfg["evm_thresh"], keep=sets, builder=builder)
+        seen = sorted({wset.passes for *_, wset in sets})
+        passes.extend(seen)
+        _require(max(seen) >= 2, f"{name}: no set reruns the guard, passes {seen}")
+        for prb, update, _, wset in sets:
+            _require(wset.guard_drop == 0, f"{name}: the guard drops layers {wset.guard_drop:#x} on PRB {prb}")
+
+    return check
+
+
+def scenario_irc_guard_rerun_prod(case, rng):
+    # Residuals in the span of layers 12 and 13 at 40 dB over the noise leave the later virtual
+    # pivots at their loading, where the rounding of the earlier updates fails some of them.
+    # The guard reruns with raised loading on those positions and drops no layer itself.
+    # Layers 12 and 13 are nulled by the filter, so the LLR-scale rule may still drop them.
+    gen = _gen()
+    name = "irc_guard_rerun_prod"
+    mix = rng.standard_normal((itf.DMRS_RES, 2)) + 1j * rng.standard_normal((itf.DMRS_RES, 2))
+
+    def hook(update, prb, h_hat, residual):
+        return 100.0 * mix @ h_hat[:, 12:14].T
+
+    passes = []
+    slot = irc_slot(0x1210, [gen.alloc_at(0, 0, 0, 4, [12, 13, 14, 15], lay.MOD_QAM16, gen.DATA13)], 12, GAMMA_ONE)
+    plan = gen.SlotPlan(slot, 0, chan.SlotConfig(snr_db=30.0, noise_spread=1.0),
+                        interference=interference(case, hook=hook), check=guard_reruns(name, passes))
+    case.config("MAXCYCLES 400000")
+    gen.build(case, [plan], rng)
+    case.comment(f"{name}: guard passes {sorted(set(passes))}")
+
+
 def scenario_irc_full_scale(case, rng):
     # Residual mantissas at full scale (-32768 and 32767) with exponent 15 on every antenna
     gen = _gen()
@@ -342,6 +376,7 @@ SCENARIOS = {
     "irc_full_layers": (scenario_irc_full_layers, lay.SMALL),
     "irc_small_room": (scenario_irc_small_room, lay.SMALL),
     "irc_residual_equals_layer": (scenario_irc_residual_equals_layer, lay.PRODUCTION),
+    "irc_guard_rerun_prod": (scenario_irc_guard_rerun_prod, lay.PRODUCTION),
     "irc_full_scale": (scenario_irc_full_scale, lay.SMALL),
     "irc_masked_antennas": (scenario_irc_masked_antennas, lay.SMALL),
     "irc_residual_error": (scenario_irc_residual_error, lay.SMALL),

@@ -189,3 +189,8 @@ def test_bad_header_rejects_both_slots():
     case = gen_case.generate("irc_bad_header", 1)
     text = case.text()
     assert text.count("status 4, classes zfill:22") == 2
+
+
+def test_guard_reruns_through_virtual_columns():
+    text = gen_case.generate("irc_guard_rerun_prod", 1).text()
+    assert "irc_guard_rerun_prod: guard passes [2" in text
