@@ -19,6 +19,9 @@ per job:
      - allocation validation, one record at a time
    * - ``cm_ctl_tab``
      - the two banks, loaded from descriptor beats and validation results
+   * - ``cm_ctl_gamma``
+     - virtual-column scale ``gm`` and ``gexp`` from the slot's ``gamma``, for the MMSE-IRC
+       record
    * - ``cm_ctl_sched``
      - PRB scheduler and the ``ctl_slot`` and ``ctl_cmd`` handshakes
    * - ``cm_ctl_bank``
@@ -164,6 +167,47 @@ Completion entry fields that ``cm_ctl`` adds:
   allocations. The rest comes from ``wr_done_flags``.
 * the allocation count in bits [28:24] holds the low five bits of the descriptor field.
 * the second cycle stamp is taken when ``wr_done`` is accepted.
+
+MMSE-IRC
+--------
+
+The header buffer of the fetch state machine holds words 0 to 14. MMSE-IRC is on for a
+slot when ``K_max`` and ``gamma`` in word 14 are both nonzero, and only then are the
+fields checked. A ``K_max`` above 12 or a ``residual_base`` with any of bits [5:0] set
+makes the header invalid, with status 4 and reason code 22 as for the other header
+faults. With MMSE-IRC off, word 12 to 14 are ignored, so a stale ``residual_base`` does
+no harm.
+
+``cm_ctl_tab`` takes its own copy of words 12 to 14 from the descriptor beats, the way it
+takes the allocation words, and feeds ``gamma`` to ``cm_ctl_gamma``. That module computes
+the scale of the MMSE-IRC numerics (Slot constants) in 12 pipelined cycles:
+
+#. ``x = 3 G`` is registered and enters a ``cm_rsqrt`` instance with ``IN_W = 18``
+   (8 cycles).
+#. ``t = G s`` is registered, then its leading one ``b`` (16 to 32) is found.
+#. ``gm = min(rhu(t, b - 15), 65535)`` is formed as ``((t >> (b - 16)) + 1) >> 1`` and
+   registered with ``gexp = b - 39 - floor(f/2)``.
+
+The header words hold still from the last descriptor beat to the slot record write. The
+state machine stays in its summary step until 13 cycles have passed since the header
+check, so the record never takes a partial result. Validation of 24 records takes 144
+cycles, so the wait costs nothing there. It can add a few cycles with small ``ALLOCS``.
+The MMSE-IRC record of the bank (``residual_base``, ``K_max``, ``gm``, ``gexp``) is
+written together with the slot record, and is all zero when MMSE-IRC is off or the
+header is invalid.
+
+The scheduler loads ``K_max`` with the other fields of the live bank. In the stage after
+the layer union it registers
+
+  ``kp = min(K_max, LAYERS - popcount(layer_mask), 12)``
+
+so ``kp`` is ready together with the used-update mask, and the command rate does not
+change. ``kp`` is zero whenever ``K_max`` is zero, which covers MMSE-IRC off. The bound
+checker recomputes it for every command (``a_cmd_kp_rule``), checks that the fallback bit
+of a command is clear, and covers a command whose ``kp`` is cut by the free room.
+
+The completion flag 6 (a PRB fell back) comes from ``wr_done_flags`` like the writer's
+other flags, so ``cm_ctl_cq`` needs no change for it.
 
 Soft reset
 ----------

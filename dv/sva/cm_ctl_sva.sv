@@ -1,7 +1,8 @@
 // Properties sample the reset that the design uses asynchronously, as checkers must.
 /* verilator lint_off SYNCASYNCNET */
 module cm_ctl_sva #(
-    parameter integer BANK_W = 5352,
+    parameter integer LAYERS = 16,
+    parameter integer BANK_W = 5418,
     parameter integer HDR_W  = 256
 ) (
     input wire clk,
@@ -57,6 +58,8 @@ module cm_ctl_sva #(
 
   // Constant file of the unit: most of its names are not used here.
   /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  `include "cm_tab.vh"
   `include "cm_ctl.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -207,7 +210,31 @@ module cm_ctl_sva #(
       ctl_cmd_valid |-> slot_open_q[cmd_bank] && live[cmd_bank]);
   a_cmd_flags_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctl_cmd_valid |-> ctl_cmd_hdr[5:3] == 3'b000);
+      ctl_cmd_valid |-> ctl_cmd_hdr[5:3] == 3'b000 && !ctl_cmd_hdr[CM_HDR_FALLBACK]);
+
+  // INTERFERENCE COLUMNS
+  // K_p = min(K_max, NL - L_p, 12), with K_max zero in the IRC record when MMSE-IRC is off.
+  function automatic integer kp_rule(input [3:0] k_max, input [15:0] layer_mask);
+    integer count;
+    integer kp;
+    count = 0;
+    for (int k = 0; k < 16; k++) count += layer_mask[k];
+    kp = k_max;
+    if (LAYERS - count < kp) kp = LAYERS - count;
+    if (kp > 12) kp = 12;
+    return kp;
+  endfunction
+
+  wire [3:0] cmd_kp = ctl_cmd_hdr[CM_HDR_KP_LO+:CM_KP_W];
+  wire [3:0] cmd_k_max = ctl_tab[cmd_bank*BANK_W+CM_IR_LO+CM_IR_KMAX_LO+:4];
+
+  a_cmd_kp_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_cmd_valid |-> cmd_kp == kp_rule(
+      cmd_k_max, ctl_cmd_hdr[CM_HDR_LMASK_LO+:16]
+  ));
+  c_cmd_kp_room :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ctl_cmd_valid && cmd_kp != 4'd0 && cmd_kp < cmd_k_max);
 
   // SLOT START
   a_slot_hold :
@@ -346,6 +373,7 @@ module cm_ctl_sva #(
 endmodule
 
 bind cm_ctl cm_ctl_sva #(
+    .LAYERS(LAYERS),
     .BANK_W(CM_BANK_W),
     .HDR_W (CM_HDR_W)
 ) u_cm_ctl_sva (

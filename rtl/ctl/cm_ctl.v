@@ -262,6 +262,7 @@ module cm_ctl #(
   wire [4:0] alloc_count;
   wire slot_we;
   wire [CM_SR_W-1:0] slot_data;
+  wire irc_enable;
   wire [63:0] deadline;
   wire info_take;
   wire [31:0] info_start_cycle;
@@ -315,6 +316,7 @@ module cm_ctl #(
       .alloc_count     (alloc_count),
       .slot_we         (slot_we),
       .slot_data       (slot_data),
+      .irc_enable      (irc_enable),
       .deadline        (deadline),
       .info_take       (info_take),
       .info_start_cycle(info_start_cycle),
@@ -375,6 +377,7 @@ module cm_ctl #(
       .rec_data  (rec_data),
       .slot_we   (slot_we),
       .slot_data (slot_data),
+      .irc_enable(irc_enable),
       .wseq_we   (wseq_we),
       .wseq_bank (ready_bank),
       .wseq_value(wseq_value),
@@ -388,6 +391,7 @@ module cm_ctl #(
   wire sched_done;
 
   cm_ctl_sched #(
+      .LAYERS(LAYERS),
       .ALLOCS(ALLOCS)
   ) u_sched (
       .clk           (clk),

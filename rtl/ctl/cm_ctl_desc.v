@@ -42,6 +42,7 @@ module cm_ctl_desc #(
     alloc_count,
     slot_we,
     slot_data,
+    irc_enable,
     deadline,
     info_take,
     info_start_cycle,
@@ -64,7 +65,8 @@ module cm_ctl_desc #(
   localparam integer BEAT_BYTES = DW / 8;
   localparam integer WORDS_PER_BEAT = DW / 32;
   localparam integer OFFSET_W = $clog2(BEAT_BYTES);
-  localparam integer HEADER_WORDS = 12;
+  localparam integer HEADER_WORDS = 15;
+  localparam [3:0] SCALE_WAIT = 4'd13;  // capture and latency of the gamma scale in cm_ctl_tab
   localparam integer DESC_BYTES = CM_DESC_HDR_BYTES + ALLOCS * CM_ALLOC_REC_BYTES;
 
   input wire clk;
@@ -111,6 +113,7 @@ module cm_ctl_desc #(
   output wire [4:0] alloc_count;
   output wire slot_we;
   output wire [CM_SR_W-1:0] slot_data;
+  output wire irc_enable;
   output wire [63:0] deadline;
 
   // SLOT BOOKKEEPING
@@ -148,6 +151,7 @@ module cm_ctl_desc #(
   reg [7:0] slot_number_q;
   reg [7:0] status_q;
   reg [31:0] header_q[0:HEADER_WORDS-1];
+  reg [3:0] scale_wait_q;
 
   // RING ENTRY ADDRESS
   wire [8:0] ring_slot = ring_tail[8:0] & (cfg_ring_size - 9'd1);
@@ -165,13 +169,23 @@ module cm_ctl_desc #(
   wire [39:0] health_addr = {header_q[11][7:0], header_q[10]};
   wire [OFFSET_W-1:0] health_offset = health_addr[OFFSET_W-1:0];
 
+  wire [5:0] residual_align = header_q[12][5:0];
+  wire [3:0] k_max = header_q[CM_CTL_IRC_WORD][3:0];
+  wire [15:0] gamma = header_q[CM_CTL_IRC_WORD][31:16];
+
   wire updates_bad = (updates != 4'd1) && (updates != 4'd2);
   wire symbols_bad = (update_symbol0 > 4'd13) ||
       ((updates == 4'd2) && ((update_symbol1 > 4'd13) || (update_symbol0 >= update_symbol1)));
-  wire header_bad_now = updates_bad || symbols_bad;
 
-  // Ring entries are 1 KB aligned and slot start times are kept modulo 2^32.
-  wire unused_bits = |{cfg_ring_base[9:0], cycle[63:32], health_offset[2:0]};
+  // The IRC fields are checked only when MMSE-IRC is on, so a stale residual_base passes.
+  wire irc_on = (k_max != 4'd0) && (gamma != 16'd0);
+  wire irc_bad = irc_on && ((k_max > CM_KP_MAX[3:0]) || (residual_align != 6'd0));
+  wire header_bad_now = updates_bad || symbols_bad || irc_bad;
+
+  // Ring entries are 1 KB aligned and slot start times are kept modulo 2^32. The table
+  // captures the IRC fields itself.
+  wire unused_bits = |{cfg_ring_base[9:0], cycle[63:32], health_offset[2:0], header_q[12][31:6],
+      header_q[13], header_q[CM_CTL_IRC_WORD][15:4]};
 
   // CONTROL
   wire drd_fire = ctl_drd_valid && ctl_drd_ready;
@@ -254,7 +268,11 @@ module cm_ctl_desc #(
             state_q <= D_SUMMARY;
           end
         end
-        D_SUMMARY: state_q <= D_FINAL;
+        D_SUMMARY: begin
+          if (scale_wait_q == 4'd0) begin
+            state_q <= D_FINAL;
+          end
+        end
         D_FINAL: begin
           state_q       <= D_IDLE;
           slot_number_q <= slot_number_q + 8'd1;
@@ -263,7 +281,7 @@ module cm_ctl_desc #(
           state_q       <= D_IDLE;
           slot_number_q <= slot_number_q + 8'd1;
         end
-        default:   state_q <= D_IDLE;
+        default: state_q <= D_IDLE;
       endcase
     end
   end
@@ -309,6 +327,21 @@ module cm_ctl_desc #(
       if (fet_drd_last && fet_drd_err) begin
         health_q <= 64'd0;
       end
+    end
+  end
+
+  // GAMMA SCALE WAIT
+  // The table forms gm and gexp from its own copy of word 14, which holds still from the
+  // last descriptor beat. The slot record waits in D_SUMMARY until that result is final.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_wait_q <= 4'd0;
+    end else if (clear) begin
+      scale_wait_q <= 4'd0;
+    end else if (state_q == D_CHECK) begin
+      scale_wait_q <= SCALE_WAIT;
+    end else if (scale_wait_q != 4'd0) begin
+      scale_wait_q <= scale_wait_q - 4'd1;
     end
   end
 
@@ -363,6 +396,7 @@ module cm_ctl_desc #(
   assign alloc_count = count_field[4:0];
   assign slot_we = (state_q == D_FINAL);
   assign slot_data = slot_record;
+  assign irc_enable = irc_on && !irc_bad;
   assign deadline = {header_q[3], header_q[2]};
   assign info_take = (state_q == D_DESC_ADDR) && drd_fire;
   assign info_start_cycle = cycle[31:0];

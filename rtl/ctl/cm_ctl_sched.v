@@ -1,5 +1,6 @@
 // PRB scheduler that walks the live slot's covered PRBs in ascending order.
 module cm_ctl_sched #(
+    parameter integer LAYERS = 16,
     parameter integer ALLOCS = 24
 ) (
     clk,
@@ -101,6 +102,7 @@ module cm_ctl_sched #(
   reg [13:0] bitmap_q[0:NA-1];
   reg [13:0] second_update_q;  // symbols that select update 1
   reg [7:0] slot_number_q;
+  reg [3:0] k_max_q;  // zero with MMSE-IRC off
 
   integer alloc;
   integer position;
@@ -135,6 +137,7 @@ module cm_ctl_sched #(
         second_update_q[symbol] <= two_updates && ({symbol[3:0], 1'b0} > symbol_sum);
       end
       slot_number_q <= live_tab[CM_SR_SLOTNUM_LO+:8];
+      k_max_q <= live_tab[CM_IR_LO+CM_IR_KMAX_LO+:4];
     end
   end
 
@@ -223,6 +226,28 @@ module cm_ctl_sched #(
     updates_q <= {|(symbols_next & second_update_q), |(symbols_next & ~second_update_q)};
   end
 
+  // INTERFERENCE COLUMNS
+  // K_p = min(K_max, NL - L_p, 12), registered from layers_q one cycle before the header.
+  reg [4:0] layer_count;
+  reg [4:0] room;
+  reg [3:0] kp_next;
+  reg [3:0] kp_q;
+
+  always @(*) begin
+    layer_count = 5'd0;
+    for (layer = 0; layer < CM_MAX_LAYERS; layer = layer + 1) begin
+      layer_count = layer_count + {4'd0, layers_q[layer]};
+    end
+    room = LAYERS[4:0] - layer_count;
+    kp_next = k_max_q;
+    if ({1'b0, kp_next} > room) kp_next = room[3:0];
+    if (kp_next > CM_KP_MAX[3:0]) kp_next = CM_KP_MAX[3:0];
+  end
+
+  always @(posedge clk) begin
+    kp_q <= kp_next;
+  end
+
   // HEADER ASSEMBLY
   reg [CM_HDR_W-1:0] hdr_next;
 
@@ -238,6 +263,7 @@ module cm_ctl_sched #(
     hdr_next[CM_HDR_AMAP_LO+:NA] = covered_q;
     hdr_next[CM_HDR_WSEQ_LO+:16] = wseq_q;
     hdr_next[CM_HDR_SLOT_LO+:8] = slot_number_q;
+    hdr_next[CM_HDR_KP_LO+:CM_KP_W] = kp_q;
     hdr_next[CM_HDR_OWNER_LO+:80] = owner_q;
   end
 

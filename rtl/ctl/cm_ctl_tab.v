@@ -15,6 +15,7 @@ module cm_ctl_tab #(
     rec_data,
     slot_we,
     slot_data,
+    irc_enable,
     wseq_we,
     wseq_bank,
     wseq_value,
@@ -43,6 +44,7 @@ module cm_ctl_tab #(
   input wire [CM_AR_W-1:0] rec_data;
   input wire slot_we;
   input wire [CM_SR_W-1:0] slot_data;
+  input wire irc_enable;
 
   // BASE W SEQUENCE NUMBER AT SLOT START
   input wire wseq_we;
@@ -56,6 +58,66 @@ module cm_ctl_tab #(
   localparam integer WORDS_PER_BEAT = DW / 32;
   localparam integer ALLOC_WORD0 = CM_DESC_HDR_BYTES / 4;
   localparam integer ALLOC_WORDS = CM_ALLOC_REC_BYTES / 4;
+  localparam integer IRC_WORD0 = 12;  // residual_base, then K_max and gamma in word 14
+  localparam integer IRC_BEAT0 = (IRC_WORD0 + 0) / WORDS_PER_BEAT;
+  localparam integer IRC_BEAT1 = (IRC_WORD0 + 1) / WORDS_PER_BEAT;
+  localparam integer IRC_BEAT2 = (IRC_WORD0 + 2) / WORDS_PER_BEAT;
+  localparam integer IRC_LANE0 = (IRC_WORD0 + 0) % WORDS_PER_BEAT;
+  localparam integer IRC_LANE1 = (IRC_WORD0 + 1) % WORDS_PER_BEAT;
+  localparam integer IRC_LANE2 = (IRC_WORD0 + 2) % WORDS_PER_BEAT;
+
+  // IRC WORDS OF THE DESCRIPTOR BEING READ
+  // verilator lint_off UNUSEDSIGNAL
+  wire [31:0] irc_word0 = cap_data[32*IRC_LANE0+:32];
+  wire [31:0] irc_word1 = cap_data[32*IRC_LANE1+:32];
+  wire [31:0] irc_word2 = cap_data[32*IRC_LANE2+:32];
+  // verilator lint_on UNUSEDSIGNAL
+
+  reg  [39:0] residual_base_q;
+  reg  [ 3:0] k_max_q;
+  reg  [15:0] gamma_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      residual_base_q <= 40'd0;
+      k_max_q         <= 4'd0;
+      gamma_q         <= 16'd0;
+    end else if (cap_valid) begin
+      if (cap_beat == IRC_BEAT0[BEAT_W-1:0]) begin
+        residual_base_q[31:0] <= irc_word0;
+      end
+      if (cap_beat == IRC_BEAT1[BEAT_W-1:0]) begin
+        residual_base_q[39:32] <= irc_word1[7:0];
+      end
+      if (cap_beat == IRC_BEAT2[BEAT_W-1:0]) begin
+        k_max_q <= irc_word2[3:0];
+        gamma_q <= irc_word2[31:16];
+      end
+    end
+  end
+
+  // VIRTUAL-COLUMN SCALE
+  wire [15:0] gm;
+  wire [ 5:0] gexp;
+
+  cm_ctl_gamma u_gamma (
+      .clk  (clk),
+      .gamma(gamma_q),
+      .gm   (gm),
+      .gexp (gexp)
+  );
+
+  reg [CM_IR_W-1:0] irc_record;
+
+  always @(*) begin
+    irc_record = {CM_IR_W{1'b0}};
+    if (irc_enable) begin
+      irc_record[CM_IR_RESBASE_LO+:40] = residual_base_q;
+      irc_record[CM_IR_KMAX_LO+:4] = k_max_q;
+      irc_record[CM_IR_GM_LO+:16] = gm;
+      irc_record[CM_IR_GEXP_LO+:6] = gexp;
+    end
+  end
 
   genvar bank;
   genvar alloc;
@@ -157,7 +219,17 @@ module cm_ctl_tab #(
       end
 
       // MMSE-IRC RECORD
-      assign tab[bank*CM_BANK_W+CM_IR_LO+:CM_IR_W] = {CM_IR_W{1'b0}};
+      reg [CM_IR_W-1:0] irc_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          irc_q <= {CM_IR_W{1'b0}};
+        end else if (slot_we && bank_fill) begin
+          irc_q <= irc_record;
+        end
+      end
+
+      assign tab[bank*CM_BANK_W+CM_IR_LO+:CM_IR_W] = irc_q;
     end
   endgenerate
 

@@ -1,4 +1,5 @@
 cm_ctl_regs.v
+cm_ctl_gamma.v
 cm_ctl_desc.v
 cm_ctl_valid.v
 cm_ctl_tab.v
