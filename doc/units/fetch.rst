@@ -64,6 +64,14 @@ The splitter cuts each contiguous part of a job into bursts of
 far above the rate needed (about three bursts per 49 beats). Descriptor bursts are
 arbitrated ahead of estimate bursts at every burst boundary.
 
+With MMSE-IRC, a PRB whose header has ``kp`` nonzero reads a residual record of 49 beats
+after each estimate record, at ``residual_base + (u NP + p) x 49 NA``. The planner puts
+the residual address in the same estimate job, so the job has a second range and reserves
+``4 NL + NL/2 + 2 + 49`` consecutive slots of the estimate ring (123 at full size). The
+splitter issues the second range after the first, with the same page rule, and tags its
+bursts with the residual kind (``CM_FET_K_RES``, which reuses the exponent code because
+manager C carries no exponent beats). A PRB with ``kp`` zero reads no residual.
+
 Trackers and IDs
 ----------------
 
@@ -88,6 +96,12 @@ once, and the PRB is erased with ``CM_HDR_RDERR``. The entry and its ID stay bus
 the last beat arrives, and every late beat is dropped before the ring. SLVERR or DECERR
 on any beat erases the PRB in the same way, and the beat still lands.
 
+A residual burst is the exception. SLVERR, DECERR or a timeout on it sets the context's
+fallback flag instead of erasing the PRB, and the head carries ``CM_HDR_FALLBACK``. The
+flag is dropped from the head when the PRB is erased for any other reason, so a PRB is
+never both erased and fallen back. The abort, skip and reservation rules treat residual
+bursts like estimate bursts.
+
 Ring reservation
 ----------------
 
@@ -111,7 +125,10 @@ complete, then all items of the PRB from the ring, one per cycle while the consu
 ready. The samples of consecutive PRB-symbols alternate between rings A and B. The first
 emitter to send a PRB's head freezes its erase, abort and read-error flags, so both heads
 of a PRB are identical. On an erased PRB every item after the head carries zero data and
-the clip mask is zero. The estimate emitter waits three cycles after completion before the
+the clip mask is zero. On a PRB that fell back, the residual beats are sent as zeros and
+the estimate beats as read. The residual record of an update follows its estimate record
+in the ring, so the emitter sends the two back to back, one beat per cycle while
+``fet_est_ready`` is high. The estimate emitter waits three cycles after completion before the
 head, to let the clip counters take the last beat.
 
 Clip counting
@@ -187,6 +204,8 @@ meets:
   later, and that PRB must be erased. If both the beat and the expiry were taken, the
   PRB's outstanding count would drop twice and the unit would stall, which the bench's
   progress watchdog reports.
+* Residual faults alone. Two slots with MMSE-IRC on, in which random faults hit only
+  residual bursts (three in ten), so PRBs fall back rather than being erased.
 * Abort released early. Both streams and every ``arready`` are held while a full slot of
   commands is taken. The abort rises in the cycle in which the managers take their
   waiting ARs and falls 20 to 60 cycles later, before any PRB has left. Every PRB of the
@@ -195,6 +214,17 @@ meets:
 
 A read is counted as issued under an abort when its AR is first presented in any cycle
 after the one in which ``ctl_abort`` rose.
+
+Each slot of the random phases runs with MMSE-IRC on with a chance of one half, and the
+full-load slot always does. In such a slot four PRBs in five get a ``kp`` from 1 to 12 and
+the rest get zero (every PRB of the full-load slot gets one), and the residual base sits
+just below a 16 MB boundary. Residual bursts 3, 13 and 23 fail with SLVERR, DECERR and a
+hang. The bench expects ``CM_HDR_FALLBACK`` exactly when a residual burst failed and the
+PRB is not erased (either outcome inside the scan window), checks every residual beat
+against memory or zero, and fails on any idle cycle inside a PRB's estimate items while
+the stream is always ready. The timeout-edge phase issues no descriptor reads, because an
+unaimed descriptor burst can expire behind the residual traffic of manager C under the
+600-cycle timeout, and the descriptor checker expects it to complete.
 
 .. list-table:: Results
    :header-rows: 1
@@ -218,6 +248,13 @@ after the one in which ``ctl_abort`` rose.
    * - Quiesce to ``fet_idle`` (the long cases wait for a hung burst to come back)
      - 419 to 5,496 cycles
      - 506 cycles
+   * - Residual bursts, PRBs that fell back, estimate-to-residual joins with the stream
+       always ready (seed 1, with MMSE-IRC in the bench)
+     - 73, 7, 12 (``fetch_unit_small``)
+     - 163, 9, 16 (``fetch_unit_prod``)
+   * - Idle cycles inside a PRB's estimate items with the stream always ready
+     - 0
+     - 0
 
 Before the directed phases were added, the production bench also passed seeds 2 to 10.
 
@@ -250,6 +287,12 @@ there by the random traffic too, and by the clip case at every seed run.
      - abort released early, reads under abort
 
 These faults were run before the last-beat case was added and have not been run with it.
+
+Six faults in the residual path, each applied to a copy of the RTL, are all caught by
+``fetch_unit_small`` at seed 1: a residual error that erases the PRB, a residual timeout
+that erases it, a fallback flag kept on an erased PRB, residual beats of a fallen-back PRB
+sent as read, the first residual beat taken for an estimate beat, and a residual stride of
+48 beats. They were run by hand and are not rows of the mutant list.
 
 A shorter wait of one or two cycles before the estimate head is no fault. The counts of
 a beat that arrives on the tracker output in cycle T are final in cycle T + 2 and their

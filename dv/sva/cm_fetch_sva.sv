@@ -177,13 +177,19 @@ module cm_fetch_sva #(
   reg [9:0] smp_left_q;
   reg [5:0] smp_beat_q;
   reg [8:0] est_left_q;
+  reg [6:0] est_rec_q;  // beats left in the record pair of the current update
   wire [1:0] est_upd = fet_est_hdr[CM_HDR_UPD_LO+:2];
+  wire est_irc = (fet_est_hdr[CM_HDR_KP_LO+:CM_KP_W] != 4'd0);
+  wire [8:0] est_job = REC_BEATS[8:0] + (est_irc ? CM_RES_BEATS[8:0] : 9'd0);
+  reg est_irc_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       smp_left_q <= 10'd0;
       smp_beat_q <= 6'd0;
       est_left_q <= 9'd0;
+      est_rec_q  <= 7'd0;
+      est_irc_q  <= 1'b0;
     end else if (ctl_clear) begin
       smp_left_q <= 10'd0;
       smp_beat_q <= 6'd0;
@@ -197,9 +203,13 @@ module cm_fetch_sva #(
         smp_beat_q <= (smp_beat_q == 6'd48) ? 6'd0 : smp_beat_q + 6'd1;
       end
       if (est_head) begin
-        est_left_q <= ({8'd0, est_upd[0]} + {8'd0, est_upd[1]}) * REC_BEATS[8:0];
+        est_left_q <= ({8'd0, est_upd[0]} + {8'd0, est_upd[1]}) * est_job;
+        est_rec_q  <= est_job[6:0];
+        est_irc_q  <= est_irc;
       end else if (est_take) begin
         est_left_q <= est_left_q - 9'd1;
+        est_rec_q  <= (est_rec_q == 7'd1) ? (est_irc_q ? 7'(REC_BEATS + CM_RES_BEATS) : 7'(REC_BEATS))
+            : est_rec_q - 7'd1;
       end
     end
   end
@@ -213,16 +223,26 @@ module cm_fetch_sva #(
   est_kind : assert property (est_take && !est_head |-> fet_est_kind == CM_KIND_DATA);
 
   // Erased PRBs carry zero data.
-  reg smp_zero_q, est_zero_q;
+  reg smp_zero_q, est_zero_q, est_fallback_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       smp_zero_q <= 1'b0;
       est_zero_q <= 1'b0;
+      est_fallback_q <= 1'b0;
     end else begin
       if (smp_head) smp_zero_q <= fet_smp_hdr[CM_HDR_ERASE];
       if (est_head) est_zero_q <= fet_est_hdr[CM_HDR_ERASE];
+      if (est_head) est_fallback_q <= fet_est_hdr[CM_HDR_FALLBACK];
     end
   end
+
+  // A PRB that fell back carries zero residual beats, and erasure excludes the fallback.
+  est_fallback_zero : assert property (est_take && !est_head && est_fallback_q && est_irc_q &&
+      est_rec_q <= 7'(CM_RES_BEATS) |-> fet_est_data == '0);
+  est_fallback_irc : assert property (est_head && fet_est_hdr[CM_HDR_FALLBACK] |-> est_irc &&
+      !fet_est_hdr[CM_HDR_ERASE]);
+  smp_fallback_irc : assert property (smp_head && fet_smp_hdr[CM_HDR_FALLBACK] |->
+      fet_smp_hdr[CM_HDR_KP_LO+:CM_KP_W] != 4'd0 && !fet_smp_hdr[CM_HDR_ERASE]);
 
   smp_erased_zero : assert property (smp_take && !smp_head && smp_zero_q |-> fet_smp_data == '0);
   est_erased_zero : assert property (est_take && !est_head && est_zero_q |-> fet_est_data == '0);
@@ -230,6 +250,7 @@ module cm_fetch_sva #(
 
   cover_id_full_a : cover property (busy_a_q == 32'hFFFF_FFFF);
   cover_erase : cover property (smp_head && fet_smp_hdr[CM_HDR_RDERR]);
+  cover_fallback : cover property (est_head && fet_est_hdr[CM_HDR_FALLBACK]);
 
 endmodule
 

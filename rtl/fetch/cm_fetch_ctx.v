@@ -36,12 +36,14 @@ module cm_fetch_ctx #(
     beat_c_ctx,
     beat_c_last,
     beat_c_err,
+    beat_c_res,
     tmo_a_valid,
     tmo_a_ctx,
     tmo_b_valid,
     tmo_b_ctx,
     tmo_c_valid,
     tmo_c_ctx,
+    tmo_c_res,
     smp_ptr,
     smp_freeze,
     smp_done,
@@ -107,12 +109,14 @@ module cm_fetch_ctx #(
   input wire [CTX_W-1:0] beat_c_ctx;
   input wire beat_c_last;
   input wire beat_c_err;
+  input wire beat_c_res;  // the beat belongs to a residual record
   input wire tmo_a_valid;
   input wire [CTX_W-1:0] tmo_a_ctx;
   input wire tmo_b_valid;
   input wire [CTX_W-1:0] tmo_b_ctx;
   input wire tmo_c_valid;
   input wire [CTX_W-1:0] tmo_c_ctx;
+  input wire tmo_c_res;
 
   // STREAM EMITTERS
   input wire [CTX_W-1:0] smp_ptr;
@@ -136,6 +140,7 @@ module cm_fetch_ctx #(
   reg  [      CTX-1:0] smp_done_q;
   reg  [      CTX-1:0] est_done_q;
   reg  [      CTX-1:0] rderr_q;
+  reg  [      CTX-1:0] fallback_q;
   reg  [      CTX-1:0] abort_q;
   reg  [      CTX-1:0] frozen_q;
   reg  [          4:0] jobs_q                       [0:CTX-1];
@@ -190,6 +195,7 @@ module cm_fetch_ctx #(
         final_hdr[CM_HDR_ERASE] = hdr[CM_HDR_ERASE] || erased;
         final_hdr[CM_HDR_ABORT] = hdr[CM_HDR_ABORT] || abort_q[c];
         final_hdr[CM_HDR_RDERR] = hdr[CM_HDR_RDERR] || rderr_q[c];
+        final_hdr[CM_HDR_FALLBACK] = fallback_q[c] && !final_hdr[CM_HDR_ERASE];
       end
       assign ctx_final[c*HDR_W+:HDR_W] = final_hdr;
 
@@ -198,9 +204,13 @@ module cm_fetch_ctx #(
       wire release_now = smp_done_q[c] && est_done_q[c];
       wire err_now = (beat_a_valid && beat_a_err && (beat_a_ctx == c)) ||
           (beat_b_valid && beat_b_err && (beat_b_ctx == c)) ||
-          (beat_c_valid && beat_c_err && (beat_c_ctx == c)) ||
+          (beat_c_valid && beat_c_err && !beat_c_res && (beat_c_ctx == c)) ||
           (tmo_a_valid && (tmo_a_ctx == c)) || (tmo_b_valid && (tmo_b_ctx == c)) ||
-          (tmo_c_valid && (tmo_c_ctx == c));
+          (tmo_c_valid && !tmo_c_res && (tmo_c_ctx == c));
+
+      // A failed residual read makes the PRB fall back to plain MMSE instead of erasing it.
+      wire fallback_now = (beat_c_valid && beat_c_err && beat_c_res && (beat_c_ctx == c)) ||
+          (tmo_c_valid && tmo_c_res && (tmo_c_ctx == c));
       wire [4:0] jobs_dec = {4'd0, done_a_valid && (done_a_ctx == c)} +
           {4'd0, done_b_valid && (done_b_ctx == c)} + {4'd0, done_c_valid && (done_c_ctx == c)};
       wire [OUT_W-1:0] a_inc = {{(OUT_W - 1) {1'b0}}, iss_a_valid && (iss_a_ctx == c)};
@@ -219,6 +229,7 @@ module cm_fetch_ctx #(
           smp_done_q[c] <= 1'b0;
           est_done_q[c] <= 1'b0;
           rderr_q[c]    <= 1'b0;
+          fallback_q[c] <= 1'b0;
           abort_q[c]    <= 1'b0;
           frozen_q[c]   <= 1'b0;
           jobs_q[c]     <= 5'd0;
@@ -230,6 +241,7 @@ module cm_fetch_ctx #(
           smp_done_q[c] <= 1'b0;
           est_done_q[c] <= 1'b0;
           rderr_q[c]    <= 1'b0;
+          fallback_q[c] <= 1'b0;
           abort_q[c]    <= 1'b0;
           frozen_q[c]   <= 1'b0;
           jobs_q[c]     <= 5'd0;
@@ -242,7 +254,8 @@ module cm_fetch_ctx #(
           out_c_q[c] <= out_c_q[c] + c_inc - c_dec;
           if (start) begin
             live_q[c]   <= 1'b1;
-            rderr_q[c]  <= 1'b0;
+            rderr_q[c]    <= 1'b0;
+            fallback_q[c] <= 1'b0;
             abort_q[c]  <= 1'b0;
             frozen_q[c] <= 1'b0;
             jobs_q[c]   <= cmd_jobs;
@@ -250,6 +263,9 @@ module cm_fetch_ctx #(
             jobs_q[c] <= jobs_q[c] - jobs_dec;
             if (err_now) begin
               rderr_q[c] <= 1'b1;
+            end
+            if (fallback_now) begin
+              fallback_q[c] <= 1'b1;
             end
             if (live_q[c] && !frozen_q[c] && !freeze_now && ctl_abort[ctx_bank[c]]) begin
               abort_q[c] <= 1'b1;

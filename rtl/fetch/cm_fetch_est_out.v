@@ -49,7 +49,10 @@ module cm_fetch_est_out #(
   reg  [  CTX_W-1:0] ptr_q;
   reg  [        1:0] wait_q;
   reg  [        8:0] left_q;
+  reg  [        6:0] rec_left_q;  // beats left in the record pair of one update
+  reg  [        6:0] job_beats_q;
   reg                erase_q;
+  reg                fallback_q;
   reg  [  HDR_W-1:0] hdr_q;
   reg  [       63:0] clip_q;
   wire [COUNT_W-1:0] fifo_count;
@@ -77,9 +80,13 @@ module cm_fetch_est_out #(
   wire credit = (fifo_count + {{(COUNT_W - 1) {1'b0}}, p_valid_q}) < CM_FET_OUT_DEPTH[COUNT_W-1:0];
 
   // RECORD BEATS OF THE PRB
+  // With kp nonzero each update brings its estimate record and then its residual record.
   wire [1:0] upd_mask = sel_hdr[CM_HDR_UPD_LO+:2];
-  wire [8:0] rec_beats = REC_BEATS[8:0];
-  wire [8:0] prb_beats = (upd_mask[0] ? rec_beats : 9'd0) + (upd_mask[1] ? rec_beats : 9'd0);
+  wire has_residual = (sel_hdr[CM_HDR_KP_LO+:CM_KP_W] != {CM_KP_W{1'b0}});
+  wire [6:0] job_beats = REC_BEATS[6:0] + (has_residual ? CM_RES_BEATS[6:0] : 7'd0);
+  wire [8:0] prb_beats = (upd_mask[0] ? {2'd0, job_beats} : 9'd0) +
+      (upd_mask[1] ? {2'd0, job_beats} : 9'd0);
+  wire residual_beat = (rec_left_q <= CM_RES_BEATS[6:0]) && (job_beats_q != REC_BEATS[6:0]);
 
   // The clip counts trail the last landed beat by a few cycles, so the head waits
   // CM_FET_CLIP_WAIT cycles after the context completes.
@@ -90,12 +97,15 @@ module cm_fetch_est_out #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_HEAD;
-      ptr_q   <= {CTX_W{1'b0}};
-      wait_q  <= 2'd0;
-      left_q  <= 9'd0;
+      ptr_q <= {CTX_W{1'b0}};
+      wait_q <= 2'd0;
+      left_q <= 9'd0;
+      rec_left_q <= 7'd0;
+      job_beats_q <= 7'd0;
       erase_q <= 1'b0;
-      hdr_q   <= {HDR_W{1'b0}};
-      clip_q  <= 64'd0;
+      fallback_q <= 1'b0;
+      hdr_q <= {HDR_W{1'b0}};
+      clip_q <= 64'd0;
     end else if (clear) begin
       state_q <= ST_HEAD;
       ptr_q   <= {CTX_W{1'b0}};
@@ -115,16 +125,20 @@ module cm_fetch_est_out #(
         end
         ST_PUSH: begin
           if (head_go) begin
-            hdr_q   <= sel_hdr;
+            hdr_q <= sel_hdr;
             erase_q <= sel_hdr[CM_HDR_ERASE];
-            clip_q  <= sel_hdr[CM_HDR_ERASE] ? 64'd0 : {{(64 - ANTENNAS) {1'b0}}, sel_clip};
-            left_q  <= prb_beats;
+            fallback_q <= sel_hdr[CM_HDR_FALLBACK];
+            rec_left_q <= job_beats;
+            job_beats_q <= job_beats;
+            clip_q <= sel_hdr[CM_HDR_ERASE] ? 64'd0 : {{(64 - ANTENNAS) {1'b0}}, sel_clip};
+            left_q <= prb_beats;
             state_q <= (prb_beats == 9'd0) ? ST_HEAD : ST_BEAT;
           end
         end
         ST_BEAT: begin
           if (beat_go) begin
             left_q <= left_q - 1'b1;
+            rec_left_q <= (rec_left_q == 7'd1) ? job_beats_q : rec_left_q - 7'd1;
             if (left_q == 9'd1) begin
               state_q <= ST_HEAD;
             end
@@ -153,7 +167,7 @@ module cm_fetch_est_out #(
     end else begin
       p_valid_q <= head_go || beat_go;
       p_head_q  <= head_go;
-      p_zero_q  <= erase_q;
+      p_zero_q  <= erase_q || (fallback_q && residual_beat);
     end
   end
 

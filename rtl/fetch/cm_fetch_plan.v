@@ -34,7 +34,9 @@ module cm_fetch_plan #(
     output wire              job_c_valid,
     input  wire              job_c_ready,
     output wire [ CTX_W-1:0] job_c_ctx,
-    output wire [ADDR_W-1:0] job_c_addr
+    output wire [ADDR_W-1:0] job_c_addr,
+    output wire [ADDR_W-1:0] job_c_res_addr,
+    output wire [       5:0] job_c_res_beats
 );
 
   // Shared constant files, of which each module uses a few names.
@@ -46,12 +48,15 @@ module cm_fetch_plan #(
 
   localparam integer SMP_BYTES = CM_BEATS_PER_PRB_SYMBOL * ANTENNAS;
   localparam integer EST_BYTES = (4 * LAYERS + LAYERS / 2 + 2) * ANTENNAS;
+  localparam integer RES_BYTES = CM_RES_BEATS * ANTENNAS;
   localparam integer OFF_W = 24;  // offsets up to 3,821 x 3,072 bytes
   localparam [OFF_W-1:0] SMP_STRIDE = SMP_BYTES[OFF_W-1:0];
   localparam [OFF_W-1:0] EXP_STRIDE = ANTENNAS[OFF_W-1:0];
   localparam [OFF_W-1:0] EST_STRIDE = EST_BYTES[OFF_W-1:0];
+  localparam [OFF_W-1:0] RES_STRIDE = RES_BYTES[OFF_W-1:0];
   localparam integer IDX_W = 12;  // l NP + p up to 13 x 273 + 272
   localparam integer JOB_W = CTX_W + 2 * ADDR_W;
+  localparam integer EST_JOB_W = CTX_W + 2 * ADDR_W + 6;
   localparam integer DEPTH = 4;
   localparam integer COUNT_W = $clog2(DEPTH + 1);
 
@@ -73,6 +78,7 @@ module cm_fetch_plan #(
   wire [ADDR_W-1:0] smp_base[0:1];
   wire [ADDR_W-1:0] exp_base[0:1];
   wire [ADDR_W-1:0] est_base[0:1];
+  wire [ADDR_W-1:0] res_base[0:1];
 
   genvar b;
   generate
@@ -80,6 +86,7 @@ module cm_fetch_plan #(
       assign smp_base[b] = ctl_tab[b*CM_BANK_W+CM_SR_SMPBASE_LO+:ADDR_W];
       assign exp_base[b] = ctl_tab[b*CM_BANK_W+CM_SR_EXPBASE_LO+:ADDR_W];
       assign est_base[b] = ctl_tab[b*CM_BANK_W+CM_SR_ESTBASE_LO+:ADDR_W];
+      assign res_base[b] = ctl_tab[b*CM_BANK_W+CM_IR_LO+CM_IR_RESBASE_LO+:ADDR_W];
     end
   endgenerate
 
@@ -212,6 +219,7 @@ module cm_fetch_plan #(
   reg [1:0] e_mask_q;
   reg [8:0] e_prb_q;
   reg e_bank_q;
+  reg e_res_q;  // a residual record follows each estimate record of the PRB
 
   wire [HDR_W-1:0] e_hdr = ctx_hdr[e_ptr_q[CTX_W-1:0]*HDR_W+:HDR_W];
   wire [1:0] e_hdr_upd = e_hdr[CM_HDR_UPD_LO+:2];
@@ -231,6 +239,7 @@ module cm_fetch_plan #(
       e_mask_q <= 2'd0;
       e_prb_q  <= 9'd0;
       e_bank_q <= 1'b0;
+      e_res_q  <= 1'b0;
     end else if (clear) begin
       e_ptr_q <= {(CTX_W + 1) {1'b0}};
       e_act_q <= 1'b0;
@@ -239,6 +248,7 @@ module cm_fetch_plan #(
         e_mask_q <= e_hdr_upd;
         e_prb_q  <= e_hdr[CM_HDR_PRB_LO+:CM_PRB_W];
         e_bank_q <= e_hdr[CM_HDR_BANK];
+        e_res_q  <= (e_hdr[CM_HDR_KP_LO+:CM_KP_W] != {CM_KP_W{1'b0}});
         if (e_hdr_upd != 2'd0) begin
           e_act_q <= 1'b1;
         end else begin
@@ -264,6 +274,13 @@ module cm_fetch_plan #(
   reg [      ADDR_W-1:0] e_base2_q;
   reg [      ADDR_W-1:0] e_addr3_q;
   reg [ADDR_W-OFF_W-1:0] e_bhi2_q;
+  reg                    e_res1_q;
+  reg                    e_res2_q;
+  reg                    e_res3_q;
+  reg [       OFF_W-1:0] e_roff2_q;
+  reg [      ADDR_W-1:0] e_rbase2_q;
+  reg [ADDR_W-OFF_W-1:0] e_rbhi2_q;
+  reg [      ADDR_W-1:0] e_raddr3_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -282,22 +299,31 @@ module cm_fetch_plan #(
   end
 
   always @(posedge clk) begin
-    e_ctx1_q  <= e_ptr_q[CTX_W-1:0];
-    e_idx1_q  <= (e_upd ? PRBS[IDX_W-1:0] : {IDX_W{1'b0}}) + {{(IDX_W - CM_PRB_W) {1'b0}}, e_prb_q};
+    e_ctx1_q <= e_ptr_q[CTX_W-1:0];
+    e_idx1_q <= (e_upd ? PRBS[IDX_W-1:0] : {IDX_W{1'b0}}) + {{(IDX_W - CM_PRB_W) {1'b0}}, e_prb_q};
     e_bank1_q <= e_bank_q;
-    e_ctx2_q  <= e_ctx1_q;
-    e_off2_q  <= {{(OFF_W - IDX_W) {1'b0}}, e_idx1_q} * EST_STRIDE;
+    e_ctx2_q <= e_ctx1_q;
+    e_off2_q <= {{(OFF_W - IDX_W) {1'b0}}, e_idx1_q} * EST_STRIDE;
     e_base2_q <= est_base[e_bank1_q];
-    e_bhi2_q  <= est_base[e_bank1_q][ADDR_W-1:OFF_W] + 1'b1;
-    e_ctx3_q  <= e_ctx2_q;
+    e_bhi2_q <= est_base[e_bank1_q][ADDR_W-1:OFF_W] + 1'b1;
+    e_ctx3_q <= e_ctx2_q;
     e_addr3_q <= add_offset(e_base2_q, e_bhi2_q, e_off2_q);
+
+    e_res1_q <= e_res_q;
+    e_res2_q <= e_res1_q;
+    e_roff2_q <= {{(OFF_W - IDX_W) {1'b0}}, e_idx1_q} * RES_STRIDE;
+    e_rbase2_q <= res_base[e_bank1_q];
+    e_rbhi2_q <= res_base[e_bank1_q][ADDR_W-1:OFF_W] + 1'b1;
+    e_res3_q <= e_res2_q;
+    e_raddr3_q <= add_offset(e_rbase2_q, e_rbhi2_q, e_roff2_q);
   end
 
   // JOB QUEUES
   wire [JOB_W-1:0] s_job = {s_ctx3_q, s_eaddr3_q, s_addr3_q};
   wire [JOB_W-1:0] job_a;
   wire [JOB_W-1:0] job_b;
-  wire [CTX_W+ADDR_W-1:0] job_c;
+  wire [EST_JOB_W-1:0] job_c;
+  wire [5:0] e_res_beats3 = e_res3_q ? CM_RES_BEATS[5:0] : 6'd0;
   wire unused_ready_a;
   wire unused_ready_b;
   wire unused_ready_c;
@@ -335,7 +361,7 @@ module cm_fetch_plan #(
   );
 
   cm_fifo #(
-      .WIDTH(CTX_W + ADDR_W),
+      .WIDTH(EST_JOB_W),
       .DEPTH(DEPTH)
   ) u_job_c (
       .clk      (clk),
@@ -343,7 +369,7 @@ module cm_fetch_plan #(
       .clear    (clear),
       .in_valid (e_v3_q),
       .in_ready (unused_ready_c),
-      .in_data  ({e_ctx3_q, e_addr3_q}),
+      .in_data  ({e_ctx3_q, e_res_beats3, e_raddr3_q, e_addr3_q}),
       .out_valid(job_c_valid),
       .out_ready(job_c_ready),
       .out_data (job_c),
@@ -352,6 +378,6 @@ module cm_fetch_plan #(
 
   assign {job_a_ctx, job_a_exp_addr, job_a_addr} = job_a;
   assign {job_b_ctx, job_b_exp_addr, job_b_addr} = job_b;
-  assign {job_c_ctx, job_c_addr} = job_c;
+  assign {job_c_ctx, job_c_res_beats, job_c_res_addr, job_c_addr} = job_c;
 
 endmodule

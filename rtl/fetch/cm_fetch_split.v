@@ -3,6 +3,7 @@ module cm_fetch_split #(
     parameter integer ANTENNAS = 64,
     parameter integer RING_DEPTH = 1280,
     parameter [1:0] MAIN_KIND = 2'd1,
+    parameter [1:0] TAIL_KIND = 2'd0,
     parameter integer ADDR_W = 40,
     parameter integer CTX_W = 3,
     parameter integer RING_W = 11,
@@ -20,6 +21,8 @@ module cm_fetch_split #(
     input  wire [ADDR_W-1:0] job_exp_addr,
     input  wire [ADDR_W-1:0] job_addr,
     input  wire [       8:0] job_beats,
+    input  wire [ADDR_W-1:0] job_tail_addr,
+    input  wire [       5:0] job_tail_beats, // second range after the main one, 0 for none
 
     input wire [(1<<CTX_W)-1:0] ctx_skip,
 
@@ -58,6 +61,9 @@ module cm_fetch_split #(
   reg  [       1:0] state_q;
   reg  [ CTX_W-1:0] ctx_q;
   reg               exp_phase_q;
+  reg               tail_phase_q;
+  reg  [ADDR_W-1:0] tail_addr_q;
+  reg  [       5:0] tail_beats_q;
   reg  [ADDR_W-1:0] addr_q;
   reg  [ADDR_W-1:0] main_addr_q;
   reg  [       8:0] left_q;
@@ -68,7 +74,7 @@ module cm_fetch_split #(
   reg               done_q;
 
   // JOB INTAKE
-  wire [       8:0] job_need = job_beats + {8'd0, job_has_exp};
+  wire [       8:0] job_need = job_beats + {8'd0, job_has_exp} + {3'd0, job_tail_beats};
   wire              job_fits = ring_free >= {{(FREE_W - 9) {1'b0}}, job_need};
   wire              job_take = (state_q == ST_IDLE) && job_valid && job_fits;
 
@@ -104,6 +110,9 @@ module cm_fetch_split #(
       state_q      <= ST_IDLE;
       ctx_q        <= {CTX_W{1'b0}};
       exp_phase_q  <= 1'b0;
+      tail_phase_q <= 1'b0;
+      tail_addr_q  <= {ADDR_W{1'b0}};
+      tail_beats_q <= 6'd0;
       addr_q       <= {ADDR_W{1'b0}};
       main_addr_q  <= {ADDR_W{1'b0}};
       left_q       <= 9'd0;
@@ -124,6 +133,9 @@ module cm_fetch_split #(
             state_q      <= ST_CALC;
             ctx_q        <= job_ctx;
             exp_phase_q  <= job_has_exp;
+            tail_phase_q <= 1'b0;
+            tail_addr_q  <= job_tail_addr;
+            tail_beats_q <= job_tail_beats;
             addr_q       <= job_has_exp ? job_exp_addr : job_addr;
             left_q       <= job_has_exp ? 9'd1 : job_beats;
             main_addr_q  <= job_addr;
@@ -158,6 +170,12 @@ module cm_fetch_split #(
               addr_q      <= main_addr_q;
               left_q      <= main_beats_q;
               group_q     <= 2'd0;
+            end else if (seg_end && !tail_phase_q && (tail_beats_q != 6'd0)) begin
+              state_q      <= ST_CALC;
+              tail_phase_q <= 1'b1;
+              addr_q       <= tail_addr_q;
+              left_q       <= {3'd0, tail_beats_q};
+              group_q      <= 2'd0;
             end else if (seg_end) begin
               state_q <= ST_IDLE;
               done_q  <= 1'b1;
@@ -174,7 +192,7 @@ module cm_fetch_split #(
   assign req_valid = (state_q == ST_ISSUE) && !skip_now;
   assign req_addr = addr_q;
   assign req_len = burst_q[7:0] - 8'd1;
-  assign req_kind = exp_phase_q ? CM_FET_K_EXP : MAIN_KIND;
+  assign req_kind = exp_phase_q ? CM_FET_K_EXP : (tail_phase_q ? TAIL_KIND : MAIN_KIND);
   assign req_ctx = ctx_q;
   assign req_ptr = ptr_q;
   assign req_group = group_q;

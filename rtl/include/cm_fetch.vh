@@ -18,6 +18,7 @@ localparam [1:0] CM_FET_K_EXP = 2'd0;  // exponent beat, sample ring
 localparam [1:0] CM_FET_K_SMP = 2'd1;  // sample beats, sample ring, clip counted
 localparam [1:0] CM_FET_K_EST = 2'd2;  // estimate record, estimate ring
 localparam [1:0] CM_FET_K_DRD = 2'd3;  // descriptor or mask read, straight to cm_ctl
+localparam [1:0] CM_FET_K_RES = 2'd0;  // residual record, estimate ring (manager C has no exponents)
 
 // RINGS
 localparam integer CM_FET_SRING_DEPTH = 1280;  // per sample manager

@@ -14,6 +14,7 @@ module fetch_bench #(
   localparam integer DW = 8 * NA;
   localparam integer TAB_W = 2 * CM_BANK_W;
   localparam integer REC = 4 * LAYERS + LAYERS / 2 + 2;
+  localparam integer RES = 49;  // residual record: exponent beat and 12 REs of 4 beats
   localparam integer TIMEOUT = 4000;
   localparam integer LAT_MIN = 150;
   localparam integer LAT_MAX = 400;
@@ -239,7 +240,11 @@ module fetch_bench #(
     longint unsigned sbase;
     longint unsigned ebase;
     longint unsigned cbase;
+    longint unsigned rbase;  // residual_base of the slot
+    int kp;  // interference columns in the command, a residual record per update when nonzero
     bit err;
+    bit res_err;  // a residual burst failed or timed out: fallback unless erased
+    bit res_err_maybe;
     bit abort_slot;
     bit must_abort;
     longint accept_cycle;
@@ -289,6 +294,14 @@ module fetch_bench #(
   int prb_clean = 0;
   int clip_set = 0;
   int clip_clear = 0;
+  int res_bursts = 0;
+  int res_faults[4] = '{0, 0, 0, 0};  // residual bursts: SLVERR, DECERR and hung at [1] to [3]
+  int prb_irc = 0;
+  int prb_fallback = 0;
+  int prb_res_erased = 0;  // a residual error on a PRB that was erased anyway
+  int prb_irc_erased = 0;  // a PRB with kp nonzero erased by a read error
+  int record_joins = 0;  // estimate-to-residual boundaries taken with the stream always ready
+  int est_bubbles = 0;
   longint last_progress = 0;
 
   // AXI READ RESPONDERS
@@ -308,6 +321,7 @@ module fetch_bench #(
     bit aimed;  // last beat aimed at the timeout
     bit held;  // carries the final sample beat of a directed clip case
     bit scan;  // carries the final sample beat of a directed scan case
+    bit res;  // reads a residual record
   } burst_t;
 
   burst_t outq[3][$];
@@ -320,6 +334,15 @@ module fetch_bench #(
   bit prev_ar_fire[3] = '{0, 0, 0};
   int abort_age[2] = '{0, 0};
   longint ar_new_at[3];
+
+  // STREAM READY MODES
+  bit ready_full = 0;
+  bit est_hold = 0;
+  bit smp_hold = 0;
+
+  // MMSE-IRC
+  int irc_pct = 50;  // slots that read residual records
+  bit res_only = 0;  // random faults hit residual bursts alone, three in ten
 
   // DIRECTED STIMULUS MODES
   bit edge_mode = 0;  // last beats of PRB bursts land from 8 before to 40 after their timeout
@@ -351,6 +374,17 @@ module fetch_bench #(
     return (a >= lo) && (a + beats * NA <= lo + bytes);
   endfunction
 
+  // Whether a burst on manager C reads a residual record of command i. The record of
+  // update u and PRB p is at residual_base + (u NP + p) x 49 NA.
+  function automatic bit is_residual(input int i, input longint unsigned a, input int beats);
+    if (cmds[i].kp == 0) return 0;
+    for (int u = 0; u < 2; u++) begin
+      longint unsigned idx = u * PRBS + cmds[i].prb;
+      if (cmds[i].upd[u] && in_range(a, beats, cmds[i].rbase + idx * RES * NA, RES * NA)) return 1;
+    end
+    return 0;
+  endfunction
+
   // Finds the command that owns a burst and checks the manager it came on.
   function automatic int owner(input int m, input longint unsigned a, input int beats);
     for (int i = cmd_lo; i < cmds.size(); i++) begin
@@ -371,6 +405,7 @@ module fetch_bench #(
           longint unsigned idx = u * PRBS + cmds[i].prb;
           if (cmds[i].upd[u] && in_range(a, beats, cmds[i].cbase + idx * REC * NA, REC * NA))
             return i;
+          if (is_residual(i, a, beats)) return i;
         end
       end
     end
@@ -400,10 +435,12 @@ module fetch_bench #(
       edge_clean++;
     end else if (age >= rd_timeout + 32) begin
       edge_late++;
-      cmds[b.cmd].err = 1;
+      if (b.res) cmds[b.cmd].res_err = 1;
+      else cmds[b.cmd].err = 1;
     end else begin
       edge_window++;
-      cmds[b.cmd].err_maybe = 1;
+      if (b.res) cmds[b.cmd].res_err_maybe = 1;
+      else cmds[b.cmd].err_maybe = 1;
     end
   endfunction
 
@@ -427,16 +464,25 @@ module fetch_bench #(
     if ((b.addr % 4096) + (b.len + 1) * NA > 4096) fail($sformatf("burst at %h crosses 4 KB", b.addr));
     if (((b.addr + (b.len + 1) * NA) % 4096) == 0) page_splits++;
     i = owner(m, b.addr, b.len + 1);
+    b.res = (m == 2) && (i >= 0) && is_residual(i, b.addr, b.len + 1);
+    if (b.res) res_bursts++;
     // Descriptor bursts are few, so they fail far more often, half of them on the last beat.
     roll = $urandom_range(0, 999);
     if (i >= 0) prb_bursts[m]++;
     // Besides the random faults, bursts 7, 17 and 27 of every manager fail in each way.
-    if (faults_on && i >= 0 && (prb_bursts[m] % 10 == 7) && prb_bursts[m] < 30) begin
+    // Residual bursts 3, 13 and 23 fail in each way as well.
+    if (faults_on && b.res && (res_bursts % 10 == 3) && res_bursts < 30) begin
+      b.fault = 1 + res_bursts / 10;
+      b.err_beat = $urandom_range(0, b.len);
+      faults_injected++;
+      fault_kinds[m][b.fault]++;
+    end else if (faults_on && i >= 0 && (prb_bursts[m] % 10 == 7) && prb_bursts[m] < 30) begin
       b.fault = 1 + prb_bursts[m] / 10;
       b.err_beat = $urandom_range(0, b.len);
       faults_injected++;
       fault_kinds[m][b.fault]++;
-    end else if (faults_on && roll < ((i < 0) ? 500 : (m == 2) ? 4 * fault_pm : fault_pm)) begin
+    end else if (faults_on && roll < (res_only ? (b.res ? 300 : 0) :
+                                      (i < 0) ? 500 : (m == 2) ? 4 * fault_pm : fault_pm)) begin
       b.fault = 1 + (roll % 3);
       b.err_beat = $urandom_range(0, 1) ? b.len : $urandom_range(0, b.len);
       faults_injected++;
@@ -470,8 +516,10 @@ module fetch_bench #(
     short_timeout = (rd_timeout != 0) && (rd_timeout < LAT_MIN - 40);
     timed_out = short_timeout || (b.fault == 3 && rd_timeout != 0);
     b.poison = timed_out || b.fault == 1 || b.fault == 2;
+    if (b.res && b.fault != 0) res_faults[b.fault]++;
     if (i >= 0) begin
-      if (b.fault == 1 || b.fault == 2 || timed_out) cmds[i].err = 1;
+      if ((b.fault == 1 || b.fault == 2 || timed_out) && b.res) cmds[i].res_err = 1;
+      else if (b.fault == 1 || b.fault == 2 || timed_out) cmds[i].err = 1;
     end else if (m == 2 && drd_busy && b.addr >= drd_lo && b.addr + (b.len + 1) * NA <= drd_hi) begin
       if (b.addr != drd_next) fail("descriptor bursts out of order");
       drd_next = b.addr + (b.len + 1) * NA;
@@ -597,11 +645,17 @@ module fetch_bench #(
     // A burst aimed at the timeout that is still out when the head leaves has expired.
     for (int m = 0; m < 3; m++)
       foreach (outq[m][k])
-        if ((outq[m][k].aimed || outq[m][k].scan) && outq[m][k].cmd == i) cmds[i].err = 1;
+        if ((outq[m][k].aimed || outq[m][k].scan) && outq[m][k].cmd == i) begin
+          if (outq[m][k].res) cmds[i].res_err = 1;
+          else cmds[i].err = 1;
+        end
     if (cmds[i].head_at < 0) cmds[i].head_at = cycle;
     expect_hdr[CM_HDR_RDERR] = cmds[i].err || (cmds[i].err_maybe && got[CM_HDR_RDERR]);
     expect_hdr[CM_HDR_ABORT] = aborted;
     expect_hdr[CM_HDR_ERASE] = cmds[i].hdr[CM_HDR_ERASE] || expect_hdr[CM_HDR_RDERR] || aborted;
+    // A failed residual read falls back to plain MMSE, unless the PRB is erased anyway.
+    expect_hdr[CM_HDR_FALLBACK] = !expect_hdr[CM_HDR_ERASE] &&
+        (cmds[i].res_err || (cmds[i].res_err_maybe && got[CM_HDR_FALLBACK]));
     if (got !== expect_hdr)
       fail($sformatf("head of PRB %0d: got %h expected %h", cmds[i].prb, got, expect_hdr));
     if (cmds[i].seen && cmds[i].seen_hdr !== got) fail("heads of one PRB differ between streams");
@@ -609,6 +663,10 @@ module fetch_bench #(
       if (expect_hdr[CM_HDR_ERASE]) prb_erased++;
       else prb_clean++;
       if (aborted) prb_aborted++;
+      if (cmds[i].kp != 0) prb_irc++;
+      if (expect_hdr[CM_HDR_FALLBACK]) prb_fallback++;
+      if (expect_hdr[CM_HDR_ERASE] && cmds[i].res_err) prb_res_erased++;
+      if (expect_hdr[CM_HDR_RDERR] && cmds[i].kp != 0) prb_irc_erased++;
     end
     cmds[i].seen = 1;
     cmds[i].seen_hdr = got;
@@ -663,6 +721,8 @@ module fetch_bench #(
   int est_i = 0;
   int est_item = -1;
   bit est_erased;
+  bit est_fallback;
+  longint est_last_take = -1;
 
   function automatic logic [63:0] clip_mask(input int i);
     logic [63:0] mask = '0;
@@ -692,6 +752,7 @@ module fetch_bench #(
         if (fet_est_kind != CM_KIND_HEAD) fail("estimate stream: head expected");
         h = check_head(est_i, fet_est_hdr);
         est_erased = h[CM_HDR_ERASE];
+        est_fallback = h[CM_HDR_FALLBACK];
         want_clip = est_erased ? 64'd0 : clip_mask(est_i);
         if (cmds[est_i].clip_check && (est_erased || want_clip == 64'd0))
           fail($sformatf("directed clip case of PRB %0d expects no flag", cmds[est_i].prb));
@@ -703,17 +764,30 @@ module fetch_bench #(
         end
         est_item = 0;
       end else begin
-        automatic int rank = est_item / REC;
+        // Each used update brings its estimate record, then its residual record when kp is
+        // nonzero, with no idle cycle between them while the stream is ready.
+        automatic int job = REC + ((cmds[est_i].kp != 0) ? RES : 0);
+        automatic int rank = est_item / job;
+        automatic int position = est_item % job;
         automatic int u = (cmds[est_i].upd[0] && rank == 0) ? 0 : 1;
         automatic longint unsigned idx = u * PRBS + cmds[est_i].prb;
-        automatic logic [DW-1:0] want = beat_at(cmds[est_i].cbase + idx * REC * NA + (est_item % REC) * NA);
-        if (est_erased) want = '0;
+        automatic logic [DW-1:0] want = (position < REC) ?
+            beat_at(cmds[est_i].cbase + idx * REC * NA + position * NA) :
+            beat_at(cmds[est_i].rbase + (idx * RES + position - REC) * NA);
+        if (est_erased || (est_fallback && position >= REC)) want = '0;
         if (fet_est_kind != CM_KIND_DATA) fail("estimate item kind");
         else if (fet_est_data !== want) fail($sformatf("estimate item %0d of PRB %0d: data", est_item, cmds[est_i].prb));
+        if (ready_full && est_item > 0 && cycle != est_last_take + 1) begin
+          est_bubbles++;
+          fail($sformatf("estimate item %0d of PRB %0d: %0d idle cycles before it with the stream ready",
+                         est_item, cmds[est_i].prb, cycle - est_last_take - 1));
+        end
+        if (ready_full && position == REC) record_joins++;
+        est_last_take = cycle;
         est_item++;
       end
       if (est_i < cmds.size() &&
-          est_item == REC * (cmds[est_i].upd[0] + cmds[est_i].upd[1])) begin
+          est_item == (REC + ((cmds[est_i].kp != 0) ? RES : 0)) * (cmds[est_i].upd[0] + cmds[est_i].upd[1])) begin
         cmds[est_i].est_done = 1;
         est_i++;
         est_item = -1;
@@ -754,9 +828,6 @@ module fetch_bench #(
   end
 
   // STREAM READY
-  bit ready_full = 0;
-  bit est_hold = 0;
-  bit smp_hold = 0;
   always @(posedge clk) begin
     fet_smp_ready <= !smp_hold && (ready_full || ($urandom_range(0, 99) < 75));
     fet_est_ready <= !est_hold && (ready_full || ($urandom_range(0, 99) < 75));
@@ -869,6 +940,8 @@ module fetch_bench #(
     longint unsigned sbase = region + 40'h0_0100_0000 - 64 * $urandom_range(1, 256);
     longint unsigned ebase = region + 40'h0_1100_0000 - NA * $urandom_range(1, 64);
     longint unsigned cbase = region + 40'h0_2100_0000 - 64 * $urandom_range(1, 256);
+    longint unsigned rbase = region + 40'h0_3100_0000 - 64 * $urandom_range(1, 256);
+    bit irc = full_load || ($urandom_range(0, 99) < irc_pct);
     int prbs[$];
     int sent = 0;
     int gap;
@@ -876,6 +949,7 @@ module fetch_bench #(
     ctl_tab[bank*CM_BANK_W+CM_SR_SMPBASE_LO+:40] = sbase[39:0];
     ctl_tab[bank*CM_BANK_W+CM_SR_EXPBASE_LO+:40] = ebase[39:0];
     ctl_tab[bank*CM_BANK_W+CM_SR_ESTBASE_LO+:40] = cbase[39:0];
+    ctl_tab[bank*CM_BANK_W+CM_IR_LO+CM_IR_RESBASE_LO+:40] = irc ? rbase[39:0] : 40'd0;
     if (PRBS <= PRBS_PER_SLOT) begin
       for (int p = 0; p < PRBS; p++) if (full_load || $urandom_range(0, 99) < 75) prbs.push_back(p);
       if (prbs.size() == 0) prbs.push_back($urandom_range(0, PRBS - 1));
@@ -910,6 +984,10 @@ module fetch_bench #(
       c.hdr[CM_HDR_UPD_LO+:2] = upd;
       c.hdr[CM_HDR_PRB_LO+:9] = prbs[k][8:0];
       c.hdr[CM_HDR_SYM_LO+:14] = sym;
+      // With MMSE-IRC on, a PRB that carries NL layers still has kp = 0.
+      c.kp = !irc ? 0 : ($urandom_range(0, 4) == 0 && !full_load) ? 0 : $urandom_range(1, 12);
+      c.hdr[CM_HDR_KP_LO+:CM_KP_W] = c.kp[3:0];
+      c.hdr[CM_HDR_FALLBACK] = 1'b0;
       c.slot = s;
       c.bank = bank;
       c.prb = prbs[k];
@@ -918,7 +996,10 @@ module fetch_bench #(
       c.sbase = sbase;
       c.ebase = ebase;
       c.cbase = cbase;
+      c.rbase = rbase;
       c.err = 0;
+      c.res_err = 0;
+      c.res_err_maybe = 0;
       c.abort_slot = (abort_after >= 0);
       c.smp_done = 0;
       c.est_done = 0;
@@ -927,7 +1008,7 @@ module fetch_bench #(
       c.last_ar = -1;
       c.abort_expect = 0;
       c.beats_done = 0;
-      c.beats_total = 49 * popcount(sym) + REC * (upd[0] + upd[1]);
+      c.beats_total = 49 * popcount(sym) + (REC + ((c.kp != 0) ? RES : 0)) * (upd[0] + upd[1]);
       c.clip_check = 0;
       c.head_at = -1;
       // Valid stays high between back-to-back commands; it drops only for a gap.
@@ -955,7 +1036,9 @@ module fetch_bench #(
       psym_count += popcount(sym);
       cmds.push_back(c);
       sent++;
-      if (!drd_busy && $urandom_range(0, 99) < 40) fork descriptor_read(region); join_none
+      // The edge case runs manager C with a short timeout and residual traffic, under which
+      // an unaimed descriptor burst can expire, so descriptor reads wait for its end.
+      if (!drd_busy && !edge_mode && $urandom_range(0, 99) < 40) fork descriptor_read(region); join_none
     end
     ctl_cmd_valid <= 1'b0;
   endtask
@@ -996,6 +1079,9 @@ module fetch_bench #(
     c.hdr[CM_HDR_UPD_LO+:2] = upd;
     c.hdr[CM_HDR_PRB_LO+:9] = prb[8:0];
     c.hdr[CM_HDR_SYM_LO+:14] = sym;
+    c.hdr[CM_HDR_KP_LO+:CM_KP_W] = 4'd0;
+    c.hdr[CM_HDR_FALLBACK] = 1'b0;
+    c.kp = 0;
     c.slot = s;
     c.bank = bank;
     c.prb = prb;
@@ -1004,7 +1090,10 @@ module fetch_bench #(
     c.sbase = sbase;
     c.ebase = ebase;
     c.cbase = cbase;
+    c.rbase = 0;
     c.err = 0;
+    c.res_err = 0;
+    c.res_err_maybe = 0;
     c.abort_slot = 0;
     c.smp_done = 0;
     c.est_done = 0;
@@ -1339,6 +1428,16 @@ module fetch_bench #(
     ar_ready_pct = 70;
     r_gap_pct = 15;
 
+    // faults on residual reads alone, so that PRBs fall back rather than being erased
+    irc_pct = 100;
+    res_only = 1;
+    for (int s = SLOTS + 40; s < SLOTS + 42; s++) run_slot(s, 0, -1, -1);
+    wait_slot_done(SLOTS + 41);
+    wait (!drd_busy);
+    wait_quiet();
+    res_only = 0;
+    irc_pct = 50;
+
     // FIGURES AND COVERAGE OF THE CHECKS
     $display("commands %0d, PRBs clean %0d, erased %0d (aborted %0d)", cmds.size(), prb_clean,
              prb_erased, prb_aborted);
@@ -1362,6 +1461,17 @@ module fetch_bench #(
     if (drd_done == 0) fail("no descriptor read ran");
     if (clip_set == 0 || clip_clear == 0) fail("clip flags not both seen");
     if (rate < RATE_MIN) fail($sformatf("sample stream rate %0.3f below %0.2f", rate, RATE_MIN));
+    $display("residual bursts %0d (SLVERR %0d, DECERR %0d, hung %0d), PRBs with kp %0d, fallen back %0d, erased by a read error %0d, erased with a residual error too %0d",
+             res_bursts, res_faults[1], res_faults[2], res_faults[3], prb_irc, prb_fallback,
+             prb_irc_erased, prb_res_erased);
+    $display("estimate-to-residual joins with the stream ready %0d, idle cycles inside a PRB %0d",
+             record_joins, est_bubbles);
+    if (res_bursts == 0 || prb_irc == 0) fail("no residual record read");
+    if (res_faults[1] + res_faults[2] == 0) fail("no error response on a residual burst");
+    if (res_faults[3] == 0) fail("no hung residual burst");
+    if (prb_fallback == 0) fail("no PRB fell back");
+    if (prb_irc_erased == 0) fail("no PRB with kp nonzero erased by a read error");
+    if (record_joins == 0) fail("no estimate-to-residual join with the stream always ready");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     if (errors != 0) $error("cm_fetch bench failed");
