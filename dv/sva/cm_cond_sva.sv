@@ -366,3 +366,88 @@ bind cm_cond cm_cond_sva #(
     .hwr_en           (hwr_en),
     .hwr_set          (hwr_set)
 );
+
+module cm_cond_res_sva (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       clear,
+    input wire       acc_start,
+    input wire       acc_buf,
+    input wire [3:0] acc_kv,
+    input wire       acc_valid,
+    input wire       acc_done,
+    input wire       acc_re,
+    input wire [5:0] acc_raddr,
+    input wire       acc_we,
+    input wire [5:0] acc_waddr,
+    input wire       vc_buf,
+    input wire       vc_re
+);
+
+  // INTAKE WINDOW
+  reg busy_q;
+  reg [5:0] beats_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q  <= 1'b0;
+      beats_q <= 6'd0;
+    end else if (clear) begin
+      busy_q  <= 1'b0;
+      beats_q <= 6'd0;
+    end else if (acc_start) begin
+      busy_q  <= 1'b1;
+      beats_q <= 6'd0;
+    end else begin
+      if (acc_valid) beats_q <= beats_q + 6'd1;
+      if (acc_done) busy_q <= 1'b0;
+    end
+  end
+
+  // The group sums come with a residual record only when the set has virtual columns
+  a_kv_range :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_start |-> (acc_kv >= 4'd1 && acc_kv <= 4'd12));
+  a_kv_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      (busy_q && !acc_start) |-> ($stable(acc_kv) && $stable(acc_buf)));
+  a_beats_only_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) acc_valid |-> busy_q);
+  a_beat_count :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) acc_valid |-> (beats_q < 6'd48));
+  a_done_after_record :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) acc_done |-> (beats_q == 6'd48));
+
+  // GROUP SUM STORE
+  // A read must never meet a write still in flight to the same word.
+  a_no_stale_read :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      (acc_re && acc_we) |-> (acc_raddr != acc_waddr));
+  a_no_stale_read_early :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      (acc_re && $past(acc_re)) |-> (acc_raddr != $past(acc_raddr)));
+  a_one_reader_per_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) !(acc_re && vc_re && (acc_buf == vc_buf)));
+
+  c_twelve_groups :
+  cover property (@(posedge clk) disable iff (!rst_n) acc_start && (acc_kv == 4'd12));
+  c_overlap :
+  cover property (@(posedge clk) disable iff (!rst_n) acc_re && vc_re);
+
+endmodule
+
+bind cm_cond_res cm_cond_res_sva u_cm_cond_res_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .clear    (clear),
+    .acc_start(acc_start),
+    .acc_buf  (acc_buf),
+    .acc_kv   (acc_kv),
+    .acc_valid(acc_valid),
+    .acc_done (acc_done),
+    .acc_re   (acc_re),
+    .acc_raddr(acc_raddr),
+    .acc_we   (acc_we),
+    .acc_waddr(acc_waddr),
+    .vc_buf   (vc_buf),
+    .vc_re    (vc_re)
+);

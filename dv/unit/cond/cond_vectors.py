@@ -1,0 +1,93 @@
+#!/usr/bin/env python3
+"""Generates the residual path vectors of the conditioning bench from the integer IRC model."""
+import argparse
+import os
+import sys
+from types import SimpleNamespace
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+import cm_int as ci  # noqa: E402  pylint: disable=wrong-import-position
+import cm_irc as irc  # noqa: E402  pylint: disable=wrong-import-position
+
+GAMMA_CODES = (1, 4096, 65535)
+
+
+def noise_codes(rng, antennas, kind):
+    if kind == "extreme":
+        mant = rng.choice([1, 2, 511, 512, 2047], antennas)
+        expo = rng.choice([0, 1, 30, 31], antennas)
+    else:
+        mant = rng.integers(256, 2048, antennas)
+        expo = rng.integers(4, 12, antennas)
+    return [int(m) | (int(e) << 11) for m, e in zip(mant, expo)]
+
+
+def residuals(rng, antennas, kind):
+    shape = (12, antennas)
+    if kind == "zero":
+        return np.zeros(shape, np.int64), np.zeros(shape, np.int64)
+    if kind == "full":
+        return (rng.choice([-32768, 32767], shape).astype(np.int64),
+                rng.choice([-32768, 32767], shape).astype(np.int64))
+    if kind == "sparse":
+        keep = rng.random(shape) < 0.1
+        return (np.where(keep, rng.integers(-32768, 32768, shape), 0).astype(np.int64),
+                np.where(keep, rng.integers(-32768, 32768, shape), 0).astype(np.int64))
+    scale = int(rng.choice([16, 512, 32768]))
+    return (rng.integers(-scale, scale, shape).astype(np.int64), rng.integers(-scale, scale, shape).astype(np.int64))
+
+
+def make_case(rng, antennas, index):
+    kinds = ("random", "zero", "full", "sparse", "extreme", "dead")
+    kind = kinds[index % len(kinds)] if index < 2 * len(kinds) else str(rng.choice(kinds))
+    groups = index % 12 + 1 if index < 24 else int(rng.integers(1, 13))
+    gamma_code = GAMMA_CODES[index % 3] if index < 6 else int(rng.integers(1, 65536))
+    gm, gexp = irc.gamma_scale(gamma_code)
+    codes = noise_codes(rng, antennas, "extreme" if kind in ("extreme", "full") else "normal")
+    r, c, _ = zip(*(ci.noise_whitening(code, 1) for code in codes))
+    live = rng.random(antennas) < 0.85
+    if kind == "dead":
+        live = np.zeros(antennas, bool) if index % 2 else rng.random(antennas) < 0.2
+    hset = SimpleNamespace(live=live, r=list(r), c=list(c))
+    res_exp = rng.integers(0, 16, antennas)
+    if kind == "extreme":
+        res_exp = rng.choice([0, 15], antennas)
+    res_re, res_im = residuals(rng, antennas, "random" if kind in ("extreme", "dead") else kind)
+    q, dexp = irc.cond_residual(res_re, res_im, res_exp, hset, groups, gm, gexp)
+    p_res = irc.residual_power(res_re, res_im, res_exp, hset)
+    pa = irc.residual_power_report(p_res, hset, True)
+    return dict(groups=groups, gm=gm, gexp=gexp, r=r, c=c, live=live, res_exp=res_exp, res_re=res_re,
+                res_im=res_im, q=q, dexp=dexp, p_res=p_res, pa=pa)
+
+
+def write_case(out, case, antennas):
+    out.write(f"{case['groups']} {case['gm']} {case['gexp']} {case['p_res']} {case['pa']}\n")
+    for a in range(antennas):
+        out.write(f"{case['r'][a]} {case['c'][a]} {int(case['res_exp'][a])} {int(case['live'][a])}\n")
+    for s in range(12):
+        out.write(" ".join(f"{int(case['res_re'][s, a])} {int(case['res_im'][s, a])}" for a in range(antennas)))
+        out.write("\n")
+    out.write(" ".join(str(d) for d in case["dexp"]) + "\n")
+    for g in range(case["groups"]):
+        out.write(" ".join(f"{int(case['q'][a, g, 0])} {int(case['q'][a, g, 1])}" for a in range(antennas)))
+        out.write("\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("out")
+    parser.add_argument("--antennas", type=int, default=8)
+    parser.add_argument("--cases", type=int, default=60)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    with open(args.out, "w", encoding="ascii") as out:
+        out.write(f"{args.cases}\n")
+        for index in range(args.cases):
+            write_case(out, make_case(rng, args.antennas, index), args.antennas)
+
+
+if __name__ == "__main__":
+    main()
