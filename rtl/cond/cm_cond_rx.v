@@ -124,8 +124,9 @@ module cm_cond_rx #(
   reg step_busy_q;
   reg [STEP_W-1:0] step_q;
   reg step_half_q;
-  reg [1:0] step_slot_q;
-  reg [DW-1:0] noise_q;
+  reg [1:0] pend_q;  // noise beat held, lanes not started
+  reg [1:0] noise_slot_q[0:1];
+  reg [DW-1:0] noise_q[0:1];
 
   wire take = fet_est_valid && fet_est_ready;
   wire head_bank = fet_est_hdr[CM_HDR_BANK];
@@ -144,7 +145,12 @@ module cm_cond_rx #(
   wire in_n = !in_h && !in_e;
   wire do_alloc = (state_q == ST_ALLOC) && slot_ok;
 
-  assign fet_est_ready = !step_busy_q && ((state_q == ST_HEAD) || (state_q == ST_BEATS));
+  // A noise beat waits only while the register of its half still feeds the lanes
+  wire beat_half = last_beat;
+  wire half_held = pend_q[beat_half] || (step_busy_q && (step_half_q == beat_half));
+  wire noise_stall = (state_q == ST_BEATS) && in_n && !erase_q && half_held;
+
+  assign fet_est_ready = !noise_stall && ((state_q == ST_HEAD) || (state_q == ST_BEATS));
 
   // Erased and empty slots are complete without whitening
   assign fill_now = (do_alloc && none_prb) || (take && (state_q == ST_BEATS) && last_beat && erase_q);
@@ -240,21 +246,37 @@ module cm_cond_rx #(
   assign exp_wdata = fet_est_data;
 
   // NOISE BEATS
+  // Both noise beats are kept, so the lanes run while the beats after them arrive
   wire noise_take = take && (state_q == ST_BEATS) && in_n && !erase_q;
+  wire step_last = step_q == STEPS[STEP_W-1:0] - 1'b1;
+  wire step_free = !step_busy_q || step_last;
+  wire want_low = pend_q[0] || (noise_take && !beat_half);
+  wire want_high = pend_q[1] || (noise_take && beat_half);
+  wire step_start = step_free && (want_low || want_high);
+  wire start_half = !want_low;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_busy_q <= 1'b0;
       step_q      <= {STEP_W{1'b0}};
+      step_half_q <= 1'b0;
+      pend_q      <= 2'b00;
     end else if (clear) begin
       step_busy_q <= 1'b0;
       step_q      <= {STEP_W{1'b0}};
+      step_half_q <= 1'b0;
+      pend_q      <= 2'b00;
     end else begin
       if (noise_take) begin
-        step_busy_q <= 1'b1;
-        step_q      <= {STEP_W{1'b0}};
+        pend_q[beat_half] <= 1'b1;
+      end
+      if (step_start) begin
+        step_busy_q        <= 1'b1;
+        step_q             <= {STEP_W{1'b0}};
+        step_half_q        <= start_half;
+        pend_q[start_half] <= 1'b0;
       end else if (step_busy_q) begin
-        step_busy_q <= step_q != STEPS[STEP_W-1:0] - 1'b1;
+        step_busy_q <= !step_last;
         step_q      <= step_q + 1'b1;
       end
     end
@@ -262,9 +284,8 @@ module cm_cond_rx #(
 
   always @(posedge clk) begin
     if (noise_take) begin
-      noise_q     <= fet_est_data;
-      step_half_q <= last_beat;
-      step_slot_q <= ptr_q;
+      noise_q[beat_half]      <= fet_est_data;
+      noise_slot_q[beat_half] <= ptr_q;
     end
   end
 
@@ -274,14 +295,14 @@ module cm_cond_rx #(
   wire [LANES*16-1:0] lane_factor;
   wire [LANES*7-1:0] lane_shift;
   wire [LANES-1:0] lane_floor;
-  wire step_last = step_q == STEPS[STEP_W-1:0] - 1'b1;
+  wire [1:0] step_slot = noise_slot_q[step_half_q];
 
   // With one step per beat the step counter still reaches 1 after the step, where no lane
   // is valid. The codes are read across every counter value, as zero past the beat.
   localparam integer NOISE_SPAN = (1 << STEP_W) * LANES * 16;
   wire [NOISE_SPAN-1:0] noise_span;
 
-  assign noise_span[DW-1:0] = noise_q;
+  assign noise_span[DW-1:0] = noise_q[step_half_q];
 
   generate
     if (NOISE_SPAN > DW) begin : g_noise_spare
@@ -304,7 +325,7 @@ module cm_cond_rx #(
           .in_valid  (step_busy_q),
           .in_code   (noise_span[(step_q*LANES+g)*16+:16]),
           .floor_code(floor_code),
-          .in_tag    ({step_slot_q, lane_ant, lane_last}),
+          .in_tag    ({step_slot, lane_ant, lane_last}),
           .out_valid (lane_valid[g]),
           .out_tag   (lane_tag[g*TAG_W+:TAG_W]),
           .out_factor(lane_factor[g*16+:16]),
