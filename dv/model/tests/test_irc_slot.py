@@ -194,3 +194,20 @@ def test_bad_header_rejects_both_slots():
 def test_guard_reruns_through_virtual_columns():
     text = gen_case.generate("irc_guard_rerun_prod", 1).text()
     assert "irc_guard_rerun_prod: guard passes [2" in text
+
+
+def test_residual_records_sit_at_their_addresses():
+    case = gen_case.generate("irc_full_layers", 1)
+    params = case.params
+    base = gen_case.slot_area(0) + gen_case.RESIDUAL_OFFSET
+    chunks = sorted((int(fields[1], 16), len(fields[2]) // 2) for fields in map(str.split, case.lines)
+                    if fields[0] == "M" and base <= int(fields[1], 16) < base + 0x0100_0000)
+    runs = []
+    for start, size in chunks:
+        if runs and runs[-1][0] + runs[-1][1] == start:
+            runs[-1][1] += size
+        else:
+            runs.append([start, size])
+    record = 49 * params.antennas
+    assert runs == [[base + 3 * record, 3 * record]]  # PRBs 3 to 5, update 0
+    assert sorted(int(f[3], 16) for f in faults(case)) == [base + p * 49 * params.antennas for p in (0, 1, 2)]
