@@ -687,7 +687,8 @@ The H~ set record grows to ``CM_INFO_IRC_W`` bits. The base record stays in the 
    * - ``cmap``
      - ``CM_INFO_CMAP_LO``
      - 16 x 4
-     - layer at position ``k`` in bits ``4k + 3`` to ``4k``
+     - layer at position ``k`` in bits ``4k + 3`` to ``4k``, the identity when ``kv`` is
+       zero
    * - ``kv``
      - ``CM_INFO_KV_LO``
      - 4
@@ -701,7 +702,8 @@ The H~ set record grows to ``CM_INFO_IRC_W`` bits. The base record stays in the 
      - 1
      - ``fallback`` of the header
 
-Positions at and above ``NL`` hold zero in ``cmap``. ``cm_cond`` fills the fields, and
+With ``kv`` nonzero, positions ``L_p`` and above hold zero in ``cmap``, and with ``kv``
+zero, positions ``NL`` and above do. ``cm_cond`` fills the fields, and
 ``cm_gram`` and ``cm_chol`` pass them on unchanged with the rest of ``info``. The record
 reaches ``cm_wr`` on ``sol_rpt_info``, which then carries ``kp`` and ``fb`` of every set.
 
