@@ -53,7 +53,13 @@ module cm_ctl_sva #(
     input wire [         1:0] wr_abort_ack,
     input wire [         1:0] tpd_bank_busy,
     input wire                tab_write,
-    input wire                fill_bank
+    input wire                fill_bank,
+
+    // MMSE-IRC RECORD WRITE
+    input wire        irc_write,
+    input wire [15:0] irc_gamma,
+    input wire [15:0] irc_gm,
+    input wire [ 5:0] irc_gexp
 );
 
   // Constant file of the unit: most of its names are not used here.
@@ -329,6 +335,21 @@ module cm_ctl_sva #(
   a_cqe_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_cqe_valid |-> ctl_cqe_addr[4:0] == 5'd0);
 
+  // VIRTUAL-COLUMN SCALE
+  // gm 2^gexp must be within the numerics' relative bound of 2.5e-5 of sqrt(gamma/12),
+  // with gm in [2^15, 2^16) and gexp from -23 to -15.
+  always @(posedge clk) begin
+    if (rst_n && irc_write) begin
+      automatic int  exponent = $signed(irc_gexp);
+      automatic real want = $sqrt(real'(irc_gamma) / 4096.0 / 12.0);
+      automatic real got = real'(irc_gm) * (2.0 ** exponent);
+      automatic real error = (got > want) ? (got - want) / want : (want - got) / want;
+      a_gamma_scale :
+      assert (irc_gm[15] && exponent >= -23 && exponent <= -15 && error < 2.5e-5)
+      else $error("gamma %0d gives gm %0d gexp %0d, error %g", irc_gamma, irc_gm, exponent, error);
+    end
+  end
+
 `endif
 
   // ONE-EXPRESSION FORMS FOR PROOFS
@@ -419,5 +440,9 @@ bind cm_ctl cm_ctl_sva #(
     .wr_abort_ack      (wr_abort_ack),
     .tpd_bank_busy     (tpd_bank_busy),
     .tab_write         (tab_write),
-    .fill_bank         (fill_bank)
+    .fill_bank         (fill_bank),
+    .irc_write         (slot_we && irc_enable),
+    .irc_gamma         (u_tab.gamma_q),
+    .irc_gm            (u_tab.gm),
+    .irc_gexp          (u_tab.gexp)
 );
