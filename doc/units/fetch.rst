@@ -164,6 +164,10 @@ Rules this unit adds to the contract
   issued one at a time.
 * The clip mask of an erased PRB is zero.
 * A command that arrives with ``CM_HDR_ERASE`` set issues no reads.
+* Any nonzero ``kp`` starts the residual reads. The unit does not check ``kp`` against 12
+  or the free room, which ``cm_ctl`` guarantees.
+* ``CM_HDR_FALLBACK`` of an incoming command is ignored, and the heads carry the unit's
+  own value.
 
 Verification
 ------------
