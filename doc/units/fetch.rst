@@ -223,7 +223,7 @@ Each slot of the random phases runs with MMSE-IRC on with a chance of one half, 
 full-load slot always does. In such a slot four PRBs in five get a ``kp`` from 1 to 12 and
 the rest get zero (every PRB of the full-load slot gets one), and the residual base sits
 just below a 16 MB boundary. Residual bursts 3, 13 and 23 fail with SLVERR, DECERR and a
-hang. The bench expects ``CM_HDR_FALLBACK`` exactly when a residual burst failed and the
+hang, counted among the residual bursts issued while faults are on. The bench expects ``CM_HDR_FALLBACK`` exactly when a residual burst failed and the
 PRB is not erased (either outcome inside the scan window), checks every residual beat
 against memory or zero, and fails on any idle cycle inside a PRB's estimate items while
 the stream is always ready. The timeout-edge phase issues no descriptor reads, because an
@@ -254,8 +254,12 @@ unaimed descriptor burst can expire behind the residual traffic of manager C und
      - 506 cycles
    * - Residual bursts, PRBs that fell back, estimate-to-residual joins with the stream
        always ready (seed 1, with MMSE-IRC in the bench)
-     - 73, 7, 12 (``fetch_unit_small``)
+     - 73, 6, 12 (``fetch_unit_small``)
      - 163, 9, 16 (``fetch_unit_prod``)
+   * - Seeds run with MMSE-IRC in the bench, all passing
+     - 1 to 40, and 1 to 10 from a random start state at the small and the laid-out size
+       (29 to 96 residual bursts and 2 to 10 fallbacks a run)
+     - 1 to 5 from a random start state (138 to 213 residual bursts, 9 to 13 fallbacks)
    * - Idle cycles inside a PRB's estimate items with the stream always ready
      - 0
      - 0

@@ -295,6 +295,7 @@ module fetch_bench #(
   int clip_set = 0;
   int clip_clear = 0;
   int res_bursts = 0;
+  int res_fault_turn = 0;  // residual bursts taken while faults are on
   int res_faults[4] = '{0, 0, 0, 0};  // residual bursts: SLVERR, DECERR and hung at [1] to [3]
   int prb_irc = 0;
   int prb_fallback = 0;
@@ -466,13 +467,14 @@ module fetch_bench #(
     i = owner(m, b.addr, b.len + 1);
     b.res = (m == 2) && (i >= 0) && is_residual(i, b.addr, b.len + 1);
     if (b.res) res_bursts++;
+    if (b.res && faults_on) res_fault_turn++;
     // Descriptor bursts are few, so they fail far more often, half of them on the last beat.
     roll = $urandom_range(0, 999);
     if (i >= 0) prb_bursts[m]++;
     // Besides the random faults, bursts 7, 17 and 27 of every manager fail in each way.
-    // Residual bursts 3, 13 and 23 fail in each way as well.
-    if (faults_on && b.res && (res_bursts % 10 == 3) && res_bursts < 30) begin
-      b.fault = 1 + res_bursts / 10;
+    // Residual bursts 3, 13 and 23 taken under faults fail in each way as well.
+    if (faults_on && b.res && (res_fault_turn % 10 == 3) && res_fault_turn < 30) begin
+      b.fault = 1 + res_fault_turn / 10;
       b.err_beat = $urandom_range(0, b.len);
       faults_injected++;
       fault_kinds[m][b.fault]++;
