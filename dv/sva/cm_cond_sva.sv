@@ -52,6 +52,7 @@ module cm_cond_sva #(
   localparam integer HDR_PRB_LO = 8;
   localparam integer HDR_SYM_LO = 17;
   localparam integer HDR_WSEQ_LO = 72;
+  localparam integer HDR_KP_LO = 96;
   localparam integer TAG_LO = 3;
   localparam integer TAG_PRB_LO = TAG_LO + 16;
   localparam integer TAG_UPD = TAG_LO + 25;
@@ -92,7 +93,9 @@ module cm_cond_sva #(
   wire exp_upd = set_second_q ? 1'b1 : !pend_umask[0];
   wire [15:0] exp_seq = pend_hdr[HDR_WSEQ_LO+:16] + {15'd0, set_second_q};
   wire [1:0] head_umask = fet_est_hdr[HDR_UPD_LO+:2];
-  wire [8:0] rec_beats = REC_BEATS[8:0];
+  // A PRB with interference columns adds a residual record of 49 beats to each update
+  wire with_res = fet_est_hdr[HDR_KP_LO+:4] != 4'd0;
+  wire [8:0] rec_beats = REC_BEATS[8:0] + (with_res ? 9'd49 : 9'd0);
   wire [8:0] head_beats = (head_umask == 2'b11) ? {rec_beats[7:0], 1'b0} :
       ((head_umask == 2'b00) ? 9'd0 : rec_beats);
 

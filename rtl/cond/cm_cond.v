@@ -75,6 +75,12 @@ module cm_cond #(
   localparam integer RP_W = CM_COND_RP_W;
   localparam integer PF_DEPTH = CM_COND_PFIFO_DEPTH;
   localparam integer PF_CNT_W = $clog2(PF_DEPTH + 1);
+  localparam integer IRC_W = NA * 4 + 2 * CM_KP_W + 1 + CM_GM_W + CM_GEXP_W;
+  localparam integer RES_A_W = 2 + $clog2(CM_RES_RE_BEATS);
+  localparam integer GROUPS = CM_KP_MAX;
+  localparam integer SET_IRC_W = SET_W + CM_INFO_IRC_W - CM_INFO_W;
+  localparam integer PE_IRC_W = PE_W + 64;
+  localparam integer RP_IRC_W = RP_W + 64;
 
   input wire clk;
   input wire rst_n;
@@ -208,6 +214,11 @@ module cm_cond #(
   wire [SLOTS*NA*16-1:0] factor_flat;
   wire [SLOTS*NA*C_W-1:0] shift_flat;
   wire [SLOTS*NA-1:0] nfloor_flat;
+  wire res_we;
+  wire [RES_A_W-1:0] res_waddr;
+  wire [DW-1:0] res_wdata;
+  wire [SLOTS*IRC_W-1:0] irc_flat;
+  wire [SLOTS-1:0] res_in;
 
   cm_cond_rx #(
       .LAYERS  (LAYERS),
@@ -238,7 +249,12 @@ module cm_cond #(
       .exp_we        (exp_we),
       .exp_addr      (exp_waddr),
       .exp_wdata     (exp_wdata),
+      .res_we        (res_we),
+      .res_addr      (res_waddr),
+      .res_wdata     (res_wdata),
       .meta_flat     (meta_flat),
+      .irc_flat      (irc_flat),
+      .res_in        (res_in),
       .factor_flat   (factor_flat),
       .shift_flat    (shift_flat),
       .nfloor_flat   (nfloor_flat)
@@ -315,11 +331,110 @@ module cm_cond #(
       .rdata(p2_exp_rdata)
   );
 
+  // RESIDUAL STORE
+  // Only the first pass reads the residual beats, so a single copy is kept
+  wire rraw_re;
+  wire [RES_A_W-1:0] rraw_addr;
+  wire [DW-1:0] rraw_rdata;
+
+  cm_ram_2p #(
+      .WIDTH (DW),
+      .DEPTH (SLOTS * CM_RES_RE_BEATS),
+      .ADDR_W(RES_A_W)
+  ) u_res_raw (
+      .clk  (clk),
+      .we   (res_we),
+      .waddr(res_waddr),
+      .wdata(res_wdata),
+      .re   (rraw_re),
+      .raddr(rraw_addr),
+      .rdata(rraw_rdata)
+  );
+
+  // RESIDUAL PATH
+  wire [NA*16-1:0] p1_factor;
+  wire [NA*C_W-1:0] p1_shift;
+  wire acc_start;
+  wire acc_buf;
+  wire [CM_KP_W-1:0] acc_kv;
+  wire [CM_GM_W-1:0] acc_gm;
+  wire [CM_GEXP_W-1:0] acc_gexp;
+  wire [NA*4-1:0] acc_exp;
+  wire [NA-1:0] acc_live;
+  wire acc_valid;
+  wire [DW-1:0] acc_data;
+  wire [GROUPS*8-1:0] acc_vexp_flat;
+  wire pow_valid;
+  wire [31:0] pow_pres;
+  wire [31:0] pow_pa;
+  wire vc_buf;
+  wire [CM_GM_W-1:0] vc_gm;
+  wire [CM_GEXP_W-1:0] vc_gexp;
+  wire [NA*16-1:0] vc_factor;
+  wire [NA*C_W-1:0] vc_shift;
+  wire [NA*4-1:0] vc_exp;
+  wire [NA-1:0] vc_live;
+  wire vc_valid;
+  wire [3:0] vc_group;
+  wire [1:0] vc_qtr;
+  wire [7:0] vc_dexp;
+  wire [DW-1:0] vc_out_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire acc_done;  // the first pass waits for the residual power instead
+  wire vc_out_valid;  // the second pass counts its own latency
+  wire [3:0] vc_out_group;
+  wire [1:0] vc_out_qtr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cm_cond_res #(
+      .LAYERS  (LAYERS),
+      .ANTENNAS(ANTENNAS)
+  ) u_res (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (ctl_clear),
+      .acc_start    (acc_start),
+      .acc_buf      (acc_buf),
+      .acc_kv       (acc_kv),
+      .acc_gm       (acc_gm),
+      .acc_gexp     (acc_gexp),
+      .acc_factor   (p1_factor),
+      .acc_shift    (p1_shift),
+      .acc_exp      (acc_exp),
+      .acc_live     (acc_live),
+      .acc_valid    (acc_valid),
+      .acc_data     (acc_data),
+      .acc_done     (acc_done),
+      .acc_vexp_flat(acc_vexp_flat),
+      .pow_valid    (pow_valid),
+      .pow_pres     (pow_pres),
+      .pow_pa       (pow_pa),
+      .vc_buf       (vc_buf),
+      .vc_gm        (vc_gm),
+      .vc_gexp      (vc_gexp),
+      .vc_factor    (vc_factor),
+      .vc_shift     (vc_shift),
+      .vc_exp       (vc_exp),
+      .vc_live      (vc_live),
+      .vc_valid     (vc_valid),
+      .vc_group     (vc_group),
+      .vc_qtr       (vc_qtr),
+      .vc_dexp      (vc_dexp),
+      .vc_out_valid (vc_out_valid),
+      .vc_out_group (vc_out_group),
+      .vc_out_qtr   (vc_out_qtr),
+      .vc_out_data  (vc_out_data)
+  );
+
   // FIRST PASS
   wire [SLOTS*NL*8-1:0] res_dexp_flat;
   wire [SLOTS*NA-1:0] res_live_flat;
   wire [SLOTS*NA-1:0] res_dead_flat;
   wire [SLOTS*NL*NQ_W-1:0] res_nq_flat;
+  wire [SLOTS*GROUPS*8-1:0] res_vexp_flat;
+  wire [SLOTS*32-1:0] res_pres_flat;
+  wire [SLOTS*32-1:0] res_pa_flat;
+  wire [SLOTS-1:0] res_copy;
 
   cm_cond_p1 #(
       .LAYERS  (LAYERS),
@@ -344,7 +459,33 @@ module cm_cond #(
       .res_dexp_flat(res_dexp_flat),
       .res_live_flat(res_live_flat),
       .res_dead_flat(res_dead_flat),
-      .res_nq_flat  (res_nq_flat)
+      .res_nq_flat  (res_nq_flat),
+      .irc_flat     (irc_flat),
+      .res_in       (res_in),
+      .p2_done      (p2_done),
+      .p2_done_slot (p2_done_slot),
+      .rraw_re      (rraw_re),
+      .rraw_addr    (rraw_addr),
+      .rraw_rdata   (rraw_rdata),
+      .acc_start    (acc_start),
+      .acc_buf      (acc_buf),
+      .acc_kv       (acc_kv),
+      .acc_gm       (acc_gm),
+      .acc_gexp     (acc_gexp),
+      .acc_factor   (p1_factor),
+      .acc_shift    (p1_shift),
+      .acc_exp      (acc_exp),
+      .acc_live     (acc_live),
+      .acc_valid    (acc_valid),
+      .acc_data     (acc_data),
+      .acc_vexp_flat(acc_vexp_flat),
+      .pow_valid    (pow_valid),
+      .pow_pres     (pow_pres),
+      .pow_pa       (pow_pa),
+      .res_vexp_flat(res_vexp_flat),
+      .res_pres_flat(res_pres_flat),
+      .res_pa_flat  (res_pa_flat),
+      .res_copy     (res_copy)
   );
 
   // SECOND PASS
@@ -359,13 +500,13 @@ module cm_cond #(
   wire [DW-1:0] hwr_data;
   wire set_push;
   wire set_space;
-  wire [SET_W-1:0] set_push_data;
+  wire [SET_IRC_W-1:0] set_push_data;
   wire par_push;
   wire par_space;
-  wire [PE_W-1:0] par_push_data;
+  wire [PE_IRC_W-1:0] par_push_data;
   wire rpt_push;
   wire rpt_space;
-  wire [RP_W-1:0] rpt_push_data;
+  wire [RP_IRC_W-1:0] rpt_push_data;
 
   cm_cond_p2 #(
       .LAYERS  (LAYERS),
@@ -408,7 +549,24 @@ module cm_cond #(
       .par_data         (par_push_data),
       .rpt_valid        (rpt_push),
       .rpt_ready        (rpt_space),
-      .rpt_data         (rpt_push_data)
+      .rpt_data         (rpt_push_data),
+      .irc_flat         (irc_flat),
+      .res_vexp_flat    (res_vexp_flat),
+      .res_pres_flat    (res_pres_flat),
+      .res_pa_flat      (res_pa_flat),
+      .res_copy         (res_copy),
+      .vc_buf           (vc_buf),
+      .vc_gm            (vc_gm),
+      .vc_gexp          (vc_gexp),
+      .vc_factor        (vc_factor),
+      .vc_shift         (vc_shift),
+      .vc_exp           (vc_exp),
+      .vc_live          (vc_live),
+      .vc_valid         (vc_valid),
+      .vc_group         (vc_group),
+      .vc_qtr           (vc_qtr),
+      .vc_dexp          (vc_dexp),
+      .vc_out_data      (vc_out_data)
   );
 
   // H~ BUFFER
@@ -441,14 +599,19 @@ module cm_cond #(
   );
 
   // SET RECORDS TO THE GRAM ARRAY
-  wire [SET_W-1:0] set_out;
+  // The MMSE-IRC fields of the set record and the report wait for the wider ports of the
+  // W path and the writer
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SET_IRC_W-1:0] set_out;
+  wire [RP_IRC_W-1:0] rpt_out;
+  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] set_count;  // for the checker
   wire [1:0] rpt_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   cm_fifo #(
-      .WIDTH(SET_W),
+      .WIDTH(SET_IRC_W),
       .DEPTH(2)
   ) u_set_fifo (
       .clk      (clk),
@@ -470,10 +633,10 @@ module cm_cond #(
   wire par_valid;
   wire par_pop;
   wire [PF_CNT_W-1:0] par_count;
-  wire [PE_W-1:0] par_data;
+  wire [PE_IRC_W-1:0] par_data;
 
   cm_cond_pfifo #(
-      .WIDTH(PE_W),
+      .WIDTH(PE_IRC_W),
       .DEPTH(PF_DEPTH)
   ) u_par_fifo (
       .clk      (clk),
@@ -489,10 +652,9 @@ module cm_cond #(
   );
 
   // ANTENNA FLAG REPORTS
-  wire [RP_W-1:0] rpt_out;
 
   cm_fifo #(
-      .WIDTH(RP_W),
+      .WIDTH(RP_IRC_W),
       .DEPTH(2)
   ) u_rpt_fifo (
       .clk      (clk),

@@ -22,7 +22,33 @@ module cm_cond_p1 #(
     res_dexp_flat,
     res_live_flat,
     res_dead_flat,
-    res_nq_flat
+    res_nq_flat,
+    irc_flat,
+    res_in,
+    p2_done,
+    p2_done_slot,
+    rraw_re,
+    rraw_addr,
+    rraw_rdata,
+    acc_start,
+    acc_buf,
+    acc_kv,
+    acc_gm,
+    acc_gexp,
+    acc_factor,
+    acc_shift,
+    acc_exp,
+    acc_live,
+    acc_valid,
+    acc_data,
+    acc_vexp_flat,
+    pow_valid,
+    pow_pres,
+    pow_pa,
+    res_vexp_flat,
+    res_pres_flat,
+    res_pa_flat,
+    res_copy
 );
 
   // Shared constant files: most of their names are not used by this module.
@@ -51,6 +77,11 @@ module cm_cond_p1 #(
   localparam integer BS_W = 31 + $clog2(Q);  // norm of one beat
   localparam integer TREE = $clog2(Q);
   localparam integer PIPE = 8 + TREE;  // stages from the read to the norm update
+  localparam integer IRC_W = NA * 4 + 2 * CM_KP_W + 1 + CM_GM_W + CM_GEXP_W;
+  localparam integer IRC_KV_LO = NA * 4;
+  localparam integer IRC_GM_LO = NA * 4 + 2 * CM_KP_W + 1;
+  localparam integer RES_A_W = 2 + $clog2(CM_RES_RE_BEATS);
+  localparam integer GROUPS = CM_KP_MAX;
 
   input wire clk;
   input wire rst_n;
@@ -79,16 +110,49 @@ module cm_cond_p1 #(
   output wire [SLOTS*NA-1:0] res_dead_flat;
   output wire [SLOTS*NL*NQ_W-1:0] res_nq_flat;
 
+  // RESIDUAL RECORDS
+  input wire [SLOTS*IRC_W-1:0] irc_flat;
+  input wire [SLOTS-1:0] res_in;
+  input wire p2_done;
+  input wire [1:0] p2_done_slot;
+  output wire rraw_re;
+  output wire [RES_A_W-1:0] rraw_addr;
+  input wire [DW-1:0] rraw_rdata;
+
+  // RESIDUAL PATH, INTAKE SIDE
+  output wire acc_start;
+  output wire acc_buf;
+  output wire [CM_KP_W-1:0] acc_kv;
+  output wire [CM_GM_W-1:0] acc_gm;
+  output wire [CM_GEXP_W-1:0] acc_gexp;
+  output wire [NA*16-1:0] acc_factor;
+  output wire [NA*C_W-1:0] acc_shift;
+  output wire [NA*4-1:0] acc_exp;
+  output wire [NA-1:0] acc_live;
+  output wire acc_valid;
+  output wire [DW-1:0] acc_data;
+  input wire [GROUPS*8-1:0] acc_vexp_flat;
+  input wire pow_valid;
+  input wire [31:0] pow_pres;
+  input wire [31:0] pow_pa;
+  output wire [SLOTS*GROUPS*8-1:0] res_vexp_flat;
+  output wire [SLOTS*32-1:0] res_pres_flat;
+  output wire [SLOTS*32-1:0] res_pa_flat;
+  output wire [SLOTS-1:0] res_copy;  // group-sum copy of the slot
+
   genvar g;
   integer i;
 
   // STATES
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_RUN = 2'd1;
-  localparam [1:0] ST_DRAIN = 2'd2;
-  localparam [1:0] ST_FIN = 2'd3;
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_RUN = 3'd1;
+  localparam [2:0] ST_DRAIN = 3'd2;
+  localparam [2:0] ST_FIN = 3'd3;
+  localparam [2:0] ST_RGAP = 3'd4;
+  localparam [2:0] ST_RES = 3'd5;
+  localparam [2:0] ST_RWAIT = 3'd6;
 
-  reg [1:0] state_q;
+  reg [2:0] state_q;
   reg [1:0] ptr_q;
   reg [J_W-1:0] beat_q;
   reg [PIPE-1:0] pipe_v_q;
@@ -98,6 +162,7 @@ module cm_cond_p1 #(
   reg [SM_W-1:0] meta;
   reg [NA*16-1:0] slot_factor;
   reg [NA*C_W-1:0] slot_shift;
+  reg [IRC_W-1:0] irc;
 
   always @(*) begin
     case (ptr_q)
@@ -105,16 +170,19 @@ module cm_cond_p1 #(
         meta        = meta_flat[SM_W+:SM_W];
         slot_factor = factor_flat[NA*16+:NA*16];
         slot_shift  = shift_flat[NA*C_W+:NA*C_W];
+        irc         = irc_flat[IRC_W+:IRC_W];
       end
       2'd2: begin
         meta        = meta_flat[2*SM_W+:SM_W];
         slot_factor = factor_flat[2*NA*16+:NA*16];
         slot_shift  = shift_flat[2*NA*C_W+:NA*C_W];
+        irc         = irc_flat[2*IRC_W+:IRC_W];
       end
       default: begin
         meta        = meta_flat[0+:SM_W];
         slot_factor = factor_flat[0+:NA*16];
         slot_shift  = shift_flat[0+:NA*C_W];
+        irc         = irc_flat[0+:IRC_W];
       end
     endcase
   end
@@ -126,6 +194,24 @@ module cm_cond_p1 #(
   wire start = (state_q == ST_IDLE) && filled[ptr_q];
   wire issue = state_q == ST_RUN;
   wire last_issue = beat_q == H_BEATS[J_W-1:0] - 1'b1;
+  wire [CM_KP_W-1:0] kv = irc[IRC_KV_LO+:CM_KP_W];
+  wire with_res = kv != {CM_KP_W{1'b0}};
+
+  // RESIDUAL SEQUENCE
+  // The residual lanes apply the live mask four cycles after their read, by which time the
+  // last H beat has updated the energies, so the reads start once that beat is two stages in.
+  // A group-sum copy is written again only after the second pass has read the slot that
+  // filled it.
+  reg [5:0] rbeat_q;
+  reg copy_q;
+  reg [1:0] copy_held_q;
+  reg [3:0] slot_copy_q;  // one entry past the slots, never set
+  reg [3:0] slot_held_q;
+  reg acc_valid_q;
+  wire [3:0] res_in4 = {1'b0, res_in};
+  wire rgap_ok = (pipe_v_q[1:0] == 2'b00) && res_in4[ptr_q] && !copy_held_q[copy_q];
+  wire rissue = state_q == ST_RES;
+  wire rlast = rbeat_q == CM_RES_RE_BEATS[5:0] - 6'd1;
 
   assign done = (start && skip) || (state_q == ST_FIN);
   assign done_slot = ptr_q;
@@ -157,7 +243,22 @@ module cm_cond_p1 #(
         ST_RUN: begin
           beat_q <= beat_q + 1'b1;
           if (last_issue) begin
-            state_q <= ST_DRAIN;
+            state_q <= with_res ? ST_RGAP : ST_DRAIN;
+          end
+        end
+        ST_RGAP: begin
+          if (rgap_ok) begin
+            state_q <= ST_RES;
+          end
+        end
+        ST_RES: begin
+          if (rlast) begin
+            state_q <= ST_RWAIT;
+          end
+        end
+        ST_RWAIT: begin
+          if (pow_valid) begin
+            state_q <= ST_FIN;
           end
         end
         ST_DRAIN: begin
@@ -172,6 +273,58 @@ module cm_cond_p1 #(
       endcase
     end
   end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rbeat_q     <= 6'd0;
+      copy_q      <= 1'b0;
+      copy_held_q <= 2'b00;
+      slot_held_q <= 4'd0;
+      acc_valid_q <= 1'b0;
+    end else if (clear) begin
+      rbeat_q     <= 6'd0;
+      copy_q      <= 1'b0;
+      copy_held_q <= 2'b00;
+      slot_held_q <= 4'd0;
+      acc_valid_q <= 1'b0;
+    end else begin
+      acc_valid_q <= rissue;
+      if (rissue) begin
+        rbeat_q <= rlast ? 6'd0 : rbeat_q + 6'd1;
+      end
+      if ((state_q == ST_RWAIT) && pow_valid) begin
+        copy_q              <= !copy_q;
+        copy_held_q[copy_q] <= 1'b1;
+        slot_held_q[ptr_q]  <= 1'b1;
+      end
+      if (p2_done && slot_held_q[p2_done_slot]) begin
+        slot_held_q[p2_done_slot]              <= 1'b0;
+        copy_held_q[slot_copy_q[p2_done_slot]] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if ((state_q == ST_RWAIT) && pow_valid) begin
+      slot_copy_q[ptr_q] <= copy_q;
+    end
+  end
+
+  wire [RES_A_W-1:0] res_base = {2'b00, ptr_q, 4'd0} + {1'b0, ptr_q, 5'd0};
+
+  assign rraw_re   = rissue;
+  assign rraw_addr = res_base + {{(RES_A_W - 6) {1'b0}}, rbeat_q};
+
+  assign acc_start = (state_q == ST_RGAP) && rgap_ok;
+  assign acc_buf   = copy_q;
+  assign acc_kv    = kv;
+  assign acc_gm    = irc[IRC_GM_LO+:CM_GM_W];
+  assign acc_gexp  = irc[IRC_GM_LO+CM_GM_W+:CM_GEXP_W];
+  assign acc_exp   = irc[0+:NA*4];
+  assign acc_factor = slot_factor;
+  assign acc_shift = slot_shift;
+  assign acc_valid = acc_valid_q;
+  assign acc_data  = rraw_rdata;
 
   always @(posedge clk) begin
     pipe_j_q[0] <= beat_q;
@@ -383,6 +536,24 @@ module cm_cond_p1 #(
     end
   endgenerate
 
+  assign acc_live = ~hc & ~fin_dead;
+
+  reg [GROUPS*8-1:0] res_vexp_q[0:SLOTS-1];
+  reg [31:0] res_pres_q[0:SLOTS-1];
+  reg [31:0] res_pa_q[0:SLOTS-1];
+
+  always @(posedge clk) begin
+    if ((start && skip) || ((state_q == ST_DRAIN) && !with_res)) begin
+      res_vexp_q[ptr_q] <= {(GROUPS * 8) {1'b0}};
+      res_pres_q[ptr_q] <= 32'd0;
+      res_pa_q[ptr_q]   <= 32'd0;
+    end else if ((state_q == ST_RWAIT) && pow_valid) begin
+      res_vexp_q[ptr_q] <= acc_vexp_flat;
+      res_pres_q[ptr_q] <= pow_pres;
+      res_pa_q[ptr_q]   <= pow_pa;
+    end
+  end
+
   always @(posedge clk) begin
     if (start && skip) begin
       res_dexp_q[ptr_q] <= {(NL * 8) {1'b0}};
@@ -403,9 +574,14 @@ module cm_cond_p1 #(
       assign res_live_flat[g*NA+:NA] = res_live_q[g];
       assign res_dead_flat[g*NA+:NA] = res_dead_q[g];
       assign res_nq_flat[g*NL*NQ_W+:NL*NQ_W] = res_nq_q[g];
+      assign res_vexp_flat[g*GROUPS*8+:GROUPS*8] = res_vexp_q[g];
+      assign res_pres_flat[g*32+:32] = res_pres_q[g];
+      assign res_pa_flat[g*32+:32] = res_pa_q[g];
     end
   endgenerate
 
-  wire unused = &{1'b0, lane_live, meta};
+  assign res_copy = slot_copy_q[SLOTS-1:0];
+
+  wire unused = &{1'b0, lane_live, meta, irc};
 
 endmodule

@@ -40,7 +40,24 @@ module cm_cond_p2 #(
     par_data,
     rpt_valid,
     rpt_ready,
-    rpt_data
+    rpt_data,
+    irc_flat,
+    res_vexp_flat,
+    res_pres_flat,
+    res_pa_flat,
+    res_copy,
+    vc_buf,
+    vc_gm,
+    vc_gexp,
+    vc_factor,
+    vc_shift,
+    vc_exp,
+    vc_live,
+    vc_valid,
+    vc_group,
+    vc_qtr,
+    vc_dexp,
+    vc_out_data
 );
 
   // Shared constant files: most of their names are not used by this module.
@@ -68,6 +85,16 @@ module cm_cond_p2 #(
   localparam integer PE_W = CM_COND_PE_W;
   localparam integer RP_W = CM_COND_RP_W;
   localparam integer PIPE = 5;  // read, inputs and three scale stages
+  localparam integer IRC_W = NA * 4 + 2 * CM_KP_W + 1 + CM_GM_W + CM_GEXP_W;
+  localparam integer IRC_KV_LO = NA * 4;
+  localparam integer IRC_KP_LO = IRC_KV_LO + CM_KP_W;
+  localparam integer IRC_FB = IRC_KP_LO + CM_KP_W;
+  localparam integer IRC_GM_LO = IRC_FB + 1;
+  localparam integer GROUPS = CM_KP_MAX;
+  localparam integer XINFO_W = CM_INFO_IRC_W - CM_INFO_W;  // set record fields of MMSE-IRC
+  localparam integer SET_IRC_W = SET_W + XINFO_W;
+  localparam integer PE_IRC_W = PE_W + 64;  // with P_res of both updates
+  localparam integer RP_IRC_W = RP_W + 64;  // with pa of both updates
 
   input wire clk;
   input wire rst_n;
@@ -108,13 +135,34 @@ module cm_cond_p2 #(
   // RECORDS
   output wire set_valid;
   input wire set_ready;
-  output wire [SET_W-1:0] set_data;
+  output wire [SET_IRC_W-1:0] set_data;
   output wire par_valid;
   input wire par_ready;
-  output wire [PE_W-1:0] par_data;
+  output wire [PE_IRC_W-1:0] par_data;
   output wire rpt_valid;
   input wire rpt_ready;
-  output wire [RP_W-1:0] rpt_data;
+  output wire [RP_IRC_W-1:0] rpt_data;
+
+  // RESIDUAL RESULTS
+  input wire [SLOTS*IRC_W-1:0] irc_flat;
+  input wire [SLOTS*GROUPS*8-1:0] res_vexp_flat;
+  input wire [SLOTS*32-1:0] res_pres_flat;
+  input wire [SLOTS*32-1:0] res_pa_flat;
+  input wire [SLOTS-1:0] res_copy;
+
+  // VIRTUAL COLUMNS
+  output wire vc_buf;
+  output wire [CM_GM_W-1:0] vc_gm;
+  output wire [CM_GEXP_W-1:0] vc_gexp;
+  output wire [NA*16-1:0] vc_factor;
+  output wire [NA*C_W-1:0] vc_shift;
+  output wire [NA*4-1:0] vc_exp;
+  output wire [NA-1:0] vc_live;
+  output wire vc_valid;
+  output wire [3:0] vc_group;
+  output wire [1:0] vc_qtr;
+  output wire [7:0] vc_dexp;
+  input wire [DW-1:0] vc_out_data;
 
   genvar g;
   integer i;
@@ -142,6 +190,11 @@ module cm_cond_p2 #(
   reg [NA-1:0] live;
   reg [NA-1:0] slot_dead_raw;
   reg [NL*NQ_W-1:0] slot_nq;
+  reg [IRC_W-1:0] irc;
+  reg [GROUPS*8-1:0] vexp;
+  reg [31:0] slot_pres;
+  reg [31:0] slot_pa;
+  reg copy;
 
   always @(*) begin
     case (ptr_q)
@@ -154,6 +207,11 @@ module cm_cond_p2 #(
         live            = res_live_flat[NA+:NA];
         slot_dead_raw   = res_dead_flat[NA+:NA];
         slot_nq         = res_nq_flat[NL*NQ_W+:NL*NQ_W];
+        irc             = irc_flat[IRC_W+:IRC_W];
+        vexp            = res_vexp_flat[GROUPS*8+:GROUPS*8];
+        slot_pres       = res_pres_flat[32+:32];
+        slot_pa         = res_pa_flat[32+:32];
+        copy            = res_copy[1];
       end
       2'd2: begin
         meta            = meta_flat[2*SM_W+:SM_W];
@@ -164,6 +222,11 @@ module cm_cond_p2 #(
         live            = res_live_flat[2*NA+:NA];
         slot_dead_raw   = res_dead_flat[2*NA+:NA];
         slot_nq         = res_nq_flat[2*NL*NQ_W+:NL*NQ_W];
+        irc             = irc_flat[2*IRC_W+:IRC_W];
+        vexp            = res_vexp_flat[2*GROUPS*8+:GROUPS*8];
+        slot_pres       = res_pres_flat[64+:32];
+        slot_pa         = res_pa_flat[64+:32];
+        copy            = res_copy[2];
       end
       default: begin
         meta            = meta_flat[0+:SM_W];
@@ -174,6 +237,11 @@ module cm_cond_p2 #(
         live            = res_live_flat[0+:NA];
         slot_dead_raw   = res_dead_flat[0+:NA];
         slot_nq         = res_nq_flat[0+:NL*NQ_W];
+        irc             = irc_flat[0+:IRC_W];
+        vexp            = res_vexp_flat[0+:GROUPS*8];
+        slot_pres       = res_pres_flat[0+:32];
+        slot_pa         = res_pa_flat[0+:32];
+        copy            = res_copy[0];
       end
     endcase
   end
@@ -193,6 +261,53 @@ module cm_cond_p2 #(
   wire issue = state_q == ST_RUN;
   wire last_issue = beat_q == H_BEATS[J_W-1:0] - 1'b1;
   wire push = state_q == ST_PUSH;
+
+  // POSITIONS
+  // With virtual columns the layers of the mask take the first positions in ascending
+  // index, the virtual columns follow, and the rest are zero columns.
+  wire [CM_KP_W-1:0] kv = irc[IRC_KV_LO+:CM_KP_W];
+  wire [16*8-1:0] vexp_pad = {{((16 - GROUPS) * 8) {1'b0}}, vexp};  // every 4-bit index inside
+  reg [4:0] rank[0:NL-1];
+  reg [4:0] layer_count;
+  reg [NL*4-1:0] cmap_next;
+
+  always @(*) begin
+    layer_count = 5'd0;
+    for (i = 0; i < NL; i = i + 1) begin
+      rank[i] = layer_count;
+      layer_count = layer_count + {4'd0, act[i]};
+    end
+    cmap_next = {(NL * 4) {1'b0}};
+    for (i = 0; i < NL; i = i + 1) begin
+      if (act[i]) begin
+        cmap_next[rank[i][3:0]*4+:4] = i[3:0];
+      end
+    end
+  end
+
+  reg [NL*4-1:0] cmap_q;
+  reg [4:0] lp_q;
+  reg [CM_KP_W-1:0] kv_q;
+  reg virt_on_q;
+
+  always @(posedge clk) begin
+    if (start) begin
+      cmap_q    <= cmap_next;
+      lp_q      <= layer_count;
+      kv_q      <= kv;
+      virt_on_q <= (kv != {CM_KP_W{1'b0}}) && !erase;
+    end
+  end
+
+  wire [K_W-1:0] pos = beat_q[J_W-1:2];
+  wire [4:0] pos_wide = {{(5 - K_W) {1'b0}}, pos};
+  wire [4:0] virt_end = lp_q + {1'b0, kv_q};
+  wire pos_layer = virt_on_q ? (pos_wide < lp_q) : act[pos];
+  wire pos_virt = virt_on_q && (pos_wide >= lp_q) && (pos_wide < virt_end);
+  wire [K_W-1:0] pos_src = virt_on_q ? cmap_q[pos*4+:K_W] : pos;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [4:0] pos_group = pos_wide - lp_q;  // below 12 where it is used
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign hset_alloc = start && !none;
   assign hset_alloc_idx = alloc_ptr_q;
@@ -244,11 +359,18 @@ module cm_cond_p2 #(
     end
   end
 
+  reg [K_W-1:0] pipe_src_q;
+  reg pipe_layer_q;
+  reg [PIPE-1:0] pipe_virt_q;
+
   always @(posedge clk) begin
     if (start) begin
       set_idx_q <= alloc_ptr_q;
     end
-    pipe_j_q[0] <= beat_q;
+    pipe_j_q[0]  <= beat_q;
+    pipe_src_q   <= pos_src;
+    pipe_layer_q <= pos_layer;
+    pipe_virt_q  <= {pipe_virt_q[PIPE-2:0], pos_virt};
     for (i = 1; i < PIPE; i = i + 1) begin
       pipe_j_q[i] <= pipe_j_q[i-1];
     end
@@ -256,12 +378,12 @@ module cm_cond_p2 #(
 
   // READS
   assign raw_re   = issue;
-  assign raw_addr = {ptr_q, beat_q};
+  assign raw_addr = {ptr_q, pos_src, beat_q[1:0]};
   assign exp_re   = issue;
   // A row of eight beats or fewer has one exponent group
   generate
     if (J_W > 3) begin : g_exp_group
-      assign exp_addr = {ptr_q, beat_q[J_W-1:3]};
+      assign exp_addr = {ptr_q, pos_src[K_W-1:1]};
     end else begin : g_exp_single
       assign exp_addr = {ptr_q, 1'b0};
     end
@@ -272,8 +394,9 @@ module cm_cond_p2 #(
   wire [J_W-1:0] rd_j = pipe_j_q[0];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] rd_qtr = rd_j[1:0];
-  wire [K_W-1:0] rd_k = rd_j[J_W-1:2];
+  wire [K_W-1:0] rd_k = pipe_src_q;
   wire signed [7:0] rd_dexp = dexp[rd_k*8+:8];
+  wire [DW-1:0] lane_out;
 
   generate
     for (g = 0; g < Q; g = g + 1) begin : g_lane
@@ -296,7 +419,7 @@ module cm_cond_p2 #(
         m_q    <= raw_rdata[32*g+:32];
         r_q    <= factor;
         n_q    <= rd_dexp - x - 8'sd15;
-        keep_q <= act[rd_k] && live[ant_index];
+        keep_q <= pipe_layer_q && live[ant_index];
       end
 
       // STAGES 2 TO 4: Q1.15 MANTISSA
@@ -313,7 +436,7 @@ module cm_cond_p2 #(
           .in_r    (r_q),
           .in_n    (n_q),
           .in_keep (keep_q),
-          .out_s   (hwr_data[32*g+:32]),
+          .out_s   (lane_out[32*g+:32]),
           .out_blen(blen)
       );
     end
@@ -324,7 +447,9 @@ module cm_cond_p2 #(
   wire [J_W-1:0] wr_j = pipe_j_q[PIPE-1];
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The virtual column path has the latency of the scale lanes
   assign hwr_en    = pipe_v_q[PIPE-1];
+  assign hwr_data  = pipe_virt_q[PIPE-1] ? vc_out_data : lane_out;
   assign hwr_set   = set_idx_q;
   assign hwr_layer = wr_j[J_W-1:2];
   assign hwr_qtr   = wr_j[1:0];
@@ -340,8 +465,50 @@ module cm_cond_p2 #(
 
   wire [CM_INFO_W-1:0] info = {hdr[CM_HDR_OWNER_LO+:80], hdr[CM_HDR_LMASK_LO+:16], tag, set_idx_q};
 
+  reg [NL*8-1:0] pos_dexp;
+  reg [63:0] cmap_field;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [4:0] group_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    cmap_field  = 64'd0;
+    group_index = 5'd0;
+    for (i = 0; i < NL; i = i + 1) begin
+      group_index = i[4:0] - lp_q;
+      if (!virt_on_q) begin
+        pos_dexp[i*8+:8]   = dexp[i*8+:8];
+        cmap_field[i*4+:4] = i[3:0];
+      end else begin
+        cmap_field[i*4+:4] = cmap_q[i*4+:4];
+        if (i[4:0] < lp_q) begin
+          pos_dexp[i*8+:8] = dexp[cmap_q[i*4+:K_W]*8+:8];
+        end else if (i[4:0] < virt_end) begin
+          pos_dexp[i*8+:8] = vexp_pad[group_index[3:0]*8+:8];
+        end else begin
+          pos_dexp[i*8+:8] = 8'd0;
+        end
+      end
+    end
+  end
+
+  wire [XINFO_W-1:0] xinfo = {irc[IRC_FB], irc[IRC_KP_LO+:CM_KP_W], kv_q, cmap_field};
+
   assign set_valid = push && !none;
-  assign set_data  = {(erase ? {(NL * 8) {1'b0}} : dexp), info};
+  assign set_data  = {xinfo, (erase ? {(NL * 8) {1'b0}} : pos_dexp), info};
+
+  // VIRTUAL COLUMN REQUESTS
+  assign vc_buf    = copy;
+  assign vc_gm     = irc[IRC_GM_LO+:CM_GM_W];
+  assign vc_gexp   = irc[IRC_GM_LO+CM_GM_W+:CM_GEXP_W];
+  assign vc_factor = slot_factor;
+  assign vc_shift  = slot_shift;
+  assign vc_exp    = irc[0+:NA*4];
+  assign vc_live   = live;
+  assign vc_valid  = issue && pos_virt;
+  assign vc_group  = pos_group[3:0];
+  assign vc_qtr    = beat_q[1:0];
+  assign vc_dexp   = vexp_pad[pos_group[3:0]*8+:8];
 
   // PRB ASSEMBLY
   wire [NA-1:0] slot_dead = erase ? {NA{1'b0}} : slot_dead_raw;
@@ -354,6 +521,8 @@ module cm_cond_p2 #(
   reg [NL*NQ_W-1:0] asm_nq_q[0:1];
   reg [NA-1:0] asm_dead_q;
   reg [NA-1:0] asm_nfloor_q;
+  reg [31:0] asm_pres_q[0:1];
+  reg [31:0] asm_pa0_q;
 
   wire [NA*16-1:0] next_factor0 = (!upd) ? slot_factor : asm_factor_q[0];
   wire [NA*16-1:0] next_factor1 = upd ? slot_factor : asm_factor_q[1];
@@ -365,6 +534,11 @@ module cm_cond_p2 #(
   wire [NL*NQ_W-1:0] next_nq1 = upd ? slot_nq : asm_nq_q[1];
   wire [NA-1:0] next_dead = (uidx ? asm_dead_q : {NA{1'b0}}) | slot_dead;
   wire [NA-1:0] next_nfloor = (uidx ? asm_nfloor_q : {NA{1'b0}}) | slot_nfloor;
+  wire [31:0] next_pres0 = (!upd) ? slot_pres : asm_pres_q[0];
+  wire [31:0] next_pres1 = upd ? slot_pres : asm_pres_q[1];
+  // The report wants zero for an update that the PRB does not use
+  wire [31:0] next_pa0 = (!upd) ? slot_pa : (uidx ? asm_pa0_q : 32'd0);
+  wire [31:0] next_pa1 = upd ? slot_pa : 32'd0;
 
   always @(posedge clk) begin
     if (push) begin
@@ -378,6 +552,9 @@ module cm_cond_p2 #(
       asm_nq_q[1]     <= next_nq1;
       asm_dead_q      <= next_dead;
       asm_nfloor_q    <= next_nfloor;
+      asm_pres_q[0]   <= next_pres0;
+      asm_pres_q[1]   <= next_pres1;
+      asm_pa0_q       <= next_pa0;
     end
   end
 
@@ -397,6 +574,8 @@ module cm_cond_p2 #(
 
   assign par_valid = push && last;
   assign par_data = {
+    next_pres1,
+    next_pres0,
     next_nq1,
     next_nq0,
     next_live1,
@@ -410,7 +589,7 @@ module cm_cond_p2 #(
   };
 
   assign rpt_valid = push && last;
-  assign rpt_data = {pad_nfloor, pad_dead, rpt_clip, hdr};
+  assign rpt_data = {next_pa1, next_pa0, pad_nfloor, pad_dead, rpt_clip, hdr};
 
   wire unused = &{1'b0, meta[CM_COND_SM_HC+:64]};
 

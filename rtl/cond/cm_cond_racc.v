@@ -314,15 +314,18 @@ module cm_cond_racc #(
     end
   end
 
-  reg signed [7:0] colmax_q[0:GROUPS-1];
-  reg [GROUPS-1:0] colany_q;
+  // Sixteen entries, so that every group index reads inside the array
+  reg signed [7:0] colmax_q[0:15];
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [15:0] colany_q;  // groups 12 to 15 never occur
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (start) begin
-      for (i = 0; i < GROUPS; i = i + 1) begin
+      for (i = 0; i < 16; i = i + 1) begin
         colmax_q[i] <= -8'sd128;
       end
-      colany_q <= {GROUPS{1'b0}};
+      colany_q <= 16'd0;
     end else if (pipe_v_q[4] && beat_any) begin
       if (beat_max > colmax_q[group5_q]) begin
         colmax_q[group5_q] <= beat_max;

@@ -28,7 +28,12 @@ module cm_cond_rx #(
     exp_we,
     exp_addr,
     exp_wdata,
+    res_we,
+    res_addr,
+    res_wdata,
     meta_flat,
+    irc_flat,
+    res_in,
     factor_flat,
     shift_flat,
     nfloor_flat
@@ -48,7 +53,10 @@ module cm_cond_rx #(
   localparam integer H_BEATS = 4 * NL;
   localparam integer E_BEATS = NL / 2;
   localparam integer REC_BEATS = H_BEATS + E_BEATS + 2;
-  localparam integer BEAT_W = $clog2(REC_BEATS);
+  localparam integer IRC_BEATS = REC_BEATS + CM_RES_BEATS;
+  localparam integer BEAT_W = $clog2(IRC_BEATS);
+  localparam integer RES_A_W = 2 + $clog2(CM_RES_RE_BEATS);
+  localparam integer IRC_W = NA * 4 + 2 * CM_KP_W + 1 + CM_GM_W + CM_GEXP_W;
   localparam integer RAW_A_W = 2 + $clog2(H_BEATS);
   localparam integer EXP_A_W = 2 + ((E_BEATS > 1) ? $clog2(E_BEATS) : 1);
   localparam integer LANES = CM_COND_RSQ_LANES;
@@ -94,9 +102,14 @@ module cm_cond_rx #(
   output wire exp_we;
   output wire [EXP_A_W-1:0] exp_addr;
   output wire [DW-1:0] exp_wdata;
+  output wire res_we;
+  output wire [RES_A_W-1:0] res_addr;
+  output wire [DW-1:0] res_wdata;
 
   // SLOT CONTENTS
   output wire [SLOTS*SM_W-1:0] meta_flat;
+  output wire [SLOTS*IRC_W-1:0] irc_flat;  // MMSE-IRC record of each slot
+  output wire [SLOTS-1:0] res_in;  // every residual beat of the slot stored
   output wire [SLOTS*NA*16-1:0] factor_flat;
   output wire [SLOTS*NA*C_W-1:0] shift_flat;
   output wire [SLOTS*NA-1:0] nfloor_flat;
@@ -119,6 +132,9 @@ module cm_cond_rx #(
   reg [1:0] umask_q;
   reg upd_q;
   reg uidx_q;
+  reg [CM_KP_W-1:0] kp_q;
+  reg fallback_q;
+  reg [CM_GM_W+CM_GEXP_W-1:0] scale_q;
 
   // NOISE STEPPING
   reg step_busy_q;
@@ -134,19 +150,24 @@ module cm_cond_rx #(
   wire [63:0] ant_valid = (NA >= 64) ? {64{1'b1}} : ((64'd1 << NA) - 64'd1);
   wire abort_now = ctl_abort[head_bank] && !fet_est_hdr[CM_HDR_ERASE];
   wire [1:0] head_umask = fet_est_hdr[CM_HDR_UPD_LO+:2];
+  wire [CM_GM_W+CM_GEXP_W-1:0] head_scale = ctl_tab[head_bank*CM_BANK_W+CM_IR_LO+CM_IR_GM_LO+:CM_GM_W+CM_GEXP_W];
 
   wire [3:0] free4 = {1'b0, slot_free};
   wire slot_ok = free4[ptr_q];
   wire none_prb = umask_q == 2'b00;
   wire last_upd = none_prb || upd_q || !umask_q[1];
-  wire last_beat = beat_q == REC_BEATS[BEAT_W-1:0] - 1'b1;
+  // A PRB with interference columns brings its residual record after each estimate record
+  wire with_res = kp_q != {CM_KP_W{1'b0}};
+  wire last_beat = beat_q == (with_res ? IRC_BEATS[BEAT_W-1:0] : REC_BEATS[BEAT_W-1:0]) - 1'b1;
   wire in_h = beat_q < H_BEATS[BEAT_W-1:0];
   wire in_e = !in_h && (beat_q < HE_BEATS[BEAT_W-1:0]);
-  wire in_n = !in_h && !in_e;
+  wire in_n = !in_h && !in_e && (beat_q < REC_BEATS[BEAT_W-1:0]);
+  wire in_rexp = beat_q == REC_BEATS[BEAT_W-1:0];
+  wire in_r = beat_q > REC_BEATS[BEAT_W-1:0];
   wire do_alloc = (state_q == ST_ALLOC) && slot_ok;
 
   // A noise beat waits only while the register of its half still feeds the lanes
-  wire beat_half = last_beat;
+  wire beat_half = beat_q == REC_BEATS[BEAT_W-1:0] - 1'b1;
   wire half_held = pend_q[beat_half] || (step_busy_q && (step_half_q == beat_half));
   wire noise_stall = (state_q == ST_BEATS) && in_n && !erase_q && half_held;
 
@@ -212,6 +233,9 @@ module cm_cond_rx #(
       umask_q <= head_umask;
       upd_q   <= !head_umask[0];
       uidx_q  <= 1'b0;
+      kp_q <= fet_est_hdr[CM_HDR_KP_LO+:CM_KP_W];
+      fallback_q <= fet_est_hdr[CM_HDR_FALLBACK];
+      scale_q <= head_scale;
     end else if (take && (state_q == ST_BEATS) && last_beat) begin
       upd_q  <= 1'b1;
       uidx_q <= 1'b1;
@@ -233,6 +257,48 @@ module cm_cond_rx #(
     end
   endgenerate
 
+  // MMSE-IRC SLOT RECORDS
+  // An erased set and a fallen-back PRB use no virtual column
+  wire [CM_KP_W-1:0] kv = (erase_q || fallback_q) ? {CM_KP_W{1'b0}} : kp_q;
+  reg [IRC_W-NA*4-1:0] irc_q[0:SLOTS-1];
+  reg [NA*4-1:0] rexp_q[0:SLOTS-1];
+  reg [SLOTS-1:0] res_in_q;
+  wire rexp_take = take && (state_q == ST_BEATS) && with_res && in_rexp;
+  wire res_last = take && (state_q == ST_BEATS) && with_res && last_beat;
+
+  always @(posedge clk) begin
+    if (do_alloc) begin
+      irc_q[ptr_q] <= {scale_q, fallback_q, kp_q, kv};
+    end
+    if (rexp_take) begin
+      rexp_q[ptr_q] <= fet_est_data[NA*4-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_in_q <= {SLOTS{1'b0}};
+    end else if (clear) begin
+      res_in_q <= {SLOTS{1'b0}};
+    end else begin
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (do_alloc && (ptr_q == i[1:0])) begin
+          res_in_q[i] <= 1'b0;
+        end else if (res_last && (ptr_q == i[1:0])) begin
+          res_in_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_irc
+      assign irc_flat[g*IRC_W+:IRC_W] = {irc_q[g], rexp_q[g]};
+    end
+  endgenerate
+
+  assign res_in = res_in_q;
+
   // RECORD WRITES
   /* verilator lint_off UNUSEDSIGNAL */
   wire [BEAT_W-1:0] e_beat = beat_q - H_BEATS[BEAT_W-1:0];  // below NL/2 here
@@ -244,6 +310,16 @@ module cm_cond_rx #(
   assign exp_we    = take && (state_q == ST_BEATS) && in_e && !erase_q;
   assign exp_addr  = {ptr_q, e_beat[EXP_A_W-3:0]};
   assign exp_wdata = fet_est_data;
+
+  // Residual beat n of slot s sits at word 48 s + n
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ BEAT_W-1:0] r_beat = beat_q - REC_BEATS[BEAT_W-1:0] - 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RES_A_W-1:0] res_base = {2'b00, ptr_q, 4'd0} + {1'b0, ptr_q, 5'd0};
+
+  assign res_we    = take && (state_q == ST_BEATS) && with_res && in_r && (kv != {CM_KP_W{1'b0}});
+  assign res_addr  = res_base + {{(RES_A_W - 6) {1'b0}}, r_beat[5:0]};
+  assign res_wdata = fet_est_data;
 
   // NOISE BEATS
   // Both noise beats are kept, so the lanes run while the beats after them arrive

@@ -41,7 +41,8 @@ module cm_cond_smp #(
   localparam integer DW = 8 * ANTENNAS;
   localparam integer C_W = CM_COND_C_W;
   localparam integer NQ_W = CM_COND_NQ_W;
-  localparam integer PE_W = CM_COND_PE_W;
+  localparam integer PE_W = CM_COND_PE_W + 64;  // with P_res of both updates
+  localparam integer PE_PRES0 = CM_COND_PE_W;
   localparam integer TAB_W = 2 * CM_BANK_W;
   localparam integer CNT_W = $clog2(CM_COND_PFIFO_DEPTH + 1);
   localparam integer GROUPS = (NA >= 8) ? NA / 8 : 1;
@@ -227,6 +228,7 @@ module cm_cond_smp #(
   wire [NA*C_W-1:0] par_shift = s1_upd_q ? par_data[CM_COND_PE_C1+:NA*C_W] : par_data[CM_COND_PE_C0+:NA*C_W];
   wire [NA-1:0] par_live = s1_upd_q ? par_data[CM_COND_PE_L1+:NA] : par_data[CM_COND_PE_L0+:NA];
   wire [NL*NQ_W-1:0] par_nq = s1_upd_q ? par_data[CM_COND_PE_N1+:NL*NQ_W] : par_data[CM_COND_PE_N0+:NL*NQ_W];
+  wire [31:0] par_pres = par_data[PE_PRES0+s1_upd_q*32+:32];
 
   reg s2_valid_q;
   reg [1:0] s2_kind_q;
@@ -237,6 +239,7 @@ module cm_cond_smp #(
   reg [NA*C_W-1:0] s2_shift_q;
   reg [NA-1:0] s2_live_q;
   reg [NL*NQ_W-1:0] s2_nq_q;
+  reg [31:0] pres_q[2:6];  // residual power of the symbol's update, stages 2 to 6
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -261,6 +264,10 @@ module cm_cond_smp #(
       s2_keep_q   <= par_erase ? {Q{1'b0}} : par_live[s1_qtr_q*Q+:Q];
       s2_shift_q  <= par_shift;
       s2_live_q   <= par_erase ? {NA{1'b0}} : par_live;
+      pres_q[2]   <= par_erase ? 32'd0 : par_pres;
+      for (i = 3; i <= 6; i = i + 1) begin
+        pres_q[i] <= pres_q[i-1];
+      end
       for (i = 0; i < NL; i = i + 1) begin
         s2_nq_q[i*NQ_W+:NQ_W] <= (s1_sel_q[i] && !par_erase && (s1_kind_q == CM_KIND_EXP)) ?
             par_nq[i*NQ_W+:NQ_W] : {NQ_W{1'b0}};
@@ -509,9 +516,11 @@ module cm_cond_smp #(
   reg [CM_POW_W-1:0] side_epow_q[1:2];
   reg [LIVE_W-1:0] s6_count_q;
 
-  // Expected power, saturated to 32 bits
-  wire [NQ_W+TREE+1:0] epow_wide = {2'b00, nq_aligned} +
-      {{(NQ_W + TREE + 2 - LIVE_W - 8) {1'b0}}, s6_count_q, 8'd0};
+  // Expected power, saturated to 32 bits. The noise term is the larger of the live count
+  // and the residual power, which is zero without a residual record.
+  wire [31:0] live_power = {{(24 - LIVE_W) {1'b0}}, s6_count_q, 8'd0};
+  wire [31:0] noise_term = (pres_q[6] > live_power) ? pres_q[6] : live_power;
+  wire [NQ_W+TREE+1:0] epow_wide = {2'b00, nq_aligned} + {{(NQ_W + TREE - 30) {1'b0}}, noise_term};
   wire [CM_POW_W-1:0] epow_sat = (epow_wide[NQ_W+TREE+1:CM_POW_W] != 0) ? {CM_POW_W{1'b1}} :
       epow_wide[CM_POW_W-1:0];
 

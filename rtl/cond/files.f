@@ -2,6 +2,10 @@ cm_cond_seed.v
 cm_cond_rsqrt.v
 cm_cond_scale.v
 cm_cond_sum.v
+cm_cond_racc.v
+cm_cond_vcol.v
+cm_cond_rpow.v
+cm_cond_res.v
 cm_cond_rx.v
 cm_cond_p1.v
 cm_cond_p2.v

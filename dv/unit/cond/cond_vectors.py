@@ -75,18 +75,86 @@ def write_case(out, case, antennas):
         out.write("\n")
 
 
+def make_set(rng, layers, antennas, index):
+    """One estimate record with its residual record, and the H~ set in position order."""
+    while True:
+        layer_mask = int(rng.integers(1, 1 << layers))
+        if index % 4 == 0:
+            layer_mask = (1 << layers) - 1 if index % 8 == 0 else 1 << int(rng.integers(0, layers))
+        room = layers - bin(layer_mask).count("1")
+        if room > 0 or index % 8 == 0:
+            break
+    kp = min(int(rng.integers(0, 13)), room, 12) if index % 5 else min(room, 12)
+    fallback = bool(kp) and index % 7 == 3
+    kv = 0 if fallback else kp
+    gamma_code = int(rng.integers(1, 65536))
+    gm, gexp = irc.gamma_scale(gamma_code)
+    est_re = rng.integers(-32768, 32768, (layers, antennas)).astype(np.int64)
+    est_im = rng.integers(-32768, 32768, (layers, antennas)).astype(np.int64)
+    if index % 3 == 1:
+        est_re >>= int(rng.integers(4, 15))
+        est_im >>= int(rng.integers(4, 15))
+    est_exp = rng.integers(0, 16, (layers, antennas)).astype(np.int64)
+    codes = noise_codes(rng, antennas, "extreme" if index % 6 == 5 else "normal")
+    hc = rng.random(antennas) < 0.1
+    dead_thresh = int(rng.choice([0, 0x100, 1 << 20]))
+    hset = ci.cond_estimate(est_re, est_im, est_exp, codes, layer_mask, hc, dead_thresh, 1)
+    kind = ("random", "zero", "full", "sparse")[index % 4]
+    res_re, res_im = residuals(rng, antennas, kind)
+    res_exp = rng.integers(0, 16, antennas)
+    if kv:
+        vq, vdexp = irc.cond_residual(res_re, res_im, res_exp, hset, kv, gm, gexp)
+        pset, cmap = irc.position_set(hset, vq, vdexp)
+        q, dexp = pset.q, list(pset.dexp)
+        p_res = irc.residual_power(res_re, res_im, res_exp, hset)
+        pa = irc.residual_power_report(p_res, hset, True)
+    else:
+        q, dexp, cmap, p_res, pa = hset.q, list(hset.dexp), list(range(layers)), 0, 0
+    epow = irc.expected_power_int(hset, [], p_res)
+    return dict(layer_mask=layer_mask, kp=kp, kv=kv, fallback=int(fallback), gm=gm, gexp=gexp,
+                dead_thresh=dead_thresh, p_res=p_res, pa=pa, epow=epow, hc=hc, est_re=est_re, est_im=est_im,
+                est_exp=est_exp, codes=codes, res_exp=res_exp, res_re=res_re, res_im=res_im, q=q, dexp=dexp,
+                cmap=cmap)
+
+
+def write_set(out, case, layers, antennas):
+    out.write(" ".join(str(case[k]) for k in ("layer_mask", "kp", "kv", "fallback", "gm", "gexp", "dead_thresh",
+                                              "p_res", "pa", "epow")) + "\n")
+    out.write(" ".join(str(int(v)) for v in case["hc"]) + "\n")
+    for k in range(layers):
+        out.write(" ".join(f"{int(case['est_re'][k, a])} {int(case['est_im'][k, a])}" for a in range(antennas)))
+        out.write("\n")
+    for k in range(layers):
+        out.write(" ".join(str(int(v)) for v in case["est_exp"][k]) + "\n")
+    out.write(" ".join(str(v) for v in case["codes"]) + "\n")
+    out.write(" ".join(str(int(v)) for v in case["res_exp"]) + "\n")
+    for s in range(12):
+        out.write(" ".join(f"{int(case['res_re'][s, a])} {int(case['res_im'][s, a])}" for a in range(antennas)))
+        out.write("\n")
+    out.write(" ".join(str(int(d)) for d in case["dexp"]) + "\n")
+    out.write(" ".join(str(int(c)) for c in case["cmap"]) + "\n")
+    for a in range(antennas):
+        out.write(" ".join(f"{int(case['q'][a, k, 0])} {int(case['q'][a, k, 1])}" for k in range(layers)))
+        out.write("\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("out")
     parser.add_argument("--antennas", type=int, default=8)
     parser.add_argument("--cases", type=int, default=60)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--sets", type=int, default=0, metavar="LAYERS",
+                        help="write whole H~ sets of this many layers instead of residual records alone")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     with open(args.out, "w", encoding="ascii") as out:
         out.write(f"{args.cases}\n")
         for index in range(args.cases):
-            write_case(out, make_case(rng, args.antennas, index), args.antennas)
+            if args.sets:
+                write_set(out, make_set(rng, args.sets, args.antennas, index), args.sets, args.antennas)
+            else:
+                write_case(out, make_case(rng, args.antennas, index), args.antennas)
 
 
 if __name__ == "__main__":
