@@ -171,6 +171,8 @@ module cm_cond #(
   wire [1:0] fill_late_slot;
   wire p1_done;
   wire [1:0] p1_done_slot;
+  wire p1_rdone;
+  wire [1:0] p1_rdone_slot;
   wire p2_done;
   wire [1:0] p2_done_slot;
 
@@ -191,7 +193,7 @@ module cm_cond #(
           slot_state_q[g] <= SL_FILLED;
         end else if (rx_alloc && (rx_alloc_slot == g)) begin
           slot_state_q[g] <= SL_RX;
-        end else if (p1_done && (p1_done_slot == g)) begin
+        end else if ((p1_done && (p1_done_slot == g)) || (p1_rdone && (p1_rdone_slot == g))) begin
           slot_state_q[g] <= SL_P1DONE;
         end else if (p2_done && (p2_done_slot == g)) begin
           slot_state_q[g] <= SL_FREE;
@@ -446,6 +448,8 @@ module cm_cond #(
       .slot_filled  (slot_filled),
       .done         (p1_done),
       .done_slot    (p1_done_slot),
+      .rdone        (p1_rdone),
+      .rdone_slot   (p1_rdone_slot),
       .meta_flat    (meta_flat),
       .factor_flat  (factor_flat),
       .shift_flat   (shift_flat),

@@ -9,6 +9,8 @@ module cm_cond_p1 #(
     slot_filled,
     done,
     done_slot,
+    rdone,
+    rdone_slot,
     meta_flat,
     factor_flat,
     shift_flat,
@@ -90,6 +92,8 @@ module cm_cond_p1 #(
   input wire [SLOTS-1:0] slot_filled;
   output wire done;
   output wire [1:0] done_slot;
+  output wire rdone;  // residual results of a slot with virtual columns are in
+  output wire [1:0] rdone_slot;
 
   input wire [SLOTS*SM_W-1:0] meta_flat;
   input wire [SLOTS*NA*16-1:0] factor_flat;
@@ -150,7 +154,7 @@ module cm_cond_p1 #(
   localparam [2:0] ST_FIN = 3'd3;
   localparam [2:0] ST_RGAP = 3'd4;
   localparam [2:0] ST_RES = 3'd5;
-  localparam [2:0] ST_RWAIT = 3'd6;
+  localparam [2:0] ST_RTAIL = 3'd6;
 
   reg [2:0] state_q;
   reg [1:0] ptr_q;
@@ -200,21 +204,28 @@ module cm_cond_p1 #(
   // RESIDUAL SEQUENCE
   // The residual lanes apply the live mask four cycles after their read, by which time the
   // last H beat has updated the energies, so the reads start once that beat is two stages in.
-  // A group-sum copy is written again only after the second pass has read the slot that
-  // filled it.
+  // The pass moves on to the next slot one cycle after the last residual read, while the
+  // residual path drains, so the live mask and K of the slot are held for it. A group-sum
+  // copy is written again only after the second pass has read the slot that filled it.
   reg [5:0] rbeat_q;
+  reg rbusy_q;
+  reg [1:0] rslot_q;
+  reg [CM_KP_W-1:0] kv_q;
+  reg [NA-1:0] live_hold_q;
   reg copy_q;
   reg [1:0] copy_held_q;
   reg [3:0] slot_copy_q;  // one entry past the slots, never set
   reg [3:0] slot_held_q;
   reg acc_valid_q;
   wire [3:0] res_in4 = {1'b0, res_in};
-  wire rgap_ok = (pipe_v_q[1:0] == 2'b00) && res_in4[ptr_q] && !copy_held_q[copy_q];
+  wire rgap_ok = (pipe_v_q[1:0] == 2'b00) && res_in4[ptr_q] && !copy_held_q[copy_q] && !rbusy_q;
   wire rissue = state_q == ST_RES;
   wire rlast = rbeat_q == CM_RES_RE_BEATS[5:0] - 6'd1;
 
-  assign done = (start && skip) || (state_q == ST_FIN);
+  assign done = (start && skip) || ((state_q == ST_FIN) && !with_res);
   assign done_slot = ptr_q;
+  assign rdone = pow_valid;
+  assign rdone_slot = rslot_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,13 +264,11 @@ module cm_cond_p1 #(
         end
         ST_RES: begin
           if (rlast) begin
-            state_q <= ST_RWAIT;
+            state_q <= ST_RTAIL;
           end
         end
-        ST_RWAIT: begin
-          if (pow_valid) begin
-            state_q <= ST_FIN;
-          end
+        ST_RTAIL: begin
+          state_q <= ST_FIN;
         end
         ST_DRAIN: begin
           if (pipe_v_q == {PIPE{1'b0}}) begin
@@ -281,21 +290,28 @@ module cm_cond_p1 #(
       copy_held_q <= 2'b00;
       slot_held_q <= 4'd0;
       acc_valid_q <= 1'b0;
+      rbusy_q     <= 1'b0;
     end else if (clear) begin
       rbeat_q     <= 6'd0;
       copy_q      <= 1'b0;
       copy_held_q <= 2'b00;
       slot_held_q <= 4'd0;
       acc_valid_q <= 1'b0;
+      rbusy_q     <= 1'b0;
     end else begin
       acc_valid_q <= rissue;
+      if (acc_start) begin
+        rbusy_q <= 1'b1;
+      end else if (pow_valid) begin
+        rbusy_q <= 1'b0;
+      end
       if (rissue) begin
         rbeat_q <= rlast ? 6'd0 : rbeat_q + 6'd1;
       end
-      if ((state_q == ST_RWAIT) && pow_valid) begin
-        copy_q              <= !copy_q;
-        copy_held_q[copy_q] <= 1'b1;
-        slot_held_q[ptr_q]  <= 1'b1;
+      if (pow_valid) begin
+        copy_q               <= !copy_q;
+        copy_held_q[copy_q]  <= 1'b1;
+        slot_held_q[rslot_q] <= 1'b1;
       end
       if (p2_done && slot_held_q[p2_done_slot]) begin
         slot_held_q[p2_done_slot]              <= 1'b0;
@@ -305,8 +321,12 @@ module cm_cond_p1 #(
   end
 
   always @(posedge clk) begin
-    if ((state_q == ST_RWAIT) && pow_valid) begin
-      slot_copy_q[ptr_q] <= copy_q;
+    if (pow_valid) begin
+      slot_copy_q[rslot_q] <= copy_q;
+    end
+    if (acc_start) begin
+      rslot_q <= ptr_q;
+      kv_q    <= kv;
     end
   end
 
@@ -317,7 +337,7 @@ module cm_cond_p1 #(
 
   assign acc_start = (state_q == ST_RGAP) && rgap_ok;
   assign acc_buf   = copy_q;
-  assign acc_kv    = kv;
+  assign acc_kv    = (state_q == ST_RGAP) ? kv : kv_q;
   assign acc_gm    = irc[IRC_GM_LO+:CM_GM_W];
   assign acc_gexp  = irc[IRC_GM_LO+CM_GM_W+:CM_GEXP_W];
   assign acc_exp   = irc[0+:NA*4];
@@ -536,7 +556,17 @@ module cm_cond_p1 #(
     end
   endgenerate
 
-  assign acc_live = ~hc & ~fin_dead;
+  wire [NA-1:0] live_now = ~hc & ~fin_dead;
+  wire on_slot = (state_q == ST_RGAP) || (state_q == ST_RES) || (state_q == ST_RTAIL) ||
+      (state_q == ST_FIN);
+
+  always @(posedge clk) begin
+    if ((state_q == ST_FIN) && with_res) begin
+      live_hold_q <= live_now;
+    end
+  end
+
+  assign acc_live = on_slot ? live_now : live_hold_q;
 
   reg [GROUPS*8-1:0] res_vexp_q[0:SLOTS-1];
   reg [31:0] res_pres_q[0:SLOTS-1];
@@ -547,10 +577,11 @@ module cm_cond_p1 #(
       res_vexp_q[ptr_q] <= {(GROUPS * 8) {1'b0}};
       res_pres_q[ptr_q] <= 32'd0;
       res_pa_q[ptr_q]   <= 32'd0;
-    end else if ((state_q == ST_RWAIT) && pow_valid) begin
-      res_vexp_q[ptr_q] <= acc_vexp_flat;
-      res_pres_q[ptr_q] <= pow_pres;
-      res_pa_q[ptr_q]   <= pow_pa;
+    end
+    if (pow_valid) begin
+      res_vexp_q[rslot_q] <= acc_vexp_flat;
+      res_pres_q[rslot_q] <= pow_pres;
+      res_pa_q[rslot_q]   <= pow_pa;
     end
   end
 

@@ -51,7 +51,8 @@ module cm_cond_racc #(
   input wire rst_n;
   input wire clear;
 
-  // SLOT CONSTANTS, STABLE FROM START TO DONE
+  // SLOT CONSTANTS
+  // Each beat takes them as it enters, except the live mask, which must hold until done
   input wire start;
   input wire [3:0] kv;
   input wire [15:0] gm;

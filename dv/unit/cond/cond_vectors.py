@@ -75,8 +75,11 @@ def write_case(out, case, antennas):
         out.write("\n")
 
 
-def make_set(rng, layers, antennas, index):
-    """One estimate record with its residual record, and the H~ set in position order."""
+def make_set(rng, layers, antennas, index, stream=None):
+    """One estimate record with its residual record, and the H~ set in position order.
+
+    A stream of sets shares one bank, so its sets share gamma, the dead threshold and the health mask.
+    """
     while True:
         layer_mask = int(rng.integers(1, 1 << layers))
         if index % 4 == 0:
@@ -85,9 +88,12 @@ def make_set(rng, layers, antennas, index):
         if room > 0 or index % 8 == 0:
             break
     kp = min(int(rng.integers(0, 13)), room, 12) if index % 5 else min(room, 12)
+    if stream:
+        layer_mask = (1 << (layers // 4)) - 1
+        kp = min(12, layers - layers // 4) if stream == "irc" else 0
     fallback = bool(kp) and index % 7 == 3
     kv = 0 if fallback else kp
-    gamma_code = int(rng.integers(1, 65536))
+    gamma_code = 4096 if stream else int(rng.integers(1, 65536))
     gm, gexp = irc.gamma_scale(gamma_code)
     est_re = rng.integers(-32768, 32768, (layers, antennas)).astype(np.int64)
     est_im = rng.integers(-32768, 32768, (layers, antennas)).astype(np.int64)
@@ -96,8 +102,8 @@ def make_set(rng, layers, antennas, index):
         est_im >>= int(rng.integers(4, 15))
     est_exp = rng.integers(0, 16, (layers, antennas)).astype(np.int64)
     codes = noise_codes(rng, antennas, "extreme" if index % 6 == 5 else "normal")
-    hc = rng.random(antennas) < 0.1
-    dead_thresh = int(rng.choice([0, 0x100, 1 << 20]))
+    hc = rng.random(antennas) < (0 if stream else 0.1)
+    dead_thresh = 0x100 if stream else int(rng.choice([0, 0x100, 1 << 20]))
     hset = ci.cond_estimate(est_re, est_im, est_exp, codes, layer_mask, hc, dead_thresh, 1)
     kind = ("random", "zero", "full", "sparse")[index % 4]
     res_re, res_im = residuals(rng, antennas, kind)
@@ -146,13 +152,15 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--sets", type=int, default=0, metavar="LAYERS",
                         help="write whole H~ sets of this many layers instead of residual records alone")
+    parser.add_argument("--stream", choices=("irc", "base"),
+                        help="sets that can follow each other, with K_p > 0 or with K_p = 0")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     with open(args.out, "w", encoding="ascii") as out:
         out.write(f"{args.cases}\n")
         for index in range(args.cases):
             if args.sets:
-                write_set(out, make_set(rng, args.sets, args.antennas, index), args.sets, args.antennas)
+                write_set(out, make_set(rng, args.sets, args.antennas, index, args.stream), args.sets, args.antennas)
             else:
                 write_case(out, make_case(rng, args.antennas, index), args.antennas)
 

@@ -292,6 +292,8 @@ module tb_cond_set;
   end
 
   // SET CHECK
+  longint set_cycle[$];
+
   task automatic check_set(input int n);
     int k, a;
     logic [2:0] idx;
@@ -300,6 +302,7 @@ module tb_cond_set;
     @(posedge clk);
     while (!cond_hset_valid) @(posedge clk);
     idx = cond_hset_info[CM_INFO_IDX_LO+:3];
+    set_cycle.push_back(cycle);
     xinfo = dut.set_out[SET_W+:CM_INFO_IRC_W-CM_INFO_W];
     for (k = 0; k < NL; k++) begin
       if ($signed(cond_hset_dexp[k*8+:8]) != cases[n].dexp[k])
@@ -354,6 +357,7 @@ module tb_cond_set;
   // MAIN
   string root;
   string vec;
+  int stream = 0;
 
   initial begin
     int code, n;
@@ -375,10 +379,12 @@ module tb_cond_set;
     sol_hset_free_idx = '0;
     if (!$value$plusargs("root=%s", root)) root = "../..";
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("stream=%d", stream));
     vec = "cond_set_vectors.txt";
     code = $system($sformatf(
-        "python3 %s/dv/unit/cond/cond_vectors.py %s --antennas %0d --sets %0d --cases %0d --seed %0d",
-        root, vec, ANTENNAS, LAYERS, CASES, seed));
+        "python3 %s/dv/unit/cond/cond_vectors.py %s --antennas %0d --sets %0d --cases %0d --seed %0d%s",
+        root, vec, ANTENNAS, LAYERS, CASES, seed,
+        (stream == 1) ? " --stream irc" : (stream == 2) ? " --stream base" : ""));
     if (code != 0) begin
       $error("vector generation failed");
       $finish;
@@ -397,12 +403,24 @@ module tb_cond_set;
     #0.1 rst_n = 1'b1;
     repeat (2) @(posedge clk);
 
-    for (n = 0; n < ncases; n++) begin
+    // A stream (1 with K_p > 0, 2 without) sends every record back to back and measures the
+    // set interval
+    if (stream) begin
       fork
-        send_estimates(n);
-        send_samples(n);
-        check_set(n);
+        for (int e = 0; e < ncases; e++) send_estimates(e);
+        for (int e = 0; e < ncases; e++) send_samples(e);
+        for (int e = 0; e < ncases; e++) check_set(e);
       join
+      $display("MEASURE cond_set_interval %0.1f",
+               real'(set_cycle[ncases-1] - set_cycle[1]) / real'(ncases - 2));
+    end else begin
+      for (n = 0; n < ncases; n++) begin
+        fork
+          send_estimates(n);
+          send_samples(n);
+          check_set(n);
+        join
+      end
     end
     repeat (20) @(posedge clk);
     if (pres_seen != ncases) fail($sformatf("%0d parameter records for %0d cases", pres_seen, ncases));
