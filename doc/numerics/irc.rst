@@ -5,9 +5,11 @@ MMSE-IRC replaces the white noise of the MMSE filter by a noise-plus-interferenc
 covariance estimated from the DMRS residuals of each PRB and update. We build it from
 virtual columns: the estimated interference is appended to H~ as extra columns, and the
 Gram, Cholesky and solve units then compute the IRC filter of the PRB's layers with their
-usual steps, apart from a wider reciprocal in the Cholesky pivot stages. The RTL of this
-release does not implement MMSE-IRC yet and ignores descriptor words 12 to 14. The steps
-below are the specification that the RTL and the bit-exact model will follow.
+usual steps, apart from a wider reciprocal in the Cholesky pivot stages. The steps below
+are the specification that the RTL and the bit-exact model follow. In the RTL, ``cm_cond``
+implements the conditioning steps (Virtual columns, Residual power, Column order). The
+other units do not implement MMSE-IRC yet, and descriptor words 12 to 14 are still
+ignored, so no PRB gets virtual columns.
 
 Notation is that of the conditioning and Cholesky notes (``rnd``, ``rhu``, ``sat``,
 ``bitlen``, ``msb``). ``NL`` is the layer count, ``NA`` the antenna count, ``L_p`` the
@@ -125,7 +127,9 @@ residual power without the ``gamma`` scale, with the Q.8 rule of the layer colum
    P_res = min(rhu(Sres x 2731, 23), 2^32 - 1)             UQ24.8
 
 ``2731 2^-23`` is ``1/3072 = (1/12) 2^-8`` within a relative ``1.2e-4``. ``P_res`` is zero
-for an update without a residual record (``K = 0``, fallback or erased PRB). A part that
+for an update without a residual record (``K = 0``, fallback or erased PRB). Because
+``Sres`` stays below ``2^41``, ``P_res`` stays below ``2^30`` and its saturation never acts.
+The RTL builds no logic for it. A part that
 saturates at 32,767 (128 noise standard deviations, 42 dB) makes ``P_res`` low, which only
 lowers the expected power towards the base rule.
 
@@ -141,9 +145,9 @@ bit.
 
 For the report, the residual power per live antenna of the set is
 ``pa = min(floor(256 x P_res / N_live), 2^32 - 1)`` (UQ16.16), and zero when ``N_live``
-is zero or no residual was read. The RTL can form the exact quotient with a 64-entry
+is zero or no residual was read. The RTL forms the exact quotient with a 64-entry
 table of ``ceil(2^46 / N)``, which gives the exact floor for every dividend below
-``2^40``.
+``2^40``. ``pa`` of an update that the PRB does not use is zero.
 
 Widths of the virtual path
 --------------------------
@@ -205,8 +209,10 @@ A set with ``K > 0`` has its columns (positions) in this order:
   ``qv`` and ``dexp_v,g``.
 * Positions ``L_p + K`` to ``NL - 1`` are unused, with a zero column and ``dexp = 0``.
 
-A set with ``K = 0`` keeps the base order, where position ``k`` is layer ``k``. The set
-record adds these fields, which travel with ``info`` from ``cm_cond`` to ``cm_solve``:
+A set with ``K = 0`` keeps the base order, where position ``k`` is layer ``k``. This
+includes the sets of a fallen-back PRB and erased sets, whose ``cmap`` is therefore the
+identity. The set record adds these fields, which travel with ``info`` from ``cm_cond`` to
+``cm_solve``:
 
 .. list-table::
    :header-rows: 1

@@ -14,27 +14,74 @@ The noise codes come last in an estimate record, so nothing can be whitened befo
 whole record has arrived. We therefore store each record in one of three slots and work on
 it in three stages that run at the same time on different slots:
 
-* Receive. The H beats and exponent beats are written to the record store. Each of the
-  two noise beats is held in a register and fed to four reciprocal-square-root lanes
-  (``cm_cond_rsqrt``, eight stages) over ``NA/8`` cycles, during which ``fet_est_ready``
-  is low. The slot is complete when the last factor is written. With 8 antennas the lanes
-  take one cycle, and the step counter then rests one past it. The lanes read a zero code
-  there, with no lane valid.
+* Receive. The H beats and exponent beats are written to the record store. Both noise
+  beats are kept in registers and fed to four reciprocal-square-root lanes
+  (``cm_cond_rsqrt``, eight stages), ``NA/8`` cycles per beat, while the beats behind
+  them keep arriving at one per cycle. A noise beat is held off only while the register
+  of its half still feeds the lanes, which no record layout reaches. The slot is complete
+  when the last factor is written. With 8 antennas the lanes take one cycle per beat.
 * First pass (``cm_cond_p1``). The ``4 NL`` H beats are read back one per cycle through
   ``NA/4`` lanes that form the whitened Q.8 value and the magnitude exponent of every
   entry. Antenna energies, column norms and column maxima are accumulated, and at the end
   the dead mask, the column exponents and the rounded norms are stored with the slot.
 * Second pass (``cm_cond_p2``). The H beats are read again and requantized to Q1.15 with
-  the column exponents, one layer-quarter per cycle straight into the H~ buffer. The set
-  record goes to a two-entry FIFO towards ``cm_gram``. After the last used update of a PRB
-  the PRB's parameter set and its flag report are pushed.
+  the column exponents, one quarter per cycle straight into the H~ buffer. The set record
+  goes to a two-entry FIFO towards ``cm_gram``. After the last used update of a PRB the
+  PRB's parameter set and its flag report are pushed.
 
 The record store is kept twice (one copy per pass), so both passes read in the same
 cycle. Erased slots and PRBs without a used update skip both passes.
 
-Measured at the production size with no backpressure, a new set leaves every 92 cycles
-(74 record beats plus 16 cycles of noise lanes plus handoff), below the 128-cycle budget
-of the W path. The first set of a PRB leaves about 250 cycles after its head.
+Residual records
+----------------
+
+A PRB with ``K_p > 0`` brings a residual record of 49 beats behind each estimate record.
+The receiver keeps the residual exponent beat in flops with the slot and writes the 48 RE
+beats to a residual store at word ``48 s + n``. With the record it keeps ``K_p``, the
+fallback bit, ``kv`` (``K_p``, or zero on fallback and erasure) and ``gm``, ``gexp`` of the
+slot's table bank. Beats of an erased or fallen-back PRB are counted and not stored.
+
+When ``kv > 0`` the first pass reads the 48 residual beats after the H beats and feeds
+them to the residual path (``cm_cond_res``):
+
+* ``cm_cond_racc`` adds each beat into the group sums ``U`` of its group ``s mod K`` (a
+  read-modify-write of one word per group and antenna quarter, which comes back at least
+  four beats later), forms the whitened residual power ``Sres`` with the Q.8 lanes of the
+  first pass, and takes the column exponents ``Dv`` from the final sums of the last ``K``
+  REs.
+* ``cm_cond_rpow`` turns ``Sres`` into ``P_res`` and ``pa``. The quotient by ``N_live``
+  uses a table of ``ceil(2^46/N)`` built at elaboration.
+* ``cm_cond_vcol`` serves the second pass. It reads one group-sum word, scales it by
+  ``rv`` and aligns it to ``dexp_v,g`` with the five-cycle latency of the scale lanes, so
+  a virtual quarter drops into the same write slot as a layer quarter.
+
+The residual lanes apply the live mask four cycles after their read. The residual reads
+therefore start once the last H beat is two stages into the first pass, when its energy
+is sure to land before the mask is used. The first pass leaves the slot one cycle after
+the last residual read and marks it ready for the second pass when ``P_res`` arrives
+(about 16 cycles later), holding the slot's live mask and ``K`` for the drain.
+
+The group sums have two copies. The first pass fills one while the second pass reads the
+other, and a copy is filled again only after the second pass has finished the slot that
+filled it.
+
+With ``kv > 0`` the second pass walks the positions instead of the layers: the layers of
+the mask in ascending order (read from the record store at their own layer), then the
+``kv`` virtual columns (from ``cm_cond_vcol``), then zero columns. The set record carries
+``dexp`` in position order and the IRC fields (``cmap``, ``kv``, ``kp``, ``fb``) above the
+base record. With ``kv = 0`` every write is as before and ``cmap`` is the identity.
+
+The parameter set of a PRB also carries ``P_res`` of each update, and the sample path
+takes ``max(256 N_live, P_res)`` as the noise term of the expected power. The flag report
+carries ``pa`` of each update, zero for an unused update. Until ``cm_gram`` and ``cm_wr``
+take the wider ports, the IRC fields of the set record and ``pa`` stop at the output
+FIFOs of ``cm_cond``.
+
+Measured at the production size with no backpressure (``make test
+TESTS=cond_set_stream``), a new set leaves every 83 cycles with ``K_p = 0`` and every 123
+cycles with ``K_p = 12``, below the 128-cycle budget of the W path. The receiver is the
+limit with residual records (123 beats per update) and the first pass without them. The
+first set of a PRB leaves about 250 cycles after its head without residual records.
 
 .. list-table:: Storage of the estimate path at 16 layers and 64 antennas
    :header-rows: 1
@@ -48,6 +95,15 @@ of the W path. The first set of a PRB leaves about 250 cycles after its head.
    * - Exponent store
      - 2 copies of 24 x 512 bits
      - receive write, one pass read each
+   * - Residual store
+     - 144 x 512 bits
+     - receive write, first pass read
+   * - Group sums
+     - 2 copies of 48 x 640 bits
+     - first pass read and write, second pass read
+   * - Residual exponents, IRC slot record
+     - flops, 3 x 287 bits
+     - 
    * - H~ buffer
      - 16 banks x 2 copies of 32 x 512 bits
      - second-pass write, gram read, solve read
@@ -55,7 +111,7 @@ of the W path. The first set of a PRB leaves about 250 cycles after its head.
      - flops, 3 slots
      -
    * - PRB parameter FIFO
-     - flops, 4 x 4,289 bits
+     - flops, 4 x 4,353 bits
      - estimate path push, sample path pop
 
 H~ buffer
@@ -114,16 +170,22 @@ Results
 -------
 
 Both units meet 2,500 ps at the slow corner when synthesized alone at full size by
-``make synth``, ``cm_gram`` with 4 ps and ``cm_cond`` with 44 ps to spare. Their cells,
-registers, macros and latest paths are in the synthesis notes (Results per unit).
+``make synth``, ``cm_gram`` with 4 ps to spare. Their cells, registers, macros and latest
+paths are in the synthesis notes (Results per unit). With the residual path ``cm_cond``
+meets it with 36 ps to spare by the layout estimate (``make synth SYN_UNITS=cm_cond``),
+with 449,426 cells, 77,285 registers and 536 macros. Its latest path runs from the slot
+pointer of the second pass through the slot's whitening factor to the product ``r gm`` of
+a virtual column lane.
 
 .. list-table::
    :header-rows: 1
 
    * - Item
      - Result
-   * - H~ set interval of ``cm_cond``, production size, no backpressure
-     - 92 cycles
+   * - H~ set interval of ``cm_cond``, production size, no backpressure, ``K_p = 0``
+     - 83 cycles
+   * - The same with ``K_p = 12`` (123 beats per update)
+     - 123 cycles
    * - ``cm_gram`` set interval, production size
      - 64 cycles, plus the cycles with ``sol_adv`` low
 
@@ -141,5 +203,8 @@ Rules decided here
 * An abort seen at the estimate head sets ``CM_HDR_ERASE`` and ``CM_HDR_ABORT`` in the
   header that leaves on ``cond_smp`` and ``cond_rpt``, and the tag's erase bit.
 * ``fet_est`` carries the full record count of every used update, erased PRBs included.
+  With ``kp`` nonzero that count includes the 49 residual beats, also on an erased or
+  fallen-back PRB.
+* ``pa`` of an update that the PRB does not use is zero in the flag report.
 * A ``gram_a`` item moves only in a cycle with ``gram_a_valid``, ``gram_a_ready`` and
   ``sol_adv`` all high.
