@@ -454,3 +454,55 @@ bind cm_cond_res cm_cond_res_sva u_cm_cond_res_sva (
     .vc_buf   (vc_buf),
     .vc_re    (vc_re)
 );
+
+module cm_cond_irc_sva #(
+    parameter integer LAYERS = 16
+) (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       set_valid,
+    input wire       virt_on,
+    input wire [4:0] layer_count,
+    input wire [3:0] kv,
+    input wire       vc_valid,
+    input wire       acc_start,
+    input wire       copy,
+    input wire [1:0] copy_held,
+    input wire       res_busy,
+    input wire       pow_valid
+);
+
+  // POSITIONS
+  a_positions_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (set_valid && virt_on) |-> ((layer_count + {1'b0, kv}) <= LAYERS[4:0]));
+  a_virtual_needs_kv :
+  assert property (@(posedge clk) disable iff (!rst_n) vc_valid |-> (virt_on && (kv != 4'd0)));
+
+  // GROUP SUM COPIES
+  a_copy_free_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_start |-> (!copy_held[copy] && !res_busy));
+  a_power_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) pow_valid |-> res_busy);
+
+  c_virtual_set :
+  cover property (@(posedge clk) disable iff (!rst_n) set_valid && virt_on && (kv == 4'd12));
+
+endmodule
+
+bind cm_cond cm_cond_irc_sva #(
+    .LAYERS(LAYERS)
+) u_cm_cond_irc_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .set_valid  (u_p2.set_valid),
+    .virt_on    (u_p2.virt_on_q),
+    .layer_count(u_p2.lp_q),
+    .kv         (u_p2.kv_q),
+    .vc_valid   (u_p2.vc_valid),
+    .acc_start  (u_p1.acc_start),
+    .copy       (u_p1.copy_q),
+    .copy_held  (u_p1.copy_held_q),
+    .res_busy   (u_p1.rbusy_q),
+    .pow_valid  (u_p1.pow_valid)
+);
