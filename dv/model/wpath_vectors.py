@@ -1,6 +1,7 @@
 import numpy as np
 
 import cm_channel as chan
+import cm_interference as itf
 import cm_int as ci
 import cm_irc as irc
 import cm_layout as lay
@@ -33,8 +34,15 @@ def tag_word(seq, prb, update, bank, erase, slot):
         (erase & 1) << 27) | ((slot & 0xFF) << 28)
 
 
-def info_word(owner, layer_mask, tag):
-    return (tag << 3) | (layer_mask << (3 + TAG_W)) | (pack(owner, 5) << (3 + TAG_W + 16))
+INFO_W = 3 + TAG_W + 16 + 80
+
+
+def info_word(owner, layer_mask, tag, cmap=None, kv=0, kp=0, fb=False):
+    """Set record with the IRC fields above the base record."""
+    cmap = list(range(len(owner))) if cmap is None else cmap
+    word = (tag << 3) | (layer_mask << (3 + TAG_W)) | (pack(owner, 5) << (3 + TAG_W + 16))
+    irc_fields = pack(cmap, 4) | (kv << 64) | (kp << 68) | (int(fb) << 72)
+    return word | (irc_fields << INFO_W)
 
 
 # largest |D| of the demapper per modulation, for components up to 32768 in magnitude
@@ -237,6 +245,10 @@ def build_sets(params, rng):
         hset, loads = weak_layer_set(params, rng, target)
         direct += [(hset, loads, mod) for mod in weak_mods]
 
+    out += irc_sets(params, rng, len(out))
+    if params.antennas >= 64 and not any(item["factor"].passes > 1 for item in out):
+        raise ValueError("no chained set reruns the pivot guard")
+
     for hset, loads, weak_mod in direct:
         seq = len(out)
         bank = seq % 2
@@ -248,6 +260,139 @@ def build_sets(params, rng):
         tag = tag_word(seq, seq % params.prbs, seq % 2, bank, 0, seq // 7)
         out.append(dict(hset=hset, gram=gram, factor=factor, wset=wset, info=info_word(owner, full, tag), tag=tag,
                         drop=expected_drop(wset, mods), direct=True))
+    out += irc_direct_sets(params, rng, len(out))
+    return out
+
+
+# MMSE-IRC SETS
+GAMMA_CODES = (4096, 1024, 16384, 65535)
+
+
+def _layer_list(rng, nl, count):
+    return sorted(int(k) for k in rng.choice(nl, count, replace=False))
+
+
+def irc_record(params, rng, layer_list, snr_db, icfg, residual="estimated"):
+    """Estimate and residual records with the PRB's layers in their own columns."""
+    na, nl = params.antennas, params.layers
+    noise = 65536.0 * np.exp(rng.uniform(-0.7, 0.7, na))
+    h = np.sqrt(noise * 10 ** (snr_db / 10))[:, None] * chan.rayleigh(rng, na, len(layer_list))
+    h_hat, values, _, _, _ = itf.prb_trial(rng, h, noise, icfg, 0, lay.MOD_QPSK)
+    if residual == "zero":
+        values = np.zeros_like(values)
+    elif residual == "layer":
+        # every RE carries the first layer's channel, so each virtual column lies on it
+        values = np.tile(h_hat[:, 0][None, :], (itf.DMRS_RES, 1)) * float(rng.uniform(0.5, 2.0))
+    full = np.zeros((na, nl), complex)
+    full[:, layer_list] = h_hat
+    return chan.Estimate(params, full, noise), itf.Residual(params, values)
+
+
+def twin_virtual_set(params, rng, prb_layers, kv):
+    """Position set with full-scale columns and every virtual column a copy of the first one.
+
+    The copies sit at the virtual loading clamp, where the error of the first update of the
+    copies reaches their floor, so the guard reruns about half of these sets at 16 layers.
+    """
+    nl, na = params.layers, params.antennas
+    used = prb_layers + kv
+    q = np.zeros((na, nl, 2), np.int64)
+    q[:, :used] = rng.choice([-32767, 32767], (na, used, 2))
+    q[:, prb_layers + 1:used] = q[:, prb_layers:prb_layers + 1]
+    dexp = [7] * prb_layers + [irc.VIRTUAL_DEXP_MAX] * kv + [0] * (nl - used)
+    return ci.HSet(q, dexp, (1 << used) - 1, False, np.ones(na, bool), np.zeros(na, bool), np.zeros(na, bool),
+                   [0] * na, [0] * na, [0] * nl)
+
+
+def position_item(pset, layer_list, kv, kp, mods, extra_drop=0):
+    """Gram, factor and W sets of a position set through the model's IRC steps.
+
+    extra_drop adds guard drop flags by position, for the factors that the bench sends
+    straight to the substitution.
+    """
+    nl = len(mods)
+    prb_layers = len(layer_list)
+    cmap = layer_list + [0] * (nl - prb_layers)
+    mods_pos = [mods[cmap[k]] if k < prb_layers else None for k in range(nl)]
+    AI, AQ, load = irc.gram(pset, prb_layers, kv)
+    factor = irc.cholesky(AI, AQ, load)
+    factor.drop |= extra_drop
+    wpos = ci.solve(pset, factor, mods_pos)
+    wset, dropped = irc.layer_wset(wpos, factor, cmap, prb_layers, kv)
+    return (AI, AQ, load), factor, wset, cmap, dropped
+
+
+def irc_sets(params, rng, start):
+    """IRC sets for the chained run: estimated, zero and collapsed residuals, fallback and erasure."""
+    nl, na = params.layers, params.antennas
+    hc = np.zeros(na, bool)
+    out = []
+    plans = []
+    for count in (1, 2, nl // 2, nl - 1):
+        plans.append(dict(layers=_layer_list(rng, nl, count), residual="estimated"))
+    plans.append(dict(layers=_layer_list(rng, nl, max(nl // 4, 1)), residual="zero"))
+    plans.append(dict(layers=_layer_list(rng, nl, max(nl // 4, 1)), residual="layer"))
+    plans.append(dict(layers=_layer_list(rng, nl, 2), residual="estimated", fallback=True))
+    plans.append(dict(layers=_layer_list(rng, nl, 2), residual="estimated", erased=True))
+    for _ in range(2):
+        plans.append(dict(layers=_layer_list(rng, nl, int(rng.integers(1, nl - 1))), residual="twin"))
+    for plan in plans:
+        seq = start + len(out)
+        bank = seq % 2
+        owner = [int(rng.integers(0, 24)) for _ in range(nl)]
+        mods = [table_mod(bank, owner[k]) for k in range(nl)]
+        layer_list = plan["layers"]
+        mask = sum(1 << k for k in layer_list)
+        erased = plan.get("erased", False)
+        fallback = plan.get("fallback", False)
+        k_max = 12 if plan["residual"] == "twin" else int(rng.integers(1, 13))
+        kp = irc.virtual_columns(k_max, 1, nl, len(layer_list))
+        code = GAMMA_CODES[len(out) % len(GAMMA_CODES)]
+        if plan["residual"] == "twin":
+            kv = kp
+            pset = twin_virtual_set(params, rng, len(layer_list), kv)
+            gram, factor, wset, cmap, dropped = position_item(pset, layer_list, kv, kp, mods)
+        else:
+            icfg = itf.InterferenceConfig(rank=int(rng.integers(1, 5)), power_db=float(rng.uniform(0, 30)))
+            est, res = irc_record(params, rng, layer_list, float(rng.uniform(0, 30)), icfg, plan["residual"])
+            gm, gexp = irc.gamma_scale(code)
+            ircset = irc.w_path(est, res, mask, hc, mods, kp, gm, gexp, erased=erased, fallback=fallback)
+            kv, cmap, dropped, factor, wset = (ircset.kv, ircset.cmap, ircset.dropped_virtual, ircset.factor,
+                                               ircset.wset)
+            pset = ircset.pset if kv else ircset.hset
+            prb_layers = len(layer_list) if kv else 0
+            gram = irc.gram(pset, prb_layers, kv) if kv else ci.gram(pset)
+        tag = tag_word(seq, seq % params.prbs, seq % 2, bank, erased, seq // 7)
+        out.append(dict(hset=pset, gram=gram, factor=factor, wset=wset,
+                        info=info_word(owner, mask, tag, cmap, kv, kp, fallback), tag=tag,
+                        drop=expected_drop(wset, mods), direct=False, vdrop=dropped))
+    return out
+
+
+def irc_direct_sets(params, rng, start):
+    """IRC factors with guard drops on layer and virtual positions, sent straight to the substitution."""
+    nl, na = params.layers, params.antennas
+    out = []
+    for _ in range(2):
+        seq = start + len(out)
+        bank = seq % 2
+        owner = [int(rng.integers(0, 24)) for _ in range(nl)]
+        mods = [table_mod(bank, owner[k]) for k in range(nl)]
+        layer_list = _layer_list(rng, nl, int(rng.integers(1, nl)))
+        kv = nl - len(layer_list)
+        icfg = itf.InterferenceConfig(rank=2, power_db=20.0)
+        est, res = irc_record(params, rng, layer_list, 15.0, icfg)
+        gm, gexp = irc.gamma_scale(4096)
+        hset = ci.cond_estimate(est.re, est.im, est.exp, est.codes, sum(1 << k for k in layer_list),
+                                np.zeros(na, bool), 0x100, 1)
+        virtual_q, virtual_dexp = irc.cond_residual(res.re, res.im, res.exp, hset, kv, gm, gexp)
+        pset, _ = irc.position_set(hset, virtual_q, virtual_dexp)
+        extra = (1 << len(layer_list)) | (1 << (nl - 1)) | 1
+        gram, factor, wset, cmap, dropped = position_item(pset, layer_list, kv, kv, mods, extra)
+        tag = tag_word(seq, seq % params.prbs, seq % 2, bank, 0, seq // 7)
+        out.append(dict(hset=pset, gram=gram, factor=factor, wset=wset,
+                        info=info_word(owner, sum(1 << k for k in layer_list), tag, cmap, kv, kv), tag=tag,
+                        drop=expected_drop(wset, mods), direct=True, vdrop=dropped))
     return out
 
 
@@ -282,7 +427,7 @@ def write_vectors(params, rng, path):
         for a in range(na):
             lines.append(f"W {complex_word(wset.w[:, a]):x}")
         lines.append(f"SC {scalar_word(wset, nl, item['drop']):x}")
-        lines.append(f"R {pack(wset.sinr, 32):x} {pack(wset.mu, 16):x} {item['drop']:x}")
+        lines.append(f"R {pack(wset.sinr, 32):x} {pack(wset.mu, 16):x} {item['drop']:x} {item.get('vdrop', 0):x}")
     lines.append("END")
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")

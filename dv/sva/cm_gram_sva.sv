@@ -193,7 +193,8 @@ endmodule
 
 bind cm_gram cm_gram_sva #(
     .LAYERS  (LAYERS),
-    .ANTENNAS(ANTENNAS)
+    .ANTENNAS(ANTENNAS),
+    .INFO_W  (CM_INFO_IRC_W)
 ) u_cm_gram_sva (
     .clk            (clk),
     .rst_n          (rst_n),

@@ -36,14 +36,14 @@ module cm_chol #(
   input wire gram_a_valid;
   output wire gram_a_ready;
   input wire [1:0] gram_a_kind;
-  input wire [CM_INFO_W-1:0] gram_a_info;
+  input wire [CM_INFO_IRC_W-1:0] gram_a_info;
   input wire [LAYERS*CM_DEXP_W-1:0] gram_a_dexp;
   input wire [LAYERS*CM_A_W-1:0] gram_a_load;
   input wire [LAYERS*2*CM_A_W-1:0] gram_a_data;
   output wire chol_l_valid;
   input wire chol_l_ready;
   output wire [1:0] chol_l_kind;
-  output wire [CM_INFO_W-1:0] chol_l_info;
+  output wire [CM_INFO_IRC_W-1:0] chol_l_info;
   output wire [LAYERS*CM_DEXP_W-1:0] chol_l_dexp;
   output wire [LAYERS*CM_A_W-1:0] chol_l_load;
   output wire [LAYERS-1:0] chol_l_drop;
@@ -74,7 +74,7 @@ module cm_chol #(
   wire clear = ctl_clear;
 
   // ENTRY STORE
-  reg [CM_INFO_W-1:0] ent_info[0:CH_ENTRIES-1];
+  reg [CM_INFO_IRC_W-1:0] ent_info[0:CH_ENTRIES-1];
   reg [NL*CM_DEXP_W-1:0] ent_dexp[0:CH_ENTRIES-1];
   reg [31:0] ent_load0[0:LOAD_SLOTS-1];
   reg [31:0] ent_load[0:LOAD_SLOTS-1];
@@ -437,7 +437,7 @@ module cm_chol #(
   // EMISSION
   reg emit_busy;
   reg [ROW_W-1:0] emit_idx;
-  reg [CM_INFO_W-1:0] out_info;
+  reg [CM_INFO_IRC_W-1:0] out_info;
   reg [NL*CM_DEXP_W-1:0] out_dexp;
   reg [NL*32-1:0] out_load;
   reg [NL-1:0] out_drop;

@@ -36,8 +36,10 @@ module cm_gram #(
   localparam integer ROW_W = $clog2(LAYERS + 1);
   localparam integer IDX_W = $clog2(LAYERS);
   localparam integer CELLS = NL * (NL + 1) / 2;
-  localparam integer SET_W = CM_INFO_W + NL * CM_DEXP_W + NL * CM_A_W;
+  localparam integer SET_W = CM_INFO_IRC_W + NL * CM_DEXP_W + NL * CM_A_W;
   localparam integer ACC_W = CM_GRAM_ACC_W;
+  localparam integer POS_W = $clog2(NL + 16);  // layer count plus virtual count
+  localparam integer VDEXP_MAX = 10;  // loading clamp of virtual positions, at least 2^-20
 
   input wire clk;
   input wire rst_n;
@@ -47,7 +49,7 @@ module cm_gram #(
   // H~ SETS FROM CONDITIONING
   input wire cond_hset_valid;
   output wire cond_hset_ready;
-  input wire [CM_INFO_W-1:0] cond_hset_info;
+  input wire [CM_INFO_IRC_W-1:0] cond_hset_info;
   input wire [NL*CM_DEXP_W-1:0] cond_hset_dexp;
 
   // H~ BUFFER READ PORT
@@ -60,12 +62,13 @@ module cm_gram #(
   output wire gram_a_valid;
   input wire gram_a_ready;
   output wire [1:0] gram_a_kind;
-  output wire [CM_INFO_W-1:0] gram_a_info;
+  output wire [CM_INFO_IRC_W-1:0] gram_a_info;
   output wire [NL*CM_DEXP_W-1:0] gram_a_dexp;
   output wire [NL*CM_A_W-1:0] gram_a_load;
   output wire [NL*2*CM_A_W-1:0] gram_a_data;
 
   genvar k;
+  integer i;
   genvar j;
 
   // ADVANCE
@@ -103,23 +106,41 @@ module cm_gram #(
 
   assign cond_hset_ready = run_q && sol_adv && feed_free && set_fifo_ready;
 
-  // Loading of each layer from its column exponent
+  // POSITION MASK
+  // With virtual columns the layers sit in the low positions, followed by the virtual ones.
   wire [NL*CM_A_W-1:0] set_load;
   wire set_erase = cond_hset_info[CM_INFO_TAG_LO+CM_TAG_ERASE];
   wire [NL-1:0] set_lmask = cond_hset_info[CM_INFO_LMASK_LO+:NL];
+  wire [CM_KP_W-1:0] set_kv = cond_hset_info[CM_INFO_KV_LO+:CM_KP_W];
+  reg [POS_W-1:0] set_layers;
+  reg [POS_W-1:0] set_used;
+  reg [NL-1:0] set_pmask;
+  reg [NL-1:0] set_virtual;
 
+  always @(*) begin
+    set_layers = {POS_W{1'b0}};
+    for (i = 0; i < NL; i = i + 1) set_layers = set_layers + {{(POS_W - 1) {1'b0}}, set_lmask[i]};
+    set_used = set_layers + {{(POS_W - CM_KP_W) {1'b0}}, set_kv};
+    for (i = 0; i < NL; i = i + 1) begin
+      set_virtual[i] = (set_kv != 0) && (i >= set_layers) && (i < set_used);
+      set_pmask[i]   = (set_kv != 0) ? (i < set_used) : set_lmask[i];
+    end
+  end
+
+  // Loading of each position from its column exponent
   generate
     for (k = 0; k < NL; k = k + 1) begin : g_load
       wire signed [CM_DEXP_W-1:0] dexp = cond_hset_dexp[k*CM_DEXP_W+:CM_DEXP_W];
       wire signed [CM_DEXP_W-1:0] dexp_min = CM_GRAM_DEXP_MIN[CM_DEXP_W-1:0];
-      wire signed [CM_DEXP_W-1:0] dexp_max = CM_GRAM_DEXP_MAX[CM_DEXP_W-1:0];
+      wire signed [CM_DEXP_W-1:0] dexp_max = set_virtual[k] ? VDEXP_MAX[CM_DEXP_W-1:0] :
+          CM_GRAM_DEXP_MAX[CM_DEXP_W-1:0];
       wire signed [CM_DEXP_W-1:0] dexp_lo = (dexp < dexp_min) ? dexp_min : dexp;
-      // The clamped exponent fits in four bits, and the shift 8 to 30 in five.
+      // The clamped exponent fits in four bits, and the shift 2 to 30 in five.
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [CM_DEXP_W-1:0] dexp_cl = (dexp_lo > dexp_max) ? dexp_max : dexp_lo;
       /* verilator lint_on UNUSEDSIGNAL */
       wire [4:0] load_exp = CM_GRAM_ONE_EXP[4:0] - {dexp_cl[3:0], 1'b0};
-      wire used = set_lmask[k] && !set_erase;
+      wire used = set_pmask[k] && !set_erase;
       assign set_load[k*CM_A_W+:CM_A_W] = used ? (32'd1 << load_exp) : (32'd1 << CM_GRAM_ONE_EXP);
     end
   endgenerate
@@ -146,7 +167,7 @@ module cm_gram #(
     if (set_take) begin
       feed_set_q   <= cond_hset_info[CM_INFO_IDX_LO+:3];
       feed_erase_q <= set_erase;
-      feed_mask_q  <= set_erase ? {NL{1'b0}} : set_lmask;
+      feed_mask_q  <= set_erase ? {NL{1'b0}} : set_pmask;
       feed_load_q  <= set_load;
     end
   end
@@ -345,9 +366,9 @@ module cm_gram #(
 
   assign gram_a_valid = out_valid_q;
   assign gram_a_kind = (out_row_q == {ROW_W{1'b0}}) ? CM_KIND_HEAD : CM_KIND_DATA;
-  assign gram_a_info = out_set_q[0+:CM_INFO_W];
-  assign gram_a_dexp = out_set_q[CM_INFO_W+:NL*CM_DEXP_W];
-  assign gram_a_load = out_set_q[CM_INFO_W+NL*CM_DEXP_W+:NL*CM_A_W];
+  assign gram_a_info = out_set_q[0+:CM_INFO_IRC_W];
+  assign gram_a_dexp = out_set_q[CM_INFO_IRC_W+:NL*CM_DEXP_W];
+  assign gram_a_load = out_set_q[CM_INFO_IRC_W+NL*CM_DEXP_W+:NL*CM_A_W];
   assign gram_a_data  = (out_row_q == {ROW_W{1'b0}}) ? {(NL * 2 * CM_A_W) {1'b0}} :
                                                        out_rows[out_data_row];
 

@@ -37,7 +37,8 @@ module cm_solve #(
     sol_rpt_info,
     sol_rpt_sinr,
     sol_rpt_mu,
-    sol_rpt_drop
+    sol_rpt_drop,
+    sol_rpt_vdrop
 );
 
   // Shared constants; not every one is used here.
@@ -59,7 +60,7 @@ module cm_solve #(
   input wire chol_l_valid;
   output wire chol_l_ready;
   input wire [1:0] chol_l_kind;
-  input wire [CM_INFO_W-1:0] chol_l_info;
+  input wire [CM_INFO_IRC_W-1:0] chol_l_info;
   input wire [NL*CM_DEXP_W-1:0] chol_l_dexp;
   input wire [NL*CM_A_W-1:0] chol_l_load;
   input wire [NL-1:0] chol_l_drop;
@@ -83,13 +84,14 @@ module cm_solve #(
   input wire [CM_SEQ_W-1:0] comb_release_count;
   output wire sol_rpt_valid;
   input wire sol_rpt_ready;
-  output wire [CM_INFO_W-1:0] sol_rpt_info;
+  output wire [CM_INFO_IRC_W-1:0] sol_rpt_info;
   output wire [NL*CM_SINR_W-1:0] sol_rpt_sinr;
   output wire [NL*CM_MU_W-1:0] sol_rpt_mu;
   output wire [NL-1:0] sol_rpt_drop;
+  output wire [CM_VDROP_W-1:0] sol_rpt_vdrop;
 
   localparam integer S = SV_SLOTS;
-  localparam integer RPT_W = CM_INFO_W + NL * (CM_SINR_W + CM_MU_W + 1);
+  localparam integer RPT_W = CM_INFO_IRC_W + NL * (CM_SINR_W + CM_MU_W + 1) + CM_VDROP_W;
   localparam [31:0] NL32 = NL;
   localparam [SV_COL_W-1:0] LAST_UNIT = NL32[SV_COL_W-1:0] - 1'b1;
   localparam [SV_IDX_W-1:0] LAST_LAYER = NL32[SV_IDX_W-1:0] - 1'b1;
@@ -110,7 +112,7 @@ module cm_solve #(
 
   // FACTOR STORE
   wire [SV_PTR_W-1:0] fill_ptr;
-  wire [S*CM_INFO_W-1:0] slot_info;
+  wire [S*CM_INFO_IRC_W-1:0] slot_info;
   wire [S*NL*CM_DEXP_W-1:0] slot_dexp;
   wire [S*NL-1:0] slot_drop;
   wire [S-1:0] slot_erase;
@@ -119,6 +121,9 @@ module cm_solve #(
   wire [S*NL*SV_LAMBDA_W-1:0] slot_lambda;
   wire [S*NL*SV_LAMBDA_W-1:0] slot_omega;
   wire [S*NL*SV_MOD_W-1:0] slot_mod;
+  wire [S*NL*SV_IDX_W-1:0] slot_place;
+  wire [S*NL-1:0] slot_outside;
+  wire [S*NL-1:0] slot_virtual;
   wire [NL*S*SV_RINV_W-1:0] stage_r;
   wire [NL*S*NL*SV_L_W-1:0] fwd_l;
   wire [NL*S*NL*SV_L_W-1:0] bwd_l;
@@ -151,6 +156,9 @@ module cm_solve #(
       .slot_lambda (slot_lambda),
       .slot_omega  (slot_omega),
       .slot_mod    (slot_mod),
+      .slot_place  (slot_place),
+      .slot_outside(slot_outside),
+      .slot_virtual(slot_virtual),
       .stage_r     (stage_r),
       .fwd_l       (fwd_l),
       .bwd_l       (bwd_l)
@@ -185,7 +193,7 @@ module cm_solve #(
   );
 
   // Records as arrays, so that every slot select is a plain multiplexer
-  wire [CM_INFO_W-1:0] record_info[0:S-1];
+  wire [CM_INFO_IRC_W-1:0] record_info[0:S-1];
   wire [NL*CM_DEXP_W-1:0] record_dexp[0:S-1];
   wire [NL-1:0] record_drop[0:S-1];
   wire [NL*SV_SHIFT_W-1:0] record_shift[0:S-1];
@@ -193,11 +201,14 @@ module cm_solve #(
   wire [NL*SV_LAMBDA_W-1:0] record_lambda[0:S-1];
   wire [NL*SV_LAMBDA_W-1:0] record_omega[0:S-1];
   wire [NL*SV_MOD_W-1:0] record_mod[0:S-1];
+  wire [NL*SV_IDX_W-1:0] record_place[0:S-1];
+  wire [NL-1:0] record_outside[0:S-1];
+  wire [NL-1:0] record_virtual[0:S-1];
 
   genvar gs;
   generate
     for (gs = 0; gs < S; gs = gs + 1) begin : g_record
-      assign record_info[gs]   = slot_info[gs*CM_INFO_W+:CM_INFO_W];
+      assign record_info[gs]   = slot_info[gs*CM_INFO_IRC_W+:CM_INFO_IRC_W];
       assign record_dexp[gs]   = slot_dexp[gs*NL*CM_DEXP_W+:NL*CM_DEXP_W];
       assign record_drop[gs]   = slot_drop[gs*NL+:NL];
       assign record_shift[gs]  = slot_shift[gs*NL*SV_SHIFT_W+:NL*SV_SHIFT_W];
@@ -205,6 +216,9 @@ module cm_solve #(
       assign record_lambda[gs] = slot_lambda[gs*NL*SV_LAMBDA_W+:NL*SV_LAMBDA_W];
       assign record_omega[gs]  = slot_omega[gs*NL*SV_LAMBDA_W+:NL*SV_LAMBDA_W];
       assign record_mod[gs]    = slot_mod[gs*NL*SV_MOD_W+:NL*SV_MOD_W];
+      assign record_place[gs] = slot_place[gs*NL*SV_IDX_W+:NL*SV_IDX_W];
+      assign record_outside[gs] = slot_outside[gs*NL+:NL];
+      assign record_virtual[gs] = slot_virtual[gs*NL+:NL];
     end
   endgenerate
 
@@ -382,11 +396,40 @@ module cm_solve #(
   reg o1_last;
   reg [ANT_W-1:0] o1_ant;
   reg [NL*32-1:0] o1_data;
-  reg [CM_INFO_W-1:0] o1_info;
+  reg [CM_INFO_IRC_W-1:0] o1_info;
+  reg [CM_VDROP_W-1:0] o1_vdrop;
 
   // A slot keeps its record until its set commits, so the copies below stay current.
   wire o0_erase = slot_erase[o0_slot];
   wire [NL-1:0] o0_drop = o0_erase ? {NL{1'b0}} : record_drop[o0_slot];
+  wire [NL*SV_IDX_W-1:0] o0_place = record_place[o0_slot];
+  wire [NL-1:0] o0_outside = record_outside[o0_slot];
+  wire [NL-1:0] o0_vdrop_flags = o0_drop & record_virtual[o0_slot];
+  reg [SV_IDX_W-1:0] o0_pos;
+  reg [CM_VDROP_W-1:0] o0_vdrop;
+  reg [NL*32-1:0] o0_row;
+
+  // W row of each layer from its position
+  always @(*) begin
+    for (k = 0; k < NL; k = k + 1) begin
+      o0_pos = o0_place[SV_IDX_W*k+:SV_IDX_W];
+      if (o0_outside[k]) begin
+        o0_row[32*k+:32] = 32'd0;
+      end else begin
+        o0_row[32*k+:32] = {
+          mantissa(o0_vec[64*o0_pos+32+:32], row_shift[SV_ROW_SHIFT_W*o0_pos+:SV_ROW_SHIFT_W]),
+          mantissa(o0_vec[64*o0_pos+:32], row_shift[SV_ROW_SHIFT_W*o0_pos+:SV_ROW_SHIFT_W])
+        };
+      end
+    end
+  end
+
+  always @(*) begin
+    o0_vdrop = {CM_VDROP_W{1'b0}};
+    for (k = 0; k < NL; k = k + 1) begin
+      o0_vdrop = o0_vdrop + {{(CM_VDROP_W - 1) {1'b0}}, o0_vdrop_flags[k]};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -406,14 +449,11 @@ module cm_solve #(
 
   always @(posedge clk) begin
     if (adv) begin
-      o1_ant  <= o0_col[ANT_W-1:0];
-      o1_info <= record_info[o0_slot];
-      for (k = 0; k < NL; k = k + 1) begin
-        o1_data[32*k+:32] <= {
-          mantissa(o0_vec[64*k+32+:32], row_shift[SV_ROW_SHIFT_W*k+:SV_ROW_SHIFT_W]),
-          mantissa(o0_vec[64*k+:32], row_shift[SV_ROW_SHIFT_W*k+:SV_ROW_SHIFT_W])
-        };
-      end
+      o1_ant   <= o0_col[ANT_W-1:0];
+      o1_info  <= record_info[o0_slot];
+      o1_vdrop <= o0_vdrop;
+
+      o1_data  <= o0_row;
     end
   end
 
@@ -495,28 +535,50 @@ module cm_solve #(
     scal_word[CM_SC_DROP] = scal_drop;
   end
 
+  // The scalars of a position go to the layer that it holds, and virtual positions are
+  // computed but never kept.
+  wire [NL*SV_IDX_W-1:0] scal_place = record_place[out_slot];
+  wire [NL-1:0] scal_outside = record_outside[out_slot];
+  reg [NL-1:0] scal_hit;
+
+  always @(*) begin
+    for (k = 0; k < NL; k = k + 1) begin
+      scal_hit[k] = scal_valid && !scal_outside[k] &&
+          (scal_out_layer == scal_place[SV_IDX_W*k+:SV_IDX_W]);
+    end
+  end
+
   always @(posedge clk) begin
-    if (adv && scal_valid) begin
-      scal_q[scal_out_layer] <= scal_word;
+    if (adv) begin
+      for (k = 0; k < NL; k = k + 1) begin
+        if (scal_hit[k]) scal_q[k] <= scal_word;
+      end
     end
   end
 
   // Scalars as the next commit writes them: zero for an erased set, and the drop flag of a
-  // layer set by the pivot guard or by its LLR scale. They are formed one cycle ahead so
-  // that the commit writes them straight from flops.
+  // layer set by the pivot guard or by its LLR scale. A layer outside the mask of a set with
+  // virtual columns gets zero scalars with its drop flag set, because a zero LLR multiplier
+  // drops it by the LLR-scale rule. They are formed one cycle ahead so that the commit
+  // writes them straight from flops.
   reg [NL*CM_SC_W-1:0] sc_next;
+  reg [  SV_IDX_W-1:0] sc_pos;
   reg [NL*CM_SC_W-1:0] sc_data_q;
 
   always @(*) begin
     for (k = 0; k < NL; k = k + 1) begin
+      sc_pos = o0_place[SV_IDX_W*k+:SV_IDX_W];
       if (o0_erase) begin
         sc_next[CM_SC_W*k+:CM_SC_W] = {CM_SC_W{1'b0}};
-      end else if (scal_valid && (scal_out_layer == k[SV_IDX_W-1:0])) begin
+      end else if (o0_outside[k]) begin
+        sc_next[CM_SC_W*k+:CM_SC_W]   = {CM_SC_W{1'b0}};
+        sc_next[CM_SC_W*k+CM_SC_DROP] = 1'b1;
+      end else if (scal_hit[k]) begin
         sc_next[CM_SC_W*k+:CM_SC_W] = scal_word;
       end else begin
         sc_next[CM_SC_W*k+:CM_SC_W] = scal_q[k];
       end
-      sc_next[CM_SC_W*k+CM_SC_DROP] = sc_next[CM_SC_W*k+CM_SC_DROP] | o0_drop[k];
+      sc_next[CM_SC_W*k+CM_SC_DROP] = sc_next[CM_SC_W*k+CM_SC_DROP] | o0_drop[sc_pos];
     end
   end
 
@@ -573,7 +635,7 @@ module cm_solve #(
   reg [RPT_W-1:0] rpt_out;
   reg rpt_spare_valid_q;
   reg [RPT_W-1:0] rpt_spare_q;
-  wire [RPT_W-1:0] rpt_in = {rpt_drop, rpt_mu, rpt_sinr, o1_info};
+  wire [RPT_W-1:0] rpt_in = {o1_vdrop, rpt_drop, rpt_mu, rpt_sinr, o1_info};
   wire rpt_out_free = !rpt_valid_q || sol_rpt_ready;
 
   assign rpt_in_ready = !rpt_spare_valid_q;
@@ -603,9 +665,10 @@ module cm_solve #(
   end
 
   assign sol_rpt_valid = rpt_valid_q;
-  assign sol_rpt_info = rpt_out[CM_INFO_W-1:0];
-  assign sol_rpt_sinr = rpt_out[CM_INFO_W+:NL*CM_SINR_W];
-  assign sol_rpt_mu = rpt_out[CM_INFO_W+NL*CM_SINR_W+:NL*CM_MU_W];
-  assign sol_rpt_drop = rpt_out[RPT_W-1-:NL];
+  assign sol_rpt_info = rpt_out[CM_INFO_IRC_W-1:0];
+  assign sol_rpt_sinr = rpt_out[CM_INFO_IRC_W+:NL*CM_SINR_W];
+  assign sol_rpt_mu = rpt_out[CM_INFO_IRC_W+NL*CM_SINR_W+:NL*CM_MU_W];
+  assign sol_rpt_drop = rpt_out[CM_INFO_IRC_W+NL*(CM_SINR_W+CM_MU_W)+:NL];
+  assign sol_rpt_vdrop = rpt_out[RPT_W-1-:CM_VDROP_W];
 
 endmodule

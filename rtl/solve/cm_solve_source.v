@@ -45,7 +45,7 @@ module cm_solve_source #(
   input wire [SV_PTR_W-1:0] fill_ptr;
   // Only the H~ entry index of each record is read here.
   // verilator lint_off UNUSEDSIGNAL
-  input wire [S*CM_INFO_W-1:0] slot_info;
+  input wire [S*CM_INFO_IRC_W-1:0] slot_info;
   // verilator lint_on UNUSEDSIGNAL
   input wire [S-1:0] slot_erase;
   input wire [S*NL*SV_SHIFT_W-1:0] slot_shift;
@@ -66,7 +66,7 @@ module cm_solve_source #(
   genvar gs;
   generate
     for (gs = 0; gs < S; gs = gs + 1) begin : g_record
-      assign record_hidx[gs]  = slot_info[gs*CM_INFO_W+CM_INFO_IDX_LO+:3];
+      assign record_hidx[gs]  = slot_info[gs*CM_INFO_IRC_W+CM_INFO_IDX_LO+:3];
       assign record_shift[gs] = slot_shift[gs*NL*SV_SHIFT_W+:NL*SV_SHIFT_W];
     end
   endgenerate

@@ -27,6 +27,9 @@ module cm_solve_store #(
     slot_lambda,
     slot_omega,
     slot_mod,
+    slot_place,
+    slot_outside,
+    slot_virtual,
     stage_r,
     fwd_l,
     bwd_l
@@ -42,6 +45,7 @@ module cm_solve_store #(
   localparam integer S = SV_SLOTS;
   localparam integer TAB_W = 2 * CM_BANK_W;
   localparam integer ROW_W = $clog2(NL + 1);
+  localparam integer POS_W = $clog2(NL + 16);  // layer count plus virtual count
   localparam [31:0] NL32 = NL;
   localparam [ROW_W-1:0] LAST_ROW = NL32[ROW_W-1:0] - 1'b1;
   localparam [31:0] S32 = S;
@@ -58,7 +62,7 @@ module cm_solve_store #(
   input wire chol_l_valid;
   output wire chol_l_ready;
   input wire [1:0] chol_l_kind;
-  input wire [CM_INFO_W-1:0] chol_l_info;
+  input wire [CM_INFO_IRC_W-1:0] chol_l_info;
   input wire [NL*CM_DEXP_W-1:0] chol_l_dexp;
   input wire [NL*CM_A_W-1:0] chol_l_load;
   input wire [NL-1:0] chol_l_drop;
@@ -68,7 +72,7 @@ module cm_solve_store #(
   // verilator lint_on UNUSEDSIGNAL
   input wire retire;  // the oldest factor's set has committed
   output wire [SV_PTR_W-1:0] fill_ptr;
-  output wire [S*CM_INFO_W-1:0] slot_info;
+  output wire [S*CM_INFO_IRC_W-1:0] slot_info;
   output wire [S*NL*CM_DEXP_W-1:0] slot_dexp;
   output wire [S*NL-1:0] slot_drop;
   output wire [S-1:0] slot_erase;
@@ -77,6 +81,9 @@ module cm_solve_store #(
   output wire [S*NL*SV_LAMBDA_W-1:0] slot_lambda;
   output wire [S*NL*SV_LAMBDA_W-1:0] slot_omega;
   output wire [S*NL*SV_MOD_W-1:0] slot_mod;
+  output wire [S*NL*SV_IDX_W-1:0] slot_place;  // position of each layer
+  output wire [S*NL-1:0] slot_outside;  // layers outside the mask of a set with virtual columns
+  output wire [S*NL-1:0] slot_virtual;  // virtual positions
   output wire [NL*S*SV_RINV_W-1:0] stage_r;  // 1/l_kk of stage k, every slot
   output wire [NL*S*NL*SV_L_W-1:0] fwd_l;  // column k of L for forward stage k, every slot
   output wire [NL*S*NL*SV_L_W-1:0] bwd_l;  // row k of L for back stage k, every slot
@@ -214,6 +221,32 @@ module cm_solve_store #(
   reg [4:0] rx_owner;
   integer k;
 
+  // POSITION MAP
+  // With virtual columns, position k < L_p holds layer cmap[k], and the layers of the mask
+  // sit in ascending order, so the position of layer l is the count of mask bits below l.
+  wire [NL-1:0] rx_lmask = chol_l_info[CM_INFO_LMASK_LO+:NL];
+  wire [CM_KP_W-1:0] rx_kv = chol_l_info[CM_INFO_KV_LO+:CM_KP_W];
+  wire rx_irc = rx_kv != {CM_KP_W{1'b0}};
+  reg [POS_W-1:0] rx_below;
+  reg [POS_W-1:0] rx_used;
+  reg [NL*SV_IDX_W-1:0] rx_place;
+  reg [NL-1:0] rx_outside;
+  reg [NL-1:0] rx_virtual;
+  reg [SV_IDX_W-1:0] rx_layer;
+
+  always @(*) begin
+    rx_below = {POS_W{1'b0}};
+    for (k = 0; k < NL; k = k + 1) begin
+      rx_place[SV_IDX_W*k+:SV_IDX_W] = rx_irc ? rx_below[SV_IDX_W-1:0] : k[SV_IDX_W-1:0];
+      rx_outside[k] = rx_irc && !rx_lmask[k];
+      rx_below = rx_below + {{(POS_W - 1) {1'b0}}, rx_lmask[k]};
+    end
+    rx_used = rx_below + {{(POS_W - CM_KP_W) {1'b0}}, rx_kv};
+    for (k = 0; k < NL; k = k + 1) begin
+      rx_virtual[k] = rx_irc && (k >= rx_below) && (k < rx_used);
+    end
+  end
+
   // Modulation of each allocation in the bank of the arriving set. The owner slots past
   // the last allocation hold the modulation of allocation 0, which an owner field out of
   // range takes.
@@ -238,7 +271,8 @@ module cm_solve_store #(
           lambda_of(chol_l_load[CM_A_W*k+:CM_A_W], chol_l_dexp[CM_DEXP_W*k+:CM_DEXP_W]);
       rx_omega[SV_LAMBDA_W*k+:SV_LAMBDA_W] = (rx_lambda[SV_LAMBDA_W*k+:SV_LAMBDA_W] > 32'd65536) ?
           rx_lambda[SV_LAMBDA_W*k+:SV_LAMBDA_W] - 32'd65536 : 32'd0;
-      rx_owner = chol_l_info[CM_INFO_OWNER_LO+5*k+:5];
+      rx_layer = rx_irc ? chol_l_info[CM_INFO_CMAP_LO+4*k+:SV_IDX_W] : k[SV_IDX_W-1:0];
+      rx_owner = chol_l_info[CM_INFO_OWNER_LO+5*rx_layer+:5];
       rx_mod[SV_MOD_W*k+:SV_MOD_W] = rx_mods[rx_owner*SV_MOD_W+:SV_MOD_W];
     end
   end
@@ -253,7 +287,7 @@ module cm_solve_store #(
   generate
     for (gs = 0; gs < S; gs = gs + 1) begin : g_slot
       wire head_we = rx_head && (rx_slot == gs);
-      reg [CM_INFO_W-1:0] info_q;
+      reg [CM_INFO_IRC_W-1:0] info_q;
       reg [NL*CM_DEXP_W-1:0] dexp_q;
       reg [NL-1:0] drop_q;
       reg erase_q;
@@ -262,6 +296,9 @@ module cm_solve_store #(
       reg [NL*SV_LAMBDA_W-1:0] lambda_q;
       reg [NL*SV_LAMBDA_W-1:0] omega_q;
       reg [NL*SV_MOD_W-1:0] mod_q;
+      reg [NL*SV_IDX_W-1:0] place_q;
+      reg [NL-1:0] outside_q;
+      reg [NL-1:0] virtual_q;
 
       always @(posedge clk) begin
         if (head_we) begin
@@ -274,10 +311,13 @@ module cm_solve_store #(
           lambda_q <= rx_lambda;
           omega_q  <= rx_omega;
           mod_q    <= rx_mod;
+          place_q  <= rx_place;
+          outside_q <= rx_outside;
+          virtual_q <= rx_virtual;
         end
       end
 
-      assign slot_info[gs*CM_INFO_W+:CM_INFO_W] = info_q;
+      assign slot_info[gs*CM_INFO_IRC_W+:CM_INFO_IRC_W] = info_q;
       assign slot_dexp[gs*NL*CM_DEXP_W+:NL*CM_DEXP_W] = dexp_q;
       assign slot_drop[gs*NL+:NL] = drop_q;
       assign slot_erase[gs] = erase_q;
@@ -286,6 +326,9 @@ module cm_solve_store #(
       assign slot_lambda[gs*NL*SV_LAMBDA_W+:NL*SV_LAMBDA_W] = lambda_q;
       assign slot_omega[gs*NL*SV_LAMBDA_W+:NL*SV_LAMBDA_W] = omega_q;
       assign slot_mod[gs*NL*SV_MOD_W+:NL*SV_MOD_W] = mod_q;
+      assign slot_place[gs*NL*SV_IDX_W+:NL*SV_IDX_W] = place_q;
+      assign slot_outside[gs*NL+:NL] = outside_q;
+      assign slot_virtual[gs*NL+:NL] = virtual_q;
 
       for (gr = 0; gr < NL; gr = gr + 1) begin : g_row
         wire row_we = rx_row_fire && (rx_slot == gs) && (rx_row == gr);

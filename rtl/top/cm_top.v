@@ -182,7 +182,7 @@ module cm_top #(
   wire [              DW-1:0] cond_smp_data;
   wire                        cond_hset_valid;
   wire                        cond_hset_ready;
-  wire [       CM_INFO_W-1:0] cond_hset_info;
+  wire [   CM_INFO_IRC_W-1:0] cond_hset_info;
   wire [LAYERS*CM_DEXP_W-1:0] cond_hset_dexp;
   wire                        gram_hrd_en;
   wire [                 2:0] gram_hrd_set;
@@ -201,19 +201,22 @@ module cm_top #(
   wire [                63:0] cond_rpt_dead;
   wire [                63:0] cond_rpt_nfloor;
 
+  // The conditioning unit drives the base record, so the IRC fields of the set stay zero.
+  assign cond_hset_info[CM_INFO_IRC_W-1:CM_INFO_W] = {(CM_INFO_IRC_W - CM_INFO_W) {1'b0}};
+
   // GRAM TO CHOLESKY TO SOLVE
   wire                        sol_adv;
   wire                        gram_a_valid;
   wire                        gram_a_ready;
   wire [                 1:0] gram_a_kind;
-  wire [       CM_INFO_W-1:0] gram_a_info;
+  wire [   CM_INFO_IRC_W-1:0] gram_a_info;
   wire [LAYERS*CM_DEXP_W-1:0] gram_a_dexp;
   wire [   LAYERS*CM_A_W-1:0] gram_a_load;
   wire [ LAYERS*2*CM_A_W-1:0] gram_a_data;
   wire                        chol_l_valid;
   wire                        chol_l_ready;
   wire [                 1:0] chol_l_kind;
-  wire [       CM_INFO_W-1:0] chol_l_info;
+  wire [   CM_INFO_IRC_W-1:0] chol_l_info;
   wire [LAYERS*CM_DEXP_W-1:0] chol_l_dexp;
   wire [   LAYERS*CM_A_W-1:0] chol_l_load;
   wire [          LAYERS-1:0] chol_l_drop;
@@ -232,7 +235,11 @@ module cm_top #(
   wire [        CM_SEQ_W-1:0] comb_release_count;
   wire                        sol_rpt_valid;
   wire                        sol_rpt_ready;
-  wire [       CM_INFO_W-1:0] sol_rpt_info;
+  // The writer reads only the base record, and the dropped virtual count waits for its port.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [   CM_INFO_IRC_W-1:0] sol_rpt_info;
+  wire [      CM_VDROP_W-1:0] sol_rpt_vdrop;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [LAYERS*CM_SINR_W-1:0] sol_rpt_sinr;
   wire [  LAYERS*CM_MU_W-1:0] sol_rpt_mu;
   wire [          LAYERS-1:0] sol_rpt_drop;
@@ -469,7 +476,7 @@ module cm_top #(
       .cond_smp_data      (cond_smp_data),
       .cond_hset_valid    (cond_hset_valid),
       .cond_hset_ready    (cond_hset_ready),
-      .cond_hset_info     (cond_hset_info),
+      .cond_hset_info     (cond_hset_info[CM_INFO_W-1:0]),
       .cond_hset_dexp     (cond_hset_dexp),
       .gram_hrd_en        (gram_hrd_en),
       .gram_hrd_set       (gram_hrd_set),
@@ -576,7 +583,8 @@ module cm_top #(
       .sol_rpt_info      (sol_rpt_info),
       .sol_rpt_sinr      (sol_rpt_sinr),
       .sol_rpt_mu        (sol_rpt_mu),
-      .sol_rpt_drop      (sol_rpt_drop)
+      .sol_rpt_drop      (sol_rpt_drop),
+      .sol_rpt_vdrop     (sol_rpt_vdrop)
   );
 
   cm_comb #(
@@ -774,7 +782,7 @@ module cm_top #(
       .dt_llr_flags      (dt_llr_flags),
       .sol_rpt_valid     (sol_rpt_valid),
       .sol_rpt_ready     (sol_rpt_ready),
-      .sol_rpt_info      (sol_rpt_info),
+      .sol_rpt_info      (sol_rpt_info[CM_INFO_W-1:0]),
       .sol_rpt_sinr      (sol_rpt_sinr),
       .sol_rpt_mu        (sol_rpt_mu),
       .sol_rpt_drop      (sol_rpt_drop),

@@ -1,5 +1,5 @@
 module wpath_bench #(
-    parameter integer LAYERS = 4,
+    parameter integer LAYERS   = 4,
     parameter integer ANTENNAS = 8
 );
 
@@ -19,69 +19,70 @@ module wpath_bench #(
   // CLOCK AND RESET
   logic clk = 1'b0;
   always #1 clk = ~clk;
-  logic rst_n = 1'b0;
+  logic   rst_n = 1'b0;
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
-  integer errors = 0;
+  integer                        errors = 0;
 
   // DUT SIGNALS
   logic                          ctl_clear = 1'b0;
-  logic [             TAB_W-1:0] ctl_tab = '0;
+  logic   [           TAB_W-1:0] ctl_tab = '0;
   logic                          cond_hset_valid = 1'b0;
   wire                           cond_hset_ready;
-  logic [         CM_INFO_W-1:0] cond_hset_info = '0;
-  logic [  LAYERS*CM_DEXP_W-1:0] cond_hset_dexp = '0;
+  logic   [   CM_INFO_IRC_W-1:0] cond_hset_info = '0;
+  logic   [LAYERS*CM_DEXP_W-1:0] cond_hset_dexp = '0;
   wire                           gram_hrd_en;
-  wire  [                   2:0] gram_hrd_set;
-  wire  [             ANT_W-1:0] gram_hrd_ant;
-  logic [             ROW_W-1:0] cond_hrd_data = '0;
+  wire    [                 2:0] gram_hrd_set;
+  wire    [           ANT_W-1:0] gram_hrd_ant;
+  logic   [           ROW_W-1:0] cond_hrd_data = '0;
   wire                           sol_hrd_en;
-  wire  [                   2:0] sol_hrd_set;
-  wire  [             ANT_W-1:0] sol_hrd_ant;
-  logic [             ROW_W-1:0] cond_hrd2_data = '0;
+  wire    [                 2:0] sol_hrd_set;
+  wire    [           ANT_W-1:0] sol_hrd_ant;
+  logic   [           ROW_W-1:0] cond_hrd2_data = '0;
   wire                           sol_hset_free;
-  wire  [                   2:0] sol_hset_free_idx;
+  wire    [                 2:0] sol_hset_free_idx;
   wire                           sol_adv;
   wire                           gram_a_valid;
   wire                           gram_a_ready;
-  wire  [                   1:0] gram_a_kind;
-  wire  [         CM_INFO_W-1:0] gram_a_info;
-  wire  [  LAYERS*CM_DEXP_W-1:0] gram_a_dexp;
-  wire  [     LAYERS*CM_A_W-1:0] gram_a_load;
-  wire  [   LAYERS*2*CM_A_W-1:0] gram_a_data;
+  wire    [                 1:0] gram_a_kind;
+  wire    [   CM_INFO_IRC_W-1:0] gram_a_info;
+  wire    [LAYERS*CM_DEXP_W-1:0] gram_a_dexp;
+  wire    [   LAYERS*CM_A_W-1:0] gram_a_load;
+  wire    [ LAYERS*2*CM_A_W-1:0] gram_a_data;
   wire                           chol_l_valid;
   wire                           chol_l_ready;
-  wire  [                   1:0] chol_l_kind;
-  wire  [         CM_INFO_W-1:0] chol_l_info;
-  wire  [  LAYERS*CM_DEXP_W-1:0] chol_l_dexp;
-  wire  [     LAYERS*CM_A_W-1:0] chol_l_load;
-  wire  [            LAYERS-1:0] chol_l_drop;
-  wire  [   LAYERS*2*CM_A_W-1:0] chol_l_data;
+  wire    [                 1:0] chol_l_kind;
+  wire    [   CM_INFO_IRC_W-1:0] chol_l_info;
+  wire    [LAYERS*CM_DEXP_W-1:0] chol_l_dexp;
+  wire    [   LAYERS*CM_A_W-1:0] chol_l_load;
+  wire    [          LAYERS-1:0] chol_l_drop;
+  wire    [ LAYERS*2*CM_A_W-1:0] chol_l_data;
   logic                          direct = 1'b0;  // the bench drives the factor stream
   logic                          drive_valid = 1'b0;
-  logic [                   1:0] drive_kind = '0;
-  logic [         CM_INFO_W-1:0] drive_info = '0;
-  logic [  LAYERS*CM_DEXP_W-1:0] drive_dexp = '0;
-  logic [     LAYERS*CM_A_W-1:0] drive_load = '0;
-  logic [            LAYERS-1:0] drive_drop = '0;
-  logic [   LAYERS*2*CM_A_W-1:0] drive_data = '0;
+  logic   [                 1:0] drive_kind = '0;
+  logic   [   CM_INFO_IRC_W-1:0] drive_info = '0;
+  logic   [LAYERS*CM_DEXP_W-1:0] drive_dexp = '0;
+  logic   [   LAYERS*CM_A_W-1:0] drive_load = '0;
+  logic   [          LAYERS-1:0] drive_drop = '0;
+  logic   [ LAYERS*2*CM_A_W-1:0] drive_data = '0;
   wire                           solve_l_ready;
   wire                           sol_w_we;
   wire                           sol_w_set;
-  wire  [             ANT_W-1:0] sol_w_ant;
-  wire  [             ROW_W-1:0] sol_w_data;
+  wire    [           ANT_W-1:0] sol_w_ant;
+  wire    [           ROW_W-1:0] sol_w_data;
   wire                           sol_w_sc_we;
   wire                           sol_w_sc_set;
-  wire  [          CM_TAG_W-1:0] sol_w_sc_tag;
-  wire  [    LAYERS*CM_SC_W-1:0] sol_w_sc_data;
-  wire  [          CM_SEQ_W-1:0] sol_commit_count;
-  logic [          CM_SEQ_W-1:0] comb_release_count = '0;
+  wire    [        CM_TAG_W-1:0] sol_w_sc_tag;
+  wire    [  LAYERS*CM_SC_W-1:0] sol_w_sc_data;
+  wire    [        CM_SEQ_W-1:0] sol_commit_count;
+  logic   [        CM_SEQ_W-1:0] comb_release_count = '0;
   wire                           sol_rpt_valid;
   logic                          sol_rpt_ready = 1'b0;
-  wire  [         CM_INFO_W-1:0] sol_rpt_info;
-  wire  [  LAYERS*CM_SINR_W-1:0] sol_rpt_sinr;
-  wire  [    LAYERS*CM_MU_W-1:0] sol_rpt_mu;
-  wire  [            LAYERS-1:0] sol_rpt_drop;
+  wire    [   CM_INFO_IRC_W-1:0] sol_rpt_info;
+  wire    [LAYERS*CM_SINR_W-1:0] sol_rpt_sinr;
+  wire    [  LAYERS*CM_MU_W-1:0] sol_rpt_mu;
+  wire    [          LAYERS-1:0] sol_rpt_drop;
+  wire    [      CM_VDROP_W-1:0] sol_rpt_vdrop;
 
   // UNITS UNDER TEST
   cm_gram #(
@@ -174,13 +175,14 @@ module wpath_bench #(
       .sol_rpt_info      (sol_rpt_info),
       .sol_rpt_sinr      (sol_rpt_sinr),
       .sol_rpt_mu        (sol_rpt_mu),
-      .sol_rpt_drop      (sol_rpt_drop)
+      .sol_rpt_drop      (sol_rpt_drop),
+      .sol_rpt_vdrop     (sol_rpt_vdrop)
   );
 
   // VECTORS FROM THE INTEGER MODEL
   integer set_count = 0;
   integer throughput_sets = 0;
-  logic [CM_INFO_W-1:0] exp_info[MAX_SETS];
+  logic [CM_INFO_IRC_W-1:0] exp_info[MAX_SETS];
   logic [LAYERS*CM_DEXP_W-1:0] exp_dexp[MAX_SETS];
   integer exp_passes[MAX_SETS];
   integer exp_erased[MAX_SETS];
@@ -192,6 +194,7 @@ module wpath_bench #(
   logic [LAYERS*CM_SINR_W-1:0] exp_sinr[MAX_SETS];
   logic [LAYERS*CM_MU_W-1:0] exp_mu[MAX_SETS];
   logic [LAYERS-1:0] exp_drop[MAX_SETS];
+  logic [CM_VDROP_W-1:0] exp_vdrop[MAX_SETS];
   logic [LAYERS*CM_A_W-1:0] exp_gload[MAX_SETS];
   logic [LAYERS*2*CM_A_W-1:0] exp_a[MAX_SETS*LAYERS];
   logic [LAYERS*CM_A_W-1:0] exp_lload[MAX_SETS];
@@ -199,13 +202,27 @@ module wpath_bench #(
   logic [LAYERS*2*CM_A_W-1:0] exp_l[MAX_SETS*LAYERS];
 
   task automatic load_vectors(input string path);
-    integer fd, count, set_index, q_index, w_index, a_index, l_index, layers, antennas, bank, alloc, mode;
+    integer
+        fd,
+        count,
+        set_index,
+        q_index,
+        w_index,
+        a_index,
+        l_index,
+        layers,
+        antennas,
+        bank,
+        alloc,
+        mode;
     string line, kind;
     set_index = -1;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
-    while (!$feof(fd)) begin
-      line = "";
+    while (!$feof(
+        fd
+    )) begin
+      line  = "";
       count = $fgets(line, fd);
       if (count == 0 || line.len() < 2) continue;
       count = $sscanf(line, "%s", kind);
@@ -227,33 +244,45 @@ module wpath_bench #(
           w_index = 0;
           a_index = 0;
           l_index = 0;
-          count = $sscanf(line, "SET %h %h %d %d %d", exp_info[set_index], exp_dexp[set_index],
-                          exp_passes[set_index], exp_erased[set_index], exp_direct[set_index]);
+          count = $sscanf(
+              line,
+              "SET %h %h %d %d %d",
+              exp_info[set_index],
+              exp_dexp[set_index],
+              exp_passes[set_index],
+              exp_erased[set_index],
+              exp_direct[set_index]
+          );
           if (count != 5) $fatal(1, "bad SET line: %s", line);
           if (!exp_direct[set_index]) chained_sets++;
         end
         "Q": begin
-          count = $sscanf(line, "Q %h", q_rows[set_index*NA+q_index]);
+          count   = $sscanf(line, "Q %h", q_rows[set_index*NA+q_index]);
           q_index = q_index + 1;
         end
         "W": begin
-          count = $sscanf(line, "W %h", w_cols[set_index*NA+w_index]);
+          count   = $sscanf(line, "W %h", w_cols[set_index*NA+w_index]);
           w_index = w_index + 1;
         end
         "GA": count = $sscanf(line, "GA %h", exp_gload[set_index]);
         "A": begin
-          count = $sscanf(line, "A %h", exp_a[set_index*LAYERS+a_index]);
+          count   = $sscanf(line, "A %h", exp_a[set_index*LAYERS+a_index]);
           a_index = a_index + 1;
         end
         "CL": count = $sscanf(line, "CL %h %h", exp_lload[set_index], exp_ldrop[set_index]);
         "L": begin
-          count = $sscanf(line, "L %h", exp_l[set_index*LAYERS+l_index]);
+          count   = $sscanf(line, "L %h", exp_l[set_index*LAYERS+l_index]);
           l_index = l_index + 1;
         end
         "SC": count = $sscanf(line, "SC %h", exp_sc[set_index]);
         "R":
         count = $sscanf(
-            line, "R %h %h %h", exp_sinr[set_index], exp_mu[set_index], exp_drop[set_index]
+            line,
+            "R %h %h %h %h",
+            exp_sinr[set_index],
+            exp_mu[set_index],
+            exp_drop[set_index],
+            exp_vdrop[set_index]
         );
         default: ;
       endcase
@@ -343,8 +372,8 @@ module wpath_bench #(
     drive_load = exp_lload[index];
     drive_drop = exp_ldrop[index];
     for (int row = -1; row < LAYERS; row++) begin
-      drive_kind = (row < 0) ? CM_KIND_HEAD : CM_KIND_DATA;
-      drive_data = (row < 0) ? '0 : exp_l[index*LAYERS+row];
+      drive_kind  = (row < 0) ? CM_KIND_HEAD : CM_KIND_DATA;
+      drive_data  = (row < 0) ? '0 : exp_l[index*LAYERS+row];
       drive_valid = 1'b1;
       do @(posedge clk); while (!(solve_l_ready && sol_adv));
       if (row < 0) begin
@@ -437,25 +466,27 @@ module wpath_bench #(
   // Cholesky output pace over the throughput run, a partial figure of the interval
   task automatic report_chol_pace();
     if (chol_item >= throughput_sets * (LAYERS + 1) && throughput_sets > 1)
-      $display("MEASURE wpath_chol_interval %0d", (t_chol[throughput_sets-1] - t_chol[0]) /
-               (throughput_sets - 1));
+      $display(
+          "MEASURE wpath_chol_interval %0d",
+          (t_chol[throughput_sets-1] - t_chol[0]) / (throughput_sets - 1)
+      );
   endtask
 
-  task automatic check_item(input string name, input integer item, input logic [1:0] kind,
-                            input logic [CM_INFO_W-1:0] info, input logic [LAYERS*CM_DEXP_W-1:0] dexp,
-                            input logic [LAYERS*CM_A_W-1:0] load, input logic [LAYERS*CM_A_W-1:0] exp_load,
-                            input logic [LAYERS*2*CM_A_W-1:0] data,
-                            input logic [LAYERS*2*CM_A_W-1:0] exp_data);
+  task automatic check_item(
+      input string name, input integer item, input logic [1:0] kind,
+      input logic [CM_INFO_IRC_W-1:0] info, input logic [LAYERS*CM_DEXP_W-1:0] dexp,
+      input logic [LAYERS*CM_A_W-1:0] load, input logic [LAYERS*CM_A_W-1:0] exp_load,
+      input logic [LAYERS*2*CM_A_W-1:0] data, input logic [LAYERS*2*CM_A_W-1:0] exp_data);
     integer index, row;
     index = item / (LAYERS + 1);
-    row = item % (LAYERS + 1) - 1;
+    row   = item % (LAYERS + 1) - 1;
     if (index >= set_count) begin
       $error("%s item beyond the last set", name);
       errors++;
       return;
     end
     if (kind !== (row < 0 ? CM_KIND_HEAD : CM_KIND_DATA) ||
-        info[CM_INFO_W-1:CM_INFO_TAG_LO] !== exp_info[index][CM_INFO_W-1:CM_INFO_TAG_LO] ||
+        info[CM_INFO_IRC_W-1:CM_INFO_TAG_LO] !== exp_info[index][CM_INFO_IRC_W-1:CM_INFO_TAG_LO] ||
         dexp !== exp_dexp[index]) begin
       $error("%s set %0d item %0d kind %0d info %h dexp %h, expected info %h dexp %h", name, index,
              row, kind, info, dexp, exp_info[index], exp_dexp[index]);
@@ -474,14 +505,14 @@ module wpath_bench #(
   always @(posedge clk) begin
     if (rst_n && gram_a_valid && gram_a_ready && sol_adv) begin
       check_item("gram_a", gram_item, gram_a_kind, gram_a_info, gram_a_dexp, gram_a_load,
-                 exp_gload[gram_item/(LAYERS+1)],
-                 gram_a_data, exp_a[(gram_item/(LAYERS+1))*LAYERS+(gram_item%(LAYERS+1))-1]);
+                 exp_gload[gram_item/(LAYERS+1)], gram_a_data,
+                 exp_a[(gram_item/(LAYERS+1))*LAYERS+(gram_item%(LAYERS+1))-1]);
       gram_item++;
     end
     if (rst_n && chol_l_valid && chol_l_ready && sol_adv) begin
       check_item("chol_l", chol_item, chol_l_kind, chol_l_info, chol_l_dexp, chol_l_load,
-                 exp_lload[chol_item/(LAYERS+1)],
-                 chol_l_data, exp_l[(chol_item/(LAYERS+1))*LAYERS+(chol_item%(LAYERS+1))-1]);
+                 exp_lload[chol_item/(LAYERS+1)], chol_l_data,
+                 exp_l[(chol_item/(LAYERS+1))*LAYERS+(chol_item%(LAYERS+1))-1]);
       if (chol_item % (LAYERS + 1) == 0 && chol_item / (LAYERS + 1) < MAX_SETS)
         t_chol[chol_item/(LAYERS+1)] = cycle;
       if (chol_item % (LAYERS + 1) == 0 && chol_l_drop !== exp_ldrop[chol_item/(LAYERS+1)]) begin
@@ -499,15 +530,15 @@ module wpath_bench #(
       if (reports >= set_count) begin
         $error("report beyond the last set");
         errors++;
-      end else if (sol_rpt_info[CM_INFO_W-1:CM_INFO_TAG_LO] !==
-                   exp_info[reports][CM_INFO_W-1:CM_INFO_TAG_LO]) begin
+      end else if (sol_rpt_info[CM_INFO_IRC_W-1:CM_INFO_TAG_LO] !==
+                   exp_info[reports][CM_INFO_IRC_W-1:CM_INFO_TAG_LO]) begin
         $error("report %0d info expected %h seen %h", reports, exp_info[reports], sol_rpt_info);
         errors++;
       end else if (sol_rpt_sinr !== exp_sinr[reports] || sol_rpt_mu !== exp_mu[reports] ||
-                   sol_rpt_drop !== exp_drop[reports]) begin
-        $error("report %0d expected sinr %h mu %h drop %h seen %h %h %h", reports,
-               exp_sinr[reports], exp_mu[reports], exp_drop[reports], sol_rpt_sinr, sol_rpt_mu,
-               sol_rpt_drop);
+                   sol_rpt_drop !== exp_drop[reports] || sol_rpt_vdrop !== exp_vdrop[reports]) begin
+        $error("report %0d expected sinr %h mu %h drop %h vdrop %0d seen %h %h %h %0d", reports,
+               exp_sinr[reports], exp_mu[reports], exp_drop[reports], exp_vdrop[reports],
+               sol_rpt_sinr, sol_rpt_mu, sol_rpt_drop, sol_rpt_vdrop);
         errors++;
       end
       reports++;
@@ -554,8 +585,9 @@ module wpath_bench #(
         while (committed < set_count || reports < set_count || comb_release_count != set_count) begin
           @(posedge clk);
           if (cycle - last_progress > STALL_LIMIT) begin
-            $error("no commit for %0d cycles: %0d sets in, %0d gram and %0d chol items, %0d committed, %0d reports",
-                   STALL_LIMIT, sets_in, gram_item, chol_item, committed, reports);
+            $error(
+                "no commit for %0d cycles: %0d sets in, %0d gram and %0d chol items, %0d committed, %0d reports",
+                STALL_LIMIT, sets_in, gram_item, chol_item, committed, reports);
             report_chol_pace();
             $fatal(1, "stall");
           end
@@ -574,10 +606,10 @@ module wpath_bench #(
       errors++;
     end
     for (int i = 0; i < 8; i++)
-      if (entry_busy(i)) begin
-        $error("H~ entry %0d never freed", i);
-        errors++;
-      end
+    if (entry_busy(i)) begin
+      $error("H~ entry %0d never freed", i);
+      errors++;
+    end
 
     // interval over the throughput run, latency over the sets that met an empty pipeline
     interval = (t_commit[throughput_sets-1] - t_commit[0]) / (throughput_sets - 1);
@@ -588,7 +620,7 @@ module wpath_bench #(
     end
     latency = 0;
     for (int s = 0; s < throughput_sets; s++)
-      if (t_commit[s] - t_in[s] > latency) latency = t_commit[s] - t_in[s];
+    if (t_commit[s] - t_in[s] > latency) latency = t_commit[s] - t_in[s];
     $display("MEASURE wpath_latency_loaded %0d", latency);
     report_chol_pace();
     $display("MEASURE wpath_interval %0d", interval);
