@@ -26,15 +26,23 @@ Inputs
      - ``dexp_k`` int8, in ``[-4, 31]`` from ``cm_cond``
      -
    * - Set record
-     - ``info`` (``CM_INFO_*``): ``idx``, tag with the erase bit, ``layer_mask``, ``owner``
+     - ``info`` (``CM_INFO_*``): ``idx``, tag with the erase bit, ``layer_mask``, ``owner``,
+       and the IRC fields ``cmap``, ``kv``, ``kp`` and ``fb``
      -
 
 Arithmetic
 ----------
 
-1. Input mask. Row data of layer ``k`` is taken as zero when the set's tag has the erase
-   bit set or ``layer_mask`` bit ``k`` is clear. An erased set is not read from the
-   buffer at all.
+The array works on positions. With ``kv = 0`` position ``k`` is layer ``k`` and the
+position mask is ``layer_mask``. With ``kv > 0`` the set carries ``L_p`` layer columns
+(the popcount of ``layer_mask``) in positions 0 to ``L_p - 1`` and its virtual columns in
+positions ``L_p`` to ``L_p + kv - 1``, and the position mask has exactly those
+``L_p + kv`` low bits set. Only ``kv`` and ``layer_mask`` are read here, and ``cmap``
+travels on with the rest of ``info``.
+
+1. Input mask. Row data of position ``k`` is taken as zero when the set's tag has the
+   erase bit set or bit ``k`` of the position mask is clear. An erased set is not read
+   from the buffer at all.
 2. Exact sum over the antennas, in units of 2^-30, for ``j <= k``:
 
    .. code-block:: text
@@ -47,8 +55,9 @@ Arithmetic
 
    .. code-block:: text
 
-      load_k = 2^(22 - 2 clamp(dexp_k, -4, 7))   layer in layer_mask, set not erased
-             = 2^22                                otherwise
+      load_k = 2^(22 - 2 clamp(dexp_k, -4, 7))    layer position in the mask, set not erased
+             = 2^(22 - 2 clamp(dexp_k, -4, 10))   virtual position (L_p <= k < L_p + kv)
+             = 2^22                                 otherwise
 
 4. Rounding and loading. With ``>>`` a floor shift:
 
@@ -73,7 +82,11 @@ noise variance by ``2^(2 dexp_k - 14)``. ``cm_solve`` takes the loading actually
 from ``load``. The lower clamp at -4 never acts on sets from ``cm_cond``, which already
 floors ``dexp_k`` there, and keeps ``load_k`` at or below 2^30 (value 256).
 
-A layer outside ``layer_mask`` and every layer of an erased set get a zero row and column
+A virtual position keeps the loading of one noise variance up to ``dexp_k = 10`` (whitened
+entries up to 1,024), and its loading can fall to 2^-20, which is the pivot clamp of
+``cm_chol`` (MMSE-IRC numerics, Range and word widths).
+
+A position outside the mask and every position of an erased set get a zero row and column
 with a one on the diagonal, so ``A`` is the identity there and the factorization is always
 defined.
 

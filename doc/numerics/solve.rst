@@ -260,6 +260,29 @@ them unchanged, and its ``drop`` field is the OR of the two causes. A layer drop
 its LLR scale therefore enters the report means exactly like a layer dropped by the
 guard.
 
+Sets with virtual columns
+-------------------------
+
+With ``kv > 0`` the substitutions and the scalars run over positions exactly as above,
+with ``j`` in every sum running over all ``NL`` positions and the virtual positions
+included. The position of layer ``l`` in the mask is the number of mask bits below ``l``,
+because ``cm_cond`` places the layers in ascending order, and position ``k < L_p`` holds
+layer ``cmap[k]``. The modulation of position ``k < L_p`` is that of ``owner`` of layer
+``cmap[k]``.
+
+* The W row, ``wexp`` and every scalar of position ``k < L_p`` are written for layer
+  ``cmap[k]``, and its guard drop flag (``drop`` of the Cholesky head, by position) is
+  ORed into that layer's ``drop``.
+* A layer outside the mask gets zero W mantissas and zero scalars with ``drop`` set. Its
+  LLR multiplier is zero, so the LLR-scale rule above drops it, as in a set without
+  virtual columns where its gain is zero.
+* Virtual and unused positions are computed and never written.
+* ``sol_rpt_vdrop`` is the number of guard drop flags on positions ``L_p`` to
+  ``L_p + kv - 1``. Such a flag marks no layer.
+
+With ``kv = 0`` every write is that of the base order, and ``sol_rpt_vdrop`` is zero.
+``sol_rpt`` carries the whole set record, so the writer finds ``kp`` and ``fb`` there.
+
 Error bound
 -----------
 

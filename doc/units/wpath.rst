@@ -258,6 +258,19 @@ The expected drop flags come from the multiplier and shift test of the numerics,
 the SINR bound that the RTL uses. The interval and latency are measured on the chained
 sets only.
 
+Ten chained sets at the end of the chained run carry virtual columns (``kv`` up to 12 at
+16 layers and up to 3 at 4 layers). They cover residuals from the interference model,
+zero residuals, residuals equal to a layer's channel, a fallen-back PRB and an erased one,
+and two sets whose virtual columns are full-scale copies of one column at the virtual
+loading clamp. These copies are the only chained sets that make the guard rerun, because
+the 24-bit reciprocal keeps every base set above its floor at both sizes. At 64 antennas
+the generator fails if no chained set reruns. Two factors sent straight to the
+substitution carry guard drops on layer and virtual positions, so that layer mapping of
+the drop flags and ``sol_rpt_vdrop`` are checked with nonzero counts. No chained set of
+either size reaches a dropped virtual column. The expected values of every IRC set come
+from the MMSE-IRC model (Gram with the virtual clamp, the Cholesky pass with the wide
+reciprocal, the substitution by position and the map back to the layers).
+
 Synthesis
 ---------
 
@@ -312,6 +325,13 @@ Design decisions
 
 The interface and architecture leave these points open. We chose the smallest rule that
 works.
+
+* The position map of a set is decoded once, when its factor head reaches the solve store
+  (the position of every layer, the layers outside the mask, the virtual positions). The
+  W columns and scalars are then routed by a multiplexer per layer with a registered
+  select, in the cycles that already form them, so the W latency does not change.
+* A layer outside the mask of a set with virtual columns is written with its ``drop`` flag
+  set, as the LLR-scale rule gives for its zero multiplier.
 
 * The Cholesky pass latency is counted from the last matrix row accepted to the last
   factor row sent, because no column can start before the whole lower triangle has
