@@ -111,7 +111,7 @@ def full_scale_set(params, rng, mask, mods, want_rerun, attempts=200):
         hset = ci.HSet(q, [7] * nl, mask, False, np.ones(na, bool), np.zeros(na, bool), np.zeros(na, bool),
                        [0] * na, [0] * na, [0] * nl)
         AI, AQ, load = ci.gram(hset)
-        factor = irc.cholesky(AI, AQ, load)
+        factor = ci.cholesky(AI, AQ, load)
         if (factor.passes > 1) == want_rerun:
             break
     return hset, (AI, AQ, load), factor, ci.solve(hset, factor, mods)
@@ -122,7 +122,7 @@ def loaded_set(hset, loads, mods):
     AI, AQ, gram_load = ci.gram(hset)
     for k in range(len(loads)):
         AI[k][k] += loads[k] - gram_load[k]
-    factor = irc.cholesky(AI, AQ, list(loads))
+    factor = ci.cholesky(AI, AQ, list(loads))
     return (AI, AQ, list(loads)), factor, ci.solve(hset, factor, mods)
 
 
@@ -153,14 +153,6 @@ def weak_layer_set(params, rng, target):
         else:
             high = middle
     raise ValueError(f"no weak-layer gain gives SINR code {target}")
-
-
-def w_path(est, layer_mask, hc, mods, dead_thresh=0x100, floor_code=1, erased=False):
-    """Base W path of one estimate record with the wide pivot reciprocal."""
-    hset = ci.cond_estimate(est.re, est.im, est.exp, est.codes, layer_mask, hc, dead_thresh, floor_code, erased)
-    AI, AQ, load = ci.gram(hset)
-    factor = irc.cholesky(AI, AQ, load, erased)
-    return hset, (AI, AQ, load), factor, ci.solve(hset, factor, mods)
 
 
 def _fields(est):
@@ -209,7 +201,7 @@ def build_sets(params, rng):
             hset, gram, factor, wset = full_scale_set(params, rng, case["mask"], mods, case["want_rerun"])
         else:
             hc = case.get("hc", np.zeros(na, bool))
-            hset, gram, factor, wset = w_path(case["est"], case["mask"], hc, mods, 0x100, case.get("floor", 1),
+            hset, gram, factor, wset = ci.w_path(case["est"], case["mask"], hc, mods, 0x100, case.get("floor", 1),
                                                  erased)
         tag = tag_word(seq, seq % params.prbs, seq % 2, bank, erased, seq // 7)
         out.append(dict(hset=hset, gram=gram, factor=factor, wset=wset, info=info_word(owner, case["mask"], tag),
@@ -223,7 +215,7 @@ def build_sets(params, rng):
     bank = seq % 2
     owner = [int(rng.integers(0, 24)) for _ in range(nl)]
     mods = [table_mod(bank, owner[k]) for k in range(nl)]
-    hset, gram, factor, wset = w_path(blank, full, np.zeros(na, bool), mods)
+    hset, gram, factor, wset = ci.w_path(blank, full, np.zeros(na, bool), mods)
     tag = tag_word(seq, seq % params.prbs, seq % 2, bank, 0, seq // 7)
     out.append(dict(hset=hset, gram=gram, factor=factor, wset=wset, info=info_word(owner, full, tag), tag=tag,
                     drop=expected_drop(wset, mods), direct=False))
@@ -315,7 +307,7 @@ def position_item(pset, layer_list, kv, kp, mods, extra_drop=0):
     cmap = layer_list + [0] * (nl - prb_layers)
     mods_pos = [mods[cmap[k]] if k < prb_layers else None for k in range(nl)]
     AI, AQ, load = irc.gram(pset, prb_layers, kv)
-    factor = irc.cholesky(AI, AQ, load)
+    factor = ci.cholesky(AI, AQ, load)
     factor.drop |= extra_drop
     wpos = ci.solve(pset, factor, mods_pos)
     wset, dropped = irc.layer_wset(wpos, factor, cmap, prb_layers, kv)
