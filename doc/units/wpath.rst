@@ -254,6 +254,9 @@ model. After the chained sets the bench holds ``cm_chol`` off and sends factors 
   side of the drop bound of every modulation (codes 5 and 6 for pi/2-BPSK, 11 and 12 for
   QPSK, 12 and 13 for 16QAM, 13 and 14 for 64QAM and 256QAM).
 
+The bench binds the checkers of the three units, so their assertions hold on every
+vector set as well as in the top-level tests.
+
 The expected drop flags come from the multiplier and shift test of the numerics, not from
 the SINR bound that the RTL uses. The interval and latency are measured on the chained
 sets only.

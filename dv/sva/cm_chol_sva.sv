@@ -101,7 +101,8 @@ module cm_chol_sva #(
 
 endmodule
 
-// Reciprocal input of every pivot stage: clamped to at least 4 whenever a pivot enters.
+// Reciprocal of every pivot stage: its input is clamped to at least 4 whenever a pivot
+// enters, and its mantissa lies in [2^22, 2^23], which holds for every 24-bit mantissa.
 // The stage checker shares this file so that the unit keeps one checker file.
 /* verilator lint_off DECLFILENAME */
 module cm_chol_stage_sva (
@@ -109,11 +110,17 @@ module cm_chol_stage_sva (
     input wire rst_n,
     input wire en,
     input wire pivot,
-    input wire [31:0] recip_x
+    input wire [31:0] recip_x,
+    input wire recip_ready,
+    input wire [23:0] recip_y
 );
 
   a_recip_range :
   assert property (@(posedge clk) disable iff (!rst_n) en && pivot |=> recip_x >= 32'd4);
+
+  a_recip24_range :
+  assert property (@(posedge clk) disable iff (!rst_n) recip_ready |->
+      (recip_y >= 24'd4194304) && (recip_y <= 24'd8388608));
 
 endmodule
 
@@ -160,8 +167,10 @@ bind cm_chol_stage cm_chol_stage_sva u_stage_sva (
     .clk    (clk),
     .rst_n  (rst_n),
     .en     (en),
-    .pivot  (pivot0 || pivot1),
-    .recip_x(recip_x_q)
+    .pivot      (pivot0 || pivot1),
+    .recip_x    (recip_x_q),
+    .recip_ready(recip_valid_q[RECIP_CYCLES-1]),
+    .recip_y    (recip_y)
 );
 
 bind cm_chol_entry cm_chol_bank_sva #(

@@ -24,6 +24,8 @@ module cm_solve_sva #(
     input wire [LAYERS*32-1:0] sol_rpt_sinr,
     input wire [LAYERS*16-1:0] sol_rpt_mu,
     input wire [LAYERS-1:0] sol_rpt_drop,
+    input wire [3:0] sol_rpt_vdrop,
+    input wire [3:0] rpt_kv,
     input wire inverse_we,
     input wire inverse_read,
     input wire recip_valid,
@@ -129,7 +131,13 @@ module cm_solve_sva #(
       sol_rpt_mu
   ) && $stable(
       sol_rpt_drop
+  ) && $stable(
+      sol_rpt_vdrop
   ));
+
+  // Only the virtual positions of a set can add to its dropped virtual count.
+  a_rpt_vdrop :
+  assert property (@(posedge clk) disable iff (!rst_n) sol_rpt_valid |-> sol_rpt_vdrop <= rpt_kv);
 
   // INVERSE ROWS
   // The scalar pipeline reads M a row per cycle after the last unit column, and the next
@@ -182,7 +190,8 @@ endmodule
 
 bind cm_solve cm_solve_sva #(
     .LAYERS  (LAYERS),
-    .ANTENNAS(ANTENNAS)
+    .ANTENNAS(ANTENNAS),
+    .INFO_W  (CM_INFO_IRC_W)
 ) u_solve_sva (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -203,6 +212,8 @@ bind cm_solve cm_solve_sva #(
     .sol_rpt_sinr      (sol_rpt_sinr),
     .sol_rpt_mu        (sol_rpt_mu),
     .sol_rpt_drop      (sol_rpt_drop),
+    .sol_rpt_vdrop     (sol_rpt_vdrop),
+    .rpt_kv            (sol_rpt_info[CM_INFO_KV_LO+:4]),
     .inverse_we        (u_inverse.unit_we),
     .inverse_read      (scal_run),
     .recip_valid       (u_scalar.valid_q[17]),
