@@ -136,7 +136,7 @@ module cm_formal_chol (
   // PAIRS IN FLIGHT
   // Every register of the pair pipeline from the guard back to the issuer, oldest first.
   // Only the control fields below the data are read.
-  localparam integer PAIRS = 42;
+  localparam integer PAIRS = 51;
   localparam integer META_W = 16;
   localparam integer ENT_LO = 2;
   wire [META_W-1:0] pair[0:PAIRS-1];
@@ -144,8 +144,9 @@ module cm_formal_chol (
   assign pair[0] = u_chol.u_collect.c11_pair[META_W-1:0];
   assign pair[1] = u_chol.u_collect.c10_meta[META_W-1:0];
   assign pair[2] = u_chol.u_collect.c9_meta[META_W-1:0];
-  assign pair[41] = u_chol.iss_pair[META_W-1:0];
+  assign pair[50] = u_chol.iss_pair[META_W-1:0];
 
+  // At 4 layers the stages hold 4, 5 and 5 alignment registers in front of their 8.
   genvar gd;
   generate
     for (gd = 0; gd < 9; gd = gd + 1) begin : g_delay
@@ -153,16 +154,17 @@ module cm_formal_chol (
     end
     for (gd = 0; gd < 8; gd = gd + 1) begin : g_stage_pairs
       assign pair[12+gd] = u_chol.g_stage[2].u_stage.pair_q[8-gd][META_W-1:0];
-      assign pair[22+gd] = u_chol.g_stage[1].u_stage.pair_q[8-gd][META_W-1:0];
-      assign pair[32+gd] = u_chol.g_stage[0].u_stage.pair_q[8-gd][META_W-1:0];
+      assign pair[25+gd] = u_chol.g_stage[1].u_stage.pair_q[8-gd][META_W-1:0];
+      assign pair[38+gd] = u_chol.g_stage[0].u_stage.pair_q[8-gd][META_W-1:0];
+    end
+    for (gd = 0; gd < 5; gd = gd + 1) begin : g_pre_pairs
+      assign pair[20+gd] = u_chol.g_stage[2].u_stage.g_pre.pre_q[4-gd][META_W-1:0];
+      assign pair[33+gd] = u_chol.g_stage[1].u_stage.g_pre.pre_q[4-gd][META_W-1:0];
+    end
+    for (gd = 0; gd < 4; gd = gd + 1) begin : g_pre0_pairs
+      assign pair[46+gd] = u_chol.g_stage[0].u_stage.g_pre.pre_q[3-gd][META_W-1:0];
     end
   endgenerate
-
-  assign pair[20] = u_chol.g_stage[2].u_stage.g_pre.pre_q[1][META_W-1:0];
-  assign pair[21] = u_chol.g_stage[2].u_stage.g_pre.pre_q[0][META_W-1:0];
-  assign pair[30] = u_chol.g_stage[1].u_stage.g_pre.pre_q[1][META_W-1:0];
-  assign pair[31] = u_chol.g_stage[1].u_stage.g_pre.pre_q[0][META_W-1:0];
-  assign pair[40] = u_chol.g_stage[0].u_stage.g_pre.pre_q[0][META_W-1:0];
 
   // A pair of the current pass belongs to the entry after the ones whose last pairs are
   // older, and pairs of an abandoned pass are all older than those of the current one.

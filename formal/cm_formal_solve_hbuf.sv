@@ -32,7 +32,7 @@ module cm_formal_solve_hbuf (
   input wire [2*CM_BANK_W-1:0] ctl_tab;
   input wire chol_l_valid;
   input wire [1:0] chol_l_kind;
-  input wire [CM_INFO_W-1:0] chol_l_info;
+  input wire [CM_INFO_IRC_W-1:0] chol_l_info;
   input wire [NL*CM_DEXP_W-1:0] chol_l_dexp;
   input wire [NL*CM_A_W-1:0] chol_l_load;
   input wire [NL-1:0] chol_l_drop;
@@ -43,7 +43,7 @@ module cm_formal_solve_hbuf (
   // FACTOR STORE AND COLUMN SOURCE, WIRED AS IN CM_SOLVE
   wire chol_l_ready;
   wire [SV_PTR_W-1:0] fill_ptr;
-  wire [S*CM_INFO_W-1:0] slot_info;
+  wire [S*CM_INFO_IRC_W-1:0] slot_info;
   wire [S-1:0] slot_erase;
   wire [S*NL*SV_SHIFT_W-1:0] slot_shift;
   wire sol_hrd_en;
@@ -186,10 +186,10 @@ module cm_formal_solve_hbuf (
           || (u_store.rx_busy && k[SV_SLOT_W-1:0] == fill[SV_SLOT_W-1:0]);
     end
     for (k = 0; k < S; k = k + 1) begin
-      if (live[k]) live_bits = live_bits | (8'd1 << slot_info[k*CM_INFO_W+CM_INFO_IDX_LO+:3]);
+      if (live[k]) live_bits = live_bits | (8'd1 << slot_info[k*CM_INFO_IRC_W+CM_INFO_IDX_LO+:3]);
       for (m = 0; m < S; m = m + 1) begin
         if (k != m && live[k] && live[m]
-            && slot_info[k*CM_INFO_W+CM_INFO_IDX_LO+:3] == slot_info[m*CM_INFO_W+CM_INFO_IDX_LO+:3])
+            && slot_info[k*CM_INFO_IRC_W+CM_INFO_IDX_LO+:3] == slot_info[m*CM_INFO_IRC_W+CM_INFO_IDX_LO+:3])
           distinct = 1'b0;
       end
     end
