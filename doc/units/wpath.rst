@@ -277,9 +277,32 @@ reciprocal, the substitution by position and the map back to the layers).
 Synthesis
 ---------
 
-Both units meet 2,500 ps when synthesized whole at full size by ``make synth`` at its
-default medium effort. Their cells, slack and latest paths are in the synthesis notes
-(Results per unit).
+Both units were synthesized whole at full size by ``make synth`` at its default medium
+effort with the wide reciprocal and the position map in place.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Slack of the layout estimate
+     - Latest path
+   * - ``cm_chol``
+     - 1,028,912
+     - 149,946
+     - +2 ps
+     - the ``P y`` product of a pivot stage, from a partial product to its sum
+   * - ``cm_solve``
+     - 3,272,029
+     - 447,140
+     - -4 ps
+     - the 44-bit entry update of a forward stage, from its operand to ``c5_diff_q``
+
+The ``cm_solve`` path is in ``cm_solve_stage``, which the IRC changes left alone. It met
+with 29 ps before, and the miss is 0.2%, within the spread between the estimate and a
+layout. A run at a higher effort has not been made. The figures of the other units are in
+the synthesis notes (Results per unit).
 
 The module rows below show where the time goes. ``cm_solve_stage`` is the six-cycle
 stage, from ``make synth SYN_UNITS=cm_solve_stage SYN_PARAMS="LAYERS=16 ANTENNAS=64
