@@ -254,16 +254,55 @@ model. After the chained sets the bench holds ``cm_chol`` off and sends factors 
   side of the drop bound of every modulation (codes 5 and 6 for pi/2-BPSK, 11 and 12 for
   QPSK, 12 and 13 for 16QAM, 13 and 14 for 64QAM and 256QAM).
 
+The bench binds the checkers of the three units, so their assertions hold on every
+vector set as well as in the top-level tests.
+
 The expected drop flags come from the multiplier and shift test of the numerics, not from
 the SINR bound that the RTL uses. The interval and latency are measured on the chained
 sets only.
 
+Ten chained sets at the end of the chained run carry virtual columns (``kv`` up to 12 at
+16 layers and up to 3 at 4 layers). They cover residuals from the interference model,
+zero residuals, residuals equal to a layer's channel, a fallen-back PRB and an erased one,
+and two sets whose virtual columns are full-scale copies of one column at the virtual
+loading clamp. These copies are the only chained sets that make the guard rerun, because
+the 24-bit reciprocal keeps every base set above its floor at both sizes. At 64 antennas
+the generator fails if no chained set reruns. Two factors sent straight to the
+substitution carry guard drops on layer and virtual positions, so that layer mapping of
+the drop flags and ``sol_rpt_vdrop`` are checked with nonzero counts. No chained set of
+either size reaches a dropped virtual column. The expected values of every IRC set come
+from the MMSE-IRC model (Gram with the virtual clamp, the Cholesky pass with the wide
+reciprocal, the substitution by position and the map back to the layers).
+
 Synthesis
 ---------
 
-Both units meet 2,500 ps when synthesized whole at full size by ``make synth`` at its
-default medium effort. Their cells, slack and latest paths are in the synthesis notes
-(Results per unit).
+Both units were synthesized whole at full size by ``make synth`` at its default medium
+effort with the wide reciprocal and the position map in place.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Slack of the layout estimate
+     - Latest path
+   * - ``cm_chol``
+     - 1,028,912
+     - 149,946
+     - +2 ps
+     - the ``P y`` product of a pivot stage, from a partial product to its sum
+   * - ``cm_solve``
+     - 3,272,029
+     - 447,140
+     - -4 ps
+     - the 44-bit entry update of a forward stage, from its operand to ``c5_diff_q``
+
+The ``cm_solve`` path is in ``cm_solve_stage``, which the IRC changes left alone. It met
+with 29 ps before, and the miss is 0.2%, within the spread between the estimate and a
+layout. A run at a higher effort has not been made. The figures of the other units are in
+the synthesis notes (Results per unit).
 
 The module rows below show where the time goes. ``cm_solve_stage`` is the six-cycle
 stage, from ``make synth SYN_UNITS=cm_solve_stage SYN_PARAMS="LAYERS=16 ANTENNAS=64
@@ -312,6 +351,13 @@ Design decisions
 
 The interface and architecture leave these points open. We chose the smallest rule that
 works.
+
+* The position map of a set is decoded once, when its factor head reaches the solve store
+  (the position of every layer, the layers outside the mask, the virtual positions). The
+  W columns and scalars are then routed by a multiplexer per layer with a registered
+  select, in the cycles that already form them, so the W latency does not change.
+* A layer outside the mask of a set with virtual columns is written with its ``drop`` flag
+  set, as the LLR-scale rule gives for its zero multiplier.
 
 * The Cholesky pass latency is counted from the last matrix row accepted to the last
   factor row sent, because no column can start before the whole lower triangle has
