@@ -299,9 +299,6 @@ def residual_power_report(p_res, hset, read):
 # GRAM OF A POSITION SET
 VIRTUAL_DEXP_MAX = 10  # loading clamp of virtual positions
 
-# The W path vectors still call the Cholesky under this module's name, which is now the base one.
-cholesky = ci.cholesky
-
 
 def gram(pset, prb_layers, kv):
     """Loaded Gram matrix of a position set, with the virtual positions' own loading clamp."""
