@@ -18,13 +18,14 @@ reaches its interval with a pass latency of about two intervals.
 * The lower triangle travels in column-major order, two elements per cycle (a *pair*),
   with the row and column of each element beside it. A 16-layer matrix is 68 pairs.
 * Elements keep their position in the stream. Stage ``k`` captures column ``k`` as it
-  passes, starts ``cm_recip`` on the pivot, and rewrites every element of a later column
-  with ``a - P y 2^-(17+e)``. Earlier columns and column ``k`` pass unchanged.
-* The reciprocal is ready 7 cycles after the pivot enters a stage, and a trailing
-  element needs it 4 cycles after it enters. When fewer than 3 pairs separate the pivot
-  from the first trailing element (the last columns), the stage delays the whole stream
-  by the difference. Every stage is then a fixed delay of 8 to 10 cycles, which keeps the
-  control to a valid bit per pair.
+  passes, starts its 24-bit reciprocal (``recip24`` of the Cholesky numerics) on the
+  pivot, and rewrites every element of a later column with ``a - P y 2^-(23+e)``. Earlier
+  columns and column ``k`` pass unchanged.
+* The reciprocal is ready 10 cycles after the pivot enters a stage, and a trailing
+  element needs it 4 cycles after it enters. When fewer than 6 pairs separate the pivot
+  from the first trailing element, the stage delays the whole stream by the difference.
+  Every stage is then a fixed delay of 8 to 13 cycles, which keeps the control to a valid
+  bit per pair.
 * After the last stage a collector takes the reciprocal square root of each diagonal
   element with ``cm_rsqrt``, scales its column, and writes the factor into the factor
   buffer. The collector compares each pivot with its floor on the way.
@@ -41,9 +42,10 @@ column and row parity (see the RAM section of the architecture).
    * - Figure
      - Value
    * - Stage delays, pivots 0 to 14
-     - 8 cycles for pivots 0 to 11, then 9, 10, 10 (125 in all)
+     - 8 cycles for pivots 0 to 4, then 9, 9, 9, 10, 11, 11, 11, 12, 13, 13 (148 in all)
    * - Last matrix row accepted to last factor row sent
-     - 224 cycles (bound 224), in an earlier bench that no make target runs
+     - 247 cycles, the 224 measured with the 18-bit reciprocal in an earlier bench that no
+       make target runs, plus the 23 cycles of stage delay that the wide reciprocal adds
    * - Factors sent back to back
      - one every 83 cycles over the throughput run of ``wpath_unit_prod`` (``make
        test``), bound 128
@@ -82,7 +84,7 @@ matrices still leave in sequence order. A one-bit generation is enough: the next
 decision can only come from the rerun itself, which enters the pipeline after every pair
 of the old generation.
 
-Each rerun costs one pass latency (about 200 cycles) for the failing matrix and holds the
+Each rerun costs one pass latency (about 250 cycles) for the failing matrix and holds the
 matrices behind it for the same time. The third pass uses the proven loading, so a set
 takes at most three passes.
 
@@ -147,13 +149,13 @@ last W column.
      - one every 85 cycles (bound 128)
      - ``make test`` (``wpath_unit_prod``)
    * - H~ set complete to commit, empty pipeline
-     - 592 cycles (bound 640)
+     - 615 cycles (bound 640)
      - ``make test`` (``wpath_unit_prod``)
    * - Factor head accepted to commit
      - 298 cycles
      - timestamps added to a copy of the ``wpath_unit_prod`` bench
    * - Gram head accepted by ``cm_chol`` to commit, both units together
-     - 522 cycles
+     - 545 cycles, the 522 measured before the wide reciprocal plus its 23 cycles
      - the same copy
 
 The two-cycle entry update added one cycle to each of the 32 stages, so every latency
@@ -252,23 +254,64 @@ model. After the chained sets the bench holds ``cm_chol`` off and sends factors 
   side of the drop bound of every modulation (codes 5 and 6 for pi/2-BPSK, 11 and 12 for
   QPSK, 12 and 13 for 16QAM, 13 and 14 for 64QAM and 256QAM).
 
+The bench binds the checkers of the three units, so their assertions hold on every
+vector set as well as in the top-level tests.
+
 The expected drop flags come from the multiplier and shift test of the numerics, not from
 the SINR bound that the RTL uses. The interval and latency are measured on the chained
 sets only.
 
+Ten chained sets at the end of the chained run carry virtual columns (``kv`` up to 12 at
+16 layers and up to 3 at 4 layers). They cover residuals from the interference model,
+zero residuals, residuals equal to a layer's channel, a fallen-back PRB and an erased one,
+and two sets whose virtual columns are full-scale copies of one column at the virtual
+loading clamp. These copies are the only chained sets that make the guard rerun, because
+the 24-bit reciprocal keeps every base set above its floor at both sizes. At 64 antennas
+the generator fails if no chained set reruns. Two factors sent straight to the
+substitution carry guard drops on layer and virtual positions, so that layer mapping of
+the drop flags and ``sol_rpt_vdrop`` are checked with nonzero counts. No chained set of
+either size reaches a dropped virtual column. The expected values of every IRC set come
+from the MMSE-IRC model (Gram with the virtual clamp, the Cholesky pass with the wide
+reciprocal, the substitution by position and the map back to the layers).
+
 Synthesis
 ---------
 
-Both units meet 2,500 ps when synthesized whole at full size by ``make synth`` at its
-default medium effort. Their cells, slack and latest paths are in the synthesis notes
-(Results per unit).
+Both units were synthesized whole at full size by ``make synth`` at its default medium
+effort with the wide reciprocal and the position map in place.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Slack of the layout estimate
+     - Latest path
+   * - ``cm_chol``
+     - 1,028,912
+     - 149,946
+     - +2 ps
+     - the ``P y`` product of a pivot stage, from a partial product to its sum
+   * - ``cm_solve``
+     - 3,272,029
+     - 447,140
+     - -4 ps
+     - the 44-bit entry update of a forward stage, from its operand to ``c5_diff_q``
+
+The ``cm_solve`` path is in ``cm_solve_stage``, which the IRC changes left alone. It met
+with 29 ps before, and the miss is 0.2%, within the spread between the estimate and a
+layout. A run at a higher effort has not been made. The figures of the other units are in
+the synthesis notes (Results per unit).
 
 The module rows below show where the time goes. ``cm_solve_stage`` is the six-cycle
 stage, from ``make synth SYN_UNITS=cm_solve_stage SYN_PARAMS="LAYERS=16 ANTENNAS=64
-K=15 BACK=1"`` at medium effort with the unit constraints of ``syn/cm_top.sdc``. The
+K=15 BACK=1"`` at medium effort with the unit constraints of ``syn/cm_top.sdc``, and
+``cm_chol_stage`` is the pivot stage with the wide reciprocal, from ``make synth
+SYN_UNITS=cm_chol_stage SYN_PARAMS="LAYERS=16 K=9 PAIR_W=152"`` run the same way. The
 other rows were synthesized alone at speed effort with zero input delay, on RTL of these
-modules that has not changed since. The pivot stage and the scalar pipeline have changed
-since their module runs, so they are left out here.
+modules that has not changed since. The scalar pipeline has changed since its module
+run, so it is left out here.
 
 .. list-table::
    :header-rows: 1
@@ -283,6 +326,11 @@ since their module runs, so they are left out here.
      - 2,814
      - 1,027 ps
      - met
+   * - ``cm_chol_stage`` (pivot 9)
+     - 53,969
+     - 5,975
+     - met with 1 ps
+     - -237 ps (a partial product of the dot behind its operand register)
    * - ``cm_solve_stage`` (back, pivot 15)
      - 159,850
      - 16,710
@@ -303,6 +351,13 @@ Design decisions
 
 The interface and architecture leave these points open. We chose the smallest rule that
 works.
+
+* The position map of a set is decoded once, when its factor head reaches the solve store
+  (the position of every layer, the layers outside the mask, the virtual positions). The
+  W columns and scalars are then routed by a multiplexer per layer with a registered
+  select, in the cycles that already form them, so the W latency does not change.
+* A layer outside the mask of a set with virtual columns is written with its ``drop`` flag
+  set, as the LLR-scale rule gives for its zero multiplier.
 
 * The Cholesky pass latency is counted from the last matrix row accepted to the last
   factor row sent, because no column can start before the whole lower triangle has
