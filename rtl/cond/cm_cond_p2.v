@@ -166,6 +166,7 @@ module cm_cond_p2 #(
 
   genvar g;
   integer i;
+  integer j;
 
   // STATES
   localparam [1:0] ST_IDLE = 2'd0;
@@ -267,20 +268,24 @@ module cm_cond_p2 #(
   // index, the virtual columns follow, and the rest are zero columns.
   wire [CM_KP_W-1:0] kv = irc[IRC_KV_LO+:CM_KP_W];
   wire [16*8-1:0] vexp_pad = {{((16 - GROUPS) * 8) {1'b0}}, vexp};  // every 4-bit index inside
-  reg [4:0] rank[0:NL-1];
+  // Position p takes the layer whose rank among the mask's layers is p. Every index is a
+  // loop constant, so no bit of cmap depends on an index that can leave the vector.
   reg [4:0] layer_count;
+  reg [NL*5-1:0] rank;
   reg [NL*4-1:0] cmap_next;
 
   always @(*) begin
     layer_count = 5'd0;
     for (i = 0; i < NL; i = i + 1) begin
-      rank[i] = layer_count;
-      layer_count = layer_count + {4'd0, act[i]};
+      rank[i*5+:5] = layer_count;
+      layer_count  = layer_count + {4'd0, act[i]};
     end
     cmap_next = {(NL * 4) {1'b0}};
     for (i = 0; i < NL; i = i + 1) begin
-      if (act[i]) begin
-        cmap_next[rank[i][3:0]*4+:4] = i[3:0];
+      for (j = 0; j < NL; j = j + 1) begin
+        if (act[j] && (rank[j*5+:5] == i[4:0])) begin
+          cmap_next[i*4+:4] = j[3:0];
+        end
       end
     end
   end
