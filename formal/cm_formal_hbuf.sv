@@ -23,7 +23,13 @@ module cm_formal_hbuf (
     rd1_ant,
     rd2_en,
     rd2_set,
-    rd2_ant
+    rd2_ant,
+    irc_flat,
+    res_vexp_flat,
+    res_pres_flat,
+    res_pa_flat,
+    res_copy,
+    vc_out_data
 );
 
   localparam integer LAYERS = 4;
@@ -37,6 +43,8 @@ module cm_formal_hbuf (
   localparam integer DW = 8 * ANTENNAS;
   localparam integer SLOTS = CM_COND_SLOTS;
   localparam integer SET_W = NL * CM_DEXP_W + CM_INFO_W;
+  localparam integer SET_IRC_W = SET_W + CM_INFO_IRC_W - CM_INFO_W;
+  localparam integer IRC_W = NA * 4 + 2 * CM_KP_W + 1 + CM_GM_W + CM_GEXP_W;
 
   input wire clk;
   input wire rst_n;
@@ -63,6 +71,12 @@ module cm_formal_hbuf (
   input wire rd2_en;
   input wire [2:0] rd2_set;
   input wire [2:0] rd2_ant;
+  input wire [SLOTS*IRC_W-1:0] irc_flat;
+  input wire [SLOTS*CM_KP_MAX*8-1:0] res_vexp_flat;
+  input wire [SLOTS*32-1:0] res_pres_flat;
+  input wire [SLOTS*32-1:0] res_pa_flat;
+  input wire [SLOTS-1:0] res_copy;
+  input wire [DW-1:0] vc_out_data;
 
   // SECOND PASS, BUFFER AND SET FIFO, WIRED AS IN CM_COND
   wire [7:0] busy;
@@ -79,6 +93,7 @@ module cm_formal_hbuf (
   wire set_push;
   wire set_space;
   wire [SET_W-1:0] set_push_data;
+  wire [SET_IRC_W-1:0] set_push_wide;  // the MMSE-IRC fields are not checked here
   wire hset_valid;
   wire [SET_W-1:0] set_out;
 
@@ -117,14 +132,33 @@ module cm_formal_hbuf (
       .hwr_data         (hwr_data),
       .set_valid        (set_push),
       .set_ready        (set_space),
-      .set_data         (set_push_data),
+      .set_data         (set_push_wide),
       .par_valid        (),
       .par_ready        (par_ready),
       .par_data         (),
       .rpt_valid        (),
       .rpt_ready        (rpt_ready),
-      .rpt_data         ()
+      .rpt_data         (),
+      .irc_flat         (irc_flat),
+      .res_vexp_flat    (res_vexp_flat),
+      .res_pres_flat    (res_pres_flat),
+      .res_pa_flat      (res_pa_flat),
+      .res_copy         (res_copy),
+      .vc_buf           (),
+      .vc_gm            (),
+      .vc_gexp          (),
+      .vc_factor        (),
+      .vc_shift         (),
+      .vc_exp           (),
+      .vc_live          (),
+      .vc_valid         (),
+      .vc_group         (),
+      .vc_qtr           (),
+      .vc_dexp          (),
+      .vc_out_data      (vc_out_data)
   );
+
+  assign set_push_data = set_push_wide[SET_W-1:0];
 
   cm_cond_hbuf #(
       .LAYERS  (LAYERS),
