@@ -91,8 +91,9 @@ def make_set(rng, layers, antennas, index, stream=None):
     if stream:
         layer_mask = (1 << (layers // 4)) - 1
         kp = min(12, layers - layers // 4) if stream == "irc" else 0
-    fallback = bool(kp) and index % 7 == 3
-    kv = 0 if fallback else kp
+    erased = not stream and index % 11 == 6
+    fallback = bool(kp) and index % 7 == 3 and not erased
+    kv = 0 if fallback or erased else kp
     gamma_code = 4096 if stream else int(rng.integers(1, 65536))
     gm, gexp = irc.gamma_scale(gamma_code)
     est_re = rng.integers(-32768, 32768, (layers, antennas)).astype(np.int64)
@@ -104,7 +105,7 @@ def make_set(rng, layers, antennas, index, stream=None):
     codes = noise_codes(rng, antennas, "extreme" if index % 6 == 5 else "normal")
     hc = rng.random(antennas) < (0 if stream else 0.1)
     dead_thresh = 0x100 if stream else int(rng.choice([0, 0x100, 1 << 20]))
-    hset = ci.cond_estimate(est_re, est_im, est_exp, codes, layer_mask, hc, dead_thresh, 1)
+    hset = ci.cond_estimate(est_re, est_im, est_exp, codes, layer_mask, hc, dead_thresh, 1, erased)
     kind = ("random", "zero", "full", "sparse")[index % 4]
     res_re, res_im = residuals(rng, antennas, kind)
     res_exp = rng.integers(0, 16, antennas)
@@ -117,15 +118,15 @@ def make_set(rng, layers, antennas, index, stream=None):
     else:
         q, dexp, cmap, p_res, pa = hset.q, list(hset.dexp), list(range(layers)), 0, 0
     epow = irc.expected_power_int(hset, [], p_res)
-    return dict(layer_mask=layer_mask, kp=kp, kv=kv, fallback=int(fallback), gm=gm, gexp=gexp,
+    return dict(layer_mask=layer_mask, kp=kp, kv=kv, fallback=int(fallback), erased=int(erased), gm=gm, gexp=gexp,
                 dead_thresh=dead_thresh, p_res=p_res, pa=pa, epow=epow, hc=hc, est_re=est_re, est_im=est_im,
                 est_exp=est_exp, codes=codes, res_exp=res_exp, res_re=res_re, res_im=res_im, q=q, dexp=dexp,
                 cmap=cmap)
 
 
 def write_set(out, case, layers, antennas):
-    out.write(" ".join(str(case[k]) for k in ("layer_mask", "kp", "kv", "fallback", "gm", "gexp", "dead_thresh",
-                                              "p_res", "pa", "epow")) + "\n")
+    out.write(" ".join(str(case[k]) for k in ("layer_mask", "kp", "kv", "fallback", "erased", "gm", "gexp",
+                                              "dead_thresh", "p_res", "pa", "epow")) + "\n")
     out.write(" ".join(str(int(v)) for v in case["hc"]) + "\n")
     for k in range(layers):
         out.write(" ".join(f"{int(case['est_re'][k, a])} {int(case['est_im'][k, a])}" for a in range(antennas)))

@@ -129,6 +129,7 @@ module tb_cond_set;
     int kp;
     int kv;
     int fallback;
+    int erased;
     int gm;
     int gexp;
     longint dead_thresh;
@@ -158,8 +159,8 @@ module tb_cond_set;
     int code, v, re, im, a, k, s, b;
     logic [DW-1:0] beat;
     int ere[NL][NA], eim[NL][NA], eexp[NL][NA];
-    code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d", c.layer_mask, c.kp, c.kv, c.fallback, c.gm,
-                   c.gexp, c.dead_thresh, c.pres, c.pa, c.epow);
+    code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d", c.layer_mask, c.kp, c.kv, c.fallback,
+                   c.erased, c.gm, c.gexp, c.dead_thresh, c.pres, c.pa, c.epow);
     c.hc = '0;
     for (a = 0; a < NA; a++) begin
       code = $fscanf(fd, "%d", v);
@@ -233,6 +234,7 @@ module tb_cond_set;
     h[CM_HDR_WSEQ_LO+:16] = n[15:0];
     h[CM_HDR_KP_LO+:CM_KP_W] = cases[n].kp[CM_KP_W-1:0];
     h[CM_HDR_FALLBACK] = cases[n].fallback != 0;
+    h[CM_HDR_ERASE] = cases[n].erased != 0;
     h[CM_HDR_SYM_LO+:14] = 14'd1;
     return h;
   endfunction
