@@ -81,7 +81,8 @@ Measured at the production size with no backpressure (``make test
 TESTS=cond_set_stream``), a new set leaves every 83 cycles with ``K_p = 0`` and every 123
 cycles with ``K_p = 12``, below the 128-cycle budget of the W path. The receiver is the
 limit with residual records (123 beats per update) and the first pass without them. The
-first set of a PRB leaves about 250 cycles after its head without residual records.
+set of a lone PRB leaves 250 cycles after its head without a residual record and 303
+cycles after it with one (``make test TESTS=cond_set_prod``).
 
 .. list-table:: Storage of the estimate path at 16 layers and 64 antennas
    :header-rows: 1
@@ -186,6 +187,8 @@ a virtual column lane.
      - 83 cycles
    * - The same with ``K_p = 12`` (123 beats per update)
      - 123 cycles
+   * - Estimate head to set record, lone PRB at production size, ``K_p = 0`` and ``K_p > 0``
+     - 250 and 303 cycles
    * - ``cm_gram`` set interval, production size
      - 64 cycles, plus the cycles with ``sol_adv`` low
 

@@ -82,8 +82,9 @@ def make_set(rng, layers, antennas, index, stream=None):
     """
     while True:
         layer_mask = int(rng.integers(1, 1 << layers))
+        # With the top layer alone, the dead mask is known only after the last H beats
         if index % 4 == 0:
-            layer_mask = (1 << layers) - 1 if index % 8 == 0 else 1 << int(rng.integers(0, layers))
+            layer_mask = (1 << layers) - 1 if index % 8 == 0 else 1 << (layers - 1)
         room = layers - bin(layer_mask).count("1")
         if room > 0 or index % 8 == 0:
             break
@@ -104,7 +105,7 @@ def make_set(rng, layers, antennas, index, stream=None):
     est_exp = rng.integers(0, 16, (layers, antennas)).astype(np.int64)
     codes = noise_codes(rng, antennas, "extreme" if index % 6 == 5 else "normal")
     hc = rng.random(antennas) < (0 if stream else 0.1)
-    dead_thresh = 0x100 if stream else int(rng.choice([0, 0x100, 1 << 20]))
+    dead_thresh = 0x100 if stream or index % 8 == 4 else int(rng.choice([0, 0x100, 1 << 20]))
     hset = ci.cond_estimate(est_re, est_im, est_exp, codes, layer_mask, hc, dead_thresh, 1, erased)
     kind = ("random", "zero", "full", "sparse")[index % 4]
     res_re, res_im = residuals(rng, antennas, kind)

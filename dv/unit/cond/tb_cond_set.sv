@@ -242,6 +242,8 @@ module tb_cond_set;
   // ESTIMATE STREAM
   // The bank's slot constants change with each case, so a case is sent only after the
   // previous one has left the record slots.
+  longint head_cycle[$];
+
   task automatic send_estimates(input int n);
     int b;
     ctl_tab[CM_IR_LO+CM_IR_GM_LO+:CM_GM_W] = cases[n].gm[CM_GM_W-1:0];
@@ -255,6 +257,7 @@ module tb_cond_set;
     fet_est_data  <= '0;
     @(posedge clk);
     while (!fet_est_ready) @(posedge clk);
+    head_cycle.push_back(cycle);
     for (b = 0; b < cases[n].beats.size(); b++) begin
       fet_est_kind <= CM_KIND_DATA;
       fet_est_data <= cases[n].beats[b];
@@ -416,13 +419,24 @@ module tb_cond_set;
       $display("MEASURE cond_set_interval %0.1f",
                real'(set_cycle[ncases-1] - set_cycle[1]) / real'(ncases - 2));
     end else begin
+      longint lead[2] = '{0, 0};
+      int count[2] = '{0, 0};
       for (n = 0; n < ncases; n++) begin
         fork
           send_estimates(n);
           send_samples(n);
           check_set(n);
         join
+        if (!cases[n].erased) begin
+          lead[cases[n].kv != 0] += set_cycle[n] - head_cycle[n];
+          count[cases[n].kv != 0]++;
+        end
       end
+      // Head to set record of a lone PRB, without and with virtual columns
+      for (int w = 0; w < 2; w++)
+        if (count[w] > 0)
+          $display("MEASURE cond_head_to_set_%s %0.1f", w ? "irc" : "base",
+                   real'(lead[w]) / real'(count[w]));
     end
     repeat (20) @(posedge clk);
     if (pres_seen != ncases) fail($sformatf("%0d parameter records for %0d cases", pres_seen, ncases));
