@@ -7,9 +7,9 @@ virtual columns: the estimated interference is appended to H~ as extra columns, 
 Gram, Cholesky and solve units then compute the IRC filter of the PRB's layers with their
 usual steps, apart from a wider reciprocal in the Cholesky pivot stages. The steps below
 are the specification that the RTL and the bit-exact model follow. In the RTL, ``cm_cond``
-implements the conditioning steps (Virtual columns, Residual power, Column order). The
-other units do not implement MMSE-IRC yet, and descriptor words 12 to 14 are still
-ignored, so no PRB gets virtual columns.
+implements the conditioning steps (Virtual columns, Residual power, Column order). Until
+the W path units work on positions, a slot with MMSE-IRC on does not yet get the IRC
+filter.
 
 Notation is that of the conditioning and Cholesky notes (``rnd``, ``rhu``, ``sat``,
 ``bitlen``, ``msb``). ``NL`` is the layer count, ``NA`` the antenna count, ``L_p`` the
