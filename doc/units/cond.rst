@@ -81,7 +81,8 @@ Measured at the production size with no backpressure (``make test
 TESTS=cond_set_stream``), a new set leaves every 83 cycles with ``K_p = 0`` and every 123
 cycles with ``K_p = 12``, below the 128-cycle budget of the W path. The receiver is the
 limit with residual records (123 beats per update) and the first pass without them. The
-first set of a PRB leaves about 250 cycles after its head without residual records.
+set of a lone PRB leaves 250 cycles after its head without a residual record and 303
+cycles after it with one (``make test TESTS=cond_set_prod``).
 
 .. list-table:: Storage of the estimate path at 16 layers and 64 antennas
    :header-rows: 1
@@ -172,10 +173,9 @@ Results
 Both units meet 2,500 ps at the slow corner when synthesized alone at full size by
 ``make synth``, ``cm_gram`` with 4 ps to spare. Their cells, registers, macros and latest
 paths are in the synthesis notes (Results per unit). With the residual path ``cm_cond``
-meets it with 36 ps to spare by the layout estimate (``make synth SYN_UNITS=cm_cond``),
-with 449,426 cells, 77,285 registers and 536 macros. Its latest path runs from the slot
-pointer of the second pass through the slot's whitening factor to the product ``r gm`` of
-a virtual column lane.
+meets it with 47 ps to spare by the layout estimate (``make synth SYN_UNITS=cm_cond``),
+with 449,795 cells, 77,284 registers and 536 macros. Its latest path is still the one of
+the noise lanes' reciprocal square root.
 
 .. list-table::
    :header-rows: 1
@@ -186,6 +186,8 @@ a virtual column lane.
      - 83 cycles
    * - The same with ``K_p = 12`` (123 beats per update)
      - 123 cycles
+   * - Estimate head to set record, lone PRB at production size, ``K_p = 0`` and ``K_p > 0``
+     - 250 and 303 cycles
    * - ``cm_gram`` set interval, production size
      - 64 cycles, plus the cycles with ``sol_adv`` low
 

@@ -129,6 +129,7 @@ module tb_cond_set;
     int kp;
     int kv;
     int fallback;
+    int erased;
     int gm;
     int gexp;
     longint dead_thresh;
@@ -158,8 +159,8 @@ module tb_cond_set;
     int code, v, re, im, a, k, s, b;
     logic [DW-1:0] beat;
     int ere[NL][NA], eim[NL][NA], eexp[NL][NA];
-    code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d", c.layer_mask, c.kp, c.kv, c.fallback, c.gm,
-                   c.gexp, c.dead_thresh, c.pres, c.pa, c.epow);
+    code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d", c.layer_mask, c.kp, c.kv, c.fallback,
+                   c.erased, c.gm, c.gexp, c.dead_thresh, c.pres, c.pa, c.epow);
     c.hc = '0;
     for (a = 0; a < NA; a++) begin
       code = $fscanf(fd, "%d", v);
@@ -233,6 +234,7 @@ module tb_cond_set;
     h[CM_HDR_WSEQ_LO+:16] = n[15:0];
     h[CM_HDR_KP_LO+:CM_KP_W] = cases[n].kp[CM_KP_W-1:0];
     h[CM_HDR_FALLBACK] = cases[n].fallback != 0;
+    h[CM_HDR_ERASE] = cases[n].erased != 0;
     h[CM_HDR_SYM_LO+:14] = 14'd1;
     return h;
   endfunction
@@ -240,6 +242,8 @@ module tb_cond_set;
   // ESTIMATE STREAM
   // The bank's slot constants change with each case, so a case is sent only after the
   // previous one has left the record slots.
+  longint head_cycle[$];
+
   task automatic send_estimates(input int n);
     int b;
     ctl_tab[CM_IR_LO+CM_IR_GM_LO+:CM_GM_W] = cases[n].gm[CM_GM_W-1:0];
@@ -253,6 +257,7 @@ module tb_cond_set;
     fet_est_data  <= '0;
     @(posedge clk);
     while (!fet_est_ready) @(posedge clk);
+    head_cycle.push_back(cycle);
     for (b = 0; b < cases[n].beats.size(); b++) begin
       fet_est_kind <= CM_KIND_DATA;
       fet_est_data <= cases[n].beats[b];
@@ -414,13 +419,24 @@ module tb_cond_set;
       $display("MEASURE cond_set_interval %0.1f",
                real'(set_cycle[ncases-1] - set_cycle[1]) / real'(ncases - 2));
     end else begin
+      longint lead[2] = '{0, 0};
+      int count[2] = '{0, 0};
       for (n = 0; n < ncases; n++) begin
         fork
           send_estimates(n);
           send_samples(n);
           check_set(n);
         join
+        if (!cases[n].erased) begin
+          lead[cases[n].kv != 0] += set_cycle[n] - head_cycle[n];
+          count[cases[n].kv != 0]++;
+        end
       end
+      // Head to set record of a lone PRB, without and with virtual columns
+      for (int w = 0; w < 2; w++)
+        if (count[w] > 0)
+          $display("MEASURE cond_head_to_set_%s %0.1f", w ? "irc" : "base",
+                   real'(lead[w]) / real'(count[w]));
     end
     repeat (20) @(posedge clk);
     if (pres_seen != ncases) fail($sformatf("%0d parameter records for %0d cases", pres_seen, ncases));
