@@ -452,7 +452,6 @@ module cm_solve #(
       o1_ant   <= o0_col[ANT_W-1:0];
       o1_info  <= record_info[o0_slot];
       o1_vdrop <= o0_vdrop;
-
       o1_data  <= o0_row;
     end
   end
