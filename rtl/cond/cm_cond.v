@@ -48,7 +48,8 @@ module cm_cond #(
     cond_rpt_hdr,
     cond_rpt_clip,
     cond_rpt_dead,
-    cond_rpt_nfloor
+    cond_rpt_nfloor,
+    cond_rpt_pa
 );
 
   // Shared constant files: most of their names are not used by this module.
@@ -115,7 +116,7 @@ module cm_cond #(
   // H~ SETS
   output wire cond_hset_valid;
   input wire cond_hset_ready;
-  output wire [CM_INFO_W-1:0] cond_hset_info;
+  output wire [CM_INFO_IRC_W-1:0] cond_hset_info;
   output wire [NL*CM_DEXP_W-1:0] cond_hset_dexp;
   input wire gram_hrd_en;
   input wire [2:0] gram_hrd_set;
@@ -135,6 +136,7 @@ module cm_cond #(
   output wire [63:0] cond_rpt_clip;
   output wire [63:0] cond_rpt_dead;
   output wire [63:0] cond_rpt_nfloor;
+  output wire [63:0] cond_rpt_pa;  // residual power of updates 1 and 0
 
   genvar g;
 
@@ -603,12 +605,8 @@ module cm_cond #(
   );
 
   // SET RECORDS TO THE GRAM ARRAY
-  // The MMSE-IRC fields of the set record and the report wait for the wider ports of the
-  // W path and the writer
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [SET_IRC_W-1:0] set_out;
   wire [RP_IRC_W-1:0] rpt_out;
-  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] set_count;  // for the checker
   wire [1:0] rpt_count;
@@ -630,7 +628,7 @@ module cm_cond #(
       .count    (set_count)
   );
 
-  assign cond_hset_info = set_out[0+:CM_INFO_W];
+  assign cond_hset_info = {set_out[SET_W+:CM_INFO_IRC_W-CM_INFO_W], set_out[0+:CM_INFO_W]};
   assign cond_hset_dexp = set_out[CM_INFO_W+:NL*CM_DEXP_W];
 
   // PRB PARAMETER SETS
@@ -677,6 +675,7 @@ module cm_cond #(
   assign cond_rpt_clip   = rpt_out[CM_COND_RP_CLIP+:64];
   assign cond_rpt_dead   = rpt_out[CM_COND_RP_DEAD+:64];
   assign cond_rpt_nfloor = rpt_out[CM_COND_RP_NFLOOR+:64];
+  assign cond_rpt_pa     = rpt_out[RP_W+:64];
 
   // SAMPLE PATH
   cm_cond_smp #(

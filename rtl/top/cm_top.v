@@ -200,9 +200,10 @@ module cm_top #(
   wire [                63:0] cond_rpt_clip;
   wire [                63:0] cond_rpt_dead;
   wire [                63:0] cond_rpt_nfloor;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                63:0] cond_rpt_pa;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // The conditioning unit drives the base record, so the IRC fields of the set stay zero.
-  assign cond_hset_info[CM_INFO_IRC_W-1:CM_INFO_W] = {(CM_INFO_IRC_W - CM_INFO_W) {1'b0}};
 
   // GRAM TO CHOLESKY TO SOLVE
   wire                        sol_adv;
@@ -476,7 +477,7 @@ module cm_top #(
       .cond_smp_data      (cond_smp_data),
       .cond_hset_valid    (cond_hset_valid),
       .cond_hset_ready    (cond_hset_ready),
-      .cond_hset_info     (cond_hset_info[CM_INFO_W-1:0]),
+      .cond_hset_info     (cond_hset_info),
       .cond_hset_dexp     (cond_hset_dexp),
       .gram_hrd_en        (gram_hrd_en),
       .gram_hrd_set       (gram_hrd_set),
@@ -493,7 +494,8 @@ module cm_top #(
       .cond_rpt_hdr       (cond_rpt_hdr),
       .cond_rpt_clip      (cond_rpt_clip),
       .cond_rpt_dead      (cond_rpt_dead),
-      .cond_rpt_nfloor    (cond_rpt_nfloor)
+      .cond_rpt_nfloor    (cond_rpt_nfloor),
+      .cond_rpt_pa        (cond_rpt_pa)
   );
 
   cm_gram #(
