@@ -25,7 +25,7 @@ module cm_formal_chol (
   input wire sol_adv;
   input wire gram_a_valid;
   input wire [1:0] gram_a_kind;
-  input wire [CM_INFO_W-1:0] gram_a_info;
+  input wire [CM_INFO_IRC_W-1:0] gram_a_info;
   input wire [LAYERS*CM_DEXP_W-1:0] gram_a_dexp;
   input wire [LAYERS*CM_A_W-1:0] gram_a_load;
   input wire [LAYERS*2*CM_A_W-1:0] gram_a_data;
@@ -36,7 +36,7 @@ module cm_formal_chol (
   wire gram_a_ready;
   wire chol_l_valid;
   wire [1:0] chol_l_kind;
-  wire [CM_INFO_W-1:0] chol_l_info;
+  wire [CM_INFO_IRC_W-1:0] chol_l_info;
 
   cm_chol #(
       .LAYERS(LAYERS)
@@ -108,7 +108,7 @@ module cm_formal_chol (
   reg [3:0] held_q;
   reg track_q;
   reg [3:0] ahead_q;
-  reg [CM_INFO_W-1:0] track_info_q;
+  reg [CM_INFO_IRC_W-1:0] track_info_q;
   wire [3:0] held_before = held_q - {3'd0, out_head};
 
   always @(posedge clk or negedge rst_n) begin

@@ -20,7 +20,7 @@ module cm_formal_gram (
   input wire ctl_clear;
   input wire sol_adv;
   input wire cond_hset_valid;
-  input wire [CM_INFO_W-1:0] cond_hset_info;
+  input wire [CM_INFO_IRC_W-1:0] cond_hset_info;
   input wire [LAYERS*CM_DEXP_W-1:0] cond_hset_dexp;
   input wire [LAYERS*32-1:0] cond_hrd_data;
   input wire gram_a_ready;
@@ -31,7 +31,7 @@ module cm_formal_gram (
   wire [2:0] gram_hrd_set;
   wire gram_a_valid;
   wire [1:0] gram_a_kind;
-  wire [CM_INFO_W-1:0] gram_a_info;
+  wire [CM_INFO_IRC_W-1:0] gram_a_info;
 
   cm_gram #(
       .LAYERS  (LAYERS),

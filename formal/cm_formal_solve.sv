@@ -25,7 +25,7 @@ module cm_formal_solve (
   input wire [2*CM_BANK_W-1:0] ctl_tab;
   input wire chol_l_valid;
   input wire [1:0] chol_l_kind;
-  input wire [CM_INFO_W-1:0] chol_l_info;
+  input wire [CM_INFO_IRC_W-1:0] chol_l_info;
   input wire [LAYERS*CM_DEXP_W-1:0] chol_l_dexp;
   input wire [LAYERS*CM_A_W-1:0] chol_l_load;
   input wire [LAYERS-1:0] chol_l_drop;
@@ -94,7 +94,8 @@ module cm_formal_solve (
       .sol_rpt_info      (),
       .sol_rpt_sinr      (),
       .sol_rpt_mu        (),
-      .sol_rpt_drop      ()
+      .sol_rpt_drop      (),
+      .sol_rpt_vdrop     ()
   );
 
   // RESET

@@ -70,7 +70,17 @@ FORMAL_PROOFS := \
 	demap_tp_gap:demap_tp:prove \
 	demap_tp_gap_cover:demap_tp:cover \
 	wr_tp_drain:wr_tp_drain:prove \
-	wr_tp_drain_cover:wr_tp_drain:cover
+	wr_tp_drain_cover:wr_tp_drain:cover \
+	solve_vmap:solve_vmap:prove \
+	ctl_kp:ctl_kp:prove \
+	ctl_kp_cover:ctl_kp:cover \
+	fetch_fallback:fetch_fallback:prove \
+	fetch_fallback_cover:fetch_fallback:cover \
+	cond_counts:cond_counts:prove \
+	cond_counts_cover:cond_counts:cover \
+	cond_rcopy:cond_rcopy:prove \
+	cond_rcopy_cover:cond_rcopy:cover \
+	cond_restart:cond_rcopy:restart
 
 # Proofs that fail on the current RTL with a counterexample (formal/README.rst). Each must
 # end with a counterexample, and any other end, a pass included, fails the summary.

@@ -1,0 +1,37 @@
+[tasks]
+prove
+
+[options]
+timeout 900
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . cm_fifo.v cm_recip.v cm_chol_mul.v cm_chol_dot.v cm_solve_stage.v cm_solve_scalar_gain.v cm_solve_scalar_ratio.v cm_solve_scalar_llr.v cm_solve_scalar.v cm_solve_store.v cm_solve_source.v cm_solve_inverse.v cm_solve.v cm_formal_solve_vmap.sv --top cm_formal_solve_vmap
+prep -top cm_formal_solve_vmap
+flatten
+opt_clean
+
+[files]
+../rtl/include/cm_defs.vh
+../rtl/include/cm_tab.vh
+../rtl/include/cm_solve.vh
+../rtl/include/cm_seed_tab.vh
+../rtl/include/cm_chol.vh
+../rtl/common/cm_fifo.v
+../rtl/common/cm_recip.v
+../rtl/chol/cm_chol_mul.v
+../rtl/chol/cm_chol_dot.v
+../rtl/solve/cm_solve_stage.v
+../rtl/solve/cm_solve_scalar_gain.v
+../rtl/solve/cm_solve_scalar_ratio.v
+../rtl/solve/cm_solve_scalar_llr.v
+../rtl/solve/cm_solve_scalar.v
+../rtl/solve/cm_solve_store.v
+../rtl/solve/cm_solve_source.v
+../rtl/solve/cm_solve_inverse.v
+../rtl/solve/cm_solve.v
+cm_formal_solve_vmap.sv
