@@ -358,7 +358,7 @@ module cm_formal_cond_counts (
 
 `ifdef COVER
   always @(*) begin
-    if (!init_q) cover (set_push && set_kv == 4'd2 && cur_layers == 5'd1 && rpt_push);
+    if (!init_q && rst_n && !clear) cover (set_push && set_kv == 4'd2 && cur_layers == 5'd1 && rpt_push);
   end
 `endif
 

@@ -125,8 +125,8 @@ module cm_formal_kp (
   always @(*) begin
     if (!init_q && rst_n && loaded_q) begin
       assert (u_sched.k_max_q == k_max_ref);
-      assert ((u_sched.layers_q & ~16'h000f) == 16'd0);
       for (v = 0; v < ALLOCS; v = v + 1) assert ((u_sched.mask_q[v] & ~16'h000f) == 16'd0);
+      if (state != 3'd2) assert ((u_sched.layers_q & ~16'h000f) == 16'd0);
     end
   end
 

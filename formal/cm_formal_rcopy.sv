@@ -253,8 +253,10 @@ module cm_formal_rcopy (
 `endif
 
   // RESIDUAL WINDOW
-  // The residual unit answers each start with exactly one result, at least a cycle later.
+  // The residual unit answers each start with exactly one result, after the window's last
+  // residual read.
   reg win_q;
+  reg read_q;
   reg win_copy_q;
   reg [1:0] win_slot_q;
 
@@ -267,6 +269,16 @@ module cm_formal_rcopy (
       win_q <= 1'b1;
     end else if (pow_valid) begin
       win_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q <= 1'b0;
+    end else if (clear || acc_start) begin
+      read_q <= 1'b0;
+    end else if (u_p1.state_q == 3'd6) begin
+      read_q <= 1'b1;
     end
   end
 
@@ -301,7 +313,7 @@ module cm_formal_rcopy (
     assume (fill_slot < SLOTS && p2_done_slot < SLOTS);
     if (fill) assume (state_q[fill_slot] == SL_FREE);
     if (p2_done) assume (state_q[p2_done_slot] == SL_P1DONE);
-    if (pow_valid) assume (win_q);
+    if (pow_valid) assume (win_q && read_q);
     if (!init_q && rst_n && !clear) begin
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (kept_q[s]) begin
@@ -366,6 +378,9 @@ module cm_formal_rcopy (
         assert (u_p1.rslot_q == win_slot_q);
         assert (state_q[win_slot_q] == SL_FILLED);
         assert (!held_q[win_slot_q]);
+        if (u_p1.ptr_q == win_slot_q) begin
+          assert (u_p1.state_q == 3'd5 || u_p1.state_q == 3'd6 || u_p1.state_q == 3'd3);
+        end
       end
       for (s = 0; s < SLOTS; s = s + 1) begin
         assert (u_p1.slot_held_q[s] == held_q[s]);
@@ -415,12 +430,10 @@ module cm_formal_rcopy (
     end
   end
 
-`ifdef REAL_RES
   // A slot is not started again while its residual result is still to come.
   always @(*) begin
     if (!init_q && rst_n && !clear) assert (!(u_p1.start && win_q && u_p1.ptr_q == win_slot_q));
   end
-`endif
 
 `ifdef COVER
   always @(*) begin

@@ -13,7 +13,7 @@ restart: mode bmc
 restart: depth 80
 
 [engines]
-prove: smtbmc yices
+prove: abc pdr
 cover: smtbmc yices
 restart: abc bmc3
 
