@@ -368,6 +368,7 @@ module cm_cond #(
   wire acc_valid;
   wire [DW-1:0] acc_data;
   wire [GROUPS*8-1:0] acc_vexp_flat;
+  wire acc_vlive;
   wire pow_valid;
   wire [31:0] pow_pres;
   wire [31:0] pow_pa;
@@ -410,6 +411,7 @@ module cm_cond #(
       .acc_data     (acc_data),
       .acc_done     (acc_done),
       .acc_vexp_flat(acc_vexp_flat),
+      .acc_vlive    (acc_vlive),
       .pow_valid    (pow_valid),
       .pow_pres     (pow_pres),
       .pow_pa       (pow_pa),
@@ -436,6 +438,7 @@ module cm_cond #(
   wire [SLOTS*NA-1:0] res_dead_flat;
   wire [SLOTS*NL*NQ_W-1:0] res_nq_flat;
   wire [SLOTS*GROUPS*8-1:0] res_vexp_flat;
+  wire [SLOTS-1:0] res_vlive;
   wire [SLOTS*32-1:0] res_pres_flat;
   wire [SLOTS*32-1:0] res_pa_flat;
   wire [SLOTS-1:0] res_copy;
@@ -485,10 +488,12 @@ module cm_cond #(
       .acc_valid    (acc_valid),
       .acc_data     (acc_data),
       .acc_vexp_flat(acc_vexp_flat),
+      .acc_vlive    (acc_vlive),
       .pow_valid    (pow_valid),
       .pow_pres     (pow_pres),
       .pow_pa       (pow_pa),
       .res_vexp_flat(res_vexp_flat),
+      .res_vlive    (res_vlive),
       .res_pres_flat(res_pres_flat),
       .res_pa_flat  (res_pa_flat),
       .res_copy     (res_copy)
@@ -558,6 +563,7 @@ module cm_cond #(
       .rpt_data         (rpt_push_data),
       .irc_flat         (irc_flat),
       .res_vexp_flat    (res_vexp_flat),
+      .res_vlive        (res_vlive),
       .res_pres_flat    (res_pres_flat),
       .res_pa_flat      (res_pa_flat),
       .res_copy         (res_copy),

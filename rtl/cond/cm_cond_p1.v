@@ -44,10 +44,12 @@ module cm_cond_p1 #(
     acc_valid,
     acc_data,
     acc_vexp_flat,
+    acc_vlive,
     pow_valid,
     pow_pres,
     pow_pa,
     res_vexp_flat,
+    res_vlive,
     res_pres_flat,
     res_pa_flat,
     res_copy
@@ -136,10 +138,12 @@ module cm_cond_p1 #(
   output wire acc_valid;
   output wire [DW-1:0] acc_data;
   input wire [GROUPS*8-1:0] acc_vexp_flat;
+  input wire acc_vlive;
   input wire pow_valid;
   input wire [31:0] pow_pres;
   input wire [31:0] pow_pa;
   output wire [SLOTS*GROUPS*8-1:0] res_vexp_flat;
+  output wire [SLOTS-1:0] res_vlive;  // some virtual column of the slot is nonzero
   output wire [SLOTS*32-1:0] res_pres_flat;
   output wire [SLOTS*32-1:0] res_pa_flat;
   output wire [SLOTS-1:0] res_copy;  // group-sum copy of the slot
@@ -569,21 +573,26 @@ module cm_cond_p1 #(
   assign acc_live = on_slot ? live_now : live_hold_q;
 
   reg [GROUPS*8-1:0] res_vexp_q[0:SLOTS-1];
+  reg [SLOTS-1:0] res_vlive_q;
   reg [31:0] res_pres_q[0:SLOTS-1];
   reg [31:0] res_pa_q[0:SLOTS-1];
 
   always @(posedge clk) begin
     if ((start && skip) || ((state_q == ST_DRAIN) && !with_res)) begin
-      res_vexp_q[ptr_q] <= {(GROUPS * 8) {1'b0}};
-      res_pres_q[ptr_q] <= 32'd0;
-      res_pa_q[ptr_q]   <= 32'd0;
+      res_vexp_q[ptr_q]  <= {(GROUPS * 8) {1'b0}};
+      res_vlive_q[ptr_q] <= 1'b0;
+      res_pres_q[ptr_q]  <= 32'd0;
+      res_pa_q[ptr_q]    <= 32'd0;
     end
     if (pow_valid) begin
-      res_vexp_q[rslot_q] <= acc_vexp_flat;
-      res_pres_q[rslot_q] <= pow_pres;
-      res_pa_q[rslot_q]   <= pow_pa;
+      res_vexp_q[rslot_q]  <= acc_vexp_flat;
+      res_vlive_q[rslot_q] <= acc_vlive;
+      res_pres_q[rslot_q]  <= pow_pres;
+      res_pa_q[rslot_q]    <= pow_pa;
     end
   end
+
+  assign res_vlive = res_vlive_q;
 
   always @(posedge clk) begin
     if (start && skip) begin

@@ -43,6 +43,7 @@ module cm_cond_p2 #(
     rpt_data,
     irc_flat,
     res_vexp_flat,
+    res_vlive,
     res_pres_flat,
     res_pa_flat,
     res_copy,
@@ -146,6 +147,7 @@ module cm_cond_p2 #(
   // RESIDUAL RESULTS
   input wire [SLOTS*IRC_W-1:0] irc_flat;
   input wire [SLOTS*GROUPS*8-1:0] res_vexp_flat;
+  input wire [SLOTS-1:0] res_vlive;
   input wire [SLOTS*32-1:0] res_pres_flat;
   input wire [SLOTS*32-1:0] res_pa_flat;
   input wire [SLOTS-1:0] res_copy;
@@ -193,6 +195,7 @@ module cm_cond_p2 #(
   reg [NL*NQ_W-1:0] slot_nq;
   reg [IRC_W-1:0] irc;
   reg [GROUPS*8-1:0] vexp;
+  reg vlive;
   reg [31:0] slot_pres;
   reg [31:0] slot_pa;
   reg copy;
@@ -210,6 +213,7 @@ module cm_cond_p2 #(
         slot_nq         = res_nq_flat[NL*NQ_W+:NL*NQ_W];
         irc             = irc_flat[IRC_W+:IRC_W];
         vexp            = res_vexp_flat[GROUPS*8+:GROUPS*8];
+        vlive           = res_vlive[1];
         slot_pres       = res_pres_flat[32+:32];
         slot_pa         = res_pa_flat[32+:32];
         copy            = res_copy[1];
@@ -225,6 +229,7 @@ module cm_cond_p2 #(
         slot_nq         = res_nq_flat[2*NL*NQ_W+:NL*NQ_W];
         irc             = irc_flat[2*IRC_W+:IRC_W];
         vexp            = res_vexp_flat[2*GROUPS*8+:GROUPS*8];
+        vlive           = res_vlive[2];
         slot_pres       = res_pres_flat[64+:32];
         slot_pa         = res_pa_flat[64+:32];
         copy            = res_copy[2];
@@ -240,6 +245,7 @@ module cm_cond_p2 #(
         slot_nq         = res_nq_flat[0+:NL*NQ_W];
         irc             = irc_flat[0+:IRC_W];
         vexp            = res_vexp_flat[0+:GROUPS*8];
+        vlive           = res_vlive[0];
         slot_pres       = res_pres_flat[0+:32];
         slot_pa         = res_pa_flat[0+:32];
         copy            = res_copy[0];
@@ -266,7 +272,9 @@ module cm_cond_p2 #(
   // POSITIONS
   // With virtual columns the layers of the mask take the first positions in ascending
   // index, the virtual columns follow, and the rest are zero columns.
-  wire [CM_KP_W-1:0] kv = irc[IRC_KV_LO+:CM_KP_W];
+  // A set whose virtual columns all vanish after scale and alignment is sent as the set of
+  // MMSE-IRC off, so that zero residuals give the base result bit for bit.
+  wire [CM_KP_W-1:0] kv = vlive ? irc[IRC_KV_LO+:CM_KP_W] : {CM_KP_W{1'b0}};
   wire [16*8-1:0] vexp_pad = {{((16 - GROUPS) * 8) {1'b0}}, vexp};  // every 4-bit index inside
   // Position p takes the layer whose rank among the mask's layers is p. Every index is a
   // loop constant, so no bit of cmap depends on an index that can leave the vector.

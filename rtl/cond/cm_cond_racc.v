@@ -24,7 +24,8 @@ module cm_cond_racc #(
     sum_wdata,
     done,
     sres,
-    vexp_flat
+    vexp_flat,
+    vlive
 );
 
   // Shared constant files: most of their names are not used by this module.
@@ -46,6 +47,7 @@ module cm_cond_racc #(
   localparam integer TREE = $clog2(Q);
   localparam integer BS_W = 31 + TREE;  // power of one beat
   localparam integer PIPE = 6 + TREE;  // beat in to the power update
+  localparam integer KEEP_MIN = CM_COND_DEXP_MIN - CM_COND_Q_FRAC;
 
   input wire clk;
   input wire rst_n;
@@ -78,6 +80,7 @@ module cm_cond_racc #(
   output wire done;
   output wire [SRES_W-1:0] sres;
   output wire [GROUPS*8-1:0] vexp_flat;
+  output wire vlive;  // some virtual column keeps a nonzero entry
 
   genvar g;
   integer i;
@@ -164,6 +167,7 @@ module cm_cond_racc #(
   wire [Q*2*U_W-1:0] lane_sum;
   wire [Q*8-1:0] lane_length;
   wire [Q-1:0] lane_elig;
+  wire [Q-1:0] lane_keep;
   wire [Q*31-1:0] lane_power;
 
   generate
@@ -229,12 +233,18 @@ module cm_cond_racc #(
       wire [PV_W-1:0] mag_i = pv_i3_q[PV_W-1] ? -pv_i3_q : pv_i3_q;
       wire [PV_W-1:0] mag_q = pv_q3_q[PV_W-1] ? -pv_q3_q : pv_q3_q;
 
+      // The one's complement of a negative part gives the length that decides its rounding
+      wire [PV_W-2:0] ones_i = pv_i3_q[PV_W-2:0] ^ {(PV_W - 1) {pv_i3_q[PV_W-1]}};
+      wire [PV_W-2:0] ones_q = pv_q3_q[PV_W-2:0] ^ {(PV_W - 1) {pv_q3_q[PV_W-1]}};
+
       reg [PV_W-2:0] mag4_q;
+      reg [PV_W-2:0] ones4_q;
       reg signed [7:0] xv4_q;
 
       always @(posedge clk) begin
-        mag4_q <= (mag_i > mag_q) ? mag_i[PV_W-2:0] : mag_q[PV_W-2:0];
-        xv4_q  <= xv3_q;
+        mag4_q  <= (mag_i > mag_q) ? mag_i[PV_W-2:0] : mag_q[PV_W-2:0];
+        ones4_q <= ones_i | ones_q;
+        xv4_q   <= xv3_q;
       end
 
       // STAGE 5: MAGNITUDE EXPONENT
@@ -248,16 +258,25 @@ module cm_cond_racc #(
         end
       endfunction
 
+      // An entry survives its column's alignment when a part rounds to a nonzero value at the
+      // smallest column exponent. A larger exponent belongs to a column that is nonzero anyway.
+      wire elig4 = last4_q && (mag4_q != {(PV_W - 1) {1'b0}}) && live[{qtr4_q, lane}];
+      wire signed [7:0] round_length = $signed(bit_length(ones4_q)) + xv4_q;
+      wire signed [7:0] keep_min = KEEP_MIN[7:0];
+
       reg signed [7:0] length5_q;
       reg elig5_q;
+      reg keep5_q;
 
       always @(posedge clk) begin
         length5_q <= $signed(bit_length(mag4_q)) + xv4_q;
-        elig5_q   <= last4_q && (mag4_q != {(PV_W - 1) {1'b0}}) && live[{qtr4_q, lane}];
+        elig5_q   <= elig4;
+        keep5_q   <= elig4 && (round_length >= keep_min);
       end
 
       assign lane_length[g*8+:8] = length5_q;
       assign lane_elig[g] = elig5_q;
+      assign lane_keep[g] = keep5_q;
 
       // STAGES 2 TO 4: WHITENED RESIDUAL IN Q.8
       wire [31:0] v;
@@ -320,6 +339,7 @@ module cm_cond_racc #(
   /* verilator lint_off UNUSEDSIGNAL */
   reg [15:0] colany_q;  // groups 12 to 15 never occur
   /* verilator lint_on UNUSEDSIGNAL */
+  reg vlive_q;
 
   always @(posedge clk) begin
     if (start) begin
@@ -327,13 +347,17 @@ module cm_cond_racc #(
         colmax_q[i] <= -8'sd128;
       end
       colany_q <= 16'd0;
+      vlive_q  <= 1'b0;
     end else if (pipe_v_q[4] && beat_any) begin
       if (beat_max > colmax_q[group5_q]) begin
         colmax_q[group5_q] <= beat_max;
       end
       colany_q[group5_q] <= 1'b1;
+      vlive_q <= vlive_q || (lane_keep != {Q{1'b0}});
     end
   end
+
+  assign vlive = vlive_q;
 
   // A column without a live nonzero entry gets exponent zero, unlike a layer column
   wire signed [7:0] dexp_min = CM_COND_DEXP_MIN[7:0];

@@ -19,6 +19,7 @@ module cm_cond_res #(
     acc_data,
     acc_done,
     acc_vexp_flat,
+    acc_vlive,
     pow_valid,
     pow_pres,
     pow_pa,
@@ -71,6 +72,7 @@ module cm_cond_res #(
   input wire [DW-1:0] acc_data;
   output wire acc_done;
   output wire [GROUPS*8-1:0] acc_vexp_flat;
+  output wire acc_vlive;
   output wire pow_valid;
   output wire [31:0] pow_pres;
   output wire [31:0] pow_pa;
@@ -127,7 +129,8 @@ module cm_cond_res #(
       .sum_wdata(acc_wdata),
       .done     (acc_done),
       .sres     (acc_sres),
-      .vexp_flat(acc_vexp_flat)
+      .vexp_flat(acc_vexp_flat),
+      .vlive    (acc_vlive)
   );
 
   cm_cond_rpow #(

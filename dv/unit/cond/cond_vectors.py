@@ -28,6 +28,8 @@ def residuals(rng, antennas, kind):
     shape = (12, antennas)
     if kind == "zero":
         return np.zeros(shape, np.int64), np.zeros(shape, np.int64)
+    if kind == "tiny":
+        return rng.integers(-8, 9, shape).astype(np.int64), rng.integers(-8, 9, shape).astype(np.int64)
     if kind == "full":
         return (rng.choice([-32768, 32767], shape).astype(np.int64),
                 rng.choice([-32768, 32767], shape).astype(np.int64))
@@ -40,12 +42,15 @@ def residuals(rng, antennas, kind):
 
 
 def make_case(rng, antennas, index):
-    kinds = ("random", "zero", "full", "sparse", "extreme", "dead")
+    kinds = ("random", "zero", "full", "sparse", "extreme", "dead", "tiny")
     kind = kinds[index % len(kinds)] if index < 2 * len(kinds) else str(rng.choice(kinds))
     groups = index % 12 + 1 if index < 24 else int(rng.integers(1, 13))
     gamma_code = GAMMA_CODES[index % 3] if index < 6 else int(rng.integers(1, 65536))
     gm, gexp = irc.gamma_scale(gamma_code)
     codes = noise_codes(rng, antennas, "extreme" if kind in ("extreme", "full") else "normal")
+    if kind == "tiny":
+        codes = [int(m) | (int(e) << 11) for m, e in zip(rng.integers(512, 2048, antennas),
+                                                          rng.integers(20, 32, antennas))]
     r, c, _ = zip(*(ci.noise_whitening(code, 1) for code in codes))
     live = rng.random(antennas) < 0.85
     if kind == "dead":
@@ -54,16 +59,18 @@ def make_case(rng, antennas, index):
     res_exp = rng.integers(0, 16, antennas)
     if kind == "extreme":
         res_exp = rng.choice([0, 15], antennas)
+    if kind == "tiny":
+        res_exp = rng.integers(0, 4, antennas)
     res_re, res_im = residuals(rng, antennas, "random" if kind in ("extreme", "dead") else kind)
     q, dexp = irc.cond_residual(res_re, res_im, res_exp, hset, groups, gm, gexp)
     p_res = irc.residual_power(res_re, res_im, res_exp, hset)
     pa = irc.residual_power_report(p_res, hset, True)
     return dict(groups=groups, gm=gm, gexp=gexp, r=r, c=c, live=live, res_exp=res_exp, res_re=res_re,
-                res_im=res_im, q=q, dexp=dexp, p_res=p_res, pa=pa)
+                res_im=res_im, q=q, dexp=dexp, p_res=p_res, pa=pa, vlive=int(np.any(q)))
 
 
 def write_case(out, case, antennas):
-    out.write(f"{case['groups']} {case['gm']} {case['gexp']} {case['p_res']} {case['pa']}\n")
+    out.write(f"{case['groups']} {case['gm']} {case['gexp']} {case['p_res']} {case['pa']} {case['vlive']}\n")
     for a in range(antennas):
         out.write(f"{case['r'][a]} {case['c'][a]} {int(case['res_exp'][a])} {int(case['live'][a])}\n")
     for s in range(12):
@@ -103,21 +110,33 @@ def make_set(rng, layers, antennas, index, stream=None):
         est_re >>= int(rng.integers(4, 15))
         est_im >>= int(rng.integers(4, 15))
     est_exp = rng.integers(0, 16, (layers, antennas)).astype(np.int64)
+    # Residuals of a few LSBs against a large noise variance, so that the virtual columns
+    # vanish under the scale in some sets and keep a few entries of one LSB in others
+    tiny = not stream and index % 9 in (4, 7)
     codes = noise_codes(rng, antennas, "extreme" if index % 6 == 5 else "normal")
+    if tiny:
+        codes = [int(m) | (int(e) << 11) for m, e in zip(rng.integers(512, 2048, antennas),
+                                                          rng.integers(20, 32, antennas))]
     hc = rng.random(antennas) < (0 if stream else 0.1)
     dead_thresh = 0x100 if stream or index % 8 == 4 else int(rng.choice([0, 0x100, 1 << 20]))
+    if tiny:
+        dead_thresh = 0  # the whitened estimates are tiny too, and the antennas must stay live
     hset = ci.cond_estimate(est_re, est_im, est_exp, codes, layer_mask, hc, dead_thresh, 1, erased)
-    kind = ("random", "zero", "full", "sparse")[index % 4]
+    kind = "tiny" if tiny else ("random", "zero", "full", "sparse")[index % 4]
     res_re, res_im = residuals(rng, antennas, kind)
-    res_exp = rng.integers(0, 16, antennas)
+    res_exp = rng.integers(0, 4 if tiny else 16, antennas)
+    q, dexp, cmap, p_res, pa = hset.q, list(hset.dexp), list(range(layers)), 0, 0
     if kv:
         vq, vdexp = irc.cond_residual(res_re, res_im, res_exp, hset, kv, gm, gexp)
-        pset, cmap = irc.position_set(hset, vq, vdexp)
-        q, dexp = pset.q, list(pset.dexp)
         p_res = irc.residual_power(res_re, res_im, res_exp, hset)
         pa = irc.residual_power_report(p_res, hset, True)
-    else:
-        q, dexp, cmap, p_res, pa = hset.q, list(hset.dexp), list(range(layers)), 0, 0
+        # A set whose virtual columns are all zero after scale and alignment is the set of
+        # MMSE-IRC off, with K_p, P_res and pa as computed
+        if np.any(vq):
+            pset, cmap = irc.position_set(hset, vq, vdexp)
+            q, dexp = pset.q, list(pset.dexp)
+        else:
+            kv = 0
     epow = irc.expected_power_int(hset, [], p_res)
     return dict(layer_mask=layer_mask, kp=kp, kv=kv, fallback=int(fallback), erased=int(erased), gm=gm, gexp=gexp,
                 dead_thresh=dead_thresh, p_res=p_res, pa=pa, epow=epow, hc=hc, est_re=est_re, est_im=est_im,

@@ -42,6 +42,7 @@ module tb_cond;
   logic [DW-1:0] acc_data;
   wire acc_done;
   wire [GROUPS*8-1:0] acc_vexp_flat;
+  wire acc_vlive;
   wire pow_valid;
   wire [31:0] pow_pres;
   wire [31:0] pow_pa;
@@ -80,6 +81,7 @@ module tb_cond;
       .acc_data     (acc_data),
       .acc_done     (acc_done),
       .acc_vexp_flat(acc_vexp_flat),
+      .acc_vlive    (acc_vlive),
       .pow_valid    (pow_valid),
       .pow_pres     (pow_pres),
       .pow_pa       (pow_pa),
@@ -107,6 +109,7 @@ module tb_cond;
     int gexp;
     longint pres;
     longint pa;
+    int vlive;
     logic [NA*16-1:0] factor;
     logic [NA*C_W-1:0] shift;
     logic [NA*4-1:0] exps;
@@ -130,7 +133,7 @@ module tb_cond;
 
   task automatic read_case(output case_t c);
     int code, r, sh, e, l, re, im, a, s, g;
-    code = $fscanf(fd, "%d %d %d %d %d", c.groups, c.gm, c.gexp, c.pres, c.pa);
+    code = $fscanf(fd, "%d %d %d %d %d %d", c.groups, c.gm, c.gexp, c.pres, c.pa, c.vlive);
     for (a = 0; a < NA; a++) begin
       code = $fscanf(fd, "%d %d %d %d", r, sh, e, l);
       c.factor[a*16+:16] = r[15:0];
@@ -192,6 +195,10 @@ module tb_cond;
                        cases[n].dexp[g]));
       checks++;
     end
+    if (acc_vlive != (cases[n].vlive != 0))
+      fail($sformatf("case %0d: nonzero virtual column %0d, model %0d", n, acc_vlive,
+                     cases[n].vlive));
+    checks++;
     while (!pow_valid) @(posedge clk);
     if (pow_pres != cases[n].pres[31:0])
       fail($sformatf("case %0d: P_res %0d, model %0d", n, pow_pres, cases[n].pres));

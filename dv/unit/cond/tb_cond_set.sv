@@ -428,11 +428,11 @@ module tb_cond_set;
           check_set(n);
         join
         if (!cases[n].erased) begin
-          lead[cases[n].kv != 0] += set_cycle[n] - head_cycle[n];
-          count[cases[n].kv != 0]++;
+          lead[cases[n].kp != 0 && !cases[n].fallback] += set_cycle[n] - head_cycle[n];
+          count[cases[n].kp != 0 && !cases[n].fallback]++;
         end
       end
-      // Head to set record of a lone PRB, without and with virtual columns
+      // Head to set record of a lone PRB, without and with a residual record that is used
       for (int w = 0; w < 2; w++)
         if (count[w] > 0)
           $display("MEASURE cond_head_to_set_%s %0.1f", w ? "irc" : "base",
