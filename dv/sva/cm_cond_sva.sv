@@ -490,7 +490,7 @@ module cm_cond_irc_sva #(
 
 endmodule
 
-bind cm_cond cm_cond_irc_sva #(
+bind cm_cond_est cm_cond_irc_sva #(
     .LAYERS(LAYERS)
 ) u_cm_cond_irc_sva (
     .clk        (clk),

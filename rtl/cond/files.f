@@ -9,6 +9,7 @@ cm_cond_res.v
 cm_cond_rx.v
 cm_cond_p1.v
 cm_cond_p2.v
+cm_cond_est.v
 cm_cond_hbuf.v
 cm_cond_pfifo.v
 cm_cond_smp.v

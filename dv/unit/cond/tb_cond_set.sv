@@ -16,7 +16,6 @@ module tb_cond_set;
   localparam integer DW = 8 * ANTENNAS;
   localparam integer ANT_W = $clog2(ANTENNAS);
   localparam integer TAB_W = 2 * CM_BANK_W;
-  localparam integer SET_W = NL * CM_DEXP_W + CM_INFO_W;
   localparam integer PE_W = CM_COND_PE_W;
   localparam integer RP_W = CM_COND_RP_W;
   localparam integer WATCHDOG = 20000;
@@ -57,7 +56,7 @@ module tb_cond_set;
   wire [DW-1:0] cond_smp_data;
   wire cond_hset_valid;
   logic cond_hset_ready;
-  wire [CM_INFO_W-1:0] cond_hset_info;
+  wire [CM_INFO_IRC_W-1:0] cond_hset_info;
   wire [NL*CM_DEXP_W-1:0] cond_hset_dexp;
   logic gram_hrd_en;
   logic [2:0] gram_hrd_set;
@@ -308,7 +307,7 @@ module tb_cond_set;
     while (!cond_hset_valid) @(posedge clk);
     idx = cond_hset_info[CM_INFO_IDX_LO+:3];
     set_cycle.push_back(cycle);
-    xinfo = dut.set_out[SET_W+:CM_INFO_IRC_W-CM_INFO_W];
+    xinfo = cond_hset_info[CM_INFO_W+:CM_INFO_IRC_W-CM_INFO_W];
     for (k = 0; k < NL; k++) begin
       if ($signed(cond_hset_dexp[k*8+:8]) != cases[n].dexp[k])
         fail($sformatf("case %0d position %0d: dexp %0d, model %0d", n, k,
