@@ -114,6 +114,12 @@ record is processed. An all-zero virtual column gets ``dexp = 0`` (a layer colum
 position. Virtual columns add nothing to the antenna energies ``En_a``, so they never
 change the dead mask, and nothing to the column norms ``N_k`` or ``nq_k``.
 
+When every ``qv_ga`` of the set is zero after step 6, as with zero residuals or with
+residuals too small to survive the scale, the set has no virtual column and ``cm_cond``
+sends it as the set of MMSE-IRC off (``kv = 0``, Column order and set record). Its
+``kp`` stays the PRB's ``K_p``, and ``P_res`` and ``pa`` are those of the residual record.
+A zero column next to a nonzero one stays a virtual column with ``dexp = 0``.
+
 Residual power
 --------------
 
@@ -201,7 +207,7 @@ Widths of the virtual path
 Column order and set record
 ---------------------------
 
-A set with ``K > 0`` has its columns (positions) in this order:
+A set with ``kv > 0`` has its columns (positions) in this order:
 
 * Positions ``0`` to ``L_p - 1`` hold the layers of the layer mask in ascending index,
   each with its base H~ column and ``dexp_k``.
@@ -209,10 +215,10 @@ A set with ``K > 0`` has its columns (positions) in this order:
   ``qv`` and ``dexp_v,g``.
 * Positions ``L_p + K`` to ``NL - 1`` are unused, with a zero column and ``dexp = 0``.
 
-A set with ``K = 0`` keeps the base order, where position ``k`` is layer ``k``. This
-includes the sets of a fallen-back PRB and erased sets, whose ``cmap`` is therefore the
-identity. The set record adds these fields, which travel with ``info`` from ``cm_cond`` to
-``cm_solve``:
+A set with ``kv = 0`` keeps the base order, where position ``k`` is layer ``k``. This
+includes the sets of a fallen-back PRB, erased sets and sets whose virtual columns are all
+zero, whose ``cmap`` is therefore the identity. The set record adds these fields, which
+travel with ``info`` from ``cm_cond`` to ``cm_solve``:
 
 .. list-table::
    :header-rows: 1
@@ -223,10 +229,11 @@ identity. The set record adds these fields, which travel with ``info`` from ``cm
    * - ``cmap``
      - ``NL`` x 4
      - layer at position ``k`` for ``k < L_p`` and zero above, or the identity with
-       ``K = 0``
+       ``kv = 0``
    * - ``kv``
      - 4
-     - ``K`` used by the set: ``K_p``, or 0 on fallback and for an erased set
+     - ``K`` used by the set: ``K_p``, or 0 on fallback, for an erased set and when every
+       virtual column is zero
    * - ``kp``
      - 4
      - ``K_p`` from the PRB command

@@ -1,10 +1,11 @@
 Conditioning and Gram units
 ===========================
 
-``cm_cond`` has two independent paths. The estimate path turns each used channel update
-of a PRB into an H~ set in an eight-entry buffer and hands it to ``cm_gram``. The sample
-path whitens and aligns the data symbols of the same PRB with parameters that the
-estimate path leaves in a small FIFO. The arithmetic of both is in
+``cm_cond`` has two independent paths. The estimate path (``cm_cond_est``) turns each used
+channel update of a PRB into an H~ set in an eight-entry buffer and hands it to
+``cm_gram``. The sample path (``cm_cond_smp``) whitens and aligns the data symbols of the
+same PRB with parameters that the estimate path leaves in a small FIFO. The top level
+holds the H~ buffer and the output FIFOs. The arithmetic of both is in
 :doc:`../numerics/cond`, and that of ``cm_gram`` in :doc:`../numerics/gram`.
 
 Estimate path
@@ -48,7 +49,7 @@ them to the residual path (``cm_cond_res``):
   read-modify-write of one word per group and antenna quarter, which comes back at least
   four beats later), forms the whitened residual power ``Sres`` with the Q.8 lanes of the
   first pass, and takes the column exponents ``Dv`` from the final sums of the last ``K``
-  REs.
+  REs. From the same sums it flags the slot when some virtual entry will be nonzero.
 * ``cm_cond_rpow`` turns ``Sres`` into ``P_res`` and ``pa``. The quotient by ``N_live``
   uses a table of ``ceil(2^46/N)`` built at elaboration.
 * ``cm_cond_vcol`` serves the second pass. It reads one group-sum word, scales it by
@@ -65,7 +66,9 @@ The group sums have two copies. The first pass fills one while the second pass r
 other, and a copy is filled again only after the second pass has finished the slot that
 filled it.
 
-With ``kv > 0`` the second pass walks the positions instead of the layers: the layers of
+The second pass uses ``kv`` only when the intake flagged a nonzero virtual entry, and
+otherwise writes the set with ``kv = 0`` (MMSE-IRC numerics, Virtual columns). With
+``kv > 0`` it walks the positions instead of the layers: the layers of
 the mask in ascending order (read from the record store at their own layer), then the
 ``kv`` virtual columns (from ``cm_cond_vcol``), then zero columns. The set record carries
 ``dexp`` in position order and the IRC fields (``cmap``, ``kv``, ``kp``, ``fb``) above the
@@ -73,9 +76,8 @@ base record. With ``kv = 0`` every write is as before and ``cmap`` is the identi
 
 The parameter set of a PRB also carries ``P_res`` of each update, and the sample path
 takes ``max(256 N_live, P_res)`` as the noise term of the expected power. The flag report
-carries ``pa`` of each update, zero for an unused update. Until ``cm_gram`` and ``cm_wr``
-take the wider ports, the IRC fields of the set record and ``pa`` stop at the output
-FIFOs of ``cm_cond``.
+carries ``pa`` of each update, zero for an unused update. The IRC fields leave on
+``cond_hset_info`` above the base fields, and ``pa`` on ``cond_rpt_pa``.
 
 Measured at the production size with no backpressure (``make test
 TESTS=cond_set_stream``), a new set leaves every 83 cycles with ``K_p = 0`` and every 123
@@ -208,5 +210,10 @@ Rules decided here
   With ``kp`` nonzero that count includes the 49 residual beats, also on an erased or
   fallen-back PRB.
 * ``pa`` of an update that the PRB does not use is zero in the flag report.
+* The nonzero flag is decided before the second pass, from the final group sums. A
+  nonzero live entry ``pv_ga`` gives a nonzero ``qv_ga`` exactly when ``bitlen`` of one of
+  its parts, taken on the one's complement of a negative part, plus ``xv_a`` is at least
+  ``dexp_v,g - 15``. A column with ``Dv_g >= -4`` always has such an entry, so the flag
+  compares with -19 (the exponent floor minus 15) on every live entry.
 * A ``gram_a`` item moves only in a cycle with ``gram_a_valid``, ``gram_a_ready`` and
   ``sol_adv`` all high.
