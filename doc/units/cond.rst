@@ -68,9 +68,9 @@ filled it.
 
 The second pass uses ``kv`` only when the intake flagged a nonzero virtual entry, and
 otherwise writes the set with ``kv = 0`` (MMSE-IRC numerics, Virtual columns). With
-``kv > 0`` it walks the positions instead of the layers: the layers of
-the mask in ascending order (read from the record store at their own layer), then the
-``kv`` virtual columns (from ``cm_cond_vcol``), then zero columns. The set record carries
+``kv > 0`` it walks the positions instead of the layers: the layers of the mask in
+ascending order (read from the record store at their own layer), then the ``kv`` virtual
+columns (from ``cm_cond_vcol``), then zero columns. The set record carries
 ``dexp`` in position order and the IRC fields (``cmap``, ``kv``, ``kp``, ``fb``) above the
 base record. With ``kv = 0`` every write is as before and ``cmap`` is the identity.
 
