@@ -226,8 +226,14 @@ class Factor:
     passes: int
 
 
-def chol_pass(AI, AQ, load0, load):
+def chol_pass(AI, AQ, load0, load, wide=False):
+    """One factor pass. wide selects the 24-bit pivot reciprocal of sets with virtual columns.
+
+    The release reciprocal y1 with shift 17 + e equals y1 2^6 with shift 23 + e, so a set
+    without virtual columns gets the release factor bit for bit.
+    """
     n = len(AI)
+    step = 23 if wide else 17
     aI = [[0] * n for _ in range(n)]
     aQ = [[0] * n for _ in range(n)]
     for i in range(n):
@@ -243,7 +249,7 @@ def chol_pass(AI, AQ, load0, load):
         if d < max(load[k] >> 1, 4):
             fails |= 1 << k
         x = max(d, 4)
-        y, e = recip_wide(x)
+        y, e = recip_wide(x) if wide else recip(x)
         s, f = rsqrt(x)
         h = f // 2
         ldiag[k] = rhu(x * s, 6 + h)
@@ -257,8 +263,8 @@ def chol_pass(AI, AQ, load0, load):
                 xI, xQ = aI[i][k], aQ[i][k]
                 pI = xI * bI + xQ * bQ
                 pQ = xQ * bI - xI * bQ
-                aI[i][j] = sat_signed(aI[i][j] - sat_signed(rhu(pI * y, 23 + e), 32), 32)
-                aQ[i][j] = sat_signed(aQ[i][j] - sat_signed(rhu(pQ * y, 23 + e), 32), 32)
+                aI[i][j] = sat_signed(aI[i][j] - sat_signed(rhu(pI * y, step + e), 32), 32)
+                aQ[i][j] = sat_signed(aQ[i][j] - sat_signed(rhu(pQ * y, step + e), 32), 32)
     return Factor(lI, lQ, ldiag, rdiag, list(load), 0, 1), fails
 
 
@@ -269,22 +275,22 @@ def guard_loads(AI):
     return lam3 >> 4, lam3
 
 
-def cholesky(AI, AQ, load0, erased=False):
+def cholesky(AI, AQ, load0, erased=False, wide=False):
     n = len(AI)
     if erased:
         zero = [[0] * n for _ in range(n)]
         return Factor(zero, [row[:] for row in zero], [0] * n, [0] * n, list(load0), 0, 0)
-    factor, fails = chol_pass(AI, AQ, load0, load0)
+    factor, fails = chol_pass(AI, AQ, load0, load0, wide)
     if not fails:
         return factor
     lam2, lam3 = guard_loads(AI)
     load2 = [usat(load0[k] + lam2, 32) if (fails >> k) & 1 else load0[k] for k in range(n)]
-    factor, fails2 = chol_pass(AI, AQ, load0, load2)
+    factor, fails2 = chol_pass(AI, AQ, load0, load2, wide)
     factor.passes = 2
     if not fails2:
         return factor
     load3 = [max(load2[k], lam3) for k in range(n)]
-    factor, fails3 = chol_pass(AI, AQ, load0, load3)
+    factor, fails3 = chol_pass(AI, AQ, load0, load3, wide)
     factor.passes = 3
     factor.drop = fails2 | fails3
     return factor
@@ -641,6 +647,7 @@ class PathSet:
     p_res: int = 0
     pa: int = 0
     dropped_virtual: int = 0
+    read: bool = False  # a residual record was read without error
 
 
 def base_builder(inputs, cmd, update, hc, mods, erased):
@@ -714,7 +721,7 @@ def run_slot(inputs, result, burst_thresh=0x2000, evm_thresh=0x4000, keep=None, 
                 path = paths[update]
                 st.kp_min = path.kp if st.kp_min is None else min(st.kp_min, path.kp)
                 st.virtual_dropped += path.dropped_virtual
-                if path.kv:
+                if path.read:
                     st.pa_sum += path.pa
                     st.pa_sets += 1
                 for position, layer in enumerate(alloc.layers[:alloc.nu]):

@@ -362,30 +362,39 @@ class IrcSet:
     p_res: int
     pa: int
     dropped_virtual: int
+    read: bool = False  # a residual record was read without error
 
 
 def w_path(est, residual, layer_mask, hc, mods, kp, gm, gexp, dead_thresh=0x100, floor_code=1, erased=False,
            fallback=False):
     """cm_cond with the residual record, cm_gram, cm_chol and cm_solve of one estimate record and update."""
     hset = ci.cond_estimate(est.re, est.im, est.exp, est.codes, layer_mask, hc, dead_thresh, floor_code, erased)
-    kv = 0 if erased or fallback else kp
-    if kv == 0:
+    read = kp > 0 and not erased and not fallback
+    virtual_q = virtual_dexp = None
+    p_res = 0
+    if read:
+        virtual_q, virtual_dexp = cond_residual(residual.re, residual.im, residual.exp, hset, kp, gm, gexp)
+        p_res = residual_power(residual.re, residual.im, residual.exp, hset)
+    pa = residual_power_report(p_res, hset, read)
+
+    # Virtual columns that are all zero after the scale and alignment leave the set without
+    # any, so it takes the base order and the release reciprocal and equals MMSE-IRC off.
+    if not read or not virtual_q.any():
         AI, AQ, load = ci.gram(hset)
         factor = ci.cholesky(AI, AQ, load, erased)
         wset = ci.solve(hset, factor, mods)
-        return IrcSet(hset, None, factor, wset, wset, list(range(len(hset.dexp))), 0, kp, fallback, 0, 0, 0)
+        return IrcSet(hset, None, factor, wset, wset, list(range(len(hset.dexp))), 0, kp, fallback, p_res, pa, 0,
+                      read)
 
-    virtual_q, virtual_dexp = cond_residual(residual.re, residual.im, residual.exp, hset, kv, gm, gexp)
+    kv = kp
     pset, cmap = position_set(hset, virtual_q, virtual_dexp)
     prb_layers = bin(layer_mask).count("1")
     mods_pos = [mods[cmap[k]] if k < prb_layers else None for k in range(len(cmap))]
     AI, AQ, load = gram(pset, prb_layers, kv)
-    factor = ci.cholesky(AI, AQ, load)
+    factor = ci.cholesky(AI, AQ, load, wide=True)
     wpos = ci.solve(pset, factor, mods_pos)
     wset, dropped = layer_wset(wpos, factor, cmap, prb_layers, kv)
-    p_res = residual_power(residual.re, residual.im, residual.exp, hset)
-    return IrcSet(hset, pset, factor, wpos, wset, cmap, kv, kp, fallback, p_res,
-                  residual_power_report(p_res, hset, True), dropped)
+    return IrcSet(hset, pset, factor, wpos, wset, cmap, kv, kp, fallback, p_res, pa, dropped, read)
 
 
 # DATA SYMBOLS OF ONE PRB

@@ -7,11 +7,6 @@ import cm_layout as lay
 import cm_scenarios_extra as extra
 import gen_case
 
-# The wide reciprocal of the pivot stages leaves no set without virtual columns that reruns
-# the guard, so these cases can no longer be drawn.
-NO_BASE_RERUN = pytest.mark.xfail(raises=extra.GenerationError, strict=True,
-                                  reason="no set without virtual columns reruns the pivot guard")
-
 
 def records(case):
     ranges, covered, zero = [], [], []
@@ -45,8 +40,7 @@ def check_consistent(case):
 
 
 @pytest.mark.parametrize("name", ["identical_columns", "few_antennas", "exact_resets", "abort_exact",
-                                  "burst_high_snr", "tp_read_error", "tp_two_allocs",
-                                  pytest.param("dfts_colocated", marks=NO_BASE_RERUN)])
+                                  "burst_high_snr", "tp_read_error", "tp_two_allocs", "dfts_colocated"])
 def test_extra_case_expectations_are_consistent(name):
     case = gen_case.generate(name, 1)
     check_consistent(case)

@@ -7,11 +7,6 @@ import cm_scenarios_extra as extra
 import cm_scenarios_guard as guard
 import gen_case
 
-# The wide reciprocal of the pivot stages leaves no set without virtual columns that reruns
-# the guard, so these cases can no longer be drawn.
-NO_BASE_RERUN = pytest.mark.xfail(raises=extra.GenerationError, strict=True,
-                                  reason="no set without virtual columns reruns the pivot guard")
-
 
 def expected_bytes(case):
     """Address to byte of every E B record."""
@@ -29,7 +24,6 @@ def word(image, addr):
     return int.from_bytes(bytes(image[addr + i] for i in range(4)), "little")
 
 
-@NO_BASE_RERUN
 @pytest.mark.parametrize("kind", ["raise", "drop"])
 def test_report_and_completion_follow_the_guard(kind):
     case = gen_case.generate(f"guard_{kind}_prod", 1)

@@ -130,27 +130,51 @@ def full_scale_set(rng, pairs):
                    [0] * 64, [0] * 64, [0] * 16)
 
 
-def test_full_scale_identical_columns_keep_their_pivots():
-    # The pass-1 pivot error of the wide reciprocal is at most 2^-23 of the diagonal, 64 LSBs
-    # at full scale, so identical columns at the loading floor of 256 never reach the guard
-    # floor of 128. No set without virtual columns reruns the guard.
+def test_guard_reruns_on_full_scale_identical_columns():
+    # Whitened entries near 128 with the loading at its floor of 2^-14 leave the pivots of
+    # identical columns within the release reciprocal's error, so the guard has to rerun.
     rng = np.random.default_rng(1)
     pairs = ((0, 1), (2, 3), (4, 5), (6, 7))
+    passes = []
     for trial in range(8):
         hset = full_scale_set(rng, pairs)
         AI, AQ, load = ci.gram(hset)
         factor = ci.cholesky(AI, AQ, load)
         wset = ci.solve(hset, factor, [lay.MOD_QPSK] * 16)
-        assert factor.passes == 1 and factor.load == load
-        assert max(AI[k][k] for k in range(16)) < 1 << 30
-        for first, second in pairs:
-            pivot = factor.ldiag[second] ** 2 * 2.0 ** -22
-            assert abs(pivot - 256 * (1 + AI[second][first] / AI[first][first])) < 80
+        passes.append(factor.passes)
         hw = ci.whitened_value(hset)
         _, _, sinr, _ = flt.mmse(hw, ci.applied_loading(hset, factor))
         for first, second in pairs:
             for k in (first, second):
                 assert ci.sinr_value(wset.sinr[k]) < 4.0 and sinr[k] < 4.0
+        if factor.passes > 1:
+            assert all(factor.load[k] >= load[k] for k in range(16))
+    assert max(passes) >= 2
+
+
+def test_wide_reciprocal_keeps_full_scale_pivots():
+    # The pass-1 pivot error of the wide reciprocal is at most 2^-23 of the diagonal, 64 LSBs
+    # at full scale, so identical columns at the loading floor of 256 never reach the guard
+    # floor of 128.
+    rng = np.random.default_rng(1)
+    pairs = ((0, 1), (2, 3), (4, 5), (6, 7))
+    for trial in range(8):
+        hset = full_scale_set(rng, pairs)
+        AI, AQ, load = ci.gram(hset)
+        factor = ci.cholesky(AI, AQ, load, wide=True)
+        assert factor.passes == 1 and factor.load == load
+        assert max(AI[k][k] for k in range(16)) < 1 << 30
+        for first, second in pairs:
+            pivot = factor.ldiag[second] ** 2 * 2.0 ** -22
+            assert abs(pivot - 256 * (1 + AI[second][first] / AI[first][first])) < 80
+
+
+def test_release_reciprocal_is_the_wide_step_on_y1():
+    rng = np.random.default_rng(2)
+    for x in list(rng.integers(4, 2 ** 40, 3000)) + [4, 5, 1000, (1 << 31) - 1]:
+        y1, e = ci.recip(int(x))
+        for p in (int(v) for v in rng.integers(-2 ** 62, 2 ** 62, 4)):
+            assert ci.rhu(p * y1, 17 + e) == ci.rhu(p * (y1 << 6), 23 + e)
 
 
 @pytest.mark.parametrize("mod", [lay.MOD_QPSK, lay.MOD_QAM16, lay.MOD_QAM64, lay.MOD_QAM256])

@@ -149,8 +149,9 @@ def test_zero_residuals_give_the_llrs_of_irc_off():
         zero = itf.Residual(PARAMS, np.zeros((12, PARAMS.antennas), complex))
         base = irc.w_path(est, zero, _mask(layer_list), NO_MASK, mods, 0, gm, gexp)
         out = irc.w_path(est, zero, _mask(layer_list), NO_MASK, mods, 12, gm, gexp)
-        assert out.kv == 12 and out.factor.passes == 1 and out.p_res == 0
-        _same_layers(out.wset, base.wset, layer_list)
+        assert out.kv == 0 and out.kp == 12 and out.read and out.p_res == 0 and out.pa == 0
+        assert out.cmap == list(range(PARAMS.layers))
+        _same_layers(out.wset, base.wset, range(PARAMS.layers))
         blocks = irc.sample_blocks(y)
         first, _ = irc.llr_bytes_int(base, blocks, layer_list, mods)
         second, _ = irc.llr_bytes_int(out, blocks, layer_list, mods)
@@ -260,33 +261,67 @@ def test_ber_within_5_percent(layers, mod, snr_db, channel):
     assert abs(integer - double) < 0.05 * double, (integer, double)
 
 
-def test_zero_residuals_match_irc_off_through_a_guard_rerun():
-    # The wide reciprocal leaves no layer set that reruns the guard, so the rerun is forced
-    # with the guard's own loadings on a chosen fail mask.
-    rng = np.random.default_rng(87)
+def _same_factor(first, second):
+    assert (first.passes, first.load, first.drop) == (second.passes, second.load, second.drop)
+    assert (first.lI, first.lQ, first.ldiag, first.rdiag) == (second.lI, second.lQ, second.ldiag, second.rdiag)
+
+
+def test_zero_residuals_keep_the_base_guard_rerun():
+    # Twelve identical layers at the loading floor rerun the guard with the release reciprocal.
+    # Zero residuals leave no virtual column, so the set is the base set, rerun included.
     gm, gexp = irc.gamma_scale(GAMMA_ONE)
     mods = [lay.MOD_QAM16] * PARAMS.layers
-    layer_list = [2, 3, 8, 11, 12]
-    est, _ = _records(rng, layer_list, snr_db=25.0)
+    layer_list = list(range(12))
+    h = np.full((PARAMS.antennas, 12), complex(20311, 20311))
+    est = chan.Estimate(PARAMS, h, np.full(PARAMS.antennas, 65536.0))
     zero = itf.Residual(PARAMS, np.zeros((12, PARAMS.antennas), complex))
-    mask = _mask(layer_list)
-    off = irc.w_path(est, zero, mask, NO_MASK, mods, 0, gm, gexp)
-    on = irc.w_path(est, zero, mask, NO_MASK, mods, 11, gm, gexp)
-    base_a = ci.gram(off.hset)
-    position_a = irc.gram(on.pset, len(layer_list), on.kv)
-    assert on.pset.dexp[len(layer_list):] == [0] * 11
-    assert ci.guard_loads(base_a[0]) == ci.guard_loads(position_a[0])
-    lam2, _ = ci.guard_loads(base_a[0])
-    for failing in ([3], [8, 12], layer_list):
-        results = []
-        for (AI, AQ, load), hset, positions, modes in ((base_a, off.hset, failing, mods),
-                                                       (position_a, on.pset, [layer_list.index(k) for k in failing],
-                                                        [mods[k] for k in layer_list] + [None] * 11)):
-            raised = [load[k] + lam2 if k in positions else load[k] for k in range(PARAMS.layers)]
-            factor, _ = ci.chol_pass(AI, AQ, load, raised)
-            results.append(ci.solve(hset, factor, modes))
-        moved, _ = irc.layer_wset(results[1], ci.cholesky(*position_a), on.cmap, len(layer_list), on.kv)
-        _same_layers(moved, results[0], layer_list)
+    _, _, factor, release = ci.w_path(est, _mask(layer_list), NO_MASK, mods)
+    assert factor.passes == 2
+    kp = irc.virtual_columns(12, GAMMA_ONE, PARAMS.layers, 12)
+    on = irc.w_path(est, zero, _mask(layer_list), NO_MASK, mods, kp, gm, gexp)
+    assert kp == 4 and on.kv == 0 and on.read and on.pset is None
+    _same_factor(on.factor, factor)
+    _same_layers(on.wset, release, range(PARAMS.layers))
+
+
+def test_residuals_below_one_lsb_leave_no_virtual_column():
+    # One mantissa LSB against a noise of 2^26 at the smallest gamma rounds to zero in every
+    # virtual entry and in P_res, so the set is the base set with P_res reported as zero.
+    gm, gexp = irc.gamma_scale(1)
+    mods = [lay.MOD_QPSK] * PARAMS.layers
+    layer_list = [0, 5]
+    rng = np.random.default_rng(90)
+    noise = np.full(PARAMS.antennas, 2.0 ** 26)
+    h = np.sqrt(noise * 10)[:, None] * chan.rayleigh(rng, PARAMS.antennas, 2)
+    full = np.zeros((PARAMS.antennas, PARAMS.layers), complex)
+    full[:, layer_list] = h
+    est = chan.Estimate(PARAMS, full, noise)
+    tiny = itf.Residual(PARAMS, np.ones((12, PARAMS.antennas), complex))
+    assert tiny.re.max() == 1 and not tiny.exp.any()
+    hset = ci.cond_estimate(est.re, est.im, est.exp, est.codes, _mask(layer_list), NO_MASK, 0x100, 1)
+    q, _ = irc.cond_residual(tiny.re, tiny.im, tiny.exp, hset, 12, gm, gexp)
+    assert not q.any()
+    _, _, factor, release = ci.w_path(est, _mask(layer_list), NO_MASK, mods)
+    on = irc.w_path(est, tiny, _mask(layer_list), NO_MASK, mods, 12, gm, gexp)
+    assert on.kv == 0 and on.kp == 12 and on.read and on.dropped_virtual == 0
+    assert on.p_res == irc.residual_power(tiny.re, tiny.im, tiny.exp, hset)
+    assert on.pa == irc.residual_power_report(on.p_res, hset, True)
+    _same_factor(on.factor, factor)
+    _same_layers(on.wset, release, range(PARAMS.layers))
+
+
+def test_sets_with_virtual_columns_take_the_wide_reciprocal():
+    rng = np.random.default_rng(91)
+    gm, gexp = irc.gamma_scale(GAMMA_ONE)
+    mods = [lay.MOD_QPSK] * PARAMS.layers
+    layer_list = [1, 6, 7]
+    est, res = _records(rng, layer_list, icfg=itf.InterferenceConfig(rank=2, power_db=20))
+    out = irc.w_path(est, res, _mask(layer_list), NO_MASK, mods, 4, gm, gexp)
+    assert out.kv == 4
+    AI, AQ, load = irc.gram(out.pset, 3, 4)
+    _same_factor(out.factor, ci.cholesky(AI, AQ, load, wide=True))
+    narrow = ci.cholesky(AI, AQ, load)
+    assert (narrow.lI, narrow.lQ) != (out.factor.lI, out.factor.lQ)
 
 
 def test_virtual_loading_clamp_keeps_unit_loading_above_dexp_7():

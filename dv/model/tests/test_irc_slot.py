@@ -127,7 +127,7 @@ def test_report_fields_follow_the_sets():
                 continue
             for update in range(2):
                 path = build(inputs, cmd, update, hc, mods, False)
-                if path.kv:
+                if path.read:
                     expected_pa.append(path.pa)
         flags, upper = st.irc_fields()
         mean = sum(expected_pa) // len(expected_pa)

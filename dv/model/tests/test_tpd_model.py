@@ -7,14 +7,8 @@ import cm_channel as chan
 import cm_float as flt
 import cm_int as ci
 import cm_layout as lay
-import cm_scenarios_extra as extra
 import cm_tpd_model as tpd
 import gen_case
-
-# The wide reciprocal of the pivot stages leaves no set without virtual columns that reruns
-# the guard, so these cases can no longer be drawn.
-NO_BASE_RERUN = pytest.mark.xfail(raises=extra.GenerationError, strict=True,
-                                  reason="no set without virtual columns reruns the pivot guard")
 
 LENGTHS = tpd.lengths()
 
@@ -309,7 +303,7 @@ def exact_bytes(case):
 
 
 @pytest.mark.parametrize("name", ["mu_mix", "exp_spread", "hdr_fault", "tp_read_error", "tp_two_allocs",
-                                  pytest.param("dfts_colocated", marks=NO_BASE_RERUN)])
+                                  "dfts_colocated"])
 def test_generated_cases_check_transform_precoded_allocations_exactly(name):
     case = gen_case.generate(name, 1)
     covered = exact_bytes(case)
@@ -346,7 +340,6 @@ def test_read_error_case_erases_one_prb_and_deweights_one_chunk():
     assert int.from_bytes(words[20:24], "little") == 1
 
 
-@NO_BASE_RERUN
 def test_colocated_case_raises_the_other_layers_loading():
     text = gen_case.generate("dfts_colocated", 1).text()
     assert "loading of layer 1 raised" in text and text.startswith("P 16 64 273 24\n")
