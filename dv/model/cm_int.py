@@ -613,6 +613,7 @@ class AllocStats:
     pa_sum: int = 0
     pa_sets: int = 0
     fallback: int = 0  # PRBs
+    virtual_sets: int = 0  # sets that kept virtual columns
 
     def __post_init__(self):
         self.sinr_sum = [0] * 4
@@ -721,6 +722,7 @@ def run_slot(inputs, result, burst_thresh=0x2000, evm_thresh=0x4000, keep=None, 
                 path = paths[update]
                 st.kp_min = path.kp if st.kp_min is None else min(st.kp_min, path.kp)
                 st.virtual_dropped += path.dropped_virtual
+                st.virtual_sets += int(path.kv > 0)
                 if path.read:
                     st.pa_sum += path.pa
                     st.pa_sets += 1

@@ -65,6 +65,8 @@ def no_layer_dropped(name, virtual_dropped=None):
     def check(inputs, result, llrs, stats, builder):
         for index, st in stats.items():
             _require(st.drop == 0, f"{name}: allocation {index} drops layers {st.drop:#x}")
+            _require(st.virtual_sets == st.sets > 0,
+                     f"{name}: allocation {index} keeps virtual columns in {st.virtual_sets} of {st.sets} sets")
             if virtual_dropped is not None:
                 virtual_dropped.append(st.virtual_dropped)
 
@@ -132,7 +134,9 @@ def scenario_irc_small_room(case, rng):
 # RESIDUAL VALUES
 def scenario_irc_residual_equals_layer(case, rng):
     # Layers 12 to 15 at 30 dB, K_max = 12 and every residual equal to layer 12's channel:
-    # the virtual columns collapse onto the layer, and no layer may be dropped.
+    # the virtual columns collapse onto the layer, and no layer may be dropped. With the 24-bit
+    # reciprocal no collapsed virtual pivot reaches the guard floor, so the dropped count is
+    # recorded here and expected as zero in the report.
     gen = _gen()
     name = "irc_residual_equals_layer"
 
@@ -229,12 +233,15 @@ def scenario_irc_residual_error(case, rng):
         gen.alloc_at(0, 0, 0, 6, [0], lay.MOD_QPSK, gen.DATA13),
         gen.alloc_at(0, 1, 3, 3, [1, 2], lay.MOD_QPSK, gen.DATA13)], 12, GAMMA_ONE, nupd=2, s0=2, s1=11)
     gen.place_slot(slot, 0)
-    faults = [f"SLVERR c {itf.residual_address(case.params, slot.residual_base, 0, 1):x}",
-              f"HANG c {itf.residual_address(case.params, slot.residual_base, 1, 4):x}"]
-    plan = gen.SlotPlan(slot, 0, chan.SlotConfig(snr_db=-5.0), interference=interference(case), faults=faults,
-                        fallback={1, 4}, check=no_burst(name))
+    failing = [("SLVERR", itf.residual_address(case.params, slot.residual_base, 0, 1)),
+               ("HANG", itf.residual_address(case.params, slot.residual_base, 1, 4))]
+    plan = gen.SlotPlan(slot, 0, chan.SlotConfig(snr_db=-5.0), interference=interference(case),
+                        faults=[f"{kind} c {address:x}" for kind, address in failing], fallback={1, 4},
+                        check=no_burst(name))
     case.config("MAXCYCLES 400000")
     gen.build(case, [plan], rng, regs={"RD_TIMEOUT": 0x800})
+    for _, address in failing:
+        case.hits("c", address, 1)
 
 
 def scenario_irc_estimate_error(case, rng):
@@ -251,6 +258,7 @@ def scenario_irc_estimate_error(case, rng):
                         faults=[f"SLVERR c {estimate:x}", f"SLVERR c {residual:x}"], erased={2}, fallback={2})
     case.config("MAXCYCLES 400000")
     gen.build(case, [plan], rng)
+    case.hits("c", estimate, 1)
 
 
 # TRANSFORM PRECODING, ABORT, SETTINGS PER SLOT
@@ -287,6 +295,7 @@ def scenario_irc_abort(case, rng):
     for alloc in first.allocs:
         extra.aborted_flags(case, alloc, reason_known=False)
     gen.build(case, plans, rng, regs={"RD_TIMEOUT": 0x4000}, aborted=1)
+    case.hits("c", hang, 1)
 
 
 def scenario_irc_back_to_back(case, rng):

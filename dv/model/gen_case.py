@@ -80,6 +80,10 @@ class Case:
         if length:
             self.expect.append(f"E W {addr:x} {length}")
 
+    def hits(self, port, addr, count):
+        """Read bursts that must hit the read fault at addr."""
+        self.expect.append(f"E HITS {port} {addr:x} {count}")
+
     def zero(self, addr, length):
         if length:
             self.expect.append(f"E Z {addr:x} {length}")
@@ -296,6 +300,7 @@ def write_residuals(case, plan, commands, interference):
                 case.mem(address, interference.residuals[update][cmd.prb].record())
             elif slot.residual_base or address + record_bytes <= RING_BASE:
                 case.fault(f"SLVERR c {address:x}")
+                case.hits("c", address, 0)
 
 
 def mask_bits(mask):

@@ -18,6 +18,7 @@ class tb_case;
   tb_record late[$];  // M records of F LATE groups, value holds the cycle
   tb_record writes[$];  // E W
   tb_record contents[$];  // E B, E M, E T, E Z
+  tb_record hits[$];  // E HITS
   longint unsigned cycle_limit;
   bit have_cycle_limit;
 
@@ -267,6 +268,15 @@ class tb_case;
             cycle_limit = a;
             have_cycle_limit = 1;
           end
+          "HITS": begin
+            if (words.size() != 5 || !(words[2] inside {"a", "b", "c"}) || !hex(words[3], a)
+                || !decimal(words[4], b))
+              return 0;
+            record.port = words[2];
+            record.address = a;
+            record.count = b;
+            hits.push_back(record);
+          end
           default: return 0;
         endcase
       end
@@ -309,19 +319,46 @@ class tb_case;
   endfunction
 
   // FAULT LOOKUP
-  // Response of a read burst on port ("a", "b" or "c") covering [low, high).
+  // Response of a read burst on port ("a", "b" or "c") covering [low, high). The count of a
+  // read fault record holds the bursts that hit it.
   function void read_fault(string port, longint unsigned low, longint unsigned high,
                            output bit [1:0] response, output bit hang);
     response = 2'b00;
     hang = 0;
     foreach (faults[i]) begin
       if (faults[i].port != port || faults[i].address < low || faults[i].address >= high) continue;
+      faults[i].count++;
       case (faults[i].kind)
         "F SLVERR": response = 2'b10;
         "F DECERR": response = 2'b11;
         "F HANG": hang = 1;
         default: ;
       endcase
+    end
+  endfunction
+
+  // Every read fault with the bursts that hit it, and each E HITS against them
+  function void check_hits();
+    foreach (faults[i]) begin
+      string kind = faults[i].kind.substr(2, faults[i].kind.len() - 1);
+      if (faults[i].port == "") continue;
+      $display("MEASURE fault_hits %s %s %0h %0d", kind, faults[i].port, faults[i].address,
+               faults[i].count);
+    end
+    foreach (hits[i]) begin
+      longint unsigned seen = 0;
+      bit found = 0;
+      foreach (faults[j]) begin
+        if (faults[j].port != hits[i].port || faults[j].address != hits[i].address) continue;
+        seen += faults[j].count;
+        found = 1;
+      end
+      if (!found)
+        tb_error($sformatf("E HITS at line %0d: no read fault at %s %0h", hits[i].line,
+                           hits[i].port, hits[i].address));
+      else if (seen != hits[i].count)
+        tb_error($sformatf("E HITS at line %0d: %0d read bursts hit %s %0h, expected %0d",
+                           hits[i].line, seen, hits[i].port, hits[i].address, hits[i].count));
     end
   endfunction
 

@@ -299,6 +299,7 @@ module tb_top #(
       tb_error("E CYCLES given but no completion entry was taken");
     scoreboard.check_ranges(test_case.writes);
     scoreboard.check_contents(test_case.contents, memory);
+    test_case.check_hits();
     report_measures();
     $display("MEASURE bytes_written %0d", scoreboard.bytes_written);
     $display("MEASURE peak_outstanding_a %0d", peak_a);
