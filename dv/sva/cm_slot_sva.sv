@@ -118,6 +118,7 @@ module cm_slot_sva #(
     longint unsigned alloc_last_response[$];
     int unsigned llr_open;  // LLR and zero-fill bursts of the slot waiting for B
     longint unsigned quiet_cycles[$];  // B responses that left none waiting
+    longint unsigned llr_address_cycles[$];  // AW of LLR and zero-fill bursts
   endclass
 
   class burst_track;
@@ -451,7 +452,9 @@ module cm_slot_sva #(
 
   // A report's first burst follows the B responses of every LLR write of its allocation.
   // It counts as ready from the first later cycle in which no LLR or zero-fill write of
-  // its slot waits for B, as the writer builds a report only then. Only reports of at most
+  // its slot waits for B, as the writer builds a report only then. A quiet cycle before a
+  // later LLR or zero-fill address of the slot is not taken, because a chunk that the ports
+  // do not show may have been waiting in the writer then. Only reports of at most
   // two older slots and of its own slot with a lower index may pass it afterwards. Reports
   // of younger slots or higher indices are allowed REPORT_SLACK times, for one already in
   // the builder and for chunks that the ports do not show. In an aborted slot a report
@@ -459,6 +462,7 @@ module cm_slot_sva #(
   // only the total is checked there.
   function automatic void check_report_wait(slot_track slot, int unsigned r, burst_track burst);
     longint unsigned ready = 0;
+    longint unsigned last_address = 0;
     bit quiet = 0;
     int unsigned passed = 0;
     int unsigned misplaced = 0;
@@ -471,8 +475,11 @@ module cm_slot_sva #(
                slot.alloc_last_response[r]));
       return;
     end
+    foreach (slot.llr_address_cycles[i])
+    if (slot.llr_address_cycles[i] < burst.address_cycle) last_address = slot.llr_address_cycles[i];
     foreach (slot.quiet_cycles[q]) begin
       if (slot.quiet_cycles[q] < slot.alloc_last_response[r]) continue;
+      if (slot.quiet_cycles[q] < last_address) continue;
       ready = slot.quiet_cycles[q];
       quiet = 1;
       break;
@@ -857,9 +864,13 @@ module cm_slot_sva #(
         if (burst.entry) entries_issued++;
         else begin
           automatic longint unsigned low = burst.address - (burst.address % BEAT_BYTES);
-          foreach (open_slots[s])
-          if (note_alloc(burst, open_slots[s], low, low + longint'(burst.length) * BEAT_BYTES))
-            break;
+          foreach (open_slots[s]) begin
+            if (note_alloc(burst, open_slots[s], low, low + longint'(burst.length) * BEAT_BYTES))
+            begin
+              open_slots[s].llr_address_cycles.push_back(cycle);
+              break;
+            end
+          end
         end
         address_queue.push_back(burst);
         grant_cycle.push_back(cycle);
