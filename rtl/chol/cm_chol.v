@@ -82,6 +82,7 @@ module cm_chol #(
   reg [1:0] ent_pass[0:CH_ENTRIES-1];
   reg [NL-1:0] ent_drop[0:CH_ENTRIES-1];
   reg [CH_ENTRIES-1:0] ent_erase;
+  reg [CH_ENTRIES-1:0] ent_wide;
 
   reg [PTR_W-1:0] wr_ptr;
   reg [PTR_W-1:0] issue_ptr;
@@ -141,6 +142,7 @@ module cm_chol #(
       ent_info[rx_ent]  <= gram_a_info;
       ent_dexp[rx_ent]  <= gram_a_dexp;
       ent_erase[rx_ent] <= gram_a_info[CM_INFO_TAG_LO+CM_TAG_ERASE];
+      ent_wide[rx_ent]  <= gram_a_info[CM_INFO_KV_LO+:4] != 4'd0;
       ent_trace[rx_ent] <= {TRACE_W{1'b0}};
       for (k = 0; k < NL; k = k + 1) begin
         ent_load0[{rx_ent, k[CH_IDX_W-1:0]}] <= gram_a_load[32*k+:32];
@@ -259,6 +261,7 @@ module cm_chol #(
         iss_pair[CH_P_LAST] <= iss_last;
         iss_pair[CH_P_EV0] <= 1'b1;
         iss_pair[CH_P_EV1] <= !(iss_last && ODD_ELEMS);
+        iss_pair[CH_P_WIDE] <= ent_wide[iss_ent];
         iss_pair[CH_P_I0_LO+:CH_IDX_W] <= iss_i;
         iss_pair[CH_P_J0_LO+:CH_IDX_W] <= iss_j;
         iss_pair[CH_P_I1_LO+:CH_IDX_W] <= slot1_ij[CH_IDX_W-1:0];

@@ -76,6 +76,7 @@ module cm_chol_stage #(
                                             in_pair[CH_P_DATA_LO+64+:32];
 
   reg [31:0] recip_x_q;
+  reg recip_wide_q;
   reg [RECIP_CYCLES-1:0] recip_valid_q;
   reg [Y_W-1:0] recip_y_q;
   reg [5:0] recip_e_q;
@@ -85,38 +86,50 @@ module cm_chol_stage #(
   always @(posedge clk) begin
     if (en && (pivot0 || pivot1)) begin
       recip_x_q <= (pivot_value < PIVOT_MIN) ? PIVOT_MIN : pivot_value;
+      recip_wide_q <= in_pair[CH_P_WIDE];
     end
   end
 
   // The seed and first step repeat cm_recip, and the second step reuses its 24-bit mantissa.
+  // A set without virtual columns takes the first step's result, so it keeps the release
+  // update bit for bit, and both kinds of set see the same latency.
   reg [MANT_W-1:0] r2_f;
   reg [17:0] r2_y0;
   reg [5:0] r2_e;
+  reg r2_wide;
   reg [36:0] r3_t;  // f y0, UQ2.35
   reg [17:0] r3_y0;
   reg [MANT_W-1:0] r3_f;
   reg [5:0] r3_e;
+  reg r3_wide;
   reg [19:0] r4_u;  // 2 - f y0, UQ1.18
   reg [17:0] r4_y0;
   reg [MANT_W-1:0] r4_f;
   reg [5:0] r4_e;
+  reg r4_wide;
   reg [37:0] r5_p;
   reg [MANT_W-1:0] r5_f;
   reg [5:0] r5_e;
+  reg r5_wide;
   reg [17:0] r6_y1;
   reg [MANT_W-1:0] r6_f;
   reg [5:0] r6_e;
+  reg r6_wide;
   reg [29:0] r7_t2_hi;  // fn y1 in two row bands
   reg [29:0] r7_t2_lo;
   reg [17:0] r7_y1;
   reg [5:0] r7_e;
+  reg r7_wide;
   reg [40:0] r8_u2;
   reg [17:0] r8_y1;
   reg [5:0] r8_e;
+  reg r8_wide;
   reg [34:0] r9_q0;  // y1 u2 in three column bands
   reg [34:0] r9_q1;
   reg [24:0] r9_q2;
+  reg [17:0] r9_y1;
   reg [5:0] r9_e;
+  reg r9_wide;
   reg [Y_W-1:0] r10_y;
   reg [5:0] r10_e;
 
@@ -144,42 +157,53 @@ module cm_chol_stage #(
       r2_f <= norm_f;
       r2_y0 <= cm_recip_seed(norm_f[22:15]);
       r2_e <= norm_e;
+      r2_wide <= recip_wide_q;
 
       // FIRST NEWTON STEP
       r3_t <= r2_f[23:5] * r2_y0;
       r3_y0 <= r2_y0;
       r3_f <= r2_f;
       r3_e <= r2_e;
+      r3_wide <= r2_wide;
 
       r4_u <= two_minus_t[36:17];
       r4_y0 <= r3_y0;
       r4_f <= r3_f;
       r4_e <= r3_e;
+      r4_wide <= r3_wide;
 
       r5_p <= r4_y0 * r4_u;
       r5_f <= r4_f;
       r5_e <= r4_e;
+      r5_wide <= r4_wide;
 
       r6_y1 <= (y1 > {3'd0, ONE_Y1}) ? ONE_Y1 : y1[17:0];
       r6_f <= r5_f;
       r6_e <= r5_e;
+      r6_wide <= r5_wide;
 
       // SECOND NEWTON STEP
       r7_t2_hi <= r6_f[23:12] * r6_y1;
       r7_t2_lo <= r6_f[11:0] * r6_y1;
       r7_y1 <= r6_y1;
       r7_e <= r6_e;
+      r7_wide <= r6_wide;
 
       r8_u2 <= u2_full[40:0];
       r8_y1 <= r7_y1;
       r8_e <= r7_e;
+      r8_wide <= r7_wide;
 
       r9_q0 <= r8_y1 * r8_u2[16:0];
       r9_q1 <= r8_y1 * r8_u2[33:17];
       r9_q2 <= r8_y1 * r8_u2[40:34];
+      r9_y1 <= r8_y1;
       r9_e <= r8_e;
+      r9_wide <= r8_wide;
 
-      r10_y <= (y2 > {2'd0, ONE_Y}) ? ONE_Y : y2[Y_W-1:0];
+      if (!r9_wide) r10_y <= {r9_y1, 6'd0};
+      else if (y2 > {2'd0, ONE_Y}) r10_y <= ONE_Y;
+      else r10_y <= y2[Y_W-1:0];
       r10_e <= r9_e;
     end
   end
