@@ -29,14 +29,28 @@ module cm_solve_stage #(
   localparam [31:0] MAX32 = 32'h7fffffff;
   localparam [31:0] MIN32 = 32'h80000000;
   localparam integer DIFF_W = 44;  // entry minus the rounded 43-bit product
+  localparam integer HIGH_W = DIFF_W - 32;
 
-  // The difference below fits 44 bits, so bits 43 to 31 decide the saturation.
+  // The difference fits 44 bits, so bits 43 to 31 decide the saturation.
   function automatic [31:0] sat32;
     input [DIFF_W-1:0] value;
     begin
       if (value[DIFF_W-1:31] == {(DIFF_W - 31) {value[DIFF_W-1]}}) sat32 = value[31:0];
       else if (value[DIFF_W-1]) sat32 = MIN32;
       else sat32 = MAX32;
+    end
+  endfunction
+
+  // Low 32 bits with their borrow, and the high bits without it
+  function automatic [32+HIGH_W:0] split_diff;
+    input [31:0] entry;
+    input [DIFF_W-1:0] product;
+    reg [32:0] low;
+    reg [HIGH_W-1:0] high;
+    begin
+      low = {1'b0, entry} - {1'b0, product[31:0]};
+      high = {HIGH_W{entry[31]}} - product[DIFF_W-1:32];
+      split_diff = {high, low};
     end
   endfunction
 
@@ -116,7 +130,9 @@ module cm_solve_stage #(
 
   // UPDATE THE OTHER ENTRIES
   // The subtraction and the saturation take a cycle each, because together they miss the
-  // clock at the slow corner. Entries that are not updated wait one cycle beside them.
+  // clock at the slow corner. The 44-bit subtraction alone missed it by a few picoseconds,
+  // so its borrow out of bit 31 is taken into the high bits in the saturation cycle.
+  // Entries that are not updated wait one cycle beside them.
   genvar gi;
   generate
     for (gi = 0; gi < LAYERS; gi = gi + 1) begin : g_entry
@@ -166,17 +182,20 @@ module cm_solve_stage #(
         wire [64:0] round_i = $signed(c4_p_i) >>> 22;
         wire [64:0] round_q = $signed(c4_p_q) >>> 22;
         // verilator lint_on UNUSEDSIGNAL
-        reg [DIFF_W-1:0] c5_diff_i;
-        reg [DIFF_W-1:0] c5_diff_q;
+        reg [32+HIGH_W:0] c5_part_i;
+        reg [32+HIGH_W:0] c5_part_q;
 
         always @(posedge clk) begin
           if (en) begin
-            c5_diff_i <= {{(DIFF_W - 32) {c4_vec[64*gi+31]}}, c4_vec[64*gi+:32]} -
-                round_i[DIFF_W-1:0];
-            c5_diff_q <= {{(DIFF_W - 32) {c4_vec[64*gi+63]}}, c4_vec[64*gi+32+:32]} -
-                round_q[DIFF_W-1:0];
+            c5_part_i <= split_diff(c4_vec[64*gi+:32], round_i[DIFF_W-1:0]);
+            c5_part_q <= split_diff(c4_vec[64*gi+32+:32], round_q[DIFF_W-1:0]);
           end
         end
+
+        wire [HIGH_W-1:0] high_i = c5_part_i[32+HIGH_W:33] - {{(HIGH_W - 1) {1'b0}}, c5_part_i[32]};
+        wire [HIGH_W-1:0] high_q = c5_part_q[32+HIGH_W:33] - {{(HIGH_W - 1) {1'b0}}, c5_part_q[32]};
+        wire [DIFF_W-1:0] c5_diff_i = {high_i, c5_part_i[31:0]};
+        wire [DIFF_W-1:0] c5_diff_q = {high_q, c5_part_q[31:0]};
 
         assign c6_new[64*gi+:64] = {sat32(c5_diff_q), sat32(c5_diff_i)};
       end else begin : g_pass
