@@ -56,13 +56,21 @@ localparam integer WR_SUM_SINR_LO = 0;  // 4 x 42 bits
 localparam integer WR_SUM_MU_LO = 168;  // 4 x 26 bits
 localparam integer WR_SUM_NSET_LO = 272;  // W sets used, 10 bits
 localparam integer WR_SUM_DROP_LO = 282;  // dropped layers, 4 bits
-localparam integer WR_SUM_CLIP_LO = 286;  // 64 bits
-localparam integer WR_SUM_DEAD_LO = 350;  // 64 bits
-localparam integer WR_SUM_NF_LO = 414;  // 64 bits
-localparam integer WR_SUM_W = 478;
+localparam integer WR_SUM_KPC_LO = 286;  // largest ~K_p, 4 bits, zero before the first set
+localparam integer WR_SUM_FB_LO = 290;  // PRBs fallen back, 9 bits
+localparam integer WR_SUM_VDROP_LO = 299;  // dropped virtual columns, 13 bits
+localparam integer WR_SUM_CLIP_LO = 312;  // 64 bits
+localparam integer WR_SUM_DEAD_LO = 376;  // 64 bits
+localparam integer WR_SUM_NF_LO = 440;  // 64 bits
+localparam integer WR_SUM_PA_LO = 504;  // residual power, 42 bits
+localparam integer WR_SUM_PAN_LO = 546;  // sets in the residual power, 10 bits
+localparam integer WR_SUM_W = 556;
 localparam integer WR_SINR_SUM_W = 42;
 localparam integer WR_MU_SUM_W = 26;
 localparam integer WR_NSET_W = 10;
+localparam integer WR_FB_W = 9;
+localparam integer WR_VDROP_SUM_W = 13;  // 546 sets of up to 15 columns
+localparam integer WR_PA_SUM_W = 42;
 
 // LANDED MARKS OF THE REPORT SUMS, PER CONTEXT {ANTENNA, UPDATE 1, UPDATE 0}
 // A mark is one more than the PRB of the last record of its kind written to the sums.

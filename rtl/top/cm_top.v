@@ -200,9 +200,7 @@ module cm_top #(
   wire [                63:0] cond_rpt_clip;
   wire [                63:0] cond_rpt_dead;
   wire [                63:0] cond_rpt_nfloor;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [                63:0] cond_rpt_pa;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 
   // GRAM TO CHOLESKY TO SOLVE
@@ -236,11 +234,8 @@ module cm_top #(
   wire [        CM_SEQ_W-1:0] comb_release_count;
   wire                        sol_rpt_valid;
   wire                        sol_rpt_ready;
-  // The writer reads only the base record, and the dropped virtual count waits for its port.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [   CM_INFO_IRC_W-1:0] sol_rpt_info;
   wire [      CM_VDROP_W-1:0] sol_rpt_vdrop;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [LAYERS*CM_SINR_W-1:0] sol_rpt_sinr;
   wire [  LAYERS*CM_MU_W-1:0] sol_rpt_mu;
   wire [          LAYERS-1:0] sol_rpt_drop;
@@ -784,16 +779,18 @@ module cm_top #(
       .dt_llr_flags      (dt_llr_flags),
       .sol_rpt_valid     (sol_rpt_valid),
       .sol_rpt_ready     (sol_rpt_ready),
-      .sol_rpt_info      (sol_rpt_info[CM_INFO_W-1:0]),
+      .sol_rpt_info      (sol_rpt_info),
       .sol_rpt_sinr      (sol_rpt_sinr),
       .sol_rpt_mu        (sol_rpt_mu),
       .sol_rpt_drop      (sol_rpt_drop),
+      .sol_rpt_vdrop     (sol_rpt_vdrop),
       .cond_rpt_valid    (cond_rpt_valid),
       .cond_rpt_ready    (cond_rpt_ready),
       .cond_rpt_hdr      (cond_rpt_hdr),
       .cond_rpt_clip     (cond_rpt_clip),
       .cond_rpt_dead     (cond_rpt_dead),
-      .cond_rpt_nfloor   (cond_rpt_nfloor)
+      .cond_rpt_nfloor   (cond_rpt_nfloor),
+      .cond_rpt_pa       (cond_rpt_pa)
   );
 
 endmodule

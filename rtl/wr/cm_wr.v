@@ -71,12 +71,14 @@ module cm_wr #(
     sol_rpt_sinr,
     sol_rpt_mu,
     sol_rpt_drop,
+    sol_rpt_vdrop,
     cond_rpt_valid,
     cond_rpt_ready,
     cond_rpt_hdr,
     cond_rpt_clip,
     cond_rpt_dead,
-    cond_rpt_nfloor
+    cond_rpt_nfloor,
+    cond_rpt_pa
 );
 
   // Shared constant tables: most names are unused in any one module.
@@ -156,16 +158,18 @@ module cm_wr #(
   // REPORT STREAMS
   input wire sol_rpt_valid;
   output wire sol_rpt_ready;
-  input wire [CM_INFO_W-1:0] sol_rpt_info;
+  input wire [CM_INFO_IRC_W-1:0] sol_rpt_info;
   input wire [LAYERS*CM_SINR_W-1:0] sol_rpt_sinr;
   input wire [LAYERS*CM_MU_W-1:0] sol_rpt_mu;
   input wire [LAYERS-1:0] sol_rpt_drop;
+  input wire [CM_VDROP_W-1:0] sol_rpt_vdrop;
   input wire cond_rpt_valid;
   output wire cond_rpt_ready;
   input wire [CM_HDR_W-1:0] cond_rpt_hdr;
   input wire [63:0] cond_rpt_clip;
   input wire [63:0] cond_rpt_dead;
   input wire [63:0] cond_rpt_nfloor;
+  input wire [63:0] cond_rpt_pa;  // residual power of updates 1 and 0
 
   localparam integer BEAT = ANTENNAS;
   localparam integer DW = 8 * ANTENNAS;
@@ -507,12 +511,14 @@ module cm_wr #(
       .sol_rpt_sinr   (sol_rpt_sinr),
       .sol_rpt_mu     (sol_rpt_mu),
       .sol_rpt_drop   (sol_rpt_drop),
+      .sol_rpt_vdrop  (sol_rpt_vdrop),
       .cond_rpt_valid (cond_rpt_valid),
       .cond_rpt_ready (cond_rpt_ready),
       .cond_rpt_hdr   (cond_rpt_hdr),
       .cond_rpt_clip  (cond_rpt_clip),
       .cond_rpt_dead  (cond_rpt_dead),
       .cond_rpt_nfloor(cond_rpt_nfloor),
+      .cond_rpt_pa    (cond_rpt_pa),
       .sum_req        (sum_req),
       .sum_grant      (sum_grant),
       .sum_data       (sum_data),

@@ -69,7 +69,8 @@ module cm_wr_alloc #(
     is_zfill,
     is_bad,
     sol_use,
-    cond_use
+    cond_use,
+    upd_use
 );
 
   // Shared constant tables: most names are unused in any one module.
@@ -157,6 +158,7 @@ module cm_wr_alloc #(
   output wire is_bad;
   output wire sol_use;
   output wire cond_use;
+  output wire [1:0] upd_use;
 
   reg [CM_AR_W-1:0] ar_q;
   reg [8:0] ndone_q;
@@ -351,5 +353,6 @@ module cm_wr_alloc #(
   assign is_bad = in_slot && !zfill && !active;
   assign sol_use = sol_hit && in_slot && uses_set;
   assign cond_use = cond_hit && in_slot;
+  assign upd_use = {use1, use0};
 
 endmodule

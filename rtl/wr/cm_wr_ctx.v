@@ -61,12 +61,14 @@ module cm_wr_ctx #(
     sol_rpt_sinr,
     sol_rpt_mu,
     sol_rpt_drop,
+    sol_rpt_vdrop,
     cond_rpt_valid,
     cond_rpt_ready,
     cond_rpt_hdr,
     cond_rpt_clip,
     cond_rpt_dead,
     cond_rpt_nfloor,
+    cond_rpt_pa,
     sum_req,
     sum_grant,
     sum_data,
@@ -168,16 +170,18 @@ module cm_wr_ctx #(
   // W SET AND ANTENNA REPORTS
   input wire sol_rpt_valid;
   output wire sol_rpt_ready;
-  input wire [CM_INFO_W-1:0] sol_rpt_info;
+  input wire [CM_INFO_IRC_W-1:0] sol_rpt_info;
   input wire [LAYERS*CM_SINR_W-1:0] sol_rpt_sinr;
   input wire [LAYERS*CM_MU_W-1:0] sol_rpt_mu;
   input wire [LAYERS-1:0] sol_rpt_drop;
+  input wire [CM_VDROP_W-1:0] sol_rpt_vdrop;
   input wire cond_rpt_valid;
   output wire cond_rpt_ready;
   input wire [CM_HDR_W-1:0] cond_rpt_hdr;
   input wire [63:0] cond_rpt_clip;
   input wire [63:0] cond_rpt_dead;
   input wire [63:0] cond_rpt_nfloor;
+  input wire [63:0] cond_rpt_pa;
 
   // REPORT SUMS OF THE REPORT BEING BUILT
   input wire sum_req;
@@ -356,10 +360,12 @@ module cm_wr_ctx #(
   assign wr_abort_ack = ack_q;
 
   // REPORT STREAM FIELDS
-  // The set index of a W set record, the chunk-end bit of a response tag, the byte count of
-  // a zero-fill range and the power flag of a DFT-s-OFDM chunk are not needed here.
+  // The set index and MMSE-IRC fields of a W set record, the chunk-end bit of a response
+  // tag, the byte count of a zero-fill range and the power flag of a DFT-s-OFDM chunk are
+  // not needed here. K_p and the fallback come with the PRB's flag report instead.
   wire unused = ^{
     sol_rpt_info[CM_INFO_IDX_LO+:3],
+    sol_rpt_info[CM_INFO_IRC_W-1:CM_INFO_W],
     resp_tag[WR_TAG_END],
     ev_zfa_bytes,
     ev_tps_flags[CM_FL_POWER_BURST]
@@ -426,7 +432,9 @@ module cm_wr_ctx #(
   // PER-CONTEXT STATE
   wire [WR_CTX*ALLOCS-1:0] sol_hits;  // allocations that use the offered W set
   wire [WR_CTX*ALLOCS-1:0] cond_hits;  // allocations on the offered PRB
+  wire [2*WR_CTX*ALLOCS-1:0] upd_use;
   wire [WR_CTX-1:0] sum_drop;
+  wire [WR_CTX-1:0] sum_fallback;
   wire [WR_CTX-1:0] sum_busy;
   wire [WR_CTX*WR_LAND_W-1:0] sum_landed;
   wire [WR_CTX-1:0] sol_ctx_hit;  // context of the offered set, erased sets included
@@ -547,7 +555,14 @@ module cm_wr_ctx #(
       assign ctx_sr[gc*CM_SR_W+:CM_SR_W] = sr_q;
       assign slotnum_flat[gc*8+:8] = slotnum;
       wire [7:0] flags = {
-        2'b00, |is_bad, |is_zfill, sum_drop[gc], wrerr_q != 16'd0, erased_q != 16'd0, aborted_q
+        1'b0,
+        sum_fallback[gc],
+        |is_bad,
+        |is_zfill,
+        sum_drop[gc],
+        wrerr_q != 16'd0,
+        erased_q != 16'd0,
+        aborted_q
       };
       assign done_info[gc*DONE_W+:DONE_W] = {flags, erased_q, wrerr_q, slotnum_flat[gc*8+:8]};
       assign busy_flat[gc] = live_q;
@@ -628,7 +643,8 @@ module cm_wr_ctx #(
             .is_zfill       (is_zfill[ga]),
             .is_bad         (is_bad[ga]),
             .sol_use        (sol_hits[IDX]),
-            .cond_use       (cond_hits[IDX])
+            .cond_use       (cond_hits[IDX]),
+            .upd_use        (upd_use[IDX*2+:2])
         );
 
         assign ctx_zf_pend[IDX] = zf_pend[ga];
@@ -652,24 +668,31 @@ module cm_wr_ctx #(
       .sol_rpt_sinr   (sol_rpt_sinr),
       .sol_rpt_mu     (sol_rpt_mu),
       .sol_rpt_drop   (sol_rpt_drop),
+      .sol_rpt_vdrop  (sol_rpt_vdrop),
       .sol_hits       (sol_hits),
       .cond_rpt_valid (cond_rpt_valid),
       .cond_rpt_ready (cond_rpt_ready),
       .cond_rpt_clip  (cond_rpt_clip),
       .cond_rpt_dead  (cond_rpt_dead),
       .cond_rpt_nfloor(cond_rpt_nfloor),
+      .cond_kp        (cond_rpt_hdr[CM_HDR_KP_LO+:CM_KP_W]),
+      .cond_fallback  (cond_rpt_hdr[CM_HDR_FALLBACK]),
+      .cond_erase     (cond_rpt_hdr[CM_HDR_ERASE]),
+      .cond_rpt_pa    (cond_rpt_pa),
       .cond_hits      (cond_hits),
       .sol_ctx_hit    (sol_ctx_hit),
       .sol_prb        (sol_tag[CM_TAG_PRB_LO+:9]),
       .sol_upd        (sol_upd),
       .cond_ctx_hit   (cond_ctx_hit),
       .cond_prb       (cond_rpt_hdr[CM_HDR_PRB_LO+:9]),
+      .ctx_use        (upd_use),
       .rd_req         (sum_req),
       .rd_ctx         (ev_rpd_ctx),
       .rd_alloc       (ev_rpd_alloc),
       .rd_grant       (sum_grant),
       .rd_data        (sum_data),
       .ctx_drop       (sum_drop),
+      .ctx_fallback   (sum_fallback),
       .ctx_busy       (sum_busy),
       .ctx_landed     (sum_landed)
   );

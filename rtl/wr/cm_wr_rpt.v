@@ -74,6 +74,8 @@ module cm_wr_rpt #(
   localparam integer IMG_BEATS = 1 << IMG_IDX_W;
   localparam integer IMG_W = IMG_BEATS * DW;
   localparam integer QUO_W = WR_SINR_SUM_W;
+  localparam integer LANES = 9;  // four SINR, four gains, residual power
+  localparam integer LANE_PA = 8;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_DIV = 3'd1;
@@ -96,9 +98,9 @@ module cm_wr_rpt #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg aborted_q;
   reg [5:0] step_q;
-  reg [8*QUO_W-1:0] num_q;  // dividends, shifted out from the top
-  reg [8*QUO_W-1:0] quo_q;
-  reg [8*(WR_NSET_W+1)-1:0] rem_q;
+  reg [LANES*QUO_W-1:0] num_q;  // dividends, shifted out from the top
+  reg [LANES*QUO_W-1:0] quo_q;
+  reg [LANES*(WR_NSET_W+1)-1:0] rem_q;
   reg [IMG_W-1:0] img_q;
 
   // NEXT REPORT
@@ -158,23 +160,26 @@ module cm_wr_rpt #(
   };
 
   wire [WR_NSET_W-1:0] nset = sum_q[WR_SUM_NSET_LO+:WR_NSET_W];
+  wire [WR_NSET_W-1:0] pa_sets = sum_q[WR_SUM_PAN_LO+:WR_NSET_W];
   wire planner_idle;
 
-  // SERIAL DIVIDER, EIGHT QUOTIENTS IN PARALLEL
-  reg [8*QUO_W-1:0] num_next;
-  reg [8*QUO_W-1:0] quo_next;
-  reg [8*(WR_NSET_W+1)-1:0] rem_next;
+  // SERIAL DIVIDER, NINE QUOTIENTS IN PARALLEL
+  reg [LANES*QUO_W-1:0] num_next;
+  reg [LANES*QUO_W-1:0] quo_next;
+  reg [LANES*(WR_NSET_W+1)-1:0] rem_next;
   reg [WR_NSET_W+1:0] trial;
+  reg [WR_NSET_W-1:0] divisor;
   integer d;
   always @* begin
     num_next = num_q;
     quo_next = quo_q;
     rem_next = rem_q;
-    for (d = 0; d < 8; d = d + 1) begin
+    for (d = 0; d < LANES; d = d + 1) begin
+      divisor = (d == LANE_PA) ? pa_sets : nset;
       trial = {rem_q[d*(WR_NSET_W+1)+:WR_NSET_W+1], num_q[d*QUO_W+QUO_W-1]};
       num_next[d*QUO_W+:QUO_W] = {num_q[d*QUO_W+:QUO_W-1], 1'b0};
-      if (trial >= {2'b00, nset}) begin
-        rem_next[d*(WR_NSET_W+1)+:WR_NSET_W+1] = trial[WR_NSET_W:0] - {1'b0, nset};
+      if (trial >= {2'b00, divisor}) begin
+        rem_next[d*(WR_NSET_W+1)+:WR_NSET_W+1] = trial[WR_NSET_W:0] - {1'b0, divisor};
         quo_next[d*QUO_W+:QUO_W] = {quo_q[d*QUO_W+:QUO_W-1], 1'b1};
       end else begin
         rem_next[d*(WR_NSET_W+1)+:WR_NSET_W+1] = trial[WR_NSET_W:0];
@@ -198,8 +203,17 @@ module cm_wr_rpt #(
   wire [63:0] clip = sum_q[WR_SUM_CLIP_LO+:64];
   wire [63:0] dead = sum_q[WR_SUM_DEAD_LO+:64];
   wire [63:0] nflr = sum_q[WR_SUM_NF_LO+:64];
+  wire [CM_KP_W-1:0] kpc = sum_q[WR_SUM_KPC_LO+:CM_KP_W];
+  wire [CM_KP_W-1:0] kp_min = (kpc == {CM_KP_W{1'b0}}) ? {CM_KP_W{1'b0}} : ~kpc;
+  wire [WR_FB_W-1:0] fb = sum_q[WR_SUM_FB_LO+:WR_FB_W];
+  wire [WR_VDROP_SUM_W-1:0] vdrop = sum_q[WR_SUM_VDROP_LO+:WR_VDROP_SUM_W];
+  wire [31:0] pa_mean = (pa_sets == {WR_NSET_W{1'b0}}) ? 32'd0 : quo_q[LANE_PA*QUO_W+:32];
   wire [31:0] flags = {
-    20'd0,
+    12'd0,
+    kp_min,
+    2'd0,
+    vdrop != {WR_VDROP_SUM_W{1'b0}},
+    fb != {WR_FB_W{1'b0}},
     db != 12'd0,
     pb != 12'd0,
     we != 12'd0,
@@ -233,6 +247,12 @@ module cm_wr_rpt #(
       report[512+32*i+:32] = {12'd0, acc_q[WR_ACC_SAT_LO+i*WR_CNT_W+:WR_CNT_W]};
       report[640+32*i+:32] = {12'd0, acc_q[WR_ACC_LZ_LO+i*WR_CNT_W+:WR_CNT_W]};
     end
+
+    // MMSE-IRC fields in the upper halves of the gain words
+    report[400+:16] = pa_mean[15:0];
+    report[432+:16] = pa_mean[31:16];
+    report[464+:16] = {{(16 - WR_FB_W) {1'b0}}, fb};
+    report[496+:16] = {{(16 - WR_VDROP_SUM_W) {1'b0}}, vdrop};
     report[768+:64] = sr_q[CM_SR_HEALTH_LO+:64];
     report[832+:64] = clip;
     report[896+:64] = dead;
@@ -295,8 +315,8 @@ module cm_wr_rpt #(
       sum_q <= sum_data;
     end
     if (state_q == ST_IDLE || state_q == ST_DONE) begin
-      quo_q <= {(8 * QUO_W) {1'b0}};
-      rem_q <= {(8 * (WR_NSET_W + 1)) {1'b0}};
+      quo_q <= {(LANES * QUO_W) {1'b0}};
+      rem_q <= {(LANES * (WR_NSET_W + 1)) {1'b0}};
     end
     if (state_q == ST_DIV) begin
       if (step_q == 6'd0) begin
@@ -306,6 +326,7 @@ module cm_wr_rpt #(
             {(QUO_W - WR_MU_SUM_W) {1'b0}}, sum_q[WR_SUM_MU_LO+f*WR_MU_SUM_W+:WR_MU_SUM_W]
           };
         end
+        num_q[LANE_PA*QUO_W+:QUO_W] <= sum_q[WR_SUM_PA_LO+:WR_PA_SUM_W];
       end else begin
         num_q <= num_next;
         quo_q <= quo_next;

@@ -14,24 +14,31 @@ module cm_wr_sum #(
     sol_rpt_sinr,
     sol_rpt_mu,
     sol_rpt_drop,
+    sol_rpt_vdrop,
     sol_hits,
     cond_rpt_valid,
     cond_rpt_ready,
     cond_rpt_clip,
     cond_rpt_dead,
     cond_rpt_nfloor,
+    cond_kp,
+    cond_fallback,
+    cond_erase,
+    cond_rpt_pa,
     cond_hits,
     sol_ctx_hit,
     sol_prb,
     sol_upd,
     cond_ctx_hit,
     cond_prb,
+    ctx_use,
     rd_req,
     rd_ctx,
     rd_alloc,
     rd_grant,
     rd_data,
     ctx_drop,
+    ctx_fallback,
     ctx_busy,
     ctx_landed
 );
@@ -64,18 +71,24 @@ module cm_wr_sum #(
   input wire [LAYERS*CM_SINR_W-1:0] sol_rpt_sinr;
   input wire [LAYERS*CM_MU_W-1:0] sol_rpt_mu;
   input wire [LAYERS-1:0] sol_rpt_drop;
+  input wire [CM_VDROP_W-1:0] sol_rpt_vdrop;
   input wire [ENTRIES-1:0] sol_hits;  // allocations that use the offered set
   input wire cond_rpt_valid;
   output wire cond_rpt_ready;
   input wire [63:0] cond_rpt_clip;
   input wire [63:0] cond_rpt_dead;
   input wire [63:0] cond_rpt_nfloor;
+  input wire [CM_KP_W-1:0] cond_kp;
+  input wire cond_fallback;
+  input wire cond_erase;
+  input wire [63:0] cond_rpt_pa;  // updates 1 and 0
   input wire [ENTRIES-1:0] cond_hits;  // allocations on the offered PRB
   input wire [WR_CTX-1:0] sol_ctx_hit;  // context of the offered set, erased or not
   input wire [8:0] sol_prb;
   input wire sol_upd;
   input wire [WR_CTX-1:0] cond_ctx_hit;
   input wire [8:0] cond_prb;
+  input wire [2*ENTRIES-1:0] ctx_use;  // updates that each allocation's data symbols use
 
   // REPORT READ
   input wire rd_req;
@@ -85,6 +98,7 @@ module cm_wr_sum #(
   output wire [WR_SUM_W-1:0] rd_data;  // the cycle after the grant
 
   output wire [WR_CTX-1:0] ctx_drop;
+  output wire [WR_CTX-1:0] ctx_fallback;
   output wire [WR_CTX-1:0] ctx_busy;
   output wire [WR_CTX*WR_LAND_W-1:0] ctx_landed;
 
@@ -136,16 +150,30 @@ module cm_wr_sum #(
   reg [LAYERS*CM_SINR_W-1:0] sinr_q;
   reg [LAYERS*CM_MU_W-1:0] mu_q;
   reg [LAYERS-1:0] drop_q;
+  reg [CM_VDROP_W-1:0] vdrop_q;
   reg [191:0] flags_q;  // clip, dead and noise floor
+  reg [CM_KP_W-1:0] kpc_q;  // ~K_p, zero on an erased PRB
+  reg fb_q;
+  reg res_ok_q;  // the PRB read its residuals without error
+  reg [CM_PRES_W-1:0] pa0_q;
+  reg [CM_PRES_W-1:0] pa1_q;
+  reg [CM_PRES_W:0] pa_both_q;
 
   always @(posedge clk) begin
     if (sol_take) begin
-      sinr_q <= sol_rpt_sinr;
-      mu_q   <= sol_rpt_mu;
-      drop_q <= sol_rpt_drop;
+      sinr_q  <= sol_rpt_sinr;
+      mu_q    <= sol_rpt_mu;
+      drop_q  <= sol_rpt_drop;
+      vdrop_q <= sol_rpt_vdrop;
     end
     if (cond_take) begin
       flags_q <= {cond_rpt_nfloor, cond_rpt_dead, cond_rpt_clip};
+      kpc_q <= cond_erase ? {CM_KP_W{1'b0}} : ~cond_kp;
+      fb_q <= cond_fallback && !cond_erase;
+      res_ok_q <= (cond_kp != {CM_KP_W{1'b0}}) && !cond_fallback && !cond_erase;
+      pa0_q <= cond_rpt_pa[0+:CM_PRES_W];
+      pa1_q <= cond_rpt_pa[32+:CM_PRES_W];
+      pa_both_q <= {1'b0, cond_rpt_pa[0+:CM_PRES_W]} + {1'b0, cond_rpt_pa[32+:CM_PRES_W]};
     end
   end
 
@@ -217,6 +245,20 @@ module cm_wr_sum #(
     end
   end
 
+  // RESIDUAL POWER OF THE ALLOCATION'S SETS
+  wire [(1<<ENTRY_W)*2-1:0] use_tab = {{(PAD_ENTRIES * 2) {1'b0}}, ctx_use};
+  wire [1:0] issue_use = use_tab[issue_entry*2+:2] & {2{res_ok_q}};
+  reg [CM_PRES_W:0] sel_pa;
+  always @* begin
+    case (issue_use)
+      2'b01:   sel_pa = {1'b0, pa0_q};
+      2'b10:   sel_pa = {1'b0, pa1_q};
+      2'b11:   sel_pa = pa_both_q;
+      default: sel_pa = {(CM_PRES_W + 1) {1'b0}};
+    endcase
+  end
+  wire [1:0] sel_pan = {1'b0, issue_use[0]} + {1'b0, issue_use[1]};
+
   // READ STAGE
   reg upd_sol_q;
   reg [ENTRY_W-1:0] upd_entry_q;
@@ -224,6 +266,8 @@ module cm_wr_sum #(
   reg [4*CM_SINR_W-1:0] upd_sinr_q;
   reg [4*CM_MU_W-1:0] upd_mu_q;
   reg [3:0] upd_drop_q;
+  reg [CM_PRES_W:0] upd_pa_q;
+  reg [1:0] upd_pan_q;
   reg upd_fresh_q;
   reg [ENTRIES-1:0] fresh_q;  // entries not written since their slot started
   wire [(1<<ENTRY_W)-1:0] fresh_tab = {{PAD_ENTRIES{1'b0}}, fresh_q};
@@ -246,6 +290,8 @@ module cm_wr_sum #(
       upd_sinr_q <= sel_sinr;
       upd_mu_q <= sel_mu;
       upd_drop_q <= sel_drop;
+      upd_pa_q <= sel_pa;
+      upd_pan_q <= sel_pan;
       upd_fresh_q <= fresh_tab[issue_entry];
     end
   end
@@ -256,7 +302,8 @@ module cm_wr_sum #(
   // the next record is taken only after the update stage has emptied. An entry not
   // written since its slot started reads as zero. Its flag is taken with the read, to keep
   // the flag select off the path into the RAM's write data, and cannot change before the
-  // update for the same reasons.
+  // update for the same reasons. The record fields held at the intake stay put until the
+  // update stage has emptied.
   wire [WR_SUM_W-1:0] ram_rdata;
 
   wire [WR_SUM_W-1:0] old_sum = upd_fresh_q ? {WR_SUM_W{1'b0}} : ram_rdata;
@@ -277,8 +324,19 @@ module cm_wr_sum #(
       new_sum[WR_SUM_NSET_LO+:WR_NSET_W] = old_sum[WR_SUM_NSET_LO+:WR_NSET_W]
           + {{(WR_NSET_W - 1) {1'b0}}, 1'b1};
       new_sum[WR_SUM_DROP_LO+:4] = old_sum[WR_SUM_DROP_LO+:4] | upd_drop_q;
+      new_sum[WR_SUM_VDROP_LO+:WR_VDROP_SUM_W] = old_sum[WR_SUM_VDROP_LO+:WR_VDROP_SUM_W]
+          + {{(WR_VDROP_SUM_W - CM_VDROP_W) {1'b0}}, vdrop_q};
     end else begin
       new_sum[WR_SUM_CLIP_LO+:192] = old_sum[WR_SUM_CLIP_LO+:192] | flags_q;
+      if (kpc_q > old_sum[WR_SUM_KPC_LO+:CM_KP_W]) begin
+        new_sum[WR_SUM_KPC_LO+:CM_KP_W] = kpc_q;
+      end
+      new_sum[WR_SUM_FB_LO+:WR_FB_W] = old_sum[WR_SUM_FB_LO+:WR_FB_W]
+          + {{(WR_FB_W - 1) {1'b0}}, fb_q};
+      new_sum[WR_SUM_PA_LO+:WR_PA_SUM_W] = old_sum[WR_SUM_PA_LO+:WR_PA_SUM_W]
+          + {{(WR_PA_SUM_W - CM_PRES_W - 1) {1'b0}}, upd_pa_q};
+      new_sum[WR_SUM_PAN_LO+:WR_NSET_W] = old_sum[WR_SUM_PAN_LO+:WR_NSET_W]
+          + {{(WR_NSET_W - 2) {1'b0}}, upd_pan_q};
     end
   end
 
@@ -289,8 +347,8 @@ module cm_wr_sum #(
 
   assign rd_grant = rd_req && !issue && !upd_valid_q;
 
-  // The set sums and the antenna flag ORs sit in two RAMs that are always accessed
-  // together. Each stays under the memory limit at four allocations, so that size is built
+  // The set sums and the antenna flag ORs, each with some MMSE-IRC fields, sit in two RAMs
+  // that are always accessed together. Each stays under the memory limit at four allocations, so that size is built
   // from flops, and at 24 allocations they take as many macros as one RAM would.
   wire ram_re = issue || rd_grant;
   wire [ENTRY_W-1:0] ram_raddr = rd_grant ? rd_entry : issue_entry;
@@ -325,16 +383,19 @@ module cm_wr_sum #(
 
   // ENTRY AND CONTEXT FLAGS
   reg [WR_CTX-1:0] drop_any_q;
+  reg [WR_CTX-1:0] fb_any_q;
   integer e;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fresh_q <= {ENTRIES{1'b1}};
       drop_any_q <= {WR_CTX{1'b0}};
+      fb_any_q <= {WR_CTX{1'b0}};
       rd_fresh_q <= 1'b0;
     end else if (ctl_clear) begin
       fresh_q <= {ENTRIES{1'b1}};
       drop_any_q <= {WR_CTX{1'b0}};
+      fb_any_q <= {WR_CTX{1'b0}};
       rd_fresh_q <= 1'b0;
     end else begin
       if (rd_grant) begin
@@ -345,9 +406,13 @@ module cm_wr_sum #(
         if (upd_sol_q && (upd_drop_q != 4'd0)) begin
           drop_any_q[upd_ctx_q] <= 1'b1;
         end
+        if (!upd_sol_q && fb_q) begin
+          fb_any_q[upd_ctx_q] <= 1'b1;
+        end
       end
       if (start_valid) begin
         drop_any_q[start_ctx] <= 1'b0;
+        fb_any_q[start_ctx]   <= 1'b0;
         for (e = 0; e < ALLOCS; e = e + 1) begin
           fresh_q[start_ctx*ALLOCS+e] <= 1'b1;
         end
@@ -409,5 +474,6 @@ module cm_wr_sum #(
   endgenerate
 
   assign ctx_drop = drop_any_q;
+  assign ctx_fallback = fb_any_q;
 
 endmodule
