@@ -89,16 +89,18 @@ module wr_bench #(
   logic [7:0] dt_flags = '0;
   logic sol_valid = 1'b0;
   wire sol_ready;
-  logic [CM_INFO_W-1:0] sol_info = '0;
+  logic [CM_INFO_IRC_W-1:0] sol_info = '0;
   logic [LAYERS*32-1:0] sol_sinr = '0;
   logic [LAYERS*16-1:0] sol_mu = '0;
   logic [LAYERS-1:0] sol_drop = '0;
+  logic [CM_VDROP_W-1:0] sol_vdrop = '0;
   logic cond_valid = 1'b0;
   wire cond_ready;
   logic [255:0] cond_hdr = '0;
   logic [63:0] cond_clip = '0;
   logic [63:0] cond_dead = '0;
   logic [63:0] cond_nfloor = '0;
+  logic [63:0] cond_pa = '0;
 
   cm_wr #(
       .LAYERS  (LAYERS),
@@ -172,12 +174,14 @@ module wr_bench #(
       .sol_rpt_sinr      (sol_sinr),
       .sol_rpt_mu        (sol_mu),
       .sol_rpt_drop      (sol_drop),
+      .sol_rpt_vdrop     (sol_vdrop),
       .cond_rpt_valid    (cond_valid),
       .cond_rpt_ready    (cond_ready),
       .cond_rpt_hdr      (cond_hdr),
       .cond_rpt_clip     (cond_clip),
       .cond_rpt_dead     (cond_dead),
-      .cond_rpt_nfloor   (cond_nfloor)
+      .cond_rpt_nfloor   (cond_nfloor),
+      .cond_rpt_pa       (cond_pa)
   );
 
   // HANDSHAKE COUNTERS
@@ -215,6 +219,7 @@ module wr_bench #(
   int s_gain0[NSLOT];  // layer sent with gain 0 and the dropped flag on every W set
   bit s_late_sums[NSLOT];  // records of the last PRB only after its LLRs are answered
   int s_side_wait[NSLOT];  // cycles before each DFT-s-OFDM side item
+  bit s_irc[NSLOT];  // MMSE-IRC on
   longint late_records_at[NSLOT];
   bit early_report[int];
   bit [63:0] s_health[NSLOT];
@@ -251,6 +256,13 @@ module wr_bench #(
   bit [63:0] e_clip[NSLOT][MAXA];
   bit [63:0] e_dead[NSLOT][MAXA];
   bit [63:0] e_nf[NSLOT][MAXA];
+  // MMSE-IRC report fields
+  int e_kp_min[NSLOT][MAXA];  // -1 before the first unerased PRB
+  int e_fallback[NSLOT][MAXA];
+  int e_vdrop[NSLOT][MAXA];
+  longint e_pa_sum[NSLOT][MAXA];
+  int e_pa_sets[NSLOT][MAXA];
+  bit e_slot_fallback[NSLOT];
   int e_slot_err[NSLOT];
   int e_slot_erased[NSLOT];
   int e_heads[2];
@@ -315,6 +327,26 @@ module wr_bench #(
   function automatic bit alloc_uses(int s, int a, int u);
     for (int l = 0; l < 14; l++) if (a_map[s][a][l] && upd_of(l) == u) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // The MMSE-IRC inputs are drawn from a hash of their place rather than from $urandom, so
+  // the rest of the stimulus stays as it was for each seed.
+  function automatic int unsigned irc_draw(int s, int p, int u, int field);
+    int unsigned x = 32'h9e37_79b9 * (s + 1) ^ 32'h85eb_ca6b * (p + 7) ^ 32'hc2b2_ae35 * (u * 5 + field + 3);
+    x ^= x >> 15;
+    x *= 32'h2c1b_3c6d;
+    x ^= x >> 12;
+    x *= 32'h297a_2d39;
+    x ^= x >> 15;
+    return x;
+  endfunction
+
+  // Half of the erased PRBs have no interference column, so that counting them would show.
+  function automatic int kp_of(int s, int p, bit [15:0] lmask, bit erase);
+    int room = LAYERS - $countones(lmask);
+    int kp = irc_draw(s, p, 0, 1) % 13;
+    if (!s_irc[s] || (erase && p % 2 == 0)) return 0;
+    return kp < room ? kp : room;
   endfunction
 
   // TABLE BANK
@@ -407,6 +439,8 @@ module wr_bench #(
     s_late_sums[s] = 0;
     late_records_at[s] = 0;
     s_side_wait[s] = 0;
+    s_irc[s] = (s % 3 != 2);
+    for (int a = 0; a < MAXA; a++) e_kp_min[s][a] = -1;
     s_health[s] = {$urandom, $urandom};
     return s;
   endfunction
@@ -564,6 +598,7 @@ module wr_bench #(
   // Cycles in which a report waits for the sums RAM while a record is walked
   longint rpt_wait_cycles = 0;
   int gain0_reports = 0;
+  int irc_reports[4] = '{0, 0, 0, 0};  // residual power, fallback, dropped columns, K_p
   always @(posedge clk) begin
     if (rst_n && u_dut.u_ctx.u_sum.rd_req && u_dut.u_ctx.u_sum.issue) rpt_wait_cycles++;
   end
@@ -785,6 +820,10 @@ module wr_bench #(
     hdr[CM_HDR_AMAP_LO+:24] = amap;
     hdr[CM_HDR_SLOT_LO+:8] = s;
     hdr[CM_HDR_OWNER_LO+:80] = own;
+    hdr[CM_HDR_KP_LO+:CM_KP_W] = kp_of(s, p, lmask, erase);
+    // The fetch never sends both flags, but a deadline abort in the conditioning unit erases
+    // a PRB that fell back.
+    hdr[CM_HDR_FALLBACK] = (hdr[CM_HDR_KP_LO+:CM_KP_W] != 0) && (erase || irc_draw(s, p, 0, 2) % 5 == 0);
 
     // W set and antenna reports ahead of the PRB's LLRs, or behind them on the last PRB
     // of a slot that holds its sums back
@@ -891,9 +930,16 @@ module wr_bench #(
 
   task automatic send_records(int s, int p, logic [255:0] hdr, bit [1:0] used, bit [15:0] lmask,
                               bit [79:0] own, bit [23:0] amap, bit erase);
+    int kp = hdr[CM_HDR_KP_LO+:CM_KP_W];
+    bit fallback = hdr[CM_HDR_FALLBACK];
+    int kv = (fallback || erase) ? 0 : kp;
+    bit [31:0] pa[2];
+    for (int u = 0; u < 2; u++) begin
+      pa[u] = (irc_draw(s, p, u, 3) % 8 == 0) ? 32'hffff_ffff : irc_draw(s, p, u, 4);
+    end
     for (int u = 0; u < 2; u++) begin
       if (used[u]) begin
-        logic [CM_INFO_W-1:0] info = '0;
+        logic [CM_INFO_IRC_W-1:0] info = '0;
         info[CM_INFO_TAG_LO+CM_TAG_PRB_LO+:9] = p;
         info[CM_INFO_TAG_LO+CM_TAG_UPD] = u;
         info[CM_INFO_TAG_LO+CM_TAG_BANK] = s_bank[s];
@@ -901,7 +947,12 @@ module wr_bench #(
         info[CM_INFO_TAG_LO+CM_TAG_SLOT_LO+:8] = s;
         info[CM_INFO_LMASK_LO+:16] = lmask;
         info[CM_INFO_OWNER_LO+:80] = own;
+        info[CM_INFO_CMAP_LO+:64] = {irc_draw(s, p, u, 5), irc_draw(s, p, u, 6)};
+        info[CM_INFO_KV_LO+:4] = kv;
+        info[CM_INFO_KP_LO+:4] = kp;
+        info[CM_INFO_FB] = fallback;
         sol_info = info;
+        sol_vdrop = (kv != 0 && irc_draw(s, p, u, 7) % 3 == 0) ? 1 + irc_draw(s, p, u, 8) % kv : 0;
         for (int k = 0; k < LAYERS; k++) begin
           sol_sinr[32*k+:32] = $urandom;
           sol_mu[16*k+:16] = $urandom;
@@ -924,6 +975,7 @@ module wr_bench #(
                 e_mu[s][a][i] += sol_mu[16*a_lay[s][a][i]+:16];
                 e_drop[s][a][i] |= sol_drop[a_lay[s][a][i]];
               end
+              e_vdrop[s][a] += sol_vdrop;
             end
           end
         end
@@ -934,12 +986,26 @@ module wr_bench #(
     cond_clip = {$urandom, $urandom} & {$urandom, $urandom} & {$urandom, $urandom};
     cond_dead = {$urandom, $urandom} & {$urandom, $urandom} & {$urandom, $urandom};
     cond_nfloor = ($urandom_range(0, 3) == 0) ? 64'h1 << $urandom_range(0, 63) : 64'h0;
+    cond_pa = {pa[1], pa[0]};
     @(negedge clk);
     for (int a = 0; a < s_nalloc[s]; a++) begin
       if (amap[a]) begin
         e_clip[s][a] |= cond_clip;
         e_dead[s][a] |= cond_dead;
         e_nf[s][a] |= cond_nfloor;
+        if (!erase) begin
+          if (e_kp_min[s][a] < 0 || kp < e_kp_min[s][a]) e_kp_min[s][a] = kp;
+          if (fallback) begin
+            e_fallback[s][a]++;
+            e_slot_fallback[s] = 1'b1;
+          end
+          for (int u = 0; u < 2; u++) begin
+            if (kv != 0 && used[u] && alloc_uses(s, a, u)) begin
+              e_pa_sum[s][a] += pa[u];
+              e_pa_sets[s][a]++;
+            end
+          end
+        end
       end
     end
     cond_send();
@@ -1159,8 +1225,8 @@ module wr_bench #(
       any_b |= (a_kind[s][a] == AK_BAD);
       any_d |= (a_kind[s][a] == AK_ACTIVE && e_drop[s][a] != 0);
     end
-    exp_flags = {2'b00, any_b, any_z, any_d, e_slot_err[s] != 0, e_slot_erased[s] != 0,
-                 s_abort_at[s] >= 0};
+    exp_flags = {1'b0, e_slot_fallback[s], any_b, any_z, any_d, e_slot_err[s] != 0,
+                 e_slot_erased[s] != 0, s_abort_at[s] >= 0};
     if (wrerr != e_slot_err[s] || erased != e_slot_erased[s] || flags != exp_flags) begin
       $error("slot %0d done: wrerr %0d/%0d erased %0d/%0d flags %h/%h", s, wrerr, e_slot_err[s],
              erased, e_slot_erased[s], flags, exp_flags);
@@ -1205,6 +1271,7 @@ module wr_bench #(
       int pb = 0, db = 0, er = 0;
       longint r = a_rpt[s][a];
       int flags;
+      int irc_upper[4];
       // every byte exactly once
       for (longint x = 0; x < count_of(s, a); x++) begin
         if (!wcnt.exists(a_base[s][a] + x) || wcnt[a_base[s][a]+x] != 1) begin
@@ -1334,6 +1401,9 @@ module wr_bench #(
         flags |= (e_we[s][a] != 0) << 9;
         flags |= (pb != 0) << 10;
         flags |= (db != 0) << 11;
+        flags |= (e_fallback[s][a] != 0) << 12;
+        flags |= (e_vdrop[s][a] != 0) << 13;
+        flags |= (e_kp_min[s][a] > 0 ? e_kp_min[s][a] : 0) << 16;
       end else begin
         flags |= (e_we[s][a] != 0) << 9;
       end
@@ -1346,11 +1416,23 @@ module wr_bench #(
       expect32(s, a, "erased", rd32(r + 20), er);
       expect32(s, a, "write errors", rd32(r + 24), e_we[s][a]);
       expect32(s, a, "distance bursts", rd32(r + 28), db);
+      begin
+        longint pa_mean = e_pa_sets[s][a] != 0 ? e_pa_sum[s][a] / e_pa_sets[s][a] : 0;
+        irc_upper[0] = pa_mean & 16'hffff;
+        irc_upper[1] = pa_mean >> 16;
+        irc_upper[2] = e_fallback[s][a] < 65535 ? e_fallback[s][a] : 65535;
+        irc_upper[3] = e_vdrop[s][a] < 65535 ? e_vdrop[s][a] : 65535;
+        if (a_kind[s][a] != AK_ACTIVE) irc_upper = '{0, 0, 0, 0};
+        irc_reports[0] += (pa_mean != 0);
+        irc_reports[1] += (irc_upper[2] != 0);
+        irc_reports[2] += (irc_upper[3] != 0);
+        irc_reports[3] += (a_kind[s][a] == AK_ACTIVE && e_kp_min[s][a] > 0);
+      end
       for (int i = 0; i < 4; i++) begin
         longint sinr = (a_kind[s][a] == AK_ACTIVE && e_nset[s][a] != 0) ? e_sinr[s][a][i] / e_nset[s][a] : 0;
         longint mu = (a_kind[s][a] == AK_ACTIVE && e_nset[s][a] != 0) ? e_mu[s][a][i] / e_nset[s][a] : 0;
         expect32(s, a, $sformatf("sinr %0d", i), rd32(r + 32 + 4 * i), sinr);
-        expect32(s, a, $sformatf("mu %0d", i), rd32(r + 48 + 4 * i), mu);
+        expect32(s, a, $sformatf("mu %0d", i), rd32(r + 48 + 4 * i), mu | (irc_upper[i] << 16));
         expect32(s, a, $sformatf("sat %0d", i), rd32(r + 64 + 4 * i), sat[i]);
         expect32(s, a, $sformatf("zero %0d", i), rd32(r + 80 + 4 * i), lz[i]);
       end
@@ -1360,7 +1442,7 @@ module wr_bench #(
           int got_flags = rd32(r + 4);
           gain0_reports++;
           expect32(s, a, "gain-0 layer dropped", got_flags[4+i], 1);
-          expect32(s, a, "gain-0 layer mu", rd32(r + 48 + 4 * i), 0);
+          expect32(s, a, "gain-0 layer mu", rd32(r + 48 + 4 * i) & 32'hffff, 0);
           expect32(s, a, "gain-0 layer sinr", rd32(r + 32 + 4 * i), 0);
           expect32(s, a, "gain-0 layer zero", rd32(r + 80 + 4 * i), count_of(s, a) / nu);
           expect32(s, a, "gain-0 layer sat", rd32(r + 64 + 4 * i), 0);
@@ -1437,6 +1519,12 @@ module wr_bench #(
     $display("reports with a gain-0 layer: %0d", gain0_reports);
     if (gain0_reports == 0) begin
       $error("no report carried a gain-0 layer");
+      errors++;
+    end
+    $display("reports with a residual power %0d, a fallback %0d, dropped columns %0d, K_p above 0 %0d",
+             irc_reports[0], irc_reports[1], irc_reports[2], irc_reports[3]);
+    if (irc_reports[0] == 0 || irc_reports[1] == 0 || irc_reports[2] == 0 || irc_reports[3] == 0) begin
+      $error("a MMSE-IRC report field was never nonzero");
       errors++;
     end
     $display("reports waited for a record walk in %0d cycles", rpt_wait_cycles);
