@@ -798,7 +798,9 @@ PRB that fell back keeps its ``K_p`` here). The residual power of one set is
 ``floor(256 x P_res / N_live)`` in UQ16.16 (``P_res`` in the UQ24.8 format of the
 numerics), zero when ``N_live`` is zero, saturated at ``2^32 - 1``. Its mean is taken over
 the allocation's unerased sets that read a residual without error, truncated, and is zero
-with no such set. With MMSE-IRC off every field in the table is zero.
+with no such set. Such a set counts also when all its virtual columns are zero after the
+scale, so that it is formed without any. With MMSE-IRC off every field in the table is
+zero.
 
 The completion entry sets flag 0x08 [6] when any PRB of the slot fell back.
 

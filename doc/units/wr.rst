@@ -147,11 +147,13 @@ through the staged side item into a counter met the clock with no time to spare.
 progress and the count of chunks in flight still follow the issue itself, and a report
 reads the counters only after the chunk's B response, so the extra cycle is never seen.
 
-The report sums (four SINR and four gain sums, the W set count, the dropped-layer flags
-and the clip, dead-energy and noise-floor ORs, 478 bits) are updated only by ``sol_rpt``
-and ``cond_rpt``, which can wait. They sit in ``3 x ALLOCS`` words, one per context and
-allocation, split into two ``cm_ram_2p`` that are always accessed together: the set sums
-(286 bits) and the antenna flag ORs (192 bits). At 4 allocations each is under the memory
+The report sums (four SINR and four gain sums, the W set count, the dropped-layer flags,
+the clip, dead-energy and noise-floor ORs and the MMSE-IRC fields below, 556 bits) are
+updated only by ``sol_rpt`` and ``cond_rpt``, which can wait. They sit in ``3 x ALLOCS``
+words, one per context and allocation, split into two ``cm_ram_2p`` that are always
+accessed together: the set sums with the K_p, fallback and dropped-column fields (312
+bits) and the antenna flag ORs with the residual power sum and its set count (244
+bits). At 4 allocations each is under the memory
 limit and built from flops. A record is registered where it enters, together with the
 mask of allocations that it hits, and the mask is walked one allocation per cycle. Each
 step reads the word, and in the next cycle adds the set's scalars in list order (or ORs
@@ -168,8 +170,10 @@ is between the scheduler and the arbiter, and every LLR and zero-fill burst of t
 context has its B response. The last condition makes the write error count final. The
 count of chunks in flight takes a CP-OFDM chunk and a DFT-s-OFDM head of the same context
 in one cycle as two. The builder reads the allocation's sums word when no record is being
-walked (record intake waits for that read), runs eight restoring dividers in parallel for
-43 cycles, assembles the 128 bytes and writes them as one or two bursts. The sums of a
+walked (record intake waits for that read), runs nine restoring dividers in parallel for
+43 cycles, assembles the 128 bytes and writes them as one or two bursts. Eight of them
+divide by the W set count and the ninth divides the residual power sum by its own set
+count. The sums of a
 set are written one cycle per allocation hit, plus a few cycles, after the records ahead
 of it. The report relies on ordering here, as it did with the sums in flops: the
 allocation's chunks on the set's PRB are combined only after the set's commit, then
@@ -204,6 +208,70 @@ one context away from it, so at most two contexts pass it. That is the completio
 of the interface specification.
 Completion entries are written as their own source, and ``wr_cqe_done`` pulses one
 cycle after the entry's B response.
+
+MMSE-IRC report fields
+----------------------
+
+The writer takes the MMSE-IRC fields from the two record streams that already feed the
+report sums. The PRB's flag report on ``cond_rpt`` carries its header, with ``K_p``
+(``CM_HDR_KP_LO``), the fallback bit and the erase bit, and ``cond_rpt_pa`` with the
+residual power ``pa`` of update 0 in [31:0] and of update 1 in [63:32]. The W set report
+adds ``sol_rpt_vdrop``, the virtual columns that the pivot guard dropped in the set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sums field
+     - Bits
+     - Updated by
+     - Update for each allocation hit
+   * - largest ``~K_p``
+     - 4
+     - ``cond_rpt``, PRB not erased
+     - maximum with ``~K_p``
+   * - PRBs fallen back
+     - 9
+     - ``cond_rpt``, fallback bit set, PRB not erased
+     - plus one
+   * - residual power sum
+     - 42
+     - ``cond_rpt``, ``K_p > 0``, no fallback, PRB not erased
+     - plus ``pa`` of each update that the allocation uses
+   * - residual power sets
+     - 10
+     - as the residual power sum
+     - plus the number of updates that the allocation uses
+   * - dropped virtual columns
+     - 13
+     - ``sol_rpt``, set not erased and used by the allocation
+     - plus ``sol_rpt_vdrop``
+
+The complement of ``K_p`` is kept so that a word that was never written (zero) holds
+no ``K_p``, and the report shows 0 for it. Every ``K_p`` is at most 12, so its complement
+is never zero. The report gets:
+
+* 0x04 [12] and [13] when the fallback and dropped-column counts are nonzero,
+* 0x04 [19:16] the smallest ``K_p`` (the complement of the field, or 0),
+* 0x30 [31:16] and 0x34 [31:16] the low and high halves of the truncated mean of ``pa``,
+  which is 0 with no set counted,
+* 0x38 [31:16] the fallback count and 0x3C [31:16] the dropped-column count.
+
+The counts cannot pass 65,535 (at most 273 PRBs and 546 sets of 12 columns), so the
+saturation of the interface specification never applies. A context sets bit 6 of
+``wr_done_flags`` (``CM_CF_FALLBACK``) when one of its allocations counts a fallback,
+and ``cm_ctl_cq`` ORs the writer's flags into the completion entry unchanged.
+
+We count the fallbacks and the residual power from ``cond_rpt`` because ``pa`` arrives
+only there, once per PRB for both updates. The updates that an allocation uses come from
+``cm_wr_alloc`` (the same ``use0`` and ``use1`` that select its W sets). A set that is
+counted here is therefore the same set that ``sol_rpt`` counts in the means, because the
+W set's erase tag and the flag report's erase bit come from the same PRB head in
+``cm_cond``. The ``K_p`` and fallback fields of the W set record are not used. The sum
+of the two ``pa`` values is formed when the record is taken, so the walk only selects one
+of four values for each allocation and the update stage adds it as it adds a SINR.
+
+With MMSE-IRC off every PRB has ``K_p = 0`` and no fallback and every set drops no
+virtual column, so every field is zero whatever ``pa`` holds.
 
 Abort and zero-fill
 -------------------
@@ -246,7 +314,8 @@ Rules decided here
   allocation. Reason 32 replaces the reason of admitted allocations only. A report
   written before the abort is not rewritten.
 * ``wr_done_flags`` bit 3 is the OR of the dropped-layer flags, bit 4 is set when the
-  slot has a rejected (zero-filled) allocation and bit 5 when it has a malformed one.
+  slot has a rejected (zero-filled) allocation, bit 5 when it has a malformed one and
+  bit 6 when a PRB of one of its allocations fell back.
 * ``sol_rpt`` and ``cond_rpt`` are taken one record at a time and matched to a context by
   bank and slot number when they are taken. ``sol_rpt_ready`` and ``cond_rpt_ready`` are
   low while the allocations of the previous record are updated (one cycle per allocation
@@ -292,6 +361,17 @@ first burst has pushed its beat. The chunk bytes must read back as sent, and the
 writer's checker asserts that the write port never takes a DFT-s-OFDM beat from an empty
 FIFO (``a_tp_take_beat``). Without ``owed_q`` this slot writes a stale beat, the check
 fires and the run ends on the watchdog.
+
+Two of every three slots run with MMSE-IRC on. The bench draws ``K_p`` (up to the free
+layers of the PRB), the fallback bit, ``pa`` of both updates (one in eight at
+``2^32 - 1``, so that the 42-bit sum is needed) and ``sol_rpt_vdrop`` from a hash of slot,
+PRB and update, so the rest of the stimulus is the same as before for each seed. Slots
+with MMSE-IRC off still send random ``pa``, which the writer must not count. Half of the
+erased PRBs have ``K_p = 0`` and the rest fall back, so a ``K_p`` or fallback taken from
+an erased PRB changes a report. The bench predicts the flags, the smallest ``K_p``, the
+mean residual power, the fallback and dropped-column counts and completion flag 6 on its
+own from what it sent, and it fails if no report has a nonzero value in any one of the
+four fields.
 
 Two slots at each size cover the report sums:
 
