@@ -116,7 +116,7 @@ module cm_chol_stage_sva (
 );
 
   a_recip_range :
-  assert property (@(posedge clk) disable iff (!rst_n) en && pivot |=> recip_x >= 32'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) en && pivot |-> recip_x >= 32'd4);
 
   a_recip24_range :
   assert property (@(posedge clk) disable iff (!rst_n) recip_ready |->
@@ -168,7 +168,7 @@ bind cm_chol_stage cm_chol_stage_sva u_stage_sva (
     .rst_n  (rst_n),
     .en     (en),
     .pivot      (pivot0 || pivot1),
-    .recip_x    (recip_x_q),
+    .recip_x    (clamped),
     .recip_ready(recip_valid_q[RECIP_CYCLES-1]),
     .recip_y    (recip_y)
 );

@@ -21,7 +21,7 @@ module cm_chol_stage #(
   localparam integer LEAD = START_NEXT / 2 - START / 2;
   localparam integer DEPTH = 8;  // head of the stream to the output register
   localparam integer Y_AT = 4;  // head to the product with the reciprocal
-  localparam integer RECIP_CYCLES = 10;  // pivot at the input to its reciprocal
+  localparam integer RECIP_CYCLES = 7;  // pivot at the input to its reciprocal
   localparam integer MANT_W = 24;
   localparam integer Y_W = 24;  // reciprocal, UQ1.23
   localparam [17:0] ONE_Y1 = 18'd131072;
@@ -75,24 +75,16 @@ module cm_chol_stage #(
   wire signed [31:0] pivot_value = pivot0 ? in_pair[CH_P_DATA_LO+:32] :
                                             in_pair[CH_P_DATA_LO+64+:32];
 
-  reg [31:0] recip_x_q;
-  reg recip_wide_q;
   reg [RECIP_CYCLES-1:0] recip_valid_q;
   reg [Y_W-1:0] recip_y_q;
   reg [5:0] recip_e_q;
   wire [Y_W-1:0] recip_y;
   wire [5:0] recip_e;
 
-  always @(posedge clk) begin
-    if (en && (pivot0 || pivot1)) begin
-      recip_x_q <= (pivot_value < PIVOT_MIN) ? PIVOT_MIN : pivot_value;
-      recip_wide_q <= in_pair[CH_P_WIDE];
-    end
-  end
-
-  // The seed and first step repeat cm_recip, and the second step reuses its 24-bit mantissa.
-  // A set without virtual columns takes the first step's result, so it keeps the release
-  // update bit for bit, and both kinds of set see the same latency.
+  // The stages below compute the seed and both Newton steps of the numerics with the
+  // subtractions folded into the sums that follow the products, which gives the same
+  // integers in fewer cycles. A set without virtual columns takes the first step's result,
+  // so it keeps the release update bit for bit at the same latency.
   reg [MANT_W-1:0] r2_f;
   reg [17:0] r2_y0;
   reg [5:0] r2_e;
@@ -102,62 +94,57 @@ module cm_chol_stage #(
   reg [MANT_W-1:0] r3_f;
   reg [5:0] r3_e;
   reg r3_wide;
-  reg [19:0] r4_u;  // 2 - f y0, UQ1.18
+  reg [37:0] r4_q;  // y0 times the top 20 bits of t
+  reg r4_borrow;  // low 17 bits of t above one half
   reg [17:0] r4_y0;
   reg [MANT_W-1:0] r4_f;
   reg [5:0] r4_e;
   reg r4_wide;
-  reg [37:0] r5_p;
+  reg [17:0] r5_y1;
   reg [MANT_W-1:0] r5_f;
   reg [5:0] r5_e;
   reg r5_wide;
+  reg [29:0] r6_t2_hi;  // fn y1 in two row bands
+  reg [29:0] r6_t2_lo;
   reg [17:0] r6_y1;
-  reg [MANT_W-1:0] r6_f;
   reg [5:0] r6_e;
   reg r6_wide;
-  reg [29:0] r7_t2_hi;  // fn y1 in two row bands
-  reg [29:0] r7_t2_lo;
+  reg [34:0] r7_hi0;  // y1 times each band, split at bit 17
+  reg [30:0] r7_hi1;
+  reg [34:0] r7_lo0;
+  reg [30:0] r7_lo1;
   reg [17:0] r7_y1;
   reg [5:0] r7_e;
   reg r7_wide;
-  reg [40:0] r8_u2;
-  reg [17:0] r8_y1;
+  reg [Y_W-1:0] r8_y;
   reg [5:0] r8_e;
-  reg r8_wide;
-  reg [34:0] r9_q0;  // y1 u2 in three column bands
-  reg [34:0] r9_q1;
-  reg [24:0] r9_q2;
-  reg [17:0] r9_y1;
-  reg [5:0] r9_e;
-  reg r9_wide;
-  reg [Y_W-1:0] r10_y;
-  reg [5:0] r10_e;
 
+  // NORMALIZE
   // Bits below the top 24 of the pivot are dropped by design.
   // verilator lint_off UNUSEDSIGNAL
-  wire [5:0] norm_e = msb_index(recip_x_q);
-  wire [31:0] norm_x = recip_x_q << (6'd31 - norm_e);
+  wire [31:0] clamped = (pivot_value < PIVOT_MIN) ? PIVOT_MIN : pivot_value;
+  wire [5:0] norm_e = msb_index(clamped);
+  wire [31:0] norm_x = clamped << (6'd31 - norm_e);
   // verilator lint_on UNUSEDSIGNAL
   wire [MANT_W-1:0] norm_f = norm_x[31:32-MANT_W];
 
+  // y1 = rhu(y0 (2^19 - th - borrow), 18) and y = rhu(y1 (2^41 - t2), 34)
   // Rounding drops the low bits of these sums.
   // verilator lint_off UNUSEDSIGNAL
-  wire [37:0] two_minus_t = {2'b01, 36'd0} - {1'b0, r3_t} + {21'd0, 1'b1, 16'd0};
-  wire [38:0] y1_round = {1'b0, r5_p} + 39'd131072;
-  wire [41:0] u2_full = {1'b1, 41'd0} - {r7_t2_hi, 12'd0} - {12'd0, r7_t2_lo};
-  wire [59:0] y2_round = {25'd0, r9_q0} + {8'd0, r9_q1, 17'd0} + {1'b0, r9_q2, 34'd0} +
-      {27'd1, 33'd0};
+  wire [38:0] y1_round = {2'd0, r4_y0, 19'd0} - {1'b0, r4_q} - (r4_borrow ? {21'd0, r4_y0} : 39'd0) +
+      39'd131072;
+  wire [59:0] y2_round = {1'b0, r7_y1, 41'd0} + {27'd1, 33'd0} - {13'd0, r7_hi0, 12'd0} -
+      {r7_hi1, 29'd0} - {25'd0, r7_lo0} - {12'd0, r7_lo1, 17'd0};
   // verilator lint_on UNUSEDSIGNAL
   wire [20:0] y1 = y1_round[38:18];
   wire [25:0] y2 = y2_round[59:34];
 
   always @(posedge clk) begin
     if (en) begin
-      // NORMALIZE AND SEED
       r2_f <= norm_f;
       r2_y0 <= cm_recip_seed(norm_f[22:15]);
       r2_e <= norm_e;
-      r2_wide <= recip_wide_q;
+      r2_wide <= in_pair[CH_P_WIDE];
 
       // FIRST NEWTON STEP
       r3_t <= r2_f[23:5] * r2_y0;
@@ -166,50 +153,42 @@ module cm_chol_stage #(
       r3_e <= r2_e;
       r3_wide <= r2_wide;
 
-      r4_u <= two_minus_t[36:17];
+      r4_q <= r3_y0 * r3_t[36:17];
+      r4_borrow <= r3_t[16] && (r3_t[15:0] != 16'd0);
       r4_y0 <= r3_y0;
       r4_f <= r3_f;
       r4_e <= r3_e;
       r4_wide <= r3_wide;
 
-      r5_p <= r4_y0 * r4_u;
+      r5_y1 <= (y1 > {3'd0, ONE_Y1}) ? ONE_Y1 : y1[17:0];
       r5_f <= r4_f;
       r5_e <= r4_e;
       r5_wide <= r4_wide;
 
-      r6_y1 <= (y1 > {3'd0, ONE_Y1}) ? ONE_Y1 : y1[17:0];
-      r6_f <= r5_f;
+      // SECOND NEWTON STEP
+      r6_t2_hi <= r5_f[23:12] * r5_y1;
+      r6_t2_lo <= r5_f[11:0] * r5_y1;
+      r6_y1 <= r5_y1;
       r6_e <= r5_e;
       r6_wide <= r5_wide;
 
-      // SECOND NEWTON STEP
-      r7_t2_hi <= r6_f[23:12] * r6_y1;
-      r7_t2_lo <= r6_f[11:0] * r6_y1;
+      r7_hi0 <= r6_y1 * r6_t2_hi[16:0];
+      r7_hi1 <= r6_y1 * r6_t2_hi[29:17];
+      r7_lo0 <= r6_y1 * r6_t2_lo[16:0];
+      r7_lo1 <= r6_y1 * r6_t2_lo[29:17];
       r7_y1 <= r6_y1;
       r7_e <= r6_e;
       r7_wide <= r6_wide;
 
-      r8_u2 <= u2_full[40:0];
-      r8_y1 <= r7_y1;
+      if (!r7_wide) r8_y <= {r7_y1, 6'd0};
+      else if (y2 > {2'd0, ONE_Y}) r8_y <= ONE_Y;
+      else r8_y <= y2[Y_W-1:0];
       r8_e <= r7_e;
-      r8_wide <= r7_wide;
-
-      r9_q0 <= r8_y1 * r8_u2[16:0];
-      r9_q1 <= r8_y1 * r8_u2[33:17];
-      r9_q2 <= r8_y1 * r8_u2[40:34];
-      r9_y1 <= r8_y1;
-      r9_e <= r8_e;
-      r9_wide <= r8_wide;
-
-      if (!r9_wide) r10_y <= {r9_y1, 6'd0};
-      else if (y2 > {2'd0, ONE_Y}) r10_y <= ONE_Y;
-      else r10_y <= y2[Y_W-1:0];
-      r10_e <= r9_e;
     end
   end
 
-  assign recip_y = r10_y;
-  assign recip_e = r10_e;
+  assign recip_y = r8_y;
+  assign recip_e = r8_e;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
