@@ -11,6 +11,8 @@ SC_FIELDS = (("wexp", 8), ("mu", 16), ("var", 24), ("sinr", 32), ("unb", 16), ("
              ("llr_shift", 5), ("drop", 1))
 SC_W = sum(width for _, width in SC_FIELDS)
 THROUGHPUT_SETS = 24
+IRC_ISOLATED = 2  # IRC sets that meet an empty pipeline, for the latencies
+IRC_THROUGHPUT = 12  # IRC sets sent back to back, for the interval
 
 
 def table_mod(bank, alloc):
@@ -238,6 +240,7 @@ def build_sets(params, rng):
         direct += [(hset, loads, mod) for mod in weak_mods]
 
     out += irc_sets(params, rng, len(out))
+    out += irc_timing_sets(params, rng, len(out))
     if params.antennas >= 64 and not any(item["factor"].passes > 1 for item in out):
         raise ValueError("no chained set reruns the pivot guard")
 
@@ -307,7 +310,7 @@ def position_item(pset, layer_list, kv, kp, mods, extra_drop=0):
     cmap = layer_list + [0] * (nl - prb_layers)
     mods_pos = [mods[cmap[k]] if k < prb_layers else None for k in range(nl)]
     AI, AQ, load = irc.gram(pset, prb_layers, kv)
-    factor = ci.cholesky(AI, AQ, load)
+    factor = ci.cholesky(AI, AQ, load, wide=kv > 0)
     factor.drop |= extra_drop
     wpos = ci.solve(pset, factor, mods_pos)
     wset, dropped = irc.layer_wset(wpos, factor, cmap, prb_layers, kv)
@@ -329,35 +332,57 @@ def irc_sets(params, rng, start):
     for _ in range(2):
         plans.append(dict(layers=_layer_list(rng, nl, int(rng.integers(1, nl - 1))), residual="twin"))
     for plan in plans:
-        seq = start + len(out)
-        bank = seq % 2
-        owner = [int(rng.integers(0, 24)) for _ in range(nl)]
-        mods = [table_mod(bank, owner[k]) for k in range(nl)]
-        layer_list = plan["layers"]
-        mask = sum(1 << k for k in layer_list)
-        erased = plan.get("erased", False)
-        fallback = plan.get("fallback", False)
-        k_max = 12 if plan["residual"] == "twin" else int(rng.integers(1, 13))
-        kp = irc.virtual_columns(k_max, 1, nl, len(layer_list))
-        code = GAMMA_CODES[len(out) % len(GAMMA_CODES)]
-        if plan["residual"] == "twin":
-            kv = kp
-            pset = twin_virtual_set(params, rng, len(layer_list), kv)
-            gram, factor, wset, cmap, dropped = position_item(pset, layer_list, kv, kp, mods)
-        else:
-            icfg = itf.InterferenceConfig(rank=int(rng.integers(1, 5)), power_db=float(rng.uniform(0, 30)))
-            est, res = irc_record(params, rng, layer_list, float(rng.uniform(0, 30)), icfg, plan["residual"])
-            gm, gexp = irc.gamma_scale(code)
-            ircset = irc.w_path(est, res, mask, hc, mods, kp, gm, gexp, erased=erased, fallback=fallback)
-            kv, cmap, dropped, factor, wset = (ircset.kv, ircset.cmap, ircset.dropped_virtual, ircset.factor,
-                                               ircset.wset)
-            pset = ircset.pset if kv else ircset.hset
-            prb_layers = len(layer_list) if kv else 0
-            gram = irc.gram(pset, prb_layers, kv) if kv else ci.gram(pset)
-        tag = tag_word(seq, seq % params.prbs, seq % 2, bank, erased, seq // 7)
-        out.append(dict(hset=pset, gram=gram, factor=factor, wset=wset,
-                        info=info_word(owner, mask, tag, cmap, kv, kp, fallback), tag=tag,
-                        drop=expected_drop(wset, mods), direct=False, vdrop=dropped))
+        out.append(irc_item(params, rng, plan, start + len(out), GAMMA_CODES[len(out) % len(GAMMA_CODES)]))
+    return out
+
+
+def irc_item(params, rng, plan, seq, code):
+    """One chained IRC set of a plan from irc_sets."""
+    nl, na = params.layers, params.antennas
+    hc = np.zeros(na, bool)
+    bank = seq % 2
+    owner = [int(rng.integers(0, 24)) for _ in range(nl)]
+    mods = [table_mod(bank, owner[k]) for k in range(nl)]
+    layer_list = plan["layers"]
+    mask = sum(1 << k for k in layer_list)
+    erased = plan.get("erased", False)
+    fallback = plan.get("fallback", False)
+    k_max = 12 if plan["residual"] == "twin" else int(rng.integers(1, 13))
+    kp = irc.virtual_columns(k_max, 1, nl, len(layer_list))
+    if plan["residual"] == "twin":
+        kv = kp
+        pset = twin_virtual_set(params, rng, len(layer_list), kv)
+        gram, factor, wset, cmap, dropped = position_item(pset, layer_list, kv, kp, mods)
+    else:
+        icfg = itf.InterferenceConfig(rank=int(rng.integers(1, 5)), power_db=float(rng.uniform(0, 30)))
+        est, res = irc_record(params, rng, layer_list, float(rng.uniform(0, 30)), icfg, plan["residual"])
+        gm, gexp = irc.gamma_scale(code)
+        ircset = irc.w_path(est, res, mask, hc, mods, kp, gm, gexp, erased=erased, fallback=fallback)
+        kv, cmap, dropped, factor, wset = (ircset.kv, ircset.cmap, ircset.dropped_virtual, ircset.factor,
+                                           ircset.wset)
+        pset = ircset.pset if kv else ircset.hset
+        prb_layers = len(layer_list) if kv else 0
+        gram = irc.gram(pset, prb_layers, kv) if kv else ci.gram(pset)
+    tag = tag_word(seq, seq % params.prbs, seq % 2, bank, erased, seq // 7)
+    return dict(hset=pset, gram=gram, factor=factor, wset=wset, info=info_word(owner, mask, tag, cmap, kv, kp, fallback),
+                tag=tag, drop=expected_drop(wset, mods), direct=False, vdrop=dropped, kv=kv)
+
+
+def irc_timing_sets(params, rng, start):
+    """Sets with virtual columns and estimated residuals for the IRC latency and interval.
+
+    The first IRC_ISOLATED meet an empty pipeline and pass the guard at once, and the
+    IRC_THROUGHPUT after them are sent back to back.
+    """
+    nl = params.layers
+    out = []
+    while len(out) < IRC_ISOLATED + IRC_THROUGHPUT:
+        plan = dict(layers=_layer_list(rng, nl, int(rng.integers(1, nl))), residual="estimated")
+        item = irc_item(params, rng, plan, start + len(out), GAMMA_CODES[len(out) % len(GAMMA_CODES)])
+        if item["kv"] == 0 or (len(out) < IRC_ISOLATED and item["factor"].passes > 1):
+            continue
+        item["timing"] = True
+        out.append(item)
     return out
 
 
@@ -392,6 +417,8 @@ def write_vectors(params, rng, path):
     sets = build_sets(params, rng)
     nl, na = params.layers, params.antennas
     lines = [f"P {nl} {na} {len(sets)} {THROUGHPUT_SETS}"]
+    irc_start = next(i for i, item in enumerate(sets) if item.get("timing"))
+    lines.append(f"IRC {irc_start} {IRC_ISOLATED} {IRC_THROUGHPUT}")
     for bank in range(2):
         for alloc in range(24):
             lines.append(f"TAB {bank} {alloc} {table_mod(bank, alloc)}")

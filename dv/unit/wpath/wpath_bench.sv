@@ -10,9 +10,10 @@ module wpath_bench #(
   localparam integer ANT_W = $clog2(ANTENNAS);
   localparam integer TAB_W = 2 * CM_BANK_W;
   localparam integer ROW_W = LAYERS * 32;
-  localparam integer MAX_SETS = 96;
+  localparam integer MAX_SETS = 112;
   localparam integer MAX_INTERVAL = 128;
   localparam integer MAX_LATENCY = 640;
+  localparam integer MAX_CHOL_LATENCY = 224;  // the architecture's budget of a Cholesky pass
   localparam integer STALL_LIMIT = 50000;
   localparam integer ISOLATED = 4;  // sets after the throughput run that enter an empty pipeline
 
@@ -182,6 +183,9 @@ module wpath_bench #(
   // VECTORS FROM THE INTEGER MODEL
   integer set_count = 0;
   integer throughput_sets = 0;
+  integer irc_start = -1;  // first IRC set for the timing figures, then its two runs
+  integer irc_isolated = 0;
+  integer irc_throughput = 0;
   logic [CM_INFO_IRC_W-1:0] exp_info[MAX_SETS];
   logic [LAYERS*CM_DEXP_W-1:0] exp_dexp[MAX_SETS];
   integer exp_passes[MAX_SETS];
@@ -233,6 +237,7 @@ module wpath_bench #(
             $fatal(1, "vectors are for %0d layers and %0d antennas", layers, antennas);
           if (set_count > MAX_SETS) $fatal(1, "too many sets");
         end
+        "IRC": count = $sscanf(line, "IRC %d %d %d", irc_start, irc_isolated, irc_throughput);
         "TAB": begin
           count = $sscanf(line, "TAB %d %d %d", bank, alloc, mode);
           ctl_tab[bank*CM_BANK_W+CM_SR_W+alloc*CM_AR_W+CM_AR_MOD_LO+:CM_MOD_W] = mode[CM_MOD_W-1:0];
@@ -331,6 +336,21 @@ module wpath_bench #(
       entry_free[sol_hset_free_idx] <= entry_free[sol_hset_free_idx] + 1;
     end
   end
+
+  // TIMED RUNS
+  function automatic bit irc_isolated_set(input integer index);
+    return irc_start >= 0 && index >= irc_start && index < irc_start + irc_isolated;
+  endfunction
+
+  function automatic bit irc_throughput_set(input integer index);
+    return irc_start >= 0 && index >= irc_start + irc_isolated &&
+        index < irc_start + irc_isolated + irc_throughput;
+  endfunction
+
+  // The sets of a back-to-back run see no wait for a release or a report.
+  function automatic bit paced_set(input integer index);
+    return index < throughput_sets || irc_throughput_set(index);
+  endfunction
 
   // SET PRODUCER
   longint t_in[MAX_SETS];
@@ -447,7 +467,7 @@ module wpath_bench #(
         check_set(committed);
         t_commit[committed] = cycle;
         release_at[committed] = cycle + 1 +
-            (committed < throughput_sets ? 0 : $urandom_range(0, 300));
+            (paced_set(committed) ? 0 : $urandom_range(0, 300));
         committed++;
         last_progress = cycle;
       end
@@ -462,6 +482,8 @@ module wpath_bench #(
   integer gram_item = 0;
   integer chol_item = 0;
   longint t_chol[MAX_SETS];
+  longint t_gram_last[MAX_SETS];  // last row of each stream
+  longint t_chol_last[MAX_SETS];
 
   // Cholesky output pace over the throughput run, a partial figure of the interval
   task automatic report_chol_pace();
@@ -507,6 +529,8 @@ module wpath_bench #(
       check_item("gram_a", gram_item, gram_a_kind, gram_a_info, gram_a_dexp, gram_a_load,
                  exp_gload[gram_item/(LAYERS+1)], gram_a_data,
                  exp_a[(gram_item/(LAYERS+1))*LAYERS+(gram_item%(LAYERS+1))-1]);
+      if (gram_item % (LAYERS + 1) == LAYERS && gram_item / (LAYERS + 1) < MAX_SETS)
+        t_gram_last[gram_item/(LAYERS+1)] = cycle;
       gram_item++;
     end
     if (rst_n && chol_l_valid && chol_l_ready && sol_adv) begin
@@ -515,6 +539,8 @@ module wpath_bench #(
                  exp_l[(chol_item/(LAYERS+1))*LAYERS+(chol_item%(LAYERS+1))-1]);
       if (chol_item % (LAYERS + 1) == 0 && chol_item / (LAYERS + 1) < MAX_SETS)
         t_chol[chol_item/(LAYERS+1)] = cycle;
+      if (chol_item % (LAYERS + 1) == LAYERS && chol_item / (LAYERS + 1) < MAX_SETS)
+        t_chol_last[chol_item/(LAYERS+1)] = cycle;
       if (chol_item % (LAYERS + 1) == 0 && chol_l_drop !== exp_ldrop[chol_item/(LAYERS+1)]) begin
         $error("chol_l set %0d drop expected %h seen %h", chol_item / (LAYERS + 1),
                exp_ldrop[chol_item/(LAYERS+1)], chol_l_drop);
@@ -543,7 +569,7 @@ module wpath_bench #(
       end
       reports++;
     end
-    sol_rpt_ready <= (committed < throughput_sets) ? 1'b1 : ($urandom_range(0, 9) < 7);
+    sol_rpt_ready <= paced_set(committed) ? 1'b1 : ($urandom_range(0, 9) < 7);
   end
 
   // ROWS WITH c_k ABOVE 8
@@ -557,6 +583,21 @@ module wpath_bench #(
   // MAIN
   string path;
   longint interval, latency, worst_latency;
+  longint irc_interval, irc_latency, chol_latency, irc_chol_latency;
+
+  // Worst W latency and Cholesky pass latency over isolated sets that passed the guard at once
+  task automatic isolated_latency(input integer first, input integer count, output longint w_worst,
+                                  output longint chol_worst);
+    w_worst = 0;
+    chol_worst = 0;
+    for (int s = first; s < first + count && s < set_count; s++) begin
+      if (exp_passes[s] <= 1) begin
+        if (t_commit[s] - t_in[s] > w_worst) w_worst = t_commit[s] - t_in[s];
+        if (t_chol_last[s] - t_gram_last[s] > chol_worst)
+          chol_worst = t_chol_last[s] - t_gram_last[s];
+      end
+    end
+  endtask
   initial begin
     if (!$value$plusargs("case=%s", path)) $fatal(1, "no +case= vector file");
     load_vectors(path);
@@ -573,9 +614,11 @@ module wpath_bench #(
             direct = 1'b1;
             send_direct(s);
           end else begin
-            if (s >= throughput_sets && s < throughput_sets + ISOLATED)
+            if ((s >= throughput_sets && s < throughput_sets + ISOLATED) || irc_isolated_set(s) ||
+                (irc_throughput_set(s) && !irc_throughput_set(s - 1)))
               while (committed < s) @(negedge clk);
-            else if (s >= throughput_sets) repeat ($urandom_range(0, 40)) @(negedge clk);
+            else if (s >= throughput_sets && !irc_throughput_set(s))
+              repeat ($urandom_range(0, 40)) @(negedge clk);
             send_set(s);
           end
         end
@@ -613,11 +656,7 @@ module wpath_bench #(
 
     // interval over the throughput run, latency over the sets that met an empty pipeline
     interval = (t_commit[throughput_sets-1] - t_commit[0]) / (throughput_sets - 1);
-    worst_latency = 0;
-    for (int s = throughput_sets; s < throughput_sets + ISOLATED && s < set_count; s++) begin
-      latency = t_commit[s] - t_in[s];
-      if (exp_passes[s] <= 1 && latency > worst_latency) worst_latency = latency;
-    end
+    isolated_latency(throughput_sets, ISOLATED, worst_latency, chol_latency);
     latency = 0;
     for (int s = 0; s < throughput_sets; s++)
     if (t_commit[s] - t_in[s] > latency) latency = t_commit[s] - t_in[s];
@@ -625,12 +664,37 @@ module wpath_bench #(
     report_chol_pace();
     $display("MEASURE wpath_interval %0d", interval);
     $display("MEASURE wpath_latency %0d", worst_latency);
+    $display("MEASURE wpath_chol_latency %0d", chol_latency);
+    if (irc_start < 0 || irc_isolated < 1 || irc_throughput < 2) begin
+      $error("the vectors carry no timed IRC runs");
+      errors++;
+    end else begin
+      isolated_latency(irc_start, irc_isolated, irc_latency, irc_chol_latency);
+      irc_interval = (t_commit[irc_start+irc_isolated+irc_throughput-1] -
+                      t_commit[irc_start+irc_isolated]) / (irc_throughput - 1);
+      $display("MEASURE wpath_interval_irc %0d", irc_interval);
+      $display("MEASURE wpath_latency_irc %0d", irc_latency);
+      $display("MEASURE wpath_chol_latency_irc %0d", irc_chol_latency);
+      if (irc_interval > MAX_INTERVAL) begin
+        $error("initiation interval %0d above %0d with virtual columns", irc_interval, MAX_INTERVAL);
+        errors++;
+      end
+      if (irc_latency > MAX_LATENCY) begin
+        $error("latency %0d above %0d with virtual columns", irc_latency, MAX_LATENCY);
+        errors++;
+      end
+    end
     if (interval > MAX_INTERVAL) begin
       $error("initiation interval %0d above %0d", interval, MAX_INTERVAL);
       errors++;
     end
     if (worst_latency > MAX_LATENCY) begin
       $error("latency %0d above %0d", worst_latency, MAX_LATENCY);
+      errors++;
+    end
+    if (chol_latency > MAX_CHOL_LATENCY || irc_chol_latency > MAX_CHOL_LATENCY) begin
+      $error("Cholesky pass latency %0d and %0d with virtual columns, above %0d", chol_latency,
+             irc_chol_latency, MAX_CHOL_LATENCY);
       errors++;
     end
     if (errors == 0) $display("TEST PASSED");
