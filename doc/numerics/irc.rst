@@ -5,11 +5,11 @@ MMSE-IRC replaces the white noise of the MMSE filter by a noise-plus-interferenc
 covariance estimated from the DMRS residuals of each PRB and update. We build it from
 virtual columns: the estimated interference is appended to H~ as extra columns, and the
 Gram, Cholesky and solve units then compute the IRC filter of the PRB's layers with their
-usual steps, apart from a wider reciprocal in the Cholesky pivot stages. The steps below
-are the specification that the RTL and the bit-exact model follow. In the RTL, ``cm_cond``
-implements the conditioning steps (Virtual columns, Residual power, Column order). Until
-the W path units work on positions, a slot with MMSE-IRC on does not yet get the IRC
-filter.
+usual steps, apart from a wider reciprocal in the Cholesky pivot stages of a set with
+virtual columns. The steps below are the specification that the RTL and the bit-exact
+model follow. In the RTL, ``cm_cond`` implements the conditioning steps (Virtual columns,
+Residual power, Column order), and ``cm_gram``, ``cm_chol`` and ``cm_solve`` the steps
+on positions (Solve and scalars, Range and word widths).
 
 Notation is that of the conditioning and Cholesky notes (``rnd``, ``rhu``, ``sat``,
 ``bitlen``, ``msb``). ``NL`` is the layer count, ``NA`` the antenna count, ``L_p`` the
@@ -251,7 +251,8 @@ outside it get a one on the diagonal. The loading of a position in the mask is
           = 2^(22 - 2 clamp(dexp_k, -4, 10))     virtual positions
 
 so a virtual column keeps the loading of one noise variance up to whitened entries of
-1,024 (Range, below). ``cm_chol`` is unchanged and works on positions.
+1,024 (Range, below). ``cm_chol`` works on positions, with the pivot reciprocal that
+``kv`` selects (Range and word widths).
 The Cholesky factors positions in order, so when a residual collapses onto a layer's
 column it is the virtual column's pivot that fails, never the layer's.
 
@@ -281,12 +282,10 @@ With ``kv = 0`` every write is that of the base order and arithmetic. ``sol_rpt`
 ``kp``, ``fb`` and the dropped virtual count of each set, and ``cond_rpt`` adds ``pa`` of
 each used update.
 
-With all residuals zero, every virtual position is an identity position with the same
-loading as an unused one, the trace that sets the guard's loadings is that of the base
-set, and the layers' entries never meet a nonzero entry of another position. The W rows,
-row exponents and scalars of the layers in the mask, and so their LLRs, are then those of
-MMSE-IRC off bit for bit, guard reruns included. Only the layers outside the mask differ:
-their scalars and row exponents are zero here.
+A set whose virtual columns are all zero reaches the W path with ``kv = 0`` (Virtual
+columns), and the W path computes every set with ``kv = 0`` in the base order with the
+release reciprocal. Its W rows, row exponents and scalars, and so its LLRs, are then those
+of MMSE-IRC off bit for bit, guard reruns included.
 
 Range and word widths
 ---------------------
@@ -334,11 +333,11 @@ keep their widths.
      - Reason
    * - Reciprocal of the pivot stages
      - UQ1.17, ``eps = 2^-16.46``
-     - UQ1.23, ``eps = 2^-23`` over the mantissa
+     - UQ1.23, ``eps = 2^-23`` over the mantissa, for ``kv > 0``
      - collapsed virtual columns
    * - Update product ``P y`` and its shift
      - int65 x 18 bits, shift ``17 + e``
-     - int65 x 24 bits (below ``2^87``), shift ``23 + e`` (25 to 53)
+     - int65 x 24 bits (below ``2^87``), shift ``23 + e`` (25 to 53), for every set
      - follows the reciprocal
    * - Loading clamp of virtual positions
      - ``dexp <= 7``, loading at least ``2^-14``
@@ -364,13 +363,15 @@ The pivot stages compute the wide reciprocal from the release cell's result ``y1
 #. ``y = min(rhu(y1 u2, 34), 2^23)``, so ``1/x ~ y 2^-(23 + e)``.
 
 Over every 24-bit mantissa the relative error of ``y`` is at most ``1.2e-7`` (``2^-23``),
-and the bits of ``x`` below its top 24 add up to ``2^-23`` more. The update becomes
-``T = sat32(rhu(P y_k, 23 + e_k))`` on every set, with MMSE-IRC on or off, and
-``cm_solve`` keeps the release cell. The Cholesky results of every set therefore differ from release
-1.0 in rounding, and the integer model and the measured accuracy figures must move with
-the RTL. We considered keeping the release reciprocal for sets without virtual columns
-(``y1 2^6`` in place of ``y`` gives the release ``T`` bit for bit), which would keep their
-values, but a set with zero residuals would then no longer equal MMSE-IRC off.
+and the bits of ``x`` below its top 24 add up to ``2^-23`` more.
+
+Only a set with virtual columns (``kv > 0`` in its set record) uses ``y``. Every other set
+uses ``y1 2^6`` in its place, which gives the release update
+``T = sat32(rhu(P y1_k, 17 + e_k))`` bit for bit with the shift ``23 + e_k``. We keep the
+release reciprocal there so that base sets, base results and every base test stay exactly
+as in release 1.0. A set whose virtual columns all vanish after the scale and alignment is
+sent with ``kv = 0`` (Virtual columns), so a set with zero residuals still equals
+MMSE-IRC off. ``cm_solve`` keeps the release cell for every set.
 
 The virtual loading clamp is the largest that the F22 format allows without touching
 the pivot clamp: ``dexp = 10`` gives ``load_k = 4``, which equals the clamp of 4 LSBs.
@@ -390,40 +391,35 @@ Pipeline cost
 ~~~~~~~~~~~~~
 
 Every stage stays within 2,500 ps if each product is registered before its sum, as in the
-release cells. The second Newton step adds two products (24 x 18 and 18 x 41 bits, four
-and six 17 x 17 partial products) and a subtraction, about 4 cycles if the subtraction
-joins the sum of ``t2`` as a constant, 5 if it takes its own cycle, so the reciprocal of a
-stage is ready after 11 or 12 cycles instead of 7. A trailing element needs it 4 cycles
-after it enters, and from the column-major pair positions the later pivot stages then wait
-34 or 48 cycles longer per pass in total than today. The ``P y`` product keeps its count
-of partial products because 18 and 24 bits both take two chunks, but its sum grows by 6
-bits on the latest path of ``cm_chol``, which met with 17 ps to spare, so we count one
-more register per pivot stage, 15 cycles per pass.
+release cells. The pivot stages fold the subtraction of each Newton step into the sum
+after the next product and take the pivot clamp into the normalization cycle, so both
+reciprocals are ready 7 cycles after the pivot enters a stage, as the release cell was
+(Cholesky and solve, Cholesky pipeline). The ``P y`` product keeps its count of partial
+products because 18 and 24 bits both take two chunks. A set without virtual columns takes
+``y1 2^6`` from the same stage register, so every set sees the same delays.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Release
-     - With the wide reciprocal (estimate)
+     - Without virtual columns
+     - With virtual columns
      - Budget
    * - Cholesky pass latency
      - 224 cycles
-     - 258 to 287 cycles
+     - 224 cycles
      - 224
    * - W latency, H~ set to commit
-     - 592 cycles (``wpath_unit_prod``)
-     - 626 to 655 cycles
+     - 592 cycles
+     - 592 cycles
      - 640
-   * - Set interval of ``cm_chol``
-     - 83 cycles
-     - 83 cycles, the issuer still takes 69 cycles a pass
+   * - W interval
+     - 85 cycles
+     - 85 cycles
      - 128
 
-The pass latency exceeds its own budget and the W latency may exceed 640 by up to 15
-cycles. The look-ahead still covers it (architecture, MMSE-IRC), and a guard rerun costs
-one longer pass. The latencies apply to every set, IRC or not, because the pipeline has
-fixed delays.
+Each figure is measured by ``wpath_unit_prod`` (``make test``), on isolated sets for the
+latencies and on sets sent back to back for the interval.
 
 Accuracy
 ~~~~~~~~

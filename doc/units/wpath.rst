@@ -18,17 +18,35 @@ reaches its interval with a pass latency of about two intervals.
 * The lower triangle travels in column-major order, two elements per cycle (a *pair*),
   with the row and column of each element beside it. A 16-layer matrix is 68 pairs.
 * Elements keep their position in the stream. Stage ``k`` captures column ``k`` as it
-  passes, starts its 24-bit reciprocal (``recip24`` of the Cholesky numerics) on the
-  pivot, and rewrites every element of a later column with ``a - P y 2^-(23+e)``. Earlier
-  columns and column ``k`` pass unchanged.
-* The reciprocal is ready 10 cycles after the pivot enters a stage, and a trailing
-  element needs it 4 cycles after it enters. When fewer than 6 pairs separate the pivot
+  passes, starts the pivot reciprocal on the pivot, and rewrites every element of a later
+  column with ``a - P y 2^-(23+e)``. Earlier columns and column ``k`` pass unchanged.
+* Each pair carries a bit that says whether its set has virtual columns (``kv > 0``). The
+  stage latches it with the pivot and takes ``recip24`` for such a set and the release
+  reciprocal ``y1 2^6`` for any other (Cholesky numerics, Reciprocal cells).
+* The reciprocal is ready 7 cycles after the pivot enters a stage, and a trailing
+  element needs it 4 cycles after it enters. When fewer than 3 pairs separate the pivot
   from the first trailing element, the stage delays the whole stream by the difference.
-  Every stage is then a fixed delay of 8 to 13 cycles, which keeps the control to a valid
+  Every stage is then a fixed delay of 8 to 10 cycles, which keeps the control to a valid
   bit per pair.
 * After the last stage a collector takes the reciprocal square root of each diagonal
   element with ``cm_rsqrt``, scales its column, and writes the factor into the factor
   buffer. The collector compares each pivot with its floor on the way.
+
+The pivot reciprocal computes the integers of the numerics in fewer steps than they are
+written:
+
+* The clamp ``max(d, 4)`` shares the cycle of the normalization and the seed table.
+* With ``t = f y0``, ``th = t >> 17`` and ``b = 1`` when the low 17 bits of ``t`` exceed
+  ``2^16``, the first step's ``u`` equals ``2^19 - th - b``. The stage registers
+  ``y0 th`` and forms ``y1 = rhu(y0 2^19 - y0 th - b y0, 18)`` in the next cycle.
+* The second step registers ``t2`` in two bands of ``fn``, then the four products of
+  ``y1`` with the 17-bit halves of each band, and forms ``y = rhu(y1 2^41 - y1 t2, 34)``
+  from them in one sum.
+
+Every product is still registered before the sum that follows it. The three cycles saved
+bring the pass latency back to that of release 1.0. ``python3
+dv/unit/wpath/check_recip_steps.py`` compares both results with the steps of the numerics
+over every 24-bit mantissa and exits nonzero on any difference.
 
 Matrices are held in four entries from arrival until their factor has been sent. An
 issuer reads the oldest unissued entry as pairs on consecutive cycles, one pair ahead,
@@ -42,10 +60,10 @@ column and row parity (see the RAM section of the architecture).
    * - Figure
      - Value
    * - Stage delays, pivots 0 to 14
-     - 8 cycles for pivots 0 to 4, then 9, 9, 9, 10, 11, 11, 11, 12, 13, 13 (148 in all)
+     - 8 cycles for pivots 0 to 11, then 9, 10 and 10 (125 in all)
    * - Last matrix row accepted to last factor row sent
-     - 247 cycles, the 224 measured with the 18-bit reciprocal in an earlier bench that no
-       make target runs, plus the 23 cycles of stage delay that the wide reciprocal adds
+     - 224 cycles with and without virtual columns (``wpath_chol_latency`` of
+       ``wpath_unit_prod``, ``make test``), bound 224
    * - Factors sent back to back
      - one every 83 cycles over the throughput run of ``wpath_unit_prod`` (``make
        test``), bound 128
@@ -84,7 +102,7 @@ matrices still leave in sequence order. A one-bit generation is enough: the next
 decision can only come from the rerun itself, which enters the pipeline after every pair
 of the old generation.
 
-Each rerun costs one pass latency (about 250 cycles) for the failing matrix and holds the
+Each rerun costs one pass latency (about 225 cycles) for the failing matrix and holds the
 matrices behind it for the same time. The third pass uses the proven loading, so a set
 takes at most three passes.
 
@@ -146,17 +164,14 @@ last W column.
      - 16 unit, 4 idle, 64 antenna (84 cycles)
      - construction
    * - Sets committed back to back
-     - one every 85 cycles (bound 128)
+     - one every 85 cycles with and without virtual columns (bound 128)
      - ``make test`` (``wpath_unit_prod``)
    * - H~ set complete to commit, empty pipeline
-     - 615 cycles (bound 640)
+     - 592 cycles with and without virtual columns (bound 640)
      - ``make test`` (``wpath_unit_prod``)
    * - Factor head accepted to commit
      - 298 cycles
      - timestamps added to a copy of the ``wpath_unit_prod`` bench
-   * - Gram head accepted by ``cm_chol`` to commit, both units together
-     - 545 cycles, the 522 measured before the wide reciprocal plus its 23 cycles
-     - the same copy
 
 The two-cycle entry update added one cycle to each of the 32 stages, so every latency
 above is 32 cycles longer than before it, and the interval is unchanged.
@@ -265,9 +280,13 @@ Ten chained sets at the end of the chained run carry virtual columns (``kv`` up 
 16 layers and up to 3 at 4 layers). They cover residuals from the interference model,
 zero residuals, residuals equal to a layer's channel, a fallen-back PRB and an erased one,
 and two sets whose virtual columns are full-scale copies of one column at the virtual
-loading clamp. These copies are the only chained sets that make the guard rerun, because
-the 24-bit reciprocal keeps every base set above its floor at both sizes. At 64 antennas
-the generator fails if no chained set reruns. Two factors sent straight to the
+loading clamp. At 64 antennas the full-scale base sets and some of these copies make the
+guard rerun, and the generator fails if no chained set reruns.
+
+After them come two IRC sets that each meet an empty pipeline and twelve sent back to
+back, all with estimated residuals and at least one virtual column. The bench measures the
+W latency and Cholesky pass latency on the isolated sets of both kinds and the interval on
+both back-to-back runs, and fails above 640, 224 and 128 cycles. Two factors sent straight to the
 substitution carry guard drops on layer and virtual positions, so that layer mapping of
 the drop flags and ``sol_rpt_vdrop`` are checked with nonzero counts. No chained set of
 either size reaches a dropped virtual column. The expected values of every IRC set come
