@@ -5,7 +5,7 @@ module cm_wr_sva #(
     parameter integer ALLOCS = 24,
     parameter integer AR_W = 212,
     parameter integer SR_W = 264,
-    parameter integer INFO_W = 135
+    parameter integer INFO_W = 208
 ) (
     input logic clk,
     input logic rst_n,
@@ -88,6 +88,7 @@ module cm_wr_sva #(
     input logic [3*ALLOCS-1:0] ctx_rpt_ready,
     // report sums ahead of the report
     input logic [INFO_W-1:0] sol_rpt_info,
+    input logic [3:0] sol_rpt_vdrop,
     input logic [255:0] cond_rpt_hdr,
     input logic [2:0] ctx_live,
     input logic [2:0] ctx_aborted,
@@ -320,6 +321,15 @@ module cm_wr_sva #(
   a_cond_hold :
   assert property (cond_rpt_valid && !cond_rpt_ready |=> cond_rpt_valid);
 
+  // MMSE-IRC FIELDS OF THE RECORDS
+  a_vdrop_in_set :
+  assert property (sol_rpt_valid |-> sol_rpt_vdrop <= sol_rpt_info[CM_INFO_KV_LO+:4]);
+  a_kp_range :
+  assert property (cond_rpt_valid |-> cond_rpt_hdr[CM_HDR_KP_LO+:4] <= CM_KP_MAX);
+  a_fallback_kp :
+  assert property (cond_rpt_valid && cond_rpt_hdr[CM_HDR_FALLBACK]
+                   |-> cond_rpt_hdr[CM_HDR_KP_LO+:4] != 4'd0);
+
   // ZERO-FILL SHARE
   // Zero-fill waits for at most a few bursts of other traffic.
   int unsigned zf_wait;
@@ -500,7 +510,7 @@ bind cm_wr cm_wr_sva #(
     .ALLOCS  (ALLOCS),
     .AR_W    (CM_AR_W),
     .SR_W    (CM_SR_W),
-    .INFO_W  (CM_INFO_W)
+    .INFO_W  (CM_INFO_IRC_W)
 ) u_cm_wr_sva (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -577,6 +587,7 @@ bind cm_wr cm_wr_sva #(
     .rpt_alloc       (u_rpt.pick_alloc),
     .ctx_rpt_ready   (ctx_rpt_ready),
     .sol_rpt_info    (sol_rpt_info),
+    .sol_rpt_vdrop   (sol_rpt_vdrop),
     .cond_rpt_hdr    (cond_rpt_hdr),
     .ctx_live        (u_ctx.live),
     .ctx_aborted     (u_ctx.aborted),
