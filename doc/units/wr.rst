@@ -442,8 +442,8 @@ Synthesis at the slow corner with the 2,500 ps clock and 500 ps port delays
 gives the figures below. The small sizes were measured on commit ee69130, which has the
 registered chunk counts and the registered fresh flag of the sums RAM but not the two
 later changes (the narrower table input of the contexts and the split sums RAM). The full
-size was measured on commit f89a816, with the rotating arbiter, the oldest-first reports
-and the landed marks. Slack is the tool's layout estimate.
+size was measured on commit aef1d92, with the MMSE-IRC fields. Slack is the tool's layout
+estimate.
 
 .. list-table::
    :header-rows: 1
@@ -453,9 +453,9 @@ and the landed marks. Slack is the tool's layout estimate.
      - Registers
      - Slack (ps)
    * - 16 layers, 64 antennas, 273 PRBs, 24 allocations
-     - 490,306
-     - 94,094
-     - +64
+     - 490,872
+     - 94,465
+     - +25
    * - 4 layers, 8 antennas, 6 PRBs, 24 allocations
      - 346,933
      - 64,894
@@ -469,10 +469,12 @@ Before the report sums moved into the RAM the unit was 797,006 cells at full siz
 missed the clock by 9 ps on ``sol_rpt_sinr``. Before the chunk counts were registered
 the latest path ran from the staging buffer select of the chunk scheduler through the
 staged side item into a per-allocation counter, with no time to spare at the small size.
-That path is gone. At both small sizes and at full size the latest path now runs from
-the update stage of the sums RAM into its write data, through a 42-bit SINR sum that synthesis builds as a
-ripple-carry chain because it still meets the clock. The next one, with 36 to 38 ps to
-spare, runs from ``dt_llr_kind`` through the DFT-s-OFDM side item into a counter.
+That path is gone. At both small sizes the latest path runs from the update stage of the
+sums RAM into its write data, through a 42-bit SINR sum that synthesis builds as a
+ripple-carry chain because it still meets the clock. At full size on aef1d92 the latest
+path by the layout estimate runs from the registered chunk counts into a per-allocation
+counter, and with ideal clocks the sums-RAM update path is the worst. The two sums RAMs
+are 39 register-file macros of 32 words by 46 bits there.
 
 The contexts are still the largest block. Each of the ``3 x ALLOCS`` allocations keeps
 its table record (the fields that are read, about 190 bits), 205 bits of counters and
@@ -510,6 +512,6 @@ input may change 50 ps after the clock edge, and hold repair stopped at its limi
 13,275 buffers. The sums RAM is now split in two, each under the limit at 4 allocations,
 and the contexts take only the table records that they read (9,939 pins instead of
 18,419). The flops then see about 256 ps of latency and hold repair clears every path. At
-24 allocations the two RAMs are 36 macros (``make synth``), so a layout there would meet
+24 allocations the two RAMs are 39 macros (``make synth``), so a layout there would meet
 the same problem. It comes from the port budget, which ignores the clock latency inside
 the block, and not from the logic.
