@@ -136,7 +136,14 @@ module cm_formal_chol (
   // PAIRS IN FLIGHT
   // Every register of the pair pipeline from the guard back to the issuer, oldest first.
   // Only the control fields below the data are read.
-  localparam integer PAIRS = 51;
+  // At 4 layers stages 2, 1 and 0 hold 2, 2 and 1 alignment registers in front of their 8.
+  localparam integer PRE2 = 2;
+  localparam integer PRE1 = 2;
+  localparam integer PRE0 = 1;
+  localparam integer STAGE2_LO = 12;
+  localparam integer STAGE1_LO = STAGE2_LO + 8 + PRE2;
+  localparam integer STAGE0_LO = STAGE1_LO + 8 + PRE1;
+  localparam integer PAIRS = STAGE0_LO + 8 + PRE0 + 1;
   localparam integer META_W = 16;
   localparam integer ENT_LO = 2;
   wire [META_W-1:0] pair[0:PAIRS-1];
@@ -144,25 +151,26 @@ module cm_formal_chol (
   assign pair[0] = u_chol.u_collect.c11_pair[META_W-1:0];
   assign pair[1] = u_chol.u_collect.c10_meta[META_W-1:0];
   assign pair[2] = u_chol.u_collect.c9_meta[META_W-1:0];
-  assign pair[50] = u_chol.iss_pair[META_W-1:0];
+  assign pair[PAIRS-1] = u_chol.iss_pair[META_W-1:0];
 
-  // At 4 layers the stages hold 4, 5 and 5 alignment registers in front of their 8.
   genvar gd;
   generate
     for (gd = 0; gd < 9; gd = gd + 1) begin : g_delay
       assign pair[3+gd] = u_chol.u_collect.delay_q[8-gd][META_W-1:0];
     end
     for (gd = 0; gd < 8; gd = gd + 1) begin : g_stage_pairs
-      assign pair[12+gd] = u_chol.g_stage[2].u_stage.pair_q[8-gd][META_W-1:0];
-      assign pair[25+gd] = u_chol.g_stage[1].u_stage.pair_q[8-gd][META_W-1:0];
-      assign pair[38+gd] = u_chol.g_stage[0].u_stage.pair_q[8-gd][META_W-1:0];
+      assign pair[STAGE2_LO+gd] = u_chol.g_stage[2].u_stage.pair_q[8-gd][META_W-1:0];
+      assign pair[STAGE1_LO+gd] = u_chol.g_stage[1].u_stage.pair_q[8-gd][META_W-1:0];
+      assign pair[STAGE0_LO+gd] = u_chol.g_stage[0].u_stage.pair_q[8-gd][META_W-1:0];
     end
-    for (gd = 0; gd < 5; gd = gd + 1) begin : g_pre_pairs
-      assign pair[20+gd] = u_chol.g_stage[2].u_stage.g_pre.pre_q[4-gd][META_W-1:0];
-      assign pair[33+gd] = u_chol.g_stage[1].u_stage.g_pre.pre_q[4-gd][META_W-1:0];
+    for (gd = 0; gd < PRE2; gd = gd + 1) begin : g_pre2_pairs
+      assign pair[STAGE2_LO+8+gd] = u_chol.g_stage[2].u_stage.g_pre.pre_q[PRE2-1-gd][META_W-1:0];
     end
-    for (gd = 0; gd < 4; gd = gd + 1) begin : g_pre0_pairs
-      assign pair[46+gd] = u_chol.g_stage[0].u_stage.g_pre.pre_q[3-gd][META_W-1:0];
+    for (gd = 0; gd < PRE1; gd = gd + 1) begin : g_pre1_pairs
+      assign pair[STAGE1_LO+8+gd] = u_chol.g_stage[1].u_stage.g_pre.pre_q[PRE1-1-gd][META_W-1:0];
+    end
+    for (gd = 0; gd < PRE0; gd = gd + 1) begin : g_pre0_pairs
+      assign pair[STAGE0_LO+8+gd] = u_chol.g_stage[0].u_stage.g_pre.pre_q[PRE0-1-gd][META_W-1:0];
     end
   endgenerate
 

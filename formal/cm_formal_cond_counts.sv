@@ -18,6 +18,7 @@ module cm_formal_cond_counts (
     hset_ready,
     irc_flat,
     res_vexp_flat,
+    res_vlive,
     res_pres_flat,
     res_pa_flat,
     res_copy,
@@ -58,6 +59,7 @@ module cm_formal_cond_counts (
   input wire hset_ready;
   input wire [SLOTS*IRC_W-1:0] irc_flat;
   input wire [SLOTS*CM_KP_MAX*8-1:0] res_vexp_flat;
+  input wire [SLOTS-1:0] res_vlive;
   input wire [SLOTS*32-1:0] res_pres_flat;
   input wire [SLOTS*32-1:0] res_pa_flat;
   input wire [SLOTS-1:0] res_copy;
@@ -128,6 +130,7 @@ module cm_formal_cond_counts (
       .rpt_data         (),
       .irc_flat         (irc_flat),
       .res_vexp_flat    (res_vexp_flat),
+      .res_vlive        (res_vlive),
       .res_pres_flat    (res_pres_flat),
       .res_pa_flat      (res_pa_flat),
       .res_copy         (res_copy),
@@ -195,12 +198,14 @@ module cm_formal_cond_counts (
   reg [SLOTS-1:0] ready_q;
   reg [SLOTS*SM_W-1:0] meta_q;
   reg [SLOTS*IRC_W-1:0] irc_q;
+  reg [SLOTS-1:0] vlive_q;
   integer slot;
 
   always @(posedge clk) begin
     ready_q <= slot_ready & ~({{(SLOTS - 1) {1'b0}}, slot_done} << slot_done_idx);
     meta_q  <= meta_flat;
     irc_q   <= irc_flat;
+    vlive_q <= res_vlive;
   end
 
   always @(*) begin
@@ -210,6 +215,7 @@ module cm_formal_cond_counts (
           assume (slot_ready[slot]);
           assume (meta_flat[slot*SM_W+:SM_W] == meta_q[slot*SM_W+:SM_W]);
           assume (irc_flat[slot*IRC_W+:IRC_W] == irc_q[slot*IRC_W+:IRC_W]);
+          assume (res_vlive[slot] == vlive_q[slot]);
         end
       end
     end
@@ -278,7 +284,8 @@ module cm_formal_cond_counts (
   wire cur_erase = cur_meta[CM_COND_SM_ERASE];
   wire cur_none = cur_meta[CM_COND_SM_NONE];
   wire cur_last = cur_meta[CM_COND_SM_LAST];
-  wire [CM_KP_W-1:0] cur_kv = cur_irc[IRC_KV_LO+:CM_KP_W];
+  wire cur_vlive = res_vlive[ptr];
+  wire [CM_KP_W-1:0] cur_kv = cur_vlive ? cur_irc[IRC_KV_LO+:CM_KP_W] : 4'd0;
 
   localparam integer XINFO_LO = SET_W;
   wire [63:0] set_cmap = set_push_wide[XINFO_LO+:64];
@@ -344,6 +351,7 @@ module cm_formal_cond_counts (
         assert (set_kp == cur_hdr[CM_HDR_KP_LO+:CM_KP_W]);
         assert (set_fb == cur_hdr[CM_HDR_FALLBACK]);
         assert (set_kv == 4'd0 || set_kv == set_kp);
+        assert (set_kv == cur_kv);  // zero when every virtual column of the slot vanished
         if (cur_erase || set_fb) assert (set_kv == 4'd0);
         assert ({1'b0, set_kv} + cur_layers <= NL);
         assert (set_cmap == cmap_of(cur_mask, set_kv));

@@ -26,6 +26,7 @@ module cm_formal_hbuf (
     rd2_ant,
     irc_flat,
     res_vexp_flat,
+    res_vlive,
     res_pres_flat,
     res_pa_flat,
     res_copy,
@@ -73,6 +74,7 @@ module cm_formal_hbuf (
   input wire [2:0] rd2_ant;
   input wire [SLOTS*IRC_W-1:0] irc_flat;
   input wire [SLOTS*CM_KP_MAX*8-1:0] res_vexp_flat;
+  input wire [SLOTS-1:0] res_vlive;
   input wire [SLOTS*32-1:0] res_pres_flat;
   input wire [SLOTS*32-1:0] res_pa_flat;
   input wire [SLOTS-1:0] res_copy;
@@ -141,6 +143,7 @@ module cm_formal_hbuf (
       .rpt_data         (),
       .irc_flat         (irc_flat),
       .res_vexp_flat    (res_vexp_flat),
+      .res_vlive        (res_vlive),
       .res_pres_flat    (res_pres_flat),
       .res_pa_flat      (res_pa_flat),
       .res_copy         (res_copy),

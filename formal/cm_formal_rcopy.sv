@@ -16,6 +16,7 @@ module cm_formal_rcopy (
     res_in,
     rraw_rdata,
     acc_vexp_flat,
+    acc_vlive,
     pow_valid,
     pow_pres,
     pow_pa
@@ -52,6 +53,7 @@ module cm_formal_rcopy (
   input wire [SLOTS-1:0] res_in;
   input wire [DW-1:0] rraw_rdata;
   input wire [CM_KP_MAX*8-1:0] acc_vexp_flat;
+  input wire acc_vlive;
   input wire pow_valid;
   input wire [31:0] pow_pres;
   input wire [31:0] pow_pa;
@@ -187,10 +189,12 @@ module cm_formal_rcopy (
       .acc_data     (),
 `endif
       .acc_vexp_flat(acc_vexp_flat),
+      .acc_vlive    (acc_vlive),
       .pow_valid    (pow_valid),
       .pow_pres     (pow_pres),
       .pow_pa       (pow_pa),
       .res_vexp_flat(),
+      .res_vlive    (),
       .res_pres_flat(),
       .res_pa_flat  (),
       .res_copy     (res_copy)
@@ -226,6 +230,7 @@ module cm_formal_rcopy (
       .acc_data     (acc_data),
       .acc_done     (),
       .acc_vexp_flat(),
+      .acc_vlive    (),
       .pow_valid    (res_pow_valid),
       .pow_pres     (),
       .pow_pa       (),
