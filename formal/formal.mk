@@ -78,6 +78,8 @@ FORMAL_PROOFS := \
 	fetch_fallback_cover:fetch_fallback:cover \
 	cond_counts:cond_counts:prove \
 	cond_counts_cover:cond_counts:cover \
+	cond_slots:cond_slots:prove \
+	cond_slots_cover:cond_slots:cover \
 	cond_rcopy:cond_rcopy:prove \
 	cond_restart:cond_rcopy:restart
 
