@@ -174,10 +174,11 @@ Results
 
 Both units meet 2,500 ps at the slow corner when synthesized alone at full size by
 ``make synth``, ``cm_gram`` with 4 ps to spare. Their cells, registers, macros and latest
-paths are in the synthesis notes (Results per unit). With the residual path ``cm_cond``
-meets it with 47 ps to spare by the layout estimate (``make synth SYN_UNITS=cm_cond``),
-with 449,795 cells, 77,284 registers and 536 macros. Its latest path is still the one of
-the noise lanes' reciprocal square root.
+paths are in the synthesis notes (Results per unit). With the residual path and the
+nonzero flag ``cm_cond`` meets it with 23 ps to spare by the layout estimate (``make synth
+SYN_UNITS=cm_cond``), with 459,894 cells, 78,461 registers and 536 macros. Its latest
+path runs from the slot pointer of the first pass through the factor select into the
+scaled whitening product ``r_a gm`` of the residual lanes.
 
 .. list-table::
    :header-rows: 1
