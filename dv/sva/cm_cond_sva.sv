@@ -456,21 +456,46 @@ bind cm_cond_res cm_cond_res_sva u_cm_cond_res_sva (
 );
 
 module cm_cond_irc_sva #(
-    parameter integer LAYERS = 16
+    parameter integer LAYERS   = 16,
+    parameter integer ANTENNAS = 64
 ) (
-    input wire       clk,
-    input wire       rst_n,
-    input wire       set_valid,
-    input wire       virt_on,
-    input wire [4:0] layer_count,
-    input wire [3:0] kv,
-    input wire       vc_valid,
-    input wire       acc_start,
-    input wire       copy,
-    input wire [1:0] copy_held,
-    input wire       res_busy,
-    input wire       pow_valid
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      set_start,
+    input wire                      set_valid,
+    input wire                      virt_on,
+    input wire [               4:0] layer_count,
+    input wire [               3:0] kv,
+    input wire                      vc_valid,
+    input wire                      hwr_en,
+    input wire [$clog2(LAYERS)-1:0] hwr_layer,
+    input wire [    8*ANTENNAS-1:0] hwr_data,
+    input wire                      acc_start,
+    input wire                      copy,
+    input wire [               1:0] copy_held,
+    input wire                      res_busy,
+    input wire                      pow_valid
 );
+
+  // The intake predicts from the group sums that some virtual entry will be nonzero, and the
+  // second pass must then write at least one nonzero virtual quarter.
+  wire [4:0] write_position = {{(5 - $clog2(LAYERS)) {1'b0}}, hwr_layer};
+  wire virt_write = hwr_en && virt_on && (write_position >= layer_count) &&
+      (write_position < layer_count + {1'b0, kv});
+  reg virt_nonzero_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      virt_nonzero_q <= 1'b0;
+    end else if (set_start) begin
+      virt_nonzero_q <= 1'b0;
+    end else if (virt_write && (hwr_data != {(8 * ANTENNAS) {1'b0}})) begin
+      virt_nonzero_q <= 1'b1;
+    end
+  end
+
+  a_virtual_set_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) (set_valid && virt_on) |-> virt_nonzero_q);
 
   // POSITIONS
   a_positions_fit :
@@ -491,15 +516,20 @@ module cm_cond_irc_sva #(
 endmodule
 
 bind cm_cond_est cm_cond_irc_sva #(
-    .LAYERS(LAYERS)
+    .LAYERS  (LAYERS),
+    .ANTENNAS(ANTENNAS)
 ) u_cm_cond_irc_sva (
     .clk        (clk),
     .rst_n      (rst_n),
+    .set_start  (u_p2.start),
     .set_valid  (u_p2.set_valid),
     .virt_on    (u_p2.virt_on_q),
     .layer_count(u_p2.lp_q),
     .kv         (u_p2.kv_q),
     .vc_valid   (u_p2.vc_valid),
+    .hwr_en     (hwr_en),
+    .hwr_layer  (hwr_layer),
+    .hwr_data   (hwr_data),
     .acc_start  (u_p1.acc_start),
     .copy       (u_p1.copy_q),
     .copy_held  (u_p1.copy_held_q),
