@@ -199,7 +199,6 @@ module cm_cond_p1 #(
   wire skip = meta[CM_COND_SM_ERASE] || meta[CM_COND_SM_NONE];
   wire [NL-1:0] act = meta[CM_HDR_LMASK_LO+:NL];
   wire [NA-1:0] hc = meta[CM_COND_SM_HC+:NA];
-  wire start = (state_q == ST_IDLE) && filled[ptr_q];
   wire issue = state_q == ST_RUN;
   wire last_issue = beat_q == H_BEATS[J_W-1:0] - 1'b1;
   wire [CM_KP_W-1:0] kv = irc[IRC_KV_LO+:CM_KP_W];
@@ -225,6 +224,11 @@ module cm_cond_p1 #(
   wire rgap_ok = (pipe_v_q[1:0] == 2'b00) && res_in4[ptr_q] && !copy_held_q[copy_q] && !rbusy_q;
   wire rissue = state_q == ST_RES;
   wire rlast = rbeat_q == CM_RES_RE_BEATS[5:0] - 6'd1;
+
+  // A slot with residuals stays filled until its residual power arrives, and two skipped
+  // slots can bring the pointer back to it before that, so it is not started again meanwhile.
+  wire res_due = rbusy_q && (rslot_q == ptr_q);
+  wire start = (state_q == ST_IDLE) && filled[ptr_q] && !res_due;
 
   assign done = (start && skip) || ((state_q == ST_FIN) && !with_res);
   assign done_slot = ptr_q;
