@@ -474,7 +474,12 @@ module cm_cond_irc_sva #(
     input wire                      copy,
     input wire [               1:0] copy_held,
     input wire                      res_busy,
-    input wire                      pow_valid
+    input wire                      pow_valid,
+    input wire [               2:0] slot_filled,
+    input wire                      p1_done,
+    input wire [               1:0] p1_done_slot,
+    input wire                      p1_rdone,
+    input wire [               1:0] p1_rdone_slot
 );
 
   // The intake predicts from the group sums that some virtual entry will be nonzero, and the
@@ -507,6 +512,15 @@ module cm_cond_irc_sva #(
   // GROUP SUM COPIES
   a_copy_free_at_start :
   assert property (@(posedge clk) disable iff (!rst_n) acc_start |-> (!copy_held[copy] && !res_busy));
+  // SLOT ORDER
+  // The first pass finishes a slot once, by its own end or by its residual power, and never
+  // starts a slot again while that power is due.
+  wire [3:0] filled = {1'b0, slot_filled};
+
+  a_done_on_filled_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) p1_done |-> filled[p1_done_slot]);
+  a_power_on_filled_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) p1_rdone |-> filled[p1_rdone_slot]);
   a_power_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) pow_valid |-> res_busy);
 
@@ -519,20 +533,25 @@ bind cm_cond_est cm_cond_irc_sva #(
     .LAYERS  (LAYERS),
     .ANTENNAS(ANTENNAS)
 ) u_cm_cond_irc_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .set_start  (u_p2.start),
-    .set_valid  (u_p2.set_valid),
-    .virt_on    (u_p2.virt_on_q),
-    .layer_count(u_p2.lp_q),
-    .kv         (u_p2.kv_q),
-    .vc_valid   (u_p2.vc_valid),
-    .hwr_en     (hwr_en),
-    .hwr_layer  (hwr_layer),
-    .hwr_data   (hwr_data),
-    .acc_start  (u_p1.acc_start),
-    .copy       (u_p1.copy_q),
-    .copy_held  (u_p1.copy_held_q),
-    .res_busy   (u_p1.rbusy_q),
-    .pow_valid  (u_p1.pow_valid)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .set_start    (u_p2.start),
+    .set_valid    (u_p2.set_valid),
+    .virt_on      (u_p2.virt_on_q),
+    .layer_count  (u_p2.lp_q),
+    .kv           (u_p2.kv_q),
+    .vc_valid     (u_p2.vc_valid),
+    .hwr_en       (hwr_en),
+    .hwr_layer    (hwr_layer),
+    .hwr_data     (hwr_data),
+    .acc_start    (u_p1.acc_start),
+    .copy         (u_p1.copy_q),
+    .copy_held    (u_p1.copy_held_q),
+    .res_busy     (u_p1.rbusy_q),
+    .pow_valid    (u_p1.pow_valid),
+    .slot_filled  (slot_filled),
+    .p1_done      (p1_done),
+    .p1_done_slot (p1_done_slot),
+    .p1_rdone     (p1_rdone),
+    .p1_rdone_slot(p1_rdone_slot)
 );

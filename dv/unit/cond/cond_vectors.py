@@ -98,8 +98,10 @@ def make_set(rng, layers, antennas, index, stream=None):
     kp = min(int(rng.integers(0, 13)), room, 12) if index % 5 else min(room, 12)
     if stream:
         layer_mask = (1 << (layers // 4)) - 1
-        kp = min(12, layers - layers // 4) if stream == "irc" else 0
-    erased = not stream and index % 11 == 6
+        kp = min(12, layers - layers // 4) if stream == "irc" or index % 3 == 0 else 0
+    # Two erased records behind each set with residuals take the other two record slots
+    # while the residual path of the first one drains
+    erased = (not stream and index % 11 == 6) or (stream == "mixed" and index % 3 != 0)
     fallback = bool(kp) and index % 7 == 3 and not erased
     kv = 0 if fallback or erased else kp
     gamma_code = 4096 if stream else int(rng.integers(1, 65536))
@@ -173,8 +175,9 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--sets", type=int, default=0, metavar="LAYERS",
                         help="write whole H~ sets of this many layers instead of residual records alone")
-    parser.add_argument("--stream", choices=("irc", "base"),
-                        help="sets that can follow each other, with K_p > 0 or with K_p = 0")
+    parser.add_argument("--stream", choices=("irc", "base", "mixed"),
+                        help="sets that can follow each other, with K_p > 0, with K_p = 0, or one"
+                        " with K_p > 0 and two erased")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     with open(args.out, "w", encoding="ascii") as out:

@@ -305,6 +305,8 @@ module tb_cond_set;
     cond_hset_ready <= 1'b1;
     @(posedge clk);
     while (!cond_hset_valid) @(posedge clk);
+    // Erased sets can leave on consecutive cycles, so only this one is taken
+    cond_hset_ready <= 1'b0;
     idx = cond_hset_info[CM_INFO_IDX_LO+:3];
     set_cycle.push_back(cycle);
     xinfo = cond_hset_info[CM_INFO_W+:CM_INFO_IRC_W-CM_INFO_W];
@@ -322,7 +324,6 @@ module tb_cond_set;
                      xinfo[68+:4], xinfo[72], cases[n].kv, cases[n].kp, cases[n].fallback));
     checks += 2 * NL + 1;
     @(posedge clk);
-    cond_hset_ready <= 1'b0;
     for (a = 0; a < NA; a++) begin
       gram_hrd_en  <= 1'b1;
       gram_hrd_set <= idx;
@@ -388,7 +389,8 @@ module tb_cond_set;
     code = $system($sformatf(
         "python3 %s/dv/unit/cond/cond_vectors.py %s --antennas %0d --sets %0d --cases %0d --seed %0d%s",
         root, vec, ANTENNAS, LAYERS, CASES, seed,
-        (stream == 1) ? " --stream irc" : (stream == 2) ? " --stream base" : ""));
+        (stream == 1) ? " --stream irc" : (stream == 2) ? " --stream base" :
+        (stream == 3) ? " --stream mixed" : ""));
     if (code != 0) begin
       $error("vector generation failed");
       $finish;
@@ -407,8 +409,8 @@ module tb_cond_set;
     #0.1 rst_n = 1'b1;
     repeat (2) @(posedge clk);
 
-    // A stream (1 with K_p > 0, 2 without) sends every record back to back and measures the
-    // set interval
+    // A stream (1 with K_p > 0, 2 without, 3 with K_p > 0 and two erased records behind each)
+    // sends every record back to back and measures the set interval
     if (stream) begin
       fork
         for (int e = 0; e < ncases; e++) send_estimates(e);
