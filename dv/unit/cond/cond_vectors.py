@@ -98,7 +98,7 @@ def make_set(rng, layers, antennas, index, stream=None):
     kp = min(int(rng.integers(0, 13)), room, 12) if index % 5 else min(room, 12)
     if stream:
         layer_mask = (1 << (layers // 4)) - 1
-        kp = min(12, layers - layers // 4) if stream == "irc" or index % 3 == 0 else 0
+        kp = min(12, layers - layers // 4) if stream == "irc" or (stream == "mixed" and index % 3 == 0) else 0
     # Two erased records behind each set with residuals take the other two record slots
     # while the residual path of the first one drains
     erased = (not stream and index % 11 == 6) or (stream == "mixed" and index % 3 != 0)
