@@ -60,7 +60,10 @@ The residual lanes apply the live mask four cycles after their read. The residua
 therefore start once the last H beat is two stages into the first pass, when its energy
 is sure to land before the mask is used. The first pass leaves the slot one cycle after
 the last residual read and marks it ready for the second pass when ``P_res`` arrives
-(about 16 cycles later), holding the slot's live mask and ``K`` for the drain.
+(about 16 cycles later), holding the slot's live mask and ``K`` for the drain. The slot
+stays filled until then, so the first pass does not start the slot at its pointer while
+the slot's residual power is due. Two erased or empty slots behind it can bring the
+pointer back to it that early.
 
 The group sums have two copies. The first pass fills one while the second pass reads the
 other, and a copy is filled again only after the second pass has finished the slot that
