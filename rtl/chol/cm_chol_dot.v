@@ -4,7 +4,9 @@ module cm_chol_dot #(
     parameter integer SUB   = 0,
     parameter integer P_W   = 65,
     parameter integer RND   = -1,
-    parameter integer SPLIT = 0    // adds the low and high halves of the sum in a third cycle
+    parameter integer SPLIT = 0,   // adds the low and high halves of the sum in a third cycle
+    parameter integer A_CW  = 16,  // chunk width of a0 and a1
+    parameter integer ACC   = 0    // p = acc - (a0 b0 +- a1 b1) instead
 ) (
     input  wire           clk,
     input  wire           en,
@@ -12,45 +14,61 @@ module cm_chol_dot #(
     input  wire [  W-1:0] b0,
     input  wire [  W-1:0] a1,
     input  wire [  W-1:0] b1,
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire [P_W-1:0] acc,
+    // verilator lint_on UNUSEDSIGNAL
     output wire [P_W-1:0] p
 );
 
-  localparam integer N = (W + 15) / 16;
-  localparam integer SUM_W = 32 * N + 3;
+  localparam integer NA = (W + A_CW - 1) / A_CW;
+  localparam integer NB = (W + 15) / 16;
+  localparam integer PART_W = A_CW + 18;
+  localparam integer SUM_W = A_CW * NA + 16 * NB + 3;
   localparam integer LO_W = 16 * ((P_W / 2 + 15) / 16);  // split at a chunk boundary
   localparam integer HI_W = P_W - LO_W;
-  localparam integer LO_EXTRA = $clog2(2 * N * N + 1) + 1;  // carries of the low parts, sign
+  localparam integer LO_EXTRA = $clog2(2 * NA * NB + 2) + 1;  // carries of the low parts, sign
   localparam integer LO_SUM_W = LO_W + LO_EXTRA;
 
-  wire [16*N-1:0] a0_ext = {{(16 * N - W) {a0[W-1]}}, a0};
-  wire [16*N-1:0] b0_ext = {{(16 * N - W) {b0[W-1]}}, b0};
-  wire [16*N-1:0] a1_ext = {{(16 * N - W) {a1[W-1]}}, a1};
-  wire [16*N-1:0] b1_ext = {{(16 * N - W) {b1[W-1]}}, b1};
+  wire [A_CW*NA-1:0] a0_ext = {{(A_CW * NA - W) {a0[W-1]}}, a0};
+  wire [16*NB-1:0] b0_ext = {{(16 * NB - W) {b0[W-1]}}, b0};
+  wire [A_CW*NA-1:0] a1_ext = {{(A_CW * NA - W) {a1[W-1]}}, a1};
+  wire [16*NB-1:0] b1_ext = {{(16 * NB - W) {b1[W-1]}}, b1};
 
   // PARTIAL PRODUCTS OF BOTH TERMS
-  reg signed [33:0] part0_q[0:N*N-1];
-  reg signed [33:0] part1_q[0:N*N-1];
+  reg signed [PART_W-1:0] part0_q[0:NA*NB-1];
+  reg signed [PART_W-1:0] part1_q[0:NA*NB-1];
+  wire [P_W-1:0] acc_used;
 
   genvar gi;
   genvar gj;
   generate
-    for (gi = 0; gi < N; gi = gi + 1) begin : g_a
-      for (gj = 0; gj < N; gj = gj + 1) begin : g_b
-        wire signed [16:0] a0_chunk = (gi == N - 1) ? {a0_ext[16*gi+15], a0_ext[16*gi+:16]} :
-            {1'b0, a0_ext[16*gi+:16]};
-        wire signed [16:0] b0_chunk = (gj == N - 1) ? {b0_ext[16*gj+15], b0_ext[16*gj+:16]} :
+    for (gi = 0; gi < NA; gi = gi + 1) begin : g_a
+      for (gj = 0; gj < NB; gj = gj + 1) begin : g_b
+        wire signed [A_CW:0] a0_chunk = (gi == NA - 1) ?
+            {a0_ext[A_CW*gi+A_CW-1], a0_ext[A_CW*gi+:A_CW]} : {1'b0, a0_ext[A_CW*gi+:A_CW]};
+        wire signed [16:0] b0_chunk = (gj == NB - 1) ? {b0_ext[16*gj+15], b0_ext[16*gj+:16]} :
             {1'b0, b0_ext[16*gj+:16]};
-        wire signed [16:0] a1_chunk = (gi == N - 1) ? {a1_ext[16*gi+15], a1_ext[16*gi+:16]} :
-            {1'b0, a1_ext[16*gi+:16]};
-        wire signed [16:0] b1_chunk = (gj == N - 1) ? {b1_ext[16*gj+15], b1_ext[16*gj+:16]} :
+        wire signed [A_CW:0] a1_chunk = (gi == NA - 1) ?
+            {a1_ext[A_CW*gi+A_CW-1], a1_ext[A_CW*gi+:A_CW]} : {1'b0, a1_ext[A_CW*gi+:A_CW]};
+        wire signed [16:0] b1_chunk = (gj == NB - 1) ? {b1_ext[16*gj+15], b1_ext[16*gj+:16]} :
             {1'b0, b1_ext[16*gj+:16]};
         always @(posedge clk) begin
           if (en) begin
-            part0_q[gi*N+gj] <= a0_chunk * b0_chunk;
-            part1_q[gi*N+gj] <= a1_chunk * b1_chunk;
+            part0_q[gi*NB+gj] <= a0_chunk * b0_chunk;
+            part1_q[gi*NB+gj] <= a1_chunk * b1_chunk;
           end
         end
       end
+    end
+
+    if (ACC != 0) begin : g_acc
+      reg [P_W-1:0] acc_q;
+      always @(posedge clk) begin
+        if (en) acc_q <= acc;
+      end
+      assign acc_used = acc_q;
+    end else begin : g_no_acc
+      assign acc_used = {P_W{1'b0}};
     end
   endgenerate
 
@@ -62,17 +80,21 @@ module cm_chol_dot #(
   generate
     if (SPLIT == 0) begin : g_sum
       reg signed [SUM_W-1:0] sum;
+      reg signed [SUM_W-1:0] term;
 
       always @(*) begin
         sum = (RND >= 0) ? ({{(SUM_W - 1) {1'b0}}, 1'b1} <<< RND) : {SUM_W{1'b0}};
-        for (i = 0; i < N; i = i + 1) begin
-          for (j = 0; j < N; j = j + 1) begin
-            sum = sum + ({{(SUM_W - 34) {part0_q[i*N+j][33]}}, part0_q[i*N+j]} <<< (16 * (i + j)));
-            if (SUB != 0) begin
-              sum = sum - ({{(SUM_W - 34) {part1_q[i*N+j][33]}}, part1_q[i*N+j]} <<< (16 * (i + j)));
-            end else begin
-              sum = sum + ({{(SUM_W - 34) {part1_q[i*N+j][33]}}, part1_q[i*N+j]} <<< (16 * (i + j)));
-            end
+        if (ACC != 0) sum = sum + {{(SUM_W - P_W) {acc_used[P_W-1]}}, acc_used};
+        for (i = 0; i < NA; i = i + 1) begin
+          for (j = 0; j < NB; j = j + 1) begin
+            term = {{(SUM_W - PART_W) {part0_q[i*NB+j][PART_W-1]}}, part0_q[i*NB+j]} <<<
+                (A_CW * i + 16 * j);
+            if (ACC != 0) sum = sum - term;
+            else sum = sum + term;
+            term = {{(SUM_W - PART_W) {part1_q[i*NB+j][PART_W-1]}}, part1_q[i*NB+j]} <<<
+                (A_CW * i + 16 * j);
+            if ((SUB != 0) == (ACC != 0)) sum = sum + term;
+            else sum = sum - term;
           end
         end
       end
@@ -91,20 +113,27 @@ module cm_chol_dot #(
 
       always @(*) begin
         term   = (RND >= 0) ? ({{(P_W - 1) {1'b0}}, 1'b1} << RND) : {P_W{1'b0}};
-        lo_sum = {{LO_EXTRA{1'b0}}, term[LO_W-1:0]};
-        hi_sum = term[P_W-1:LO_W];
-        for (i = 0; i < N; i = i + 1) begin
-          for (j = 0; j < N; j = j + 1) begin
-            term   = {{(P_W - 34) {part0_q[i*N+j][33]}}, part0_q[i*N+j]} << (16 * (i + j));
-            lo_sum = lo_sum + {{LO_EXTRA{1'b0}}, term[LO_W-1:0]};
-            hi_sum = hi_sum + term[P_W-1:LO_W];
-            term   = {{(P_W - 34) {part1_q[i*N+j][33]}}, part1_q[i*N+j]} << (16 * (i + j));
-            if (SUB != 0) begin
+        lo_sum = {{LO_EXTRA{1'b0}}, term[LO_W-1:0]} + {{LO_EXTRA{1'b0}}, acc_used[LO_W-1:0]};
+        hi_sum = term[P_W-1:LO_W] + acc_used[P_W-1:LO_W];
+        for (i = 0; i < NA; i = i + 1) begin
+          for (j = 0; j < NB; j = j + 1) begin
+            term = {{(P_W - PART_W) {part0_q[i*NB+j][PART_W-1]}}, part0_q[i*NB+j]} <<
+                (A_CW * i + 16 * j);
+            if (ACC != 0) begin
               lo_sum = lo_sum - {{LO_EXTRA{1'b0}}, term[LO_W-1:0]};
               hi_sum = hi_sum - term[P_W-1:LO_W];
             end else begin
               lo_sum = lo_sum + {{LO_EXTRA{1'b0}}, term[LO_W-1:0]};
               hi_sum = hi_sum + term[P_W-1:LO_W];
+            end
+            term = {{(P_W - PART_W) {part1_q[i*NB+j][PART_W-1]}}, part1_q[i*NB+j]} <<
+                (A_CW * i + 16 * j);
+            if ((SUB != 0) == (ACC != 0)) begin
+              lo_sum = lo_sum + {{LO_EXTRA{1'b0}}, term[LO_W-1:0]};
+              hi_sum = hi_sum + term[P_W-1:LO_W];
+            end else begin
+              lo_sum = lo_sum - {{LO_EXTRA{1'b0}}, term[LO_W-1:0]};
+              hi_sum = hi_sum - term[P_W-1:LO_W];
             end
           end
         end

@@ -299,6 +299,7 @@ module cm_chol_stage #(
           .b0 (c1_b[gs][31:0]),
           .a1 (c1_a[gs][63:32]),
           .b1 (c1_b[gs][63:32]),
+          .acc({65{1'b0}}),
           .p  (c4_p[gs][0])
       );
 
@@ -314,6 +315,7 @@ module cm_chol_stage #(
           .b0 (c1_b[gs][31:0]),
           .a1 (c1_a[gs][31:0]),
           .b1 (c1_b[gs][63:32]),
+          .acc({65{1'b0}}),
           .p  (c4_p[gs][1])
       );
 

@@ -94,6 +94,7 @@ module cm_solve_scalar_gain #(
           .b0 (q2_n[54*gj+:27]),
           .a1 (q2_n[54*gj+27+:27]),
           .b1 (q2_n[54*gj+27+:27]),
+          .acc({55{1'b0}}),
           .p  (q4_n2[gj])
       );
     end

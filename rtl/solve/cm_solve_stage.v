@@ -29,7 +29,6 @@ module cm_solve_stage #(
   localparam [31:0] MAX32 = 32'h7fffffff;
   localparam [31:0] MIN32 = 32'h80000000;
   localparam integer DIFF_W = 44;  // entry minus the rounded 43-bit product
-  localparam integer HIGH_W = DIFF_W - 32;
 
   // The difference fits 44 bits, so bits 43 to 31 decide the saturation.
   function automatic [31:0] sat32;
@@ -38,19 +37,6 @@ module cm_solve_stage #(
       if (value[DIFF_W-1:31] == {(DIFF_W - 31) {value[DIFF_W-1]}}) sat32 = value[31:0];
       else if (value[DIFF_W-1]) sat32 = MIN32;
       else sat32 = MAX32;
-    end
-  endfunction
-
-  // Low 32 bits with their borrow, and the high bits without it
-  function automatic [32+HIGH_W:0] split_diff;
-    input [31:0] entry;
-    input [DIFF_W-1:0] product;
-    reg [32:0] low;
-    reg [HIGH_W-1:0] high;
-    begin
-      low = {1'b0, entry} - {1'b0, product[31:0]};
-      high = {HIGH_W{entry[31]}} - product[DIFF_W-1:32];
-      split_diff = {high, low};
     end
   endfunction
 
@@ -129,10 +115,10 @@ module cm_solve_stage #(
   wire [LAYERS*64-1:0] c6_new;
 
   // UPDATE THE OTHER ENTRIES
-  // The subtraction and the saturation take a cycle each, because together they miss the
-  // clock at the slow corner. The 44-bit subtraction alone missed it by a few picoseconds,
-  // so its borrow out of bit 31 is taken into the high bits in the saturation cycle.
-  // Entries that are not updated wait one cycle beside them.
+  // The entry joins the sum of the products, and the saturation takes the next cycle.
+  // The scaled pivot drives every multiplier of the stage, so the products take a in 8-bit
+  // chunks, which keeps the multipliers behind that fan-out short, and the sum is split
+  // over two cycles. Entries that are not updated wait beside them.
   genvar gi;
   generate
     for (gi = 0; gi < LAYERS; gi = gi + 1) begin : g_entry
@@ -143,15 +129,23 @@ module cm_solve_stage #(
           if (en) l_use <= l_all[(c1_slot*LAYERS+gi)*64+:64];
         end
 
-        wire [64:0] c4_p_i;
-        wire [64:0] c4_p_q;
+        // v - rhu(P, 22) = floor((v 2^22 + 2^21 - 1 - P) / 2^22) for the exact product P
+        wire [64:0] acc_i = {{11{c2_vec[64*gi+31]}}, c2_vec[64*gi+:32], 22'h1fffff};
+        wire [64:0] acc_q = {{11{c2_vec[64*gi+63]}}, c2_vec[64*gi+32+:32], 22'h1fffff};
+        // Bits below 22 are the rounding, and the 43 above it the difference.
+        // verilator lint_off UNUSEDSIGNAL
+        wire [64:0] c5_d_i;
+        wire [64:0] c5_d_q;
+        // verilator lint_on UNUSEDSIGNAL
 
-        // l y going forward, conj(l) x going back, each with 2^21 for the rounding
+        // l y going forward, conj(l) x going back
         cm_chol_dot #(
-            .W  (32),
-            .SUB((BACK != 0) ? 0 : 1),
-            .P_W(65),
-            .RND(21)
+            .W    (32),
+            .SUB  ((BACK != 0) ? 0 : 1),
+            .P_W  (65),
+            .SPLIT(1),
+            .A_CW (8),
+            .ACC  (1)
         ) u_p_i (
             .clk(clk),
             .en (en),
@@ -159,14 +153,17 @@ module cm_solve_stage #(
             .b0 (c2_y[31:0]),
             .a1 (l_use[63:32]),
             .b1 (c2_y[63:32]),
-            .p  (c4_p_i)
+            .acc(acc_i),
+            .p  (c5_d_i)
         );
 
         cm_chol_dot #(
-            .W  (32),
-            .SUB((BACK != 0) ? 1 : 0),
-            .P_W(65),
-            .RND(21)
+            .W    (32),
+            .SUB  ((BACK != 0) ? 1 : 0),
+            .P_W  (65),
+            .SPLIT(1),
+            .A_CW (8),
+            .ACC  (1)
         ) u_p_q (
             .clk(clk),
             .en (en),
@@ -174,28 +171,12 @@ module cm_solve_stage #(
             .b0 (c2_y[63:32]),
             .a1 (l_use[63:32]),
             .b1 (c2_y[31:0]),
-            .p  (c4_p_q)
+            .acc(acc_q),
+            .p  (c5_d_q)
         );
 
-        // The rounded product keeps bits 64 to 22, and bits above 42 repeat its sign.
-        // verilator lint_off UNUSEDSIGNAL
-        wire [64:0] round_i = $signed(c4_p_i) >>> 22;
-        wire [64:0] round_q = $signed(c4_p_q) >>> 22;
-        // verilator lint_on UNUSEDSIGNAL
-        reg [32+HIGH_W:0] c5_part_i;
-        reg [32+HIGH_W:0] c5_part_q;
-
-        always @(posedge clk) begin
-          if (en) begin
-            c5_part_i <= split_diff(c4_vec[64*gi+:32], round_i[DIFF_W-1:0]);
-            c5_part_q <= split_diff(c4_vec[64*gi+32+:32], round_q[DIFF_W-1:0]);
-          end
-        end
-
-        wire [HIGH_W-1:0] high_i = c5_part_i[32+HIGH_W:33] - {{(HIGH_W - 1) {1'b0}}, c5_part_i[32]};
-        wire [HIGH_W-1:0] high_q = c5_part_q[32+HIGH_W:33] - {{(HIGH_W - 1) {1'b0}}, c5_part_q[32]};
-        wire [DIFF_W-1:0] c5_diff_i = {high_i, c5_part_i[31:0]};
-        wire [DIFF_W-1:0] c5_diff_q = {high_q, c5_part_q[31:0]};
+        wire [DIFF_W-1:0] c5_diff_i = {c5_d_i[64], c5_d_i[64:22]};
+        wire [DIFF_W-1:0] c5_diff_q = {c5_d_q[64], c5_d_q[64:22]};
 
         assign c6_new[64*gi+:64] = {sat32(c5_diff_q), sat32(c5_diff_i)};
       end else begin : g_pass
