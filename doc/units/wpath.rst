@@ -117,7 +117,8 @@ Multipliers
 ~~~~~~~~~~~
 
 Every product wider than 20 bits goes through ``cm_chol_mul`` or ``cm_chol_dot``
-(``rtl/chol``, also used by ``cm_solve``). They split each operand into 16-bit chunks,
+(``rtl/chol``, also used by ``cm_solve``). They split each operand into 16-bit chunks
+(the first operand of ``cm_chol_dot`` into 8-bit chunks in the solve stages),
 register the 17 x 17 partial products, and add them in a second cycle, where a rounding
 constant can join the sum for free. A product and the addition that consumes it therefore
 never share a cycle. The cells keep their 18 x 20 products in single stages and register
@@ -141,11 +142,19 @@ last W column.
 
 * The forward array has ``NL`` stages and the back array ``NL`` more. A stage holds the
   whole column vector and does one step of the substitution in 6 cycles: scale the pivot
-  entry by ``1/l_kk`` (2 cycles), form the products of the other entries with the new
-  value (2 cycles), subtract them (1 cycle) and saturate the differences to 32 bits (1
-  cycle). The subtraction and the saturation shared one cycle before and missed the clock
-  at the slow corner. Each stage picks its ``L`` operands from the slot named in the
-  column tag, so columns of several factors can be in the arrays at once.
+  entry by ``1/l_kk`` (2 cycles), form the partial products of the other entries' ``L``
+  operands with the new value (1 cycle), subtract their sum from the entry (2 cycles) and
+  saturate the differences to 32 bits (1 cycle). Each stage picks its ``L`` operands from
+  the slot named in the column tag, so columns of several factors can be in the arrays at
+  once.
+* The scaled pivot drives the multipliers of every updated entry, so its fan-out takes
+  a large part of the product cycle. The ``L`` operands are therefore split into 8-bit
+  chunks, which halves the depth of each multiplier. The entry enters the sum of the
+  products as ``v 2^22 + 2^21 - 1``, and ``floor((v 2^22 + 2^21 - 1 - P) / 2^22)``
+  equals ``v - rhu(P, 22)``, so the rounding and the subtraction cost no adder of their
+  own. The sum of the 16 partial products of a component and the entry is split into low
+  and high halves in one cycle and joined in the next, as in the pivot stages of
+  ``cm_chol``.
 * A one-cycle stage between the arrays rounds the vector from F20 to F16.
 * The unit columns come out of the back array first. Each one is stored as a column of
   ``M`` (the equilibrated inverse) and fixes the row exponent of its layer. After the last
@@ -281,17 +290,18 @@ Ten chained sets at the end of the chained run carry virtual columns (``kv`` up 
 zero residuals, residuals equal to a layer's channel, a fallen-back PRB and an erased one,
 and two sets whose virtual columns are full-scale copies of one column at the virtual
 loading clamp. At 64 antennas the full-scale base sets and some of these copies make the
-guard rerun, and the generator fails if no chained set reruns.
+guard rerun, and the generator fails if no chained set reruns. Two factors sent straight
+to the substitution carry guard drops on layer and virtual positions, so that layer
+mapping of the drop flags and ``sol_rpt_vdrop`` are checked with nonzero counts. No
+chained set of either size reaches a dropped virtual column. The expected values of every
+IRC set come from the MMSE-IRC model (Gram with the virtual clamp, the Cholesky pass with
+the wide reciprocal, the substitution by position and the map back to the layers).
 
-After them come two IRC sets that each meet an empty pipeline and twelve sent back to
-back, all with estimated residuals and at least one virtual column. The bench measures the
-W latency and Cholesky pass latency on the isolated sets of both kinds and the interval on
-both back-to-back runs, and fails above 640, 224 and 128 cycles. Two factors sent straight to the
-substitution carry guard drops on layer and virtual positions, so that layer mapping of
-the drop flags and ``sol_rpt_vdrop`` are checked with nonzero counts. No chained set of
-either size reaches a dropped virtual column. The expected values of every IRC set come
-from the MMSE-IRC model (Gram with the virtual clamp, the Cholesky pass with the wide
-reciprocal, the substitution by position and the map back to the layers).
+After the other chained sets come two IRC sets that each meet an empty pipeline and
+twelve sent back to back, all with estimated residuals and at least one virtual column.
+The bench measures the W latency and Cholesky pass latency on the isolated sets of both
+kinds and the interval on both back-to-back runs, and fails above 640, 224 and 128
+cycles.
 
 Synthesis
 ---------
