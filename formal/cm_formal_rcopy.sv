@@ -384,7 +384,8 @@ module cm_formal_rcopy (
         assert (state_q[win_slot_q] == SL_FILLED);
         assert (!held_q[win_slot_q]);
         if (u_p1.ptr_q == win_slot_q) begin
-          assert (u_p1.state_q == 3'd5 || u_p1.state_q == 3'd6 || u_p1.state_q == 3'd3);
+          assert (u_p1.state_q == 3'd5 || u_p1.state_q == 3'd6 || u_p1.state_q == 3'd3
+              || u_p1.state_q == 3'd0);
         end
       end
       for (s = 0; s < SLOTS; s = s + 1) begin

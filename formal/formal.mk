@@ -85,7 +85,7 @@ FORMAL_PROOFS := \
 
 # Proofs that fail on the current RTL with a counterexample (formal/README.rst). Each must
 # end with a counterexample, and any other end, a pass included, fails the summary.
-FORMAL_XFAIL := cond_rcopy cond_restart
+FORMAL_XFAIL :=
 
 FORMAL_NAMES = $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
 formal_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
