@@ -21,7 +21,7 @@ IRC_BENEFIT_BASES ?= 0 4 8
 IRC_BENEFIT_SLOTS ?= 2
 
 .PHONY: ten-slots accuracy accuracy-sinr accuracy-ber accuracy-slot robustness
-.PHONY: accuracy-irc accuracy-irc-sinr accuracy-irc-ber accuracy-irc-benefit
+.PHONY: accuracy-irc accuracy-irc-sinr accuracy-irc-ber accuracy-irc-benefit accuracy-irc-slot
 
 # Ten full-load slots rung at once; a missed deadline aborts its slot and fails the case
 ten-slots:
@@ -57,7 +57,7 @@ accuracy-slot:
 	  ber_16qam ber_64qam ber_256qam cycles || status=1; \
 	exit $$status
 
-accuracy-irc: accuracy-irc-sinr accuracy-irc-ber accuracy-irc-benefit
+accuracy-irc: accuracy-irc-sinr accuracy-irc-ber accuracy-irc-benefit accuracy-irc-slot
 
 accuracy-irc-sinr:
 	@mkdir -p $(SIGNOFF_WORK)
@@ -87,6 +87,14 @@ accuracy-irc-benefit:
 	cat $(SIGNOFF_WORK)/accuracy_irc_benefit.log; \
 	grep -q "^MEASURE irc_benefit_" $(SIGNOFF_WORK)/accuracy_irc_benefit.log || \
 	  { echo "no benefit figure in $(SIGNOFF_WORK)/accuracy_irc_benefit.log"; status=1; }; \
+	exit $$status
+
+# The benefit case on 273 PRBs through the RTL, checked byte for byte
+accuracy-irc-slot:
+	@status=0; $(SIGNOFF_RUN) top_irc_accuracy_prod || status=1; \
+	python3 dv/measures.py $(SIGNOFF_WORK)/top_irc_accuracy_prod/run.log irc_accuracy_sinr_gap_db \
+	  irc_accuracy_bursts irc_accuracy_ber_pi2bpsk irc_accuracy_ber_qpsk irc_accuracy_ber_16qam \
+	  irc_accuracy_ber_64qam irc_accuracy_ber_256qam cycles || status=1; \
 	exit $$status
 
 # The fault scenario at full size through the RTL

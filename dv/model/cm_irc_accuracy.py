@@ -236,14 +236,15 @@ def print_sinr(results, out=print):
 
 # DOUBLE IRC SLOT MODEL
 def double_irc_slot(inputs, result, residuals, k_max, gamma_code):
-    """Double-precision max-log LLRs of every CP-OFDM allocation through the IRC filter.
+    """Double-precision max-log LLRs of every CP-OFDM allocation through the IRC filter, and
+    the filters by PRB and update with the PRB's layers.
 
     The masks and whitening are those of the double MMSE slot model, and the filter is the
     augmented form with unit loading and the descriptor's gamma taken exactly.
     """
     params, slot = inputs.params, inputs.slot
     gamma = irc.gamma_value(gamma_code)
-    soft = {}
+    soft, kept = {}, {}
     for index, alloc in lay.active_allocs(slot, result):
         if alloc.tp:
             raise AccuracyError(f"allocation {index} is transform precoded")
@@ -262,6 +263,7 @@ def double_irc_slot(inputs, result, residuals, k_max, gamma_code):
             hw[~live] = 0
             ew[:, ~live] = 0
             filters[update] = dict(irc.irc_augmented(hw, ew, gamma, groups), sigma=sigma, live=live)
+            kept[(cmd.prb, update)] = (layer_list, filters[update])
         for symbol in lay.data_symbols(cmd.sym_map):
             filt = filters[lay.update_of_symbol(slot, symbol)]
             y = inputs.front.value(symbol, cmd.prb) / filt["sigma"][None, :] * filt["live"][None, :]
@@ -279,7 +281,7 @@ def double_irc_slot(inputs, result, residuals, k_max, gamma_code):
                                 for c in range(alloc.nu)], axis=1)
                 start = lay.chunk_address(alloc, j, cmd.prb) - alloc.llr_base
                 soft[index][start:start + llr.size] = llr.reshape(-1)
-    return soft
+    return soft, kept
 
 
 # BER SLOTS
@@ -317,24 +319,21 @@ def ber_slot(params, prbs, base_db, plan, k_max, channel, gamma_code=GAMMA_ONE, 
     return slot, cfg
 
 
-def slot_errors(params, prbs, base_db, plan, k_max, rank, power_db, channel, rng, mmse=False,
-                gamma_code=GAMMA_ONE):
+def slot_errors(params, slot, cfg, icfg, rng, mmse=False):
     """Paired error counts per modulation of the integer IRC model against the double IRC
     model, and with mmse set also of the double MMSE model against the double IRC model.
-    Returns the counts and the number of power bursts that the integer model flagged."""
-    import gen_case
-    slot, cfg = ber_slot(params, prbs, base_db, plan, k_max, channel, gamma_code)
-    gen_case.place_slot(slot, 0)
+    Returns the counts, the number of power bursts that the integer model flagged, and the
+    largest SINR gap of a layer that is not dropped to the double IRC model."""
     result = lay.validate(slot, params)
     if not all(r.cls == lay.ACTIVE for r in result.results):
         raise AccuracyError("an allocation of the accuracy slot was not admitted")
-    icfg = itf.InterferenceConfig(rank=rank, power_db=power_db, channel=channel)
     interference = itf.SlotInterference(params, icfg)
     front, estimates, signal = chan.synthesize(params, slot, result, cfg, rng, interference)
     inputs = flt.SlotInputs(params, slot, front, estimates)
-    builder = irc.set_builder(interference.residuals, k_max, gamma_code)
-    int_llrs, stats, _, _ = ci.run_slot(inputs, result, builder=builder)
-    double = double_irc_slot(inputs, result, interference.residuals, k_max, gamma_code)
+    builder = irc.set_builder(interference.residuals, slot.k_max, slot.gamma)
+    sets = []
+    int_llrs, stats, _, _ = ci.run_slot(inputs, result, builder=builder, keep=sets)
+    double, filters = double_irc_slot(inputs, result, interference.residuals, slot.k_max, slot.gamma)
     plain = flt.run_slot(inputs, result)[1] if mmse else None
     counts, versus = {}, {}
     for index, alloc in enumerate(slot.allocs):
@@ -345,27 +344,44 @@ def slot_errors(params, prbs, base_db, plan, k_max, rank, power_db, channel, rng
         if mmse:
             versus.setdefault(alloc.mod, acc.ErrorCount()).add(acc.bit_errors(plain[index], bits), reference, groups)
     bursts = sum(st.power for st in stats.values())
-    return counts, versus, bursts
+    return counts, versus, bursts, sinr_gap(sets, filters)
+
+
+def sinr_gap(sets, filters):
+    worst = 0.0
+    for prb, update, _, wset in sets:
+        layer_list, filt = filters[(prb, update)]
+        for column, layer in enumerate(layer_list):
+            if (wset.drop >> layer) & 1:
+                continue
+            gap = acc.sinr_db(wset.sinr[layer]) - 10 * math.log10(max(filt["sinr"][column], 1e-30))
+            worst = max(worst, abs(gap))
+    return worst
 
 
 def _ber_job(job):
     params, prbs, key, base_db, seed, mmse = job
+    import gen_case
     plan, k_max, rank, power_db, channel = key
-    counts, versus, bursts = slot_errors(params, prbs, base_db, plan, k_max, rank, power_db, channel,
-                                         np.random.default_rng(seed), mmse)
-    return key, base_db, counts, versus, bursts
+    slot, cfg = ber_slot(params, prbs, base_db, plan, k_max, channel)
+    gen_case.place_slot(slot, 0)
+    icfg = itf.InterferenceConfig(rank=rank, power_db=power_db, channel=channel)
+    counts, versus, bursts, gap = slot_errors(params, slot, cfg, icfg, np.random.default_rng(seed), mmse)
+    return key, base_db, counts, versus, bursts, gap
 
 
 class BerPoint:
     def __init__(self):
         self.slots = 0
         self.bursts = 0
+        self.sinr_gap = 0.0
         self.counts = {}
         self.versus = {}
 
-    def merge(self, counts, versus, bursts):
+    def merge(self, counts, versus, bursts, gap):
         self.slots += 1
         self.bursts += bursts
+        self.sinr_gap = max(self.sinr_gap, gap)
         for target, source in ((self.counts, counts), (self.versus, versus)):
             for mod, count in source.items():
                 target.setdefault(mod, acc.ErrorCount()).merge(count)
@@ -387,8 +403,8 @@ def ber_sweep(params, prbs, cases, channels, bases, max_slots, seed=1, workers=1
         jobs = [(params, prbs, key, base, (seed, int(round(base * 10)) + 1000, key[0], key[1], key[2], key[3],
                                            CHANNELS.index(key[4]), points[(key, base)].slots), False)
                 for key, base in pending]
-        for key, base, counts, _, bursts in acc._map(_ber_job, jobs, workers):
-            points[(key, base)].merge(counts, {}, bursts)
+        for key, base, counts, _, bursts, gap in acc._map(_ber_job, jobs, workers):
+            points[(key, base)].merge(counts, {}, bursts, gap)
         pending = [name for name in pending if points[name].slots < max_slots and points[name].open()]
         log(f"BER slots run: {sum(p.slots for p in points.values())}, open points: {len(pending)}")
     return points
@@ -405,6 +421,9 @@ def ber_misses(points):
     for (key, base), point in sorted(points.items()):
         if point.bursts:
             misses.append(f"{_case_label(key)}, base {base:+.1f} dB: {point.bursts} power bursts flagged")
+        if point.sinr_gap >= SINR_LIMIT_DB:
+            misses.append(f"{_case_label(key)}, base {base:+.1f} dB: SINR {point.sinr_gap:.3f} dB from the double "
+                          f"IRC model")
         for mod, count in sorted(point.counts.items()):
             if not count.judged:
                 continue
@@ -423,7 +442,7 @@ def ber_misses(points):
 
 def print_ber(points, out=print):
     out("layers k_max rank power_db channel    base_db modulation slots     bits  ber_int   ber_double "
-        "rel_diff_pct spread_pct errors_double bursts judged")
+        "rel_diff_pct spread_pct errors_double bursts sinr_gap_db judged")
     worst = None
     for (key, base), point in sorted(points.items()):
         plan, k_max, rank, power_db, channel = key
@@ -431,7 +450,7 @@ def print_ber(points, out=print):
             out(f"{plan:6d} {k_max:5d} {rank:4d} {power_db:8d} {channel:10s} {base:+7.1f} {acc.MOD_NAMES[mod]:10s} "
                 f"{point.slots:5d} {count.bits:8d} {count.ber_int:.3e} {count.ber_double:.3e} "
                 f"{100 * count.relative():+12.3f} {100 * count.spread():10.3f} {count.double:13.0f} "
-                f"{point.bursts:6d} {'yes' if count.judged else 'no'}")
+                f"{point.bursts:6d} {point.sinr_gap:11.4f} {'yes' if count.judged else 'no'}")
             if count.judged and (worst is None or abs(count.relative()) > abs(worst[3].relative())):
                 worst = (key, base, mod, count)
     bits = sum(c.bits for p in points.values() for c in p.counts.values())
@@ -443,6 +462,7 @@ def print_ber(points, out=print):
             f"at {_case_label(key)}, base {base:+.1f} dB, {acc.MOD_NAMES[mod]}, BER {count.ber_double:.3e}")
     out(f"MEASURE irc_ber_bits {bits}")
     out(f"MEASURE irc_ber_bursts {sum(p.bursts for p in points.values())}")
+    out(f"MEASURE irc_ber_sinr_gap_db {max(p.sinr_gap for p in points.values()):.4f} over every W set of the slots")
 
 
 # BENEFIT
@@ -461,8 +481,8 @@ def benefit(params, prbs, channels, bases, slots, seed=1, workers=1):
             jobs.extend((params, prbs, (plan, k_max, rank, power_db, channel), shifted,
                          (seed, int(round(shifted * 10)) + 2000, CHANNELS.index(channel), number), True)
                         for number in range(slots))
-    for key, base, counts, versus, bursts in acc._map(_ber_job, jobs, workers):
-        points[(key[4], base)].merge(counts, versus, bursts)
+    for key, base, counts, versus, bursts, gap in acc._map(_ber_job, jobs, workers):
+        points[(key[4], base)].merge(counts, versus, bursts, gap)
     return points
 
 
@@ -473,6 +493,8 @@ def benefit_misses(points):
     for (channel, base), point in sorted(points.items()):
         if point.bursts:
             misses.append(f"{channel}, base {base:+.1f} dB: {point.bursts} power bursts flagged")
+        if point.sinr_gap >= SINR_LIMIT_DB:
+            misses.append(f"{channel}, base {base:+.1f} dB: SINR {point.sinr_gap:.3f} dB from the double IRC model")
         for mod, count in sorted(point.counts.items()):
             label = f"{channel}, base {base:+.1f} dB, {acc.MOD_NAMES[mod]}"
             plain = point.versus[mod]
@@ -502,6 +524,41 @@ def print_benefit(points, out=print):
             out(f"MEASURE irc_benefit_{channel}_{base:+.0f}db_{acc.MOD_NAMES[mod]} MMSE {plain.ber_int:.3e}, "
                 f"IRC {count.ber_double:.3e}, integer IRC {count.ber_int:.3e} ({100 * count.relative():+.2f}% "
                 f"+-{100 * count.spread():.2f}%)")
+
+
+# ACCURACY SLOT THROUGH THE RTL
+def scenario_irc_accuracy_prod(case, rng, prbs=273, base_db=4.0):
+    """The benefit case on 273 PRBs, with its BER and SINR figures against the double IRC model."""
+    import copy
+
+    import gen_case
+    plan, k_max, rank, power_db = BENEFIT_CASE
+    params = case.params
+    slot, cfg = ber_slot(params, prbs, base_db, plan, k_max, "rayleigh")
+    gen_case.place_slot(slot, 0)
+    icfg = itf.InterferenceConfig(rank=rank, power_db=power_db)
+
+    # The build below draws the same samples and records from its own copy of the generator.
+    counts, versus, bursts, gap = slot_errors(params, slot, cfg, icfg, copy.deepcopy(rng), mmse=True)
+    point = BerPoint()
+    point.merge(counts, versus, bursts, gap)
+    misses = benefit_misses({("rayleigh", base_db): point})
+    print(f"MEASURE irc_accuracy_sinr_gap_db {gap:.4f}", flush=True)
+    print(f"MEASURE irc_accuracy_bursts {bursts}", flush=True)
+    for mod, count in sorted(counts.items()):
+        plain = versus[mod]
+        print(f"MEASURE irc_accuracy_ber_{MEASURE_NAMES[mod]} {count.ber_int:.4e} against {count.ber_double:.4e}, "
+              f"{100 * count.relative():+.3f}% +-{100 * count.spread():.3f}%, MMSE {plain.ber_int:.4e}, "
+              f"{count.bits} bits", flush=True)
+    if misses:
+        raise AccuracyError("irc_accuracy_prod: " + "; ".join(misses))
+    case.config("MAXCYCLES 600000")
+    gen_case.build(case, [gen_case.SlotPlan(slot, 0, cfg, interference=itf.SlotInterference(params, icfg))], rng)
+
+
+MEASURE_NAMES = {lay.MOD_PI2BPSK: "pi2bpsk", lay.MOD_QPSK: "qpsk", lay.MOD_QAM16: "16qam",
+                 lay.MOD_QAM64: "64qam", lay.MOD_QAM256: "256qam"}
+SCENARIOS = {"irc_accuracy_prod": (scenario_irc_accuracy_prod, lay.PRODUCTION)}
 
 
 # RUNNER

@@ -28,7 +28,7 @@ def _slot_inputs(params, k_max, gamma, icfg, seed):
 def test_double_irc_slot_without_virtual_columns_is_double_mmse():
     icfg = itf.InterferenceConfig(rank=2, power_db=15.0)
     inputs, result, interference, _ = _slot_inputs(lay.SMALL, 0, 0, icfg, 21)
-    double = ira.double_irc_slot(inputs, result, interference.residuals, 0, 0)
+    double, _ = ira.double_irc_slot(inputs, result, interference.residuals, 0, 0)
     _, plain, _ = flt.run_slot(inputs, result)
     for index in plain:
         assert np.allclose(double[index], plain[index], rtol=1e-9, atol=1e-9)
@@ -37,7 +37,7 @@ def test_double_irc_slot_without_virtual_columns_is_double_mmse():
 def test_double_irc_slot_rejects_interference_that_double_mmse_does_not():
     icfg = itf.InterferenceConfig(rank=1, power_db=25.0)
     inputs, result, interference, signal = _slot_inputs(lay.SMALL, 3, 4096, icfg, 22)
-    double = ira.double_irc_slot(inputs, result, interference.residuals, 3, 4096)
+    double, _ = ira.double_irc_slot(inputs, result, interference.residuals, 3, 4096)
     _, plain, _ = flt.run_slot(inputs, result)
     errors = [sum(flt.ber(soft[index], signal.bits[index]) for index in soft) for soft in (double, plain)]
     assert errors[0] < 0.8 * errors[1], errors
