@@ -12,6 +12,7 @@ import cm_float as flt  # noqa: E402
 import cm_int as ci  # noqa: E402
 import cm_interference as itf  # noqa: E402
 import cm_irc as irc  # noqa: E402
+import cm_irc_accuracy  # noqa: E402
 import cm_layout as lay  # noqa: E402
 import cm_scenarios_extra  # noqa: E402
 import cm_scenarios_report  # noqa: E402
@@ -566,6 +567,7 @@ SCENARIOS.update(cm_scenarios_report.SCENARIOS)
 SCENARIOS.update(cm_scenarios_prod.SCENARIOS)
 SCENARIOS.update(cm_scenarios_guard.SCENARIOS)
 SCENARIOS.update(cm_scenarios_irc.SCENARIOS)
+SCENARIOS.update(cm_irc_accuracy.SCENARIOS)
 SCENARIOS.update(cm_scenarios_limits.SCENARIOS)
 SCENARIOS.update(cm_scenarios_order.SCENARIOS)
 SCENARIOS.update(cm_scenarios_page.SCENARIOS)
