@@ -18,17 +18,35 @@ reaches its interval with a pass latency of about two intervals.
 * The lower triangle travels in column-major order, two elements per cycle (a *pair*),
   with the row and column of each element beside it. A 16-layer matrix is 68 pairs.
 * Elements keep their position in the stream. Stage ``k`` captures column ``k`` as it
-  passes, starts its 24-bit reciprocal (``recip24`` of the Cholesky numerics) on the
-  pivot, and rewrites every element of a later column with ``a - P y 2^-(23+e)``. Earlier
-  columns and column ``k`` pass unchanged.
-* The reciprocal is ready 10 cycles after the pivot enters a stage, and a trailing
-  element needs it 4 cycles after it enters. When fewer than 6 pairs separate the pivot
+  passes, starts the pivot reciprocal on the pivot, and rewrites every element of a later
+  column with ``a - P y 2^-(23+e)``. Earlier columns and column ``k`` pass unchanged.
+* Each pair carries a bit that says whether its set has virtual columns (``kv > 0``). The
+  stage latches it with the pivot and takes ``recip24`` for such a set and the release
+  reciprocal ``y1 2^6`` for any other (Cholesky numerics, Reciprocal cells).
+* The reciprocal is ready 7 cycles after the pivot enters a stage, and a trailing
+  element needs it 4 cycles after it enters. When fewer than 3 pairs separate the pivot
   from the first trailing element, the stage delays the whole stream by the difference.
-  Every stage is then a fixed delay of 8 to 13 cycles, which keeps the control to a valid
+  Every stage is then a fixed delay of 8 to 10 cycles, which keeps the control to a valid
   bit per pair.
 * After the last stage a collector takes the reciprocal square root of each diagonal
   element with ``cm_rsqrt``, scales its column, and writes the factor into the factor
   buffer. The collector compares each pivot with its floor on the way.
+
+The pivot reciprocal computes the integers of the numerics in fewer steps than they are
+written:
+
+* The clamp ``max(d, 4)`` shares the cycle of the normalization and the seed table.
+* With ``t = f y0``, ``th = t >> 17`` and ``b = 1`` when the low 17 bits of ``t`` exceed
+  ``2^16``, the first step's ``u`` equals ``2^19 - th - b``. The stage registers
+  ``y0 th`` and forms ``y1 = rhu(y0 2^19 - y0 th - b y0, 18)`` in the next cycle.
+* The second step registers ``t2`` in two bands of ``fn``, then the four products of
+  ``y1`` with the 17-bit halves of each band, and forms ``y = rhu(y1 2^41 - y1 t2, 34)``
+  from them in one sum.
+
+Every product is still registered before the sum that follows it. The three cycles saved
+bring the pass latency back to that of release 1.0. ``python3
+dv/unit/wpath/check_recip_steps.py`` compares both results with the steps of the numerics
+over every 24-bit mantissa and exits nonzero on any difference.
 
 Matrices are held in four entries from arrival until their factor has been sent. An
 issuer reads the oldest unissued entry as pairs on consecutive cycles, one pair ahead,
@@ -42,10 +60,10 @@ column and row parity (see the RAM section of the architecture).
    * - Figure
      - Value
    * - Stage delays, pivots 0 to 14
-     - 8 cycles for pivots 0 to 4, then 9, 9, 9, 10, 11, 11, 11, 12, 13, 13 (148 in all)
+     - 8 cycles for pivots 0 to 11, then 9, 10 and 10 (125 in all)
    * - Last matrix row accepted to last factor row sent
-     - 247 cycles, the 224 measured with the 18-bit reciprocal in an earlier bench that no
-       make target runs, plus the 23 cycles of stage delay that the wide reciprocal adds
+     - 224 cycles with and without virtual columns (``wpath_chol_latency`` of
+       ``wpath_unit_prod``, ``make test``), bound 224
    * - Factors sent back to back
      - one every 83 cycles over the throughput run of ``wpath_unit_prod`` (``make
        test``), bound 128
@@ -84,7 +102,7 @@ matrices still leave in sequence order. A one-bit generation is enough: the next
 decision can only come from the rerun itself, which enters the pipeline after every pair
 of the old generation.
 
-Each rerun costs one pass latency (about 250 cycles) for the failing matrix and holds the
+Each rerun costs one pass latency (about 225 cycles) for the failing matrix and holds the
 matrices behind it for the same time. The third pass uses the proven loading, so a set
 takes at most three passes.
 
@@ -99,7 +117,8 @@ Multipliers
 ~~~~~~~~~~~
 
 Every product wider than 20 bits goes through ``cm_chol_mul`` or ``cm_chol_dot``
-(``rtl/chol``, also used by ``cm_solve``). They split each operand into 16-bit chunks,
+(``rtl/chol``, also used by ``cm_solve``). They split each operand into 16-bit chunks
+(the first operand of ``cm_chol_dot`` into 8-bit chunks in the solve stages),
 register the 17 x 17 partial products, and add them in a second cycle, where a rounding
 constant can join the sum for free. A product and the addition that consumes it therefore
 never share a cycle. The cells keep their 18 x 20 products in single stages and register
@@ -123,11 +142,19 @@ last W column.
 
 * The forward array has ``NL`` stages and the back array ``NL`` more. A stage holds the
   whole column vector and does one step of the substitution in 6 cycles: scale the pivot
-  entry by ``1/l_kk`` (2 cycles), form the products of the other entries with the new
-  value (2 cycles), subtract them (1 cycle) and saturate the differences to 32 bits (1
-  cycle). The subtraction and the saturation shared one cycle before and missed the clock
-  at the slow corner. Each stage picks its ``L`` operands from the slot named in the
-  column tag, so columns of several factors can be in the arrays at once.
+  entry by ``1/l_kk`` (2 cycles), form the partial products of the other entries' ``L``
+  operands with the new value (1 cycle), subtract their sum from the entry (2 cycles) and
+  saturate the differences to 32 bits (1 cycle). Each stage picks its ``L`` operands from
+  the slot named in the column tag, so columns of several factors can be in the arrays at
+  once.
+* The scaled pivot drives the multipliers of every updated entry, so its fan-out takes
+  a large part of the product cycle. The ``L`` operands are therefore split into 8-bit
+  chunks, which halves the depth of each multiplier. The entry enters the sum of the
+  products as ``v 2^22 + 2^21 - 1``, and ``floor((v 2^22 + 2^21 - 1 - P) / 2^22)``
+  equals ``v - rhu(P, 22)``, so the rounding and the subtraction cost no adder of their
+  own. The sum of the 16 partial products of a component and the entry is split into low
+  and high halves in one cycle and joined in the next, as in the pivot stages of
+  ``cm_chol``.
 * A one-cycle stage between the arrays rounds the vector from F20 to F16.
 * The unit columns come out of the back array first. Each one is stored as a column of
   ``M`` (the equilibrated inverse) and fixes the row exponent of its layer. After the last
@@ -146,17 +173,14 @@ last W column.
      - 16 unit, 4 idle, 64 antenna (84 cycles)
      - construction
    * - Sets committed back to back
-     - one every 85 cycles (bound 128)
+     - one every 85 cycles with and without virtual columns (bound 128)
      - ``make test`` (``wpath_unit_prod``)
    * - H~ set complete to commit, empty pipeline
-     - 615 cycles (bound 640)
+     - 592 cycles with and without virtual columns (bound 640)
      - ``make test`` (``wpath_unit_prod``)
    * - Factor head accepted to commit
      - 298 cycles
      - timestamps added to a copy of the ``wpath_unit_prod`` bench
-   * - Gram head accepted by ``cm_chol`` to commit, both units together
-     - 545 cycles, the 522 measured before the wide reciprocal plus its 23 cycles
-     - the same copy
 
 The two-cycle entry update added one cycle to each of the 32 stages, so every latency
 above is 32 cycles longer than before it, and the interval is unchanged.
@@ -265,14 +289,19 @@ Ten chained sets at the end of the chained run carry virtual columns (``kv`` up 
 16 layers and up to 3 at 4 layers). They cover residuals from the interference model,
 zero residuals, residuals equal to a layer's channel, a fallen-back PRB and an erased one,
 and two sets whose virtual columns are full-scale copies of one column at the virtual
-loading clamp. These copies are the only chained sets that make the guard rerun, because
-the 24-bit reciprocal keeps every base set above its floor at both sizes. At 64 antennas
-the generator fails if no chained set reruns. Two factors sent straight to the
-substitution carry guard drops on layer and virtual positions, so that layer mapping of
-the drop flags and ``sol_rpt_vdrop`` are checked with nonzero counts. No chained set of
-either size reaches a dropped virtual column. The expected values of every IRC set come
-from the MMSE-IRC model (Gram with the virtual clamp, the Cholesky pass with the wide
-reciprocal, the substitution by position and the map back to the layers).
+loading clamp. At 64 antennas the full-scale base sets and some of these copies make the
+guard rerun, and the generator fails if no chained set reruns. Two factors sent straight
+to the substitution carry guard drops on layer and virtual positions, so that layer
+mapping of the drop flags and ``sol_rpt_vdrop`` are checked with nonzero counts. No
+chained set of either size reaches a dropped virtual column. The expected values of every
+IRC set come from the MMSE-IRC model (Gram with the virtual clamp, the Cholesky pass with
+the wide reciprocal, the substitution by position and the map back to the layers).
+
+After the other chained sets come two IRC sets that each meet an empty pipeline and
+twelve sent back to back, all with estimated residuals and at least one virtual column.
+The bench measures the W latency and Cholesky pass latency on the isolated sets of both
+kinds and the interval on both back-to-back runs, and fails above 640, 224 and 128
+cycles.
 
 Synthesis
 ---------
