@@ -105,6 +105,36 @@ def scenario_irc_gamma_zero(case, rng):
     gen.build(case, plans, rng)
 
 
+def vanishing_sets(name):
+    """Some sets read a residual and keep no virtual column, others keep theirs, in every allocation."""
+
+    def check(inputs, result, llrs, stats, builder):
+        for index, st in stats.items():
+            _require(0 < st.virtual_sets < st.pa_sets == st.sets,
+                     f"{name}: allocation {index} has {st.virtual_sets} sets with virtual columns, "
+                     f"{st.pa_sets} that read a residual, of {st.sets}")
+
+    return check
+
+
+def scenario_irc_mixed_residuals(case, rng):
+    # Zero residuals on the even PRBs and residuals of a rank-2 interferer on the odd ones.
+    # The even PRBs' sets have no virtual column but still count in the residual power mean.
+    gen = _gen()
+    name = "irc_mixed_residuals"
+
+    def hook(update, prb, h_hat, residual):
+        return np.zeros_like(residual) if prb % 2 == 0 else residual
+
+    slot = irc_slot(0x1220, [
+        gen.alloc_at(0, 0, 0, 6, [0], lay.MOD_QAM16, gen.DATA13),
+        gen.alloc_at(0, 1, 1, 4, [1, 2], lay.MOD_QPSK, gen.DATA13)], 4, GAMMA_ONE, nupd=2, s0=2, s1=11)
+    plan = gen.SlotPlan(slot, 0, chan.SlotConfig(snr_db=10.0),
+                        interference=interference(case, rank=2, power_db=15.0, hook=hook), check=vanishing_sets(name))
+    case.config("MAXCYCLES 400000")
+    gen.build(case, [plan], rng)
+
+
 def scenario_irc_full_layers(case, rng):
     # PRBs 0 to 2 carry every layer (K_p = 0, no read), PRBs 3 to 5 one layer (K_p = 3), at
     # -5 dB with interference on neither the DMRS nor the data.
@@ -384,6 +414,7 @@ SCENARIOS = {
     "irc_gamma_zero": (scenario_irc_gamma_zero, lay.SMALL),
     "irc_full_layers": (scenario_irc_full_layers, lay.SMALL),
     "irc_small_room": (scenario_irc_small_room, lay.SMALL),
+    "irc_mixed_residuals": (scenario_irc_mixed_residuals, lay.SMALL),
     "irc_residual_equals_layer": (scenario_irc_residual_equals_layer, lay.PRODUCTION),
     "irc_guard_rerun_prod": (scenario_irc_guard_rerun_prod, lay.PRODUCTION),
     "irc_full_scale": (scenario_irc_full_scale, lay.SMALL),
