@@ -211,3 +211,19 @@ def test_residual_records_sit_at_their_addresses():
     record = 49 * params.antennas
     assert runs == [[base + 3 * record, 3 * record]]  # PRBs 3 to 5, update 0
     assert sorted(int(f[3], 16) for f in faults(case)) == [base + p * 49 * params.antennas for p in (0, 1, 2)]
+
+
+def hit_counts(case):
+    return [(int(fields[3], 16), int(fields[4])) for fields in map(str.split, case.text().splitlines())
+            if fields[:2] == ["E", "HITS"]]
+
+
+@pytest.mark.parametrize("name, count, hits", [
+    ("irc_gamma_zero", 12, 0), ("irc_full_layers", 3, 0), ("irc_residual_error", 2, 1), ("irc_abort", 1, 1),
+    ("irc_estimate_error", 1, 1)])
+def test_read_faults_carry_their_hit_counts(name, count, hits):
+    case = gen_case.generate(name, 1)
+    expected = hit_counts(case)
+    assert len(expected) == count and all(value == hits for _, value in expected)
+    addresses = {int(fault[-1], 16) for fault in faults(case)}
+    assert all(address in addresses for address, _ in expected)
