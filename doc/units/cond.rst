@@ -178,10 +178,11 @@ Results
 Both units meet 2,500 ps at the slow corner when synthesized alone at full size by
 ``make synth``, ``cm_gram`` with 4 ps to spare. Their cells, registers, macros and latest
 paths are in the synthesis notes (Results per unit). With the residual path and the
-nonzero flag ``cm_cond`` meets it with 23 ps to spare by the layout estimate (``make synth
-SYN_UNITS=cm_cond``), with 459,894 cells, 78,461 registers and 536 macros. Its latest
-path runs from the slot pointer of the first pass through the factor select into the
-scaled whitening product ``r_a gm`` of the residual lanes.
+nonzero flag ``cm_cond`` meets it with 50 ps to spare by the layout estimate (``make synth
+SYN_UNITS=cm_cond``), with 460,238 cells, 78,461 registers and 536 macros. Its latest
+path is a partial product of the ``pa`` quotient in ``cm_cond_rpow``. Note that the latest
+path moves between runs on nearly equal RTL, and an earlier run of this unit found the
+factor select into the residual lanes' ``r_a gm`` product with 23 ps to spare.
 
 .. list-table::
    :header-rows: 1
