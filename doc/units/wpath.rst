@@ -306,8 +306,9 @@ cycles.
 Synthesis
 ---------
 
-Both units were synthesized whole at full size by ``make synth`` at its default medium
-effort with the wide reciprocal and the position map in place.
+Both units were synthesized whole at full size by ``make synth SYN_UNITS=<unit>
+SYN_THREADS=3`` at its default medium effort, with the reciprocal chosen by ``kv``, the
+seven-cycle pivot reciprocal and the solve stage with the entry in its product sum.
 
 .. list-table::
    :header-rows: 1
@@ -318,20 +319,21 @@ effort with the wide reciprocal and the position map in place.
      - Slack of the layout estimate
      - Latest path
    * - ``cm_chol``
-     - 1,028,912
-     - 149,946
-     - +2 ps
-     - the ``P y`` product of a pivot stage, from a partial product to its sum
+     - 1,016,721
+     - 146,453
+     - +62 ps
+     - the read select of the entry store to the issued pair
    * - ``cm_solve``
-     - 3,272,029
-     - 447,140
-     - -4 ps
-     - the 44-bit entry update of a forward stage, from its operand to ``c5_diff_q``
+     - 3,537,251
+     - 495,422
+     - +16 ps
+     - the scaled pivot of a forward stage through its fan-out to a partial product
 
-The ``cm_solve`` path is in ``cm_solve_stage``, which the IRC changes left alone. It met
-with 29 ps before, and the miss is 0.2%, within the spread between the estimate and a
-layout. A run at a higher effort has not been made. The figures of the other units are in
-the synthesis notes (Results per unit).
+Before these changes ``cm_solve`` missed by 4 ps on the 44-bit entry update. With only
+the borrow moved into the saturation cycle it missed by 52 ps on the scaled pivot's
+fan-out, which the 8-bit chunks then cleared. They cost ``cm_solve`` 48,000 registers
+(11%) and 7.5% of its area, mostly the split sums and the wider set of partial products.
+The figures of the other units are in the synthesis notes (Results per unit).
 
 The module rows below show where the time goes. ``cm_solve_stage`` is the six-cycle
 stage, from ``make synth SYN_UNITS=cm_solve_stage SYN_PARAMS="LAYERS=16 ANTENNAS=64
