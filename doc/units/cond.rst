@@ -60,7 +60,10 @@ The residual lanes apply the live mask four cycles after their read. The residua
 therefore start once the last H beat is two stages into the first pass, when its energy
 is sure to land before the mask is used. The first pass leaves the slot one cycle after
 the last residual read and marks it ready for the second pass when ``P_res`` arrives
-(about 16 cycles later), holding the slot's live mask and ``K`` for the drain.
+(about 16 cycles later), holding the slot's live mask and ``K`` for the drain. The slot
+stays filled until then, so the first pass does not start the slot at its pointer while
+the slot's residual power is due. Two erased or empty slots behind it can bring the
+pointer back to it that early.
 
 The group sums have two copies. The first pass fills one while the second pass reads the
 other, and a copy is filled again only after the second pass has finished the slot that
@@ -175,10 +178,11 @@ Results
 Both units meet 2,500 ps at the slow corner when synthesized alone at full size by
 ``make synth``, ``cm_gram`` with 4 ps to spare. Their cells, registers, macros and latest
 paths are in the synthesis notes (Results per unit). With the residual path and the
-nonzero flag ``cm_cond`` meets it with 23 ps to spare by the layout estimate (``make synth
-SYN_UNITS=cm_cond``), with 459,894 cells, 78,461 registers and 536 macros. Its latest
-path runs from the slot pointer of the first pass through the factor select into the
-scaled whitening product ``r_a gm`` of the residual lanes.
+nonzero flag ``cm_cond`` meets it with 50 ps to spare by the layout estimate (``make synth
+SYN_UNITS=cm_cond``), with 460,238 cells, 78,461 registers and 536 macros. Its latest
+path is a partial product of the ``pa`` quotient in ``cm_cond_rpow``. Note that the latest
+path moves between runs on nearly equal RTL, and an earlier run of this unit found the
+factor select into the residual lanes' ``r_a gm`` product with 23 ps to spare.
 
 .. list-table::
    :header-rows: 1
