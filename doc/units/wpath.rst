@@ -338,8 +338,8 @@ The figures of the other units are in the synthesis notes (Results per unit).
 The module rows below show where the time goes. ``cm_solve_stage`` is the six-cycle
 stage, from ``make synth SYN_UNITS=cm_solve_stage SYN_PARAMS="LAYERS=16 ANTENNAS=64
 K=15 BACK=1"`` at medium effort with the unit constraints of ``syn/cm_top.sdc``, and
-``cm_chol_stage`` is the pivot stage with the wide reciprocal, from ``make synth
-SYN_UNITS=cm_chol_stage SYN_PARAMS="LAYERS=16 K=9 PAIR_W=152"`` run the same way. The
+``cm_chol_stage`` is the pivot stage with the seven-cycle reciprocal, from ``make synth
+SYN_UNITS=cm_chol_stage SYN_PARAMS="LAYERS=16 K=9 PAIR_W=153"`` run the same way. The
 other rows were synthesized alone at speed effort with zero input delay, on RTL of these
 modules that has not changed since. The scalar pipeline has changed since its module
 run, so it is left out here.
@@ -358,15 +358,16 @@ run, so it is left out here.
      - 1,027 ps
      - met
    * - ``cm_chol_stage`` (pivot 9)
-     - 53,969
-     - 5,975
-     - met with 1 ps
-     - -237 ps (a partial product of the dot behind its operand register)
+     - 53,962
+     - 5,490
+     - met with 13 ps (the ``P y`` product, a partial product to its sum)
+     - -201 ps
    * - ``cm_solve_stage`` (back, pivot 15)
-     - 159,850
-     - 16,710
-     - met with 3 ps
-     - -267 ps (a 17 x 17 partial product behind the scaled pivot, which loads 60 inputs)
+     - 180,215
+     - 19,695
+     - met with 8 ps (the join of the split sum)
+     - -290 ps (an input, with its 500 ps budget, to a partial product of the scaled
+       pivot)
    * - ``cm_recip`` (48 bits), ``cm_rsqrt``
      - 3,101, 3,973
      - 216, 316
