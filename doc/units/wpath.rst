@@ -306,8 +306,9 @@ cycles.
 Synthesis
 ---------
 
-Both units were synthesized whole at full size by ``make synth`` at its default medium
-effort with the wide reciprocal and the position map in place.
+Both units were synthesized whole at full size by ``make synth SYN_UNITS=<unit>
+SYN_THREADS=3`` at its default medium effort, with the reciprocal chosen by ``kv``, the
+seven-cycle pivot reciprocal and the solve stage with the entry in its product sum.
 
 .. list-table::
    :header-rows: 1
@@ -318,26 +319,27 @@ effort with the wide reciprocal and the position map in place.
      - Slack of the layout estimate
      - Latest path
    * - ``cm_chol``
-     - 1,028,912
-     - 149,946
-     - +2 ps
-     - the ``P y`` product of a pivot stage, from a partial product to its sum
+     - 1,016,721
+     - 146,453
+     - +62 ps
+     - the read select of the entry store to the issued pair
    * - ``cm_solve``
-     - 3,272,029
-     - 447,140
-     - -4 ps
-     - the 44-bit entry update of a forward stage, from its operand to ``c5_diff_q``
+     - 3,537,251
+     - 495,422
+     - +16 ps
+     - the scaled pivot of a forward stage through its fan-out to a partial product
 
-The ``cm_solve`` path is in ``cm_solve_stage``, which the IRC changes left alone. It met
-with 29 ps before, and the miss is 0.2%, within the spread between the estimate and a
-layout. A run at a higher effort has not been made. The figures of the other units are in
-the synthesis notes (Results per unit).
+Before these changes ``cm_solve`` missed by 4 ps on the 44-bit entry update. With only
+the borrow moved into the saturation cycle it missed by 52 ps on the scaled pivot's
+fan-out, which the 8-bit chunks then cleared. They cost ``cm_solve`` 48,000 registers
+(11%) and 7.5% of its area, mostly the split sums and the wider set of partial products.
+The figures of the other units are in the synthesis notes (Results per unit).
 
 The module rows below show where the time goes. ``cm_solve_stage`` is the six-cycle
 stage, from ``make synth SYN_UNITS=cm_solve_stage SYN_PARAMS="LAYERS=16 ANTENNAS=64
 K=15 BACK=1"`` at medium effort with the unit constraints of ``syn/cm_top.sdc``, and
-``cm_chol_stage`` is the pivot stage with the wide reciprocal, from ``make synth
-SYN_UNITS=cm_chol_stage SYN_PARAMS="LAYERS=16 K=9 PAIR_W=152"`` run the same way. The
+``cm_chol_stage`` is the pivot stage with the seven-cycle reciprocal, from ``make synth
+SYN_UNITS=cm_chol_stage SYN_PARAMS="LAYERS=16 K=9 PAIR_W=153"`` run the same way. The
 other rows were synthesized alone at speed effort with zero input delay, on RTL of these
 modules that has not changed since. The scalar pipeline has changed since its module
 run, so it is left out here.
@@ -356,15 +358,16 @@ run, so it is left out here.
      - 1,027 ps
      - met
    * - ``cm_chol_stage`` (pivot 9)
-     - 53,969
-     - 5,975
-     - met with 1 ps
-     - -237 ps (a partial product of the dot behind its operand register)
+     - 53,962
+     - 5,490
+     - met with 13 ps (the ``P y`` product, a partial product to its sum)
+     - -201 ps
    * - ``cm_solve_stage`` (back, pivot 15)
-     - 159,850
-     - 16,710
-     - met with 3 ps
-     - -267 ps (a 17 x 17 partial product behind the scaled pivot, which loads 60 inputs)
+     - 180,215
+     - 19,695
+     - met with 8 ps (the join of the split sum)
+     - -290 ps (an input, with its 500 ps budget, to a partial product of the scaled
+       pivot)
    * - ``cm_recip`` (48 bits), ``cm_rsqrt``
      - 3,101, 3,973
      - 216, 316
