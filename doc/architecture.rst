@@ -590,9 +590,7 @@ Storage section of the Cholesky and solve notes has the details.
 MMSE-IRC
 --------
 
-The RTL of this release does not implement MMSE-IRC yet and ignores descriptor words 12
-to 14. This section places the feature in the units and re-derives the budgets that it
-touches. The interface is in :doc:`interface` (MMSE-IRC) and the arithmetic in
+This section places MMSE-IRC in the units and re-derives the budgets that it touches. The interface is in :doc:`interface` (MMSE-IRC) and the arithmetic in
 :doc:`numerics/irc`.
 
 IRC adds up to ``K_p`` virtual columns to a W set, in the positions that the PRB's layers
@@ -711,18 +709,12 @@ The two report streams add one field each:
 
 * ``sol_rpt_vdrop`` (``CM_VDROP_W`` = 4 bits) is the popcount of the drop flags of
   positions ``L_p`` to ``L_p + kv - 1``, and zero when ``kv`` is zero.
-* ``cond_rpt_pres`` (2 x ``CM_PRES_W`` = 64 bits) holds ``pa`` of update 0 in bits
+* ``cond_rpt_pa`` (2 x ``CM_PRES_W`` = 64 bits) holds ``pa`` of update 0 in bits
   [31:0] and of update 1 in [63:32], in UQ16.16. A field is zero for an unused update, on
   an erased PRB, with ``kp`` zero and on fallback.
 
 The writer counts a set into the mean residual power when its PRB has ``kp`` nonzero and
 neither ``fallback`` nor erase, so no valid bit travels with ``pa``.
-
-Until a unit implements MMSE-IRC its ports keep the base widths. ``cm_cond``, ``cm_gram``,
-``cm_chol`` and ``cm_solve`` move their ``info`` ports to ``CM_INFO_IRC_W`` together, and
-the four ``info`` nets of ``cm_top`` move with them. ``cm_wr`` takes the low ``CM_INFO_W``
-bits of ``sol_rpt_info`` until it uses the new fields. ``sol_rpt_vdrop`` and
-``cond_rpt_pres`` are connected when both their driver and ``cm_wr`` have the ports.
 
 Estimate path of ``cm_cond``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -371,7 +371,7 @@ A descriptor is a ring entry of 1,024 bytes, of which the block reads the first
      - ``health_address``
    * - 12 to 14
      -
-     - MMSE-IRC fields (``residual_base``, ``K_max``, ``gamma``), ignored by this release
+     - MMSE-IRC fields (``residual_base``, ``K_max``, ``gamma``), see MMSE-IRC below
    * - 15
      -
      - reserved, ignored
@@ -630,9 +630,6 @@ own B response.
 
 MMSE-IRC
 --------
-
-The RTL of this release does not implement MMSE-IRC yet and ignores descriptor words 12
-to 14. This section specifies the interface that a later release will implement.
 
 With MMSE-IRC on, each PRB and used update gets up to 12 extra columns that describe the
 interference seen on the DMRS, and the W of the PRB's layers rejects that interference

@@ -79,5 +79,4 @@ Formats at unit boundaries
 
 Each unit's numerics note gives its steps in order, and its RTL follows that note.
 
-MMSE-IRC adds virtual columns to the W path. The RTL of this release does not implement
-it yet, and its numerics are specified in :doc:`numerics/irc`.
+MMSE-IRC adds virtual columns to the W path, and its numerics are in :doc:`numerics/irc`.
