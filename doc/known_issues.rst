@@ -1,30 +1,8 @@
 Known issues
 ============
 
-Each entry is one missed target, sign-off step not run or weakness, with its reason. One
-test in ``dv/tests.list`` is marked ``xfail``: ``top_tp_page_cross_seed31`` (below).
-
-Features not yet built
-----------------------
-
-* MMSE-IRC is specified (:doc:`interface`, MMSE-IRC, and :doc:`numerics/irc`) and has its
-  integer and double models (``dv/model/cm_irc.py``), but no RTL. The block ignores
-  descriptor words 12 to 14.
-* The MMSE-IRC widths rest on a fixed-point experiment and on ``cm_irc.py``, which
-  carries its own 24-bit pivot reciprocal. The base model and the RTL still use the
-  18-bit one, so adopting it will change base rounding, and the accuracy, BER and
-  robustness figures must then be measured again.
-* The MMSE-IRC budgets are estimates: a Cholesky pass of 258 to 287 cycles against the
-  224-cycle budget, a W latency of 626 to 655 against 640, and 20 beats to spare in the
-  estimate ring (four 123-beat records in 512).
-* With MMSE-IRC, a residual equal to a layer's channel does not fail the guard, because
-  the collapsed virtual column's pivot equals its loading. It stays within 0.3 dB only
-  up to ``gamma`` = 2 (0.48 dB at 4, 2.4 dB at 16), beyond the 50 dB design bound.
-* MMSE-IRC counts white noise ``1 + gamma`` times, so its reported SINR is conservative
-  by up to ``10 log10(1 + gamma)`` dB where noise dominates. The double model has the
-  same property.
-* Finding I3 did not reproduce at the release word widths in the experiment (no guard
-  rerun in 300 trials, 0.018 dB worst error), so the widths follow from finding I2.
+Each entry is one missed target, sign-off step not run or weakness, with its reason. No
+test in ``dv/tests.list`` is marked ``xfail``.
 
 Missed targets
 --------------
@@ -122,7 +100,7 @@ Weaknesses found by reasoning or by probes
   allocation on that PRB-symbol counts it.
 * The chunk demapper of the DFT-s-OFDM path reports the distance check but cannot
   de-weight the chunk, because its LLRs have already left.
-* A Cholesky guard rerun costs about 200 cycles and holds back the sets behind it.
+* A Cholesky guard rerun costs about 225 cycles and holds back the sets behind it.
 * The W path runs ahead of the combiner only as far as the sample rings reach (about 3.7
   full-load PRBs), because a PRB's estimate head waits for its sample reads.
 * A soft reset waits for every outstanding read, as AXI requires of a manager, so a
@@ -150,14 +128,9 @@ Weaknesses found by reasoning or by probes
 * ``sum_land`` assumes one W set per PRB and update and one antenna record per PRB, which
   upstream guarantees but no proof shows. That each report is built once per slot rests
   on the report-done wiring in ``cm_wr``, which was read, not proved.
-* ``cm_wr`` meets 2,500 ps at full size with 13 ps to spare by the layout estimate
+* ``cm_wr`` meets 2,500 ps at full size with 25 ps to spare by the layout estimate
   (``make synth SYN_UNITS=cm_wr``). The latest path is the sums-RAM update, whose margin
   moved by tens of picoseconds between netlists with unrelated changes.
-* ``top_tp_page_cross_seed31`` is ``xfail``. ``cm_slot_sva`` sees an older slot's report
-  passed by the reports of two zero-filled allocations of the next slot, while every byte
-  matches the model. The writer also holds a report for the chunks its slot has formed
-  and not yet started (interface, Report), which the ports do not show, so the port
-  checker's slack is too small for that case.
 * The DFT-s-OFDM writer hazard that ``wr_tp_drain`` found (a burst granted one beat short,
   then a hang) is shown only by the proof and the writer bench. From the ports no case
   reached it in 207 runs of ``top_tp_page_cross``, because a 64-byte-aligned LLR base
@@ -183,3 +156,25 @@ Weaknesses found by reasoning or by probes
   at WC, and at 4 allocations its sums sit in flops and it meets.
 * ``zf_push`` took 789 s in ``make formal`` on a loaded machine (3.3 to 5 minutes alone),
   so its limit was raised from 900 s to 1,800 s.
+
+MMSE-IRC
+--------
+
+* With MMSE-IRC, a residual equal to a layer's channel does not fail the guard, because
+  the collapsed virtual column's pivot equals its loading. It stays within 0.3 dB only
+  up to ``gamma`` = 2 (0.48 dB at 4, 2.4 dB at 16), beyond the 50 dB design bound.
+* MMSE-IRC counts white noise ``1 + gamma`` times, so its reported SINR is conservative
+  by up to ``10 log10(1 + gamma)`` dB where noise dominates. The double model has the
+  same property.
+* Finding I3 did not reproduce at the release word widths in the experiment (no guard
+  rerun in 300 trials, 0.018 dB worst error), so the widths follow from finding I2.
+* The estimate ring has 20 beats to spare with MMSE-IRC (four 123-beat records in 512).
+* The MMSE-IRC accuracy sweeps (``make accuracy-irc``) have no dead or masked antennas, no
+  guard rerun and no collapsed residual. Those are reached only by the ``top_irc_*``
+  cases, bit-exact against the integer model. A planted doubled ``gamma`` moved the SINR
+  too little to fail the sweep, so its planted fault is a conjugated virtual column.
+* ``top_irc_full_load_prod`` forms no virtual column, because ``K_p`` is 0 on PRBs with
+  16 layers. ``top_irc_twelve_layers_prod`` and ``top_irc_accuracy_prod`` carry the IRC
+  load at full size.
+* ``cond_set_stream_mixed_small`` catches the first-pass restart that ``cond_restart``
+  found at 4 layers by 8 antennas only. At 16 by 64 the same stream does not reach it.

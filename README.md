@@ -38,6 +38,10 @@ written in Verilog-2005 for one 400 MHz clock on ASAP7.
 - Max-log LLRs for pi/2-BPSK, QPSK, 16QAM, 64QAM and 256QAM, requantized per layer, with
   two interference-burst checks (received power and decision distance).
 - DFT-s-OFDM deprecoding for every length 12 x 2^a 3^b 5^c up to 3,240.
+- MMSE-IRC: up to 12 virtual columns per PRB built from the estimator's DMRS residuals,
+  so that W rejects interference that was seen on the DMRS. It is enabled per slot with
+  `K_max` and `gamma`, falls back to plain MMSE per PRB on a residual read error, and
+  adds its own report fields.
 - Deadline abort with background zero-fill, so every allocation receives exactly its LLR
   count at exactly its addresses on every path.
 - A bit-exact integer model and a double-precision model in Python; the RTL matches the
@@ -57,10 +61,10 @@ the known-issues list holds no data corruption or hang. The targets that are sti
 writes in the formal proofs, and whole-unit equivalence of two synthesized units) and every
 other open item are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
-MMSE-IRC, the first item of later work, is specified in
-[doc/interface.rst](doc/interface.rst) and [doc/numerics/irc.rst](doc/numerics/irc.rst)
-and has its reference models, but it is not in the RTL yet, and the block ignores
-descriptor words 12 to 14.
+MMSE-IRC, the first item of later work, is in the RTL and tested at the top level with
+the rest. A PRB with no virtual column is computed exactly as in release 1.0, so every
+base figure below holds with the feature on. Its figures are the MMSE-IRC rows of the
+table below.
 
 ## Layout
 
@@ -90,6 +94,7 @@ make synth      # synthesis of every unit at full size, ASAP7 slow corner
 make gatesim    # synthesized netlist at the small size: one top-level test, X check, equivalence
 make pnr        # synthesis, layout and routed-netlist equivalence per unit or module at reduced sizes
 make accuracy   # SINR and BER sweeps at 16 layers by 64 antennas, and one full slot through the RTL
+make accuracy-irc  # MMSE-IRC SINR, BER and benefit sweeps at 16 by 64, and one IRC slot through the RTL
 make robustness # the fault scenario at 16 layers by 64 antennas through the RTL
 make ten-slots  # ten back-to-back full-load slots through the RTL
 ```
@@ -99,7 +104,7 @@ make ten-slots  # ten back-to-back full-load slots through the RTL
 and coverage, with one job per core and at most one proof per 4 GB of memory. It took
 804 s on 8 cores (commit c771c7d) and 2,030 s with its parallelism limited to 2 cores
 (`taskset -c 0,1`, commit 5519001, the same RTL). `make synth`, `make gatesim`,
-`make pnr`, `make accuracy`, `make robustness` and `make ten-slots` run outside CI. The tools and their versions are
+`make pnr`, `make accuracy`, `make accuracy-irc`, `make robustness` and `make ten-slots` run outside CI. The tools and their versions are
 listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -108,14 +113,22 @@ listed in [tools/README.rst](tools/README.rst).
 |---|---|---|---|
 | Full-load slot (16 layers, 64 antennas, 273 PRBs, 13 data symbols), doorbell to completion | 190,000 cycles | 178,271 cycles | `make test` (`top_full_load`) |
 | Full-load slot whose 270-PRB allocation is transform-precoded | 190,000 cycles | 189,353 cycles | `make test` (`top_dfts_long_prod`) |
+| MMSE-IRC: full-load slot with IRC on (16 layers on every PRB, so `K_p` = 0) | 190,000 cycles | 178,270 cycles | `make test` (`top_irc_full_load_prod`) |
+| MMSE-IRC: 12 layers on every PRB, `K_max` = 4, two updates | 190,000 cycles | 178,246 cycles | `make test` (`top_irc_twelve_layers_prod`) |
 | Three back-to-back production slots of 64 PRBs | no missed deadline (190,000 cycles a slot, scaled to 64 PRBs: 133,627) | 126,445 cycles | `make test` (`top_back_to_back_prod_short`) |
 | Ten back-to-back full-load slots | no missed deadline | 1,750,744 cycles, no missed deadline, every byte exact | `make ten-slots` |
 | W path interval per channel update, full size | 128 cycles | 85 cycles | `make test` (`wpath_unit_prod`) |
+| MMSE-IRC: W path interval per update with virtual columns, full size | 128 cycles | 85 cycles | `make test` (`wpath_unit_prod`) |
 | W latency, H~ to W committed, empty pipeline, full size | 640 cycles (architecture budget) | 592 cycles | `make test` (`wpath_unit_prod`) |
+| MMSE-IRC: W latency and Cholesky pass latency with virtual columns, full size | 640 and 224 cycles (architecture budgets) | 592 and 224 cycles, the same as without | `make test` (`wpath_unit_prod`) |
 | DFT-s-OFDM tail, 270 PRBs, 13 symbols, last store write to last output | 16,000 cycles (architecture budget) | 9,841 cycles, and 6,627 for a 3-PRB allocation stored during the transform, from its own last store write | `make test` (`tpd_unit_prod`) |
 | Per-layer SINR against double-precision MMSE, 16 layers by 64 antennas, -5 to 30 dB, condition up to 30 dB | 0.3 dB | 0.072 dB worst over 4,161 channels (Rayleigh, correlated, co-located), no layer saturated | `make accuracy-sinr` (shorter version in `make test`) |
 | Uncoded BER against double-precision max-log where BER > 1e-3, pi/2-BPSK to 256QAM, 16 layers by 64 antennas | 5% | 1.32% ± 1.65% worst on Rayleigh channels, 0.95% ± 1.18% on correlated arrays, 36.2 million bits | `make accuracy-ber` (shorter version in `make test`) |
 | One accuracy slot through the RTL at full size, bit-exact | BER within 5% | bit-exact, BER within 0.36% ± 0.88% for all five modulations, SINR within 0.003 dB over 273 W sets | `make accuracy-slot` |
+| MMSE-IRC: per-layer SINR against the double IRC model, 16 layers by 64 antennas, -5 to 30 dB, interference rank 1 to 4 at 0 to 30 dB, `K_max` 1 to 12, i.i.d. and correlated | 0.3 dB | 0.073 dB worst over 7,376 trials within a 30 dB layer Gram condition (augmented condition up to 65 dB), no guard rerun or drop | `make accuracy-irc-sinr` (shorter version in `make test`) |
+| MMSE-IRC: uncoded BER against the double IRC model where BER > 1e-3, pi/2-BPSK to 256QAM, 16 layers by 64 antennas | 5% | 1.87% ± 1.60% worst on Rayleigh channels, 1.18% ± 1.52% on correlated arrays, 184 points, 75.0 million bits, no power burst | `make accuracy-irc-ber` (shorter version in `make test`) |
+| MMSE-IRC benefit: 8 layers, two interfering layers 20 dB over noise, `K_max` = 8 | double IRC BER below double MMSE BER, integer IRC within 5% of double IRC | IRC below MMSE at all 30 points (16QAM at 4 dB: MMSE 1.63e-1, IRC 2.22e-2; QPSK: 3.29e-1 and 7.39e-2), integer within 0.52% ± 0.32% | `make accuracy-irc-benefit` |
+| MMSE-IRC: the benefit slot through the RTL at full size (`K_p` = 8 on 273 PRBs), bit-exact | BER within 5% of double IRC | bit-exact, so the RTL's BER is the integer model's: within 0.55% ± 0.61%, SINR within 0.007 dB, 178,406 cycles | `make accuracy-irc-slot` |
 | Fault scenario at full size (4 dead, 2 clipping, bursts on every fourth PRB), affected layers' BER against the double model with fault knowledge | 10% | 1.62% ± 0.87% worst per allocation, 3.19% ± 1.00% on burst symbols, every dead and clipping antenna flagged, 69 of 69 bursts counted, bit-exact | `make robustness` |
 | Line and branch coverage, small size | 90% each | 98.7% and 96.8%, every unit above 90%, every cover point of the test plan hit, 60 runs at the small size and one at 69 PRBs | `make coverage` |
 | Formal proofs at 4 layers by 8 antennas: commit ordering, exclusive ownership, LLR count and address uniqueness | proved, a bounded proof stating its depth | proved unit by unit and link by link, except that a PRB command reaches the writer's staging as one head per data symbol (missed, checked in every top-level test) | `make formal` |
