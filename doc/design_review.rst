@@ -226,8 +226,7 @@ MMSE-IRC review
 
 The MMSE-IRC addition was reviewed in the same way by a reviewer who had only the
 requirements and the plan, and the plan was fixed before the specification was written.
-None of it is in the RTL yet, so no test or run named below exists or has run. The
-names are those that the implementation will add to the regression list.
+Every test named below is in the regression list and passes.
 
 .. list-table::
    :header-rows: 1
@@ -246,9 +245,10 @@ names are those that the implementation will add to the regression list.
      - major
      - The noise term is max(N_live, P_res) with P_res = 0 where no residual was read,
        and the interface requires residuals scaled to unbiased noise power.
-     - not yet run: ``top_irc_zero_residual``, ``top_irc_full_layers`` and
-       ``top_irc_residual_error`` at low SNR with the default burst threshold (no burst
-       counted, LLRs equal to IRC off)
+     - ``top_irc_zero_residual``, ``top_irc_full_layers``, ``top_irc_residual_error``
+       and ``top_irc_low_snr`` at -5 dB with the default burst threshold (no burst
+       counted, bit-exact), and no burst in the 75 million bits of
+       ``make accuracy-irc-ber``
    * - I2
      - A 4-layer allocation on layers 12 to 15, K_max = 12, residuals equal to h_12 at
        30 dB: with the virtual columns first, layer 12's pivot falls 45 dB below its
@@ -257,9 +257,9 @@ names are those that the implementation will add to the regression list.
      - Layers first in ascending index, virtual columns last, with a position-to-layer
        map for W rows and scalars. The collapsed virtual pivot then sits at its loading,
        and the 24-bit reciprocal of the pivot stages keeps the layer's SINR accurate.
-     - not yet run: ``top_irc_residual_equals_layer`` (no layer dropped, LLRs equal to
-       the model, SINR within 0.3 dB of the double model, dropped virtual columns counted
-       as the model says)
+     - ``top_irc_residual_equals_layer`` (no layer dropped, bit-exact, dropped virtual
+       columns 0 as the model says) and ``top_irc_guard_rerun_prod``. A nonzero drop
+       count is reached only by the W path and writer benches (:doc:`known_issues`)
    * - I3
      - 4 layers, K_p = 12, rank-4 interference 30 dB over noise at 30 dB SNR: the
        augmented condition number reaches 46 to 48 dB, and at the base word lengths 19%
@@ -268,22 +268,24 @@ names are those that the implementation will add to the regression list.
      - The MMSE-IRC numerics derive the words for an augmented condition number of 50 dB:
        a 24-bit reciprocal in the pivot stages and a loading clamp of 10 for virtual
        columns, with the other words unchanged.
-     - not yet run: ``make accuracy-irc`` (rank 1 to 4 at 0 to 30 dB, K_max 1 to 12) and
-       ``make synth`` of ``cm_chol`` at full size
+     - ``make accuracy-irc`` (rank 1 to 4 at 0 to 30 dB, K_max 1 to 12, augmented
+       condition up to 65 dB, 0.073 dB worst) and ``make synth`` of ``cm_chol`` at full
+       size (+62 ps)
    * - I4
      - gamma = 0 with K_max = 4 left set: residuals are still read, an unset
        residual_base rejects the slot, and a decode error flags a fallback on every PRB.
      - minor
      - K_p = 0 when gamma or K_max is zero, and residual_base is validated only when both
        are nonzero.
-     - not yet run: ``top_irc_gamma_zero`` (no residual read, results equal to IRC off)
+     - ``top_irc_gamma_zero`` (no residual read, checked by read count, results equal
+       to IRC off) and ``ctl_kp`` in ``make formal``
    * - I5
      - The 4-layer build with one layer and K_max = 12 gets 12 virtual columns for 3
        free positions.
      - minor
      - K_p = min(K_max, NL - L_p, 12).
-     - not yet run: ``top_irc_small_room`` in the 4-layer build, and the formal build
-       with IRC on
+     - ``top_irc_small_room`` in the 4-layer build (``K_p`` 3 and 1 reported) and
+       ``ctl_kp`` in ``make formal``
 
 The experiment script of the MMSE-IRC numerics does not reproduce the breakdowns of I3
 with the release arithmetic: none of 300 such matrices reruns the guard, and the largest

@@ -30,6 +30,8 @@ Testbench
 * ``cm_axi_sva`` and the unit checkers of ``dv/sva`` are bound into ``cm_top``. Their
   reset checks start at the second clock edge, because a random two-state start can hold
   the synchronized reset with no edge to reset the registers behind it.
+* ``E HITS port address n`` requires exactly ``n`` read bursts to hit the read fault at
+  that address, and every read fault prints ``MEASURE fault_hits``.
 * ``TEST PASSED`` needs ``H END``, no watchdog, every ``E`` record met, no write burst
   open and no failed assertion.
 
@@ -73,111 +75,137 @@ The first rows are the unit testbenches and model tests. Top-level cases run at 
 integer model, which refuses a case that misses its double-model bound, and check every
 LLR, report and completion byte.
 
-===============================  ===================================================================================
-Test                             Checks
-===============================  ===================================================================================
-``model_tests``                  models, layouts, constellations against py3gpp, generator, committed cases
-``model_accuracy_prod``          short SINR and BER sweeps at 16 by 64, both rules failing planted errors
-``model_sinr_30db_prod``         the short SINR sweep at 30 dB
-``model_irc_accuracy_prod``      MMSE-IRC integer model against double IRC at 16 by 64, SINR 0.3 dB, BER 5%
-``model_irc_sinr_range_prod``    MMSE-IRC SINR over rank 1 to 4 at 0 to 30 dB, ``K_max`` 1 to 12
-``fetch_unit_small``             ``cm_fetch`` items, heads, clip masks, 4 KB splits, errors, hangs, abort, clear
-``fetch_unit_small_rand``        the same from a random start state
-``fetch_unit_layout``            the same at the laid-out size (``RING_TILE_DEPTH_MAX`` 64)
-``fetch_unit_prod``              the same at production size
-``wr_unit_small``                ``cm_wr`` LLR bytes once each, reports, entries, aborts, write errors, resets,
-                                 a gain-0 dropped layer, sums held back past the last B response
-``wr_unit_small_seed2``          the same at seed 2
-``wr_unit_small_rand``           the same from a random start state
-``wr_unit_prod``                 the same at production size, with a second abort during a zero-fill
-``wr_unit_prod_rand``            the same from a random start state
-``wr_unit_allocs4``              ``cm_wr`` at ``ALLOCS`` = 4
-``tpd_unit_small``               ``cm_tpd`` on 75 cases (53 lengths, edge inputs, aborts, resets) against NumPy
-``tpd_unit_small_rand``          the same from a random start state
-``tpd_unit_prod``                ``cm_tpd`` at 16 layers, and the DFT-s-OFDM tail
-``wpath_unit_small``             W sets, scalars and tags of ``cm_gram``, ``cm_chol`` and ``cm_solve``, H~ ownership,
-                                 direct factors with column shifts 9 and 10, layers on each side of the drop bound
-``wpath_unit_prod``              the same at 16 by 64, with the W interval and latency
-``top_regs``                     reset values, field access, strobes, unmapped offsets, read and write at once
-``top_hard_reset_regs``          registers back to reset, first access after each of two hard resets
-``top_soft_reset_idle``          configuration kept, indices and counters cleared, two soft resets in a row
-``top_cq_refused``               allocation count 25 (status 3), descriptor SLVERR (2), an empty slot (0)
-``top_malformed``                ten malformed allocations, reasons 1 to 5, no LLR write, flag 5
-``top_bad_header``               five invalid headers, zero-fill once (one range across 4 KB), reason 22, status 4
-``top_rejected``                 reasons 17, 18 and 19, zero-fill of the full count, flag 4
-``top_cq_full``                  a two-entry queue with three slots, ``STATUS.CQ_WAIT`` while full
-``top_conflict_zero_input``      a layer taken twice (reason 16) beside all-zero inputs, no hang
-``top_soft_reset_mid``           soft resets in the first reads and with a zero-fill burst half sent
-``top_hard_reset_mid``           the same with hard resets
-``top_abort_bank_reuse``         abort with PRBs in flight, write port at 30%, an estimate read failing
-``top_write_error``              SLVERR on a zero-fill burst, one error counted, completion flag 2
-``top_late_estimate``            half of the estimates written late (``F LATE``), exact counts, no hang
-``top_stuck_antenna``            a masked full-scale antenna flags no PRB-symbol, unmasked all 78
-``top_noise_extremes``           noise code 0 (antennas floored) and 0xFFFF (LLRs within +-2 of zero)
-``top_qpsk_one``                 one QPSK allocation from doorbell to LLRs, report and completion
-``top_hdr_fault``                invalid headers and every validation class beside admitted allocations
-``top_rd_errors``                SLVERR on samples, exponents and estimates, a hung burst, erased PRBs
-``top_mu_mix``                   all modulations, half-slot bitmaps, updates at symbols 1 and 2 and at 2 and 11
-``top_exp_spread``               PRB gains over many exponent steps, 16QAM and above, DFT-s-OFDM
-``top_abort``                    abort with the write port at 50% and an estimate read failing
-``top_back_to_back``             ten slots rung at once, one and two updates
-``top_fault_scenario``           dead, junk and clipping antennas, a 20 dB burst on every fourth PRB
-``top_corners``                  the corner cases of the requirements at the small size
-``top_full_load``                16 layers on 273 PRBs, ``E CYCLES 190000``
-``top_burst_high_snr``           production size, 256QAM at 30 dB, bursts found by the distance check
-``top_identical_columns``        identical columns at 30 dB, SINR within 0.3 dB, no confident LLR
-``top_few_antennas``             three live antennas for four layers, none on PRB 4
-``top_back_to_back_prod_short``  three production slots of 64 PRBs rung at once, no abort
-``top_exact_resets``             soft and hard reset while a 256QAM slot writes, then a clean run
-``top_abort_exact``              a slot past its deadline at the start, all zero, reason 32
-``top_abort_partial``            abort while a 256QAM slot writes, bytes between zero and the model
-``top_fault_prod_short``         the fault scenario at production size on 32 PRBs
-``top_tp_two_allocs``            two transform-precoded allocations, store writes during a transform
-``top_dfts_long_prod``           a 270-PRB transform-precoded allocation beside full MU-MIMO, 190,000 cycles
-``top_dfts_sizes_prod``          1-PRB and 270-PRB transform-precoded allocations beside MU-MIMO
-``top_tp_read_error``            an erased PRB and a burst inside a transform-precoded allocation
-``top_dfts_colocated``           identical columns at 40 dB beside a transform-precoded layer
-``top_allocs_fill``              ``ALLOCS`` = 4, ``PARAM0``, ``PARAM1``, longer descriptors refused
-``top_allocs_exceed``            ``ALLOCS`` = 4, allocation counts 5 and 36 refused (status 3)
-``top_tp_power_count``           a burst on three PRBs of a transform-precoded allocation, count 3
-``top_tp_abort_counts``          transform-precoded allocations aborted before any PRB, zero counts
-``top_sinr_limit_prod``          production size, SINR above 48.2 dB within 0.3 dB of the double model
-``top_guard_raise_prod``         pivot guard raises the loading (table below)
-``top_guard_drop_prod``          pivot guard drops a layer (table below)
-``top_abort_random``             three of five slots aborted at random deadlines, ``wready`` at 20%
-``top_abort_random_hang``        the same with hung sample bursts
-``top_allocs_limit``             ``ALLOCS`` one-PRB allocations, ports always ready
-``top_regs_during_slot``         register writes during a slot, ``ENABLE`` cleared, ring moved
-``top_reset_zero_fill``          soft and then hard reset while an aborted slot zero-fills
-``top_abort_cq_full``            an aborted slot's entry waiting in a full two-entry queue
-``top_regs_seed12``              ``regs.txt`` from start state 12
-``top_abort_random_seed3``       ``abort_random`` from start state 3
-``top_allocs_limit_seed12``      ``allocs_limit`` from start state 12
-``top_two_layers_qpsk``          2-layer build, QPSK with both layers in reversed list order
-``top_two_layers_mixed``         2-layer build, every modulation and a transform-precoded layer
-``top_cov_completion_order``     a refused slot completing before the zero-filling slot ahead
-``top_cov_tpd_lengths``          every transform length of the small size over two slots
-``top_cov_tpd_abort``            ten deadlines at set deprecoder states (below), then a clean slot
-``top_cov_tpd_head_abort``       a deadline while a chunk head waits behind a slow write port
-``top_cov_tpd_resets``           soft and hard reset while the deprecoder runs its passes
-``top_cov_tpd_faults``           erased transform-precoded PRBs, an estimate error and a burst
-``top_cov_tpd_mixed_updates``    transform-precoded and CP-OFDM allocations on PRB 0, two updates
-``top_cov_zf_wait``              zero-fill behind other slots' bursts, ports always ready
-``top_cov_zf_wait_gaps``         the same with both ready signals at 90%
-``top_cov_tp_limits``            at 69 PRBs, rejection for size (reason 20) and store capacity (21)
-``top_cov_abort_flags``          allocations not admitted in aborted slots, completion flags 0x31
-``top_power_thresh_limits``      power threshold saturating and shifting to zero at extreme exponents
-``top_power_thresh_zero``        ``BURST_THRESH`` 0, every PRB-symbol a de-weighted burst
-``top_c_timeouts``               hung estimate, descriptor and health reads on manager C, then a clean slot
-``top_order_refused_reports``    12 refused slots beside 24-report slots and a zero-fill, port order bounds
-``top_order_completion_cycle``   short slots cycling past an aborted slot, completion order bound
-``top_tp_page_cross``            transform-precoded chunks split at 4 KB pages in one-beat parts, nine slots
-``top_tp_page_cross_slow``       the same from case seed 2, ``wready`` at 30% and ``awready`` at 60%
-``top_tp_page_cross_seed31``     the same from case seed 31 (``xfail``, report order, known issues)
-``top_ten_slots``                ten 273-PRB slots with deadlines (``make ten-slots``)
-``top_accuracy_prod``            the base 0 dB BER slot on 273 PRBs (``make accuracy-slot``)
-``top_fault_prod``               the fault scenario on 273 PRBs (``make robustness``)
-===============================  ===================================================================================
+====================================  ===================================================================================
+Test                                  Checks
+====================================  ===================================================================================
+``model_tests``                       models, layouts, constellations against py3gpp, generator, committed cases
+``model_accuracy_prod``               short SINR and BER sweeps at 16 by 64, both rules failing planted errors
+``model_sinr_30db_prod``              the short SINR sweep at 30 dB
+``model_irc_accuracy_prod``           MMSE-IRC integer model against double IRC at 16 by 64, SINR 0.3 dB, BER 5%
+``model_irc_sinr_range_prod``         MMSE-IRC SINR over rank 1 to 4 at 0 to 30 dB, ``K_max`` 1 to 12
+``model_irc_sweep_prod``              short MMSE-IRC SINR, BER and benefit sweeps at 16 by 64 against double IRC, two
+                                      planted faults failing
+``fetch_unit_small``                  ``cm_fetch`` items, heads, clip masks, 4 KB splits, errors, hangs, abort, clear
+``fetch_unit_small_rand``             the same from a random start state
+``fetch_unit_layout``                 the same at the laid-out size (``RING_TILE_DEPTH_MAX`` 64)
+``fetch_unit_prod``                   the same at production size
+``wr_unit_small``                     ``cm_wr`` LLR bytes once each, reports, entries, aborts, write errors, resets,
+                                      a gain-0 dropped layer, sums held back past the last B response
+                                      MMSE-IRC report fields and completion flag 6, computed by the bench itself
+``wr_unit_small_seed2``               the same at seed 2
+``wr_unit_small_rand``                the same from a random start state
+``wr_unit_prod``                      the same at production size, with a second abort during a zero-fill
+``wr_unit_prod_rand``                 the same from a random start state
+``wr_unit_allocs4``                   ``cm_wr`` at ``ALLOCS`` = 4
+``tpd_unit_small``                    ``cm_tpd`` on 75 cases (53 lengths, edge inputs, aborts, resets) against NumPy
+``tpd_unit_small_rand``               the same from a random start state
+``tpd_unit_prod``                     ``cm_tpd`` at 16 layers, and the DFT-s-OFDM tail
+``wpath_unit_small``                  W sets, scalars and tags of ``cm_gram``, ``cm_chol`` and ``cm_solve``, H~ ownership,
+                                      direct factors with column shifts 9 and 10, layers on each side of the drop bound
+                                      sets with and without virtual columns, reciprocal chosen by ``kv`` as in the model
+``wpath_unit_prod``                   the same at 16 by 64, with the W interval, W latency and Cholesky pass latency,
+                                      each for sets with and without virtual columns (bounds 128, 640, 224)
+``top_regs``                          reset values, field access, strobes, unmapped offsets, read and write at once
+``top_hard_reset_regs``               registers back to reset, first access after each of two hard resets
+``top_soft_reset_idle``               configuration kept, indices and counters cleared, two soft resets in a row
+``top_cq_refused``                    allocation count 25 (status 3), descriptor SLVERR (2), an empty slot (0)
+``top_malformed``                     ten malformed allocations, reasons 1 to 5, no LLR write, flag 5
+``top_bad_header``                    five invalid headers, zero-fill once (one range across 4 KB), reason 22, status 4
+``top_rejected``                      reasons 17, 18 and 19, zero-fill of the full count, flag 4
+``top_cq_full``                       a two-entry queue with three slots, ``STATUS.CQ_WAIT`` while full
+``top_conflict_zero_input``           a layer taken twice (reason 16) beside all-zero inputs, no hang
+``top_soft_reset_mid``                soft resets in the first reads and with a zero-fill burst half sent
+``top_hard_reset_mid``                the same with hard resets
+``top_abort_bank_reuse``              abort with PRBs in flight, write port at 30%, an estimate read failing
+``top_write_error``                   SLVERR on a zero-fill burst, one error counted, completion flag 2
+``top_late_estimate``                 half of the estimates written late (``F LATE``), exact counts, no hang
+``top_stuck_antenna``                 a masked full-scale antenna flags no PRB-symbol, unmasked all 78
+``top_noise_extremes``                noise code 0 (antennas floored) and 0xFFFF (LLRs within +-2 of zero)
+``top_qpsk_one``                      one QPSK allocation from doorbell to LLRs, report and completion
+``top_hdr_fault``                     invalid headers and every validation class beside admitted allocations
+``top_rd_errors``                     SLVERR on samples, exponents and estimates, a hung burst, erased PRBs
+``top_mu_mix``                        all modulations, half-slot bitmaps, updates at symbols 1 and 2 and at 2 and 11
+``top_exp_spread``                    PRB gains over many exponent steps, 16QAM and above, DFT-s-OFDM
+``top_abort``                         abort with the write port at 50% and an estimate read failing
+``top_back_to_back``                  ten slots rung at once, one and two updates
+``top_fault_scenario``                dead, junk and clipping antennas, a 20 dB burst on every fourth PRB
+``top_corners``                       the corner cases of the requirements at the small size
+``top_full_load``                     16 layers on 273 PRBs, ``E CYCLES 190000``
+``top_burst_high_snr``                production size, 256QAM at 30 dB, bursts found by the distance check
+``top_identical_columns``             identical columns at 30 dB, SINR within 0.3 dB, no confident LLR
+``top_few_antennas``                  three live antennas for four layers, none on PRB 4
+``top_back_to_back_prod_short``       three production slots of 64 PRBs rung at once, no abort
+``top_exact_resets``                  soft and hard reset while a 256QAM slot writes, then a clean run
+``top_abort_exact``                   a slot past its deadline at the start, all zero, reason 32
+``top_abort_partial``                 abort while a 256QAM slot writes, bytes between zero and the model
+``top_fault_prod_short``              the fault scenario at production size on 32 PRBs
+``top_tp_two_allocs``                 two transform-precoded allocations, store writes during a transform
+``top_dfts_long_prod``                a 270-PRB transform-precoded allocation beside full MU-MIMO, 190,000 cycles
+``top_dfts_sizes_prod``               1-PRB and 270-PRB transform-precoded allocations beside MU-MIMO
+``top_tp_read_error``                 an erased PRB and a burst inside a transform-precoded allocation
+``top_dfts_colocated``                identical columns at 40 dB beside a transform-precoded layer
+``top_allocs_fill``                   ``ALLOCS`` = 4, ``PARAM0``, ``PARAM1``, longer descriptors refused
+``top_allocs_exceed``                 ``ALLOCS`` = 4, allocation counts 5 and 36 refused (status 3)
+``top_tp_power_count``                a burst on three PRBs of a transform-precoded allocation, count 3
+``top_tp_abort_counts``               transform-precoded allocations aborted before any PRB, zero counts
+``top_sinr_limit_prod``               production size, SINR above 48.2 dB within 0.3 dB of the double model
+``top_guard_raise_prod``              pivot guard raises the loading (table below)
+``top_guard_drop_prod``               pivot guard drops a layer (table below)
+``top_abort_random``                  three of five slots aborted at random deadlines, ``wready`` at 20%
+``top_abort_random_hang``             the same with hung sample bursts
+``top_allocs_limit``                  ``ALLOCS`` one-PRB allocations, ports always ready
+``top_regs_during_slot``              register writes during a slot, ``ENABLE`` cleared, ring moved
+``top_reset_zero_fill``               soft and then hard reset while an aborted slot zero-fills
+``top_abort_cq_full``                 an aborted slot's entry waiting in a full two-entry queue
+``top_regs_seed12``                   ``regs.txt`` from start state 12
+``top_abort_random_seed3``            ``abort_random`` from start state 3
+``top_allocs_limit_seed12``           ``allocs_limit`` from start state 12
+``top_two_layers_qpsk``               2-layer build, QPSK with both layers in reversed list order
+``top_two_layers_mixed``              2-layer build, every modulation and a transform-precoded layer
+``top_cov_completion_order``          a refused slot completing before the zero-filling slot ahead
+``top_cov_tpd_lengths``               every transform length of the small size over two slots
+``top_cov_tpd_abort``                 ten deadlines at set deprecoder states (below), then a clean slot
+``top_cov_tpd_head_abort``            a deadline while a chunk head waits behind a slow write port
+``top_cov_tpd_resets``                soft and hard reset while the deprecoder runs its passes
+``top_cov_tpd_faults``                erased transform-precoded PRBs, an estimate error and a burst
+``top_cov_tpd_mixed_updates``         transform-precoded and CP-OFDM allocations on PRB 0, two updates
+``top_cov_zf_wait``                   zero-fill behind other slots' bursts, ports always ready
+``top_cov_zf_wait_gaps``              the same with both ready signals at 90%
+``top_cov_tp_limits``                 at 69 PRBs, rejection for size (reason 20) and store capacity (21)
+``top_cov_abort_flags``               allocations not admitted in aborted slots, completion flags 0x31
+``top_power_thresh_limits``           power threshold saturating and shifting to zero at extreme exponents
+``top_power_thresh_zero``             ``BURST_THRESH`` 0, every PRB-symbol a de-weighted burst
+``top_c_timeouts``                    hung estimate, descriptor and health reads on manager C, then a clean slot
+``top_order_refused_reports``         12 refused slots beside 24-report slots and a zero-fill, port order bounds
+``top_order_completion_cycle``        short slots cycling past an aborted slot, completion order bound
+``top_tp_page_cross``                 transform-precoded chunks split at 4 KB pages in one-beat parts, nine slots
+``top_tp_page_cross_slow``            the same from case seed 2, ``wready`` at 30% and ``awready`` at 60%
+``top_tp_page_cross_seed31``          the same from case seed 31
+``top_irc_zero_residual``             zero residuals, ``K_max`` 12 at -5 dB: LLRs and SINR sums equal MMSE-IRC off, no burst
+``top_irc_gamma_zero``                ``gamma`` 0 with ``K_max`` 4 and ``residual_base`` 0, then ``K_max`` 0: no residual read
+``top_irc_full_layers``               PRBs with every layer read no residual (``E HITS`` 0), ``K_p`` 3 elsewhere, no burst
+``top_irc_small_room``                ``K_max`` above the free room, ``K_p`` 3 and 1 reported
+``top_irc_mixed_residuals``           zero residuals on even PRBs, sets without virtual columns counted in the power mean
+``top_irc_full_scale``                full-scale residual mantissas at exponent 15 and the largest ``gamma``
+``top_irc_masked_antennas``           large residuals on masked, dead and clipping antennas are ignored
+``top_irc_residual_error``            SLVERR and a timeout on residual records: fallback counted and flagged, not erased
+``top_irc_estimate_error``            an estimate read error with IRC on erases the PRB without fallback
+``top_irc_dfts``                      DFT-s-OFDM allocations with IRC on
+``top_irc_abort``                     deadline abort with a hung residual read in flight (``E HITS`` 1), next slot exact
+``top_irc_back_to_back``              four slots with their own ``K_max`` and ``gamma``
+``top_irc_bad_header``                ``K_max`` 13 or an unaligned ``residual_base`` rejects the slot (reason 22)
+``top_irc_low_snr``                   -5 dB, rank-2 interference on DMRS and data, no burst (finding I1)
+``top_irc_two_layers``                the 2-layer build with IRC on
+``top_irc_residual_equals_layer``     residuals equal to layer 12 at 30 dB: no layer dropped, drop count as the model
+``top_irc_guard_rerun_prod``          residuals in the span of two layers at 40 dB: the guard reruns, no guard drop
+``top_irc_full_load_prod``            16 layers on 273 PRBs with IRC on (``K_p`` 0, no read), ``E CYCLES 190000``
+``top_irc_twelve_layers_prod``        12 layers on 273 PRBs, ``K_max`` 4, two updates, ``E CYCLES 190000``
+``top_irc_accuracy_prod``             the MMSE-IRC benefit slot on 273 PRBs (``make accuracy-irc-slot``)
+``cond_set_stream_mixed_small``       a set with residuals then two erased records, no first-pass restart
+``top_ten_slots``                     ten 273-PRB slots with deadlines (``make ten-slots``)
+``top_accuracy_prod``                 the base 0 dB BER slot on 273 PRBs (``make accuracy-slot``)
+``top_fault_prod``                    the fault scenario on 273 PRBs (``make robustness``)
+====================================  ===================================================================================
 
 A slot aborted with PRBs in flight is checked byte by byte between zero and the model
 value (``E T``), with its report flags under masks (``E M``). For an allocation not
@@ -245,6 +273,13 @@ figure.
 * ``top_fault_prod`` has antennas 6, 23, 40 and 57 dead, 12 and 45 clipping on 30% of
   samples, and a 20 dB burst on symbol 5 of every fourth PRB, with no health mask. The
   BER rule applies with 10% against the double model given the faults.
+* MMSE-IRC. ``make accuracy-irc`` compares the integer model with a double IRC model of
+  the same estimator on the same records (``dv/model/cm_irc_accuracy.py``). SINR trials
+  draw layers, interference rank, power, ``K_max`` and ``gamma``, 500 per SNR and channel
+  kind, and those with a layer Gram condition past 30 dB are reported but not judged. BER
+  slots carry 4, 8 or 12 layers with all five modulations in six interference cases at
+  base SNRs of 0, 4, 8 and 12 dB (6 dB higher on correlated arrays), under the BER rule
+  above with up to eight slots and no power burst allowed.
 
 Results
 -------
@@ -270,6 +305,10 @@ Guard slots, doorbell to completion                 4,288 and 4,469 cycles      
 Largest abort progress of 23 aborted slots          10,335 of a bound of 27,932 cycles                   ``make test`` (``top_abort_random``)
 Reports begun before their LLR responses            0 of 409                                             ``make test``
 Zero-fill waits armed to their end                  441 of 448, 453 of 455                               ``make test`` (``top_cov_zf_wait*``)
+MMSE-IRC SINR, 7,376 judged trials (0.3 dB)        0.073 dB (30 dB, Rayleigh, 10 layers, ``K_max`` 12)  ``make accuracy-irc-sinr``
+MMSE-IRC BER, 184 points, 75.0 million bits (5%)    1.87% +-1.60% (Rayleigh), 1.18% +-1.52% (correlated)  ``make accuracy-irc-ber``
+MMSE-IRC benefit, 25 judged points (5%)             0.52% +-0.32%, IRC below MMSE at all 30 points       ``make accuracy-irc-benefit``
+MMSE-IRC slot, SINR and BER (0.3 dB, 5%)            0.007 dB, 0.55% +-0.61%, 178,406 cycles              ``make accuracy-irc-slot``
 ==================================================  ===================================================  ===============================================
 
 Formal proofs
