@@ -54,7 +54,7 @@ module cm_miter_desc (
   // OUTPUTS OF BOTH COPIES
   // Every output is gathered into one vector, with the read address kept apart.
   localparam integer OUT_W = 11 + 1 + 8 + 1 + 1 + 1 + 1 + 1 + 1 + BEAT_W + DW + 1 + 1 + 5 + 1
-      + CM_SR_W + 64 + 1 + 32 + 16 + 1 + 16 + 5 + 8 + 8;
+      + CM_SR_W + 64 + 1 + 32 + 16 + 1 + 16 + 5 + 8 + 8 + 1;
 
   wire [OUT_W-1:0] gold_out;
   wire [OUT_W-1:0] gate_out;
@@ -106,6 +106,7 @@ module cm_miter_desc (
       .alloc_count     (gold_out[28+BEAT_W+DW+:5]),
       .slot_we         (gold_out[33+BEAT_W+DW]),
       .slot_data       (gold_out[34+BEAT_W+DW+:CM_SR_W]),
+      .irc_enable      (gold_out[185+BEAT_W+DW+CM_SR_W]),
       .deadline        (gold_out[34+BEAT_W+DW+CM_SR_W+:64]),
       .info_take       (gold_out[98+BEAT_W+DW+CM_SR_W]),
       .info_start_cycle(gold_out[99+BEAT_W+DW+CM_SR_W+:32]),
@@ -160,6 +161,7 @@ module cm_miter_desc (
       .alloc_count     (gate_out[28+BEAT_W+DW+:5]),
       .slot_we         (gate_out[33+BEAT_W+DW]),
       .slot_data       (gate_out[34+BEAT_W+DW+:CM_SR_W]),
+      .irc_enable      (gate_out[185+BEAT_W+DW+CM_SR_W]),
       .deadline        (gate_out[34+BEAT_W+DW+CM_SR_W+:64]),
       .info_take       (gate_out[98+BEAT_W+DW+CM_SR_W]),
       .info_start_cycle(gate_out[99+BEAT_W+DW+CM_SR_W+:32]),
