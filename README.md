@@ -111,11 +111,11 @@ listed in [tools/README.rst](tools/README.rst).
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Full-load slot (16 layers, 64 antennas, 273 PRBs, 13 data symbols), doorbell to completion | 190,000 cycles | 178,271 cycles | `make test` (`top_full_load`) |
-| Full-load slot whose 270-PRB allocation is transform-precoded | 190,000 cycles | 189,353 cycles | `make test` (`top_dfts_long_prod`) |
+| Full-load slot (16 layers, 64 antennas, 273 PRBs, 13 data symbols), doorbell to completion | 190,000 cycles | 178,270 cycles | `make test` (`top_full_load`) |
+| Full-load slot whose 270-PRB allocation is transform-precoded | 190,000 cycles | 189,352 cycles | `make test` (`top_dfts_long_prod`) |
 | MMSE-IRC: full-load slot with IRC on (16 layers on every PRB, so `K_p` = 0) | 190,000 cycles | 178,270 cycles | `make test` (`top_irc_full_load_prod`) |
 | MMSE-IRC: 12 layers on every PRB, `K_max` = 4, two updates | 190,000 cycles | 178,246 cycles | `make test` (`top_irc_twelve_layers_prod`) |
-| Three back-to-back production slots of 64 PRBs | no missed deadline (190,000 cycles a slot, scaled to 64 PRBs: 133,627) | 126,445 cycles | `make test` (`top_back_to_back_prod_short`) |
+| Three back-to-back production slots of 64 PRBs | no missed deadline (190,000 cycles a slot, scaled to 64 PRBs: 133,627) | 126,444 cycles | `make test` (`top_back_to_back_prod_short`) |
 | Ten back-to-back full-load slots | no missed deadline | 1,750,744 cycles, no missed deadline, every byte exact | `make ten-slots` |
 | W path interval per channel update, full size | 128 cycles | 85 cycles | `make test` (`wpath_unit_prod`) |
 | MMSE-IRC: W path interval per update with virtual columns, full size | 128 cycles | 85 cycles | `make test` (`wpath_unit_prod`) |
@@ -132,11 +132,12 @@ listed in [tools/README.rst](tools/README.rst).
 | Fault scenario at full size (4 dead, 2 clipping, bursts on every fourth PRB), affected layers' BER against the double model with fault knowledge | 10% | 1.62% ± 0.87% worst per allocation, 3.19% ± 1.00% on burst symbols, every dead and clipping antenna flagged, 69 of 69 bursts counted, bit-exact | `make robustness` |
 | Line and branch coverage, small size | 90% each | 98.7% and 96.8%, every unit above 90%, every cover point of the test plan hit, 60 runs at the small size and one at 69 PRBs | `make coverage` |
 | Formal proofs at 4 layers by 8 antennas: commit ordering, exclusive ownership, LLR count and address uniqueness | proved, a bounded proof stating its depth | proved unit by unit and link by link, except that a PRB command reaches the writer's staging as one head per data symbol (missed, checked in every top-level test) | `make formal` |
+| Formal proofs with MMSE-IRC on at 4 layers by 8 antennas: W sets in order with IRC sets, H~ and group-sum copy ownership, one set per used update, fallback never erases, dropped virtual columns within `kv` | proved | 79 of 79 proofs and covers pass; the set count per PRB is proved stage by stage, not end to end (missed) | `make formal` |
 | Formal proof at 4 layers by 8 antennas: deadline abort to completion entry within a bound | proved bound | 1,495,186 cycles for the largest slot at this size plus the wait for software, 66,624 more for CP-OFDM chunks in flight and 73,094 more for an open DFT-s-OFDM chunk, composed from unbounded proofs; the scheduler model, the one open DFT-s-OFDM chunk, the shared chunk length and some writer wiring are read from the RTL, not proved (missed) | `make formal` |
 | Write-port, completion and report order at 4 layers by 8 antennas | a bound that the specification states | a waiting burst passed by at most 7 grants, a complete slot's entry by at most 2 entries, a ready report by at most 3 x ALLOCS - 1 reports: proved unbounded, and checked at the ports in every top-level test | `make formal` (`rr_share`, `done_wait`, `rpt_order`, `ctx_order`), `make test` |
 | Deliberate faults killed or proved equivalent | 30, at most 2 waived | 23 killed, 7 proved equivalent, none waived, none survive | `make mutants` |
-| Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every unit at reduced sizes: eight whole, `cm_tpd` in 5 modules and `cm_wr` in 9, least setup slack 17.7 ps and hold slack 9.9 ps, 22 of 22 rows passing after the design-review fixes | `make pnr` |
-| Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | every unit meets on the RTL after the design-review fixes, the closest with 4 ps to spare (`cm_tpd`) | `make synth` |
+| Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every unit at reduced sizes: eight whole, `cm_tpd` in 5 modules and `cm_wr` in 9, least setup slack 17.7 ps and hold slack 8.1 ps, 22 of 22 rows passing. The twelve blocks that MMSE-IRC changed or whose table port it widened were laid out again on its RTL | `make pnr` |
+| Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | every unit meets, the closest with 4 ps to spare (`cm_tpd`). The seven units that MMSE-IRC changed meet on its RTL, the closest `cm_gram` (+5 ps) and `cm_solve` (+16 ps) | `make synth` |
 | Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +19 ps, latest path inside a `cm_tpd` lane | `make gatesim-synth` (the same run as `make synth-top`) |
 | Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | nine cases pass in the same cycles as RTL (192,624 bytes, each written once, the six generated cases equal to the model), no unknown control output at 116,473 edges | `make gatesim-test`, `make gatesim-xcheck` |
 | Synthesized units equal to their RTL, small size | every unit | 9 of 11 proved whole (`cm_demap`, `cm_demap_tp` and `cm_solve` with `rst_n` named), `cm_tpd` and `cm_wr` only module by module after no answer in 1,800 s with 9 GB (missed) | `make gatesim-equiv-units`, `make gatesim-equiv-modules` |
