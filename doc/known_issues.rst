@@ -178,3 +178,16 @@ MMSE-IRC
   load at full size.
 * ``cond_set_stream_mixed_small`` catches the first-pass restart that ``cond_restart``
   found at 4 layers by 8 antennas only. At 16 by 64 the same stream does not reach it.
+* No top-level case drops a virtual column. With the 24-bit reciprocal, rounding cannot
+  fail a raised virtual pivot, so ``top_irc_residual_equals_layer`` expects a dropped
+  count of zero, as the model gives. Report field 0x3C [31:16] and flag 13 are checked
+  nonzero only by the W path and writer benches, which force the drop flags.
+* The MMSE-IRC set count per PRB is proved stage by stage (receive stage, second pass),
+  not end to end, and the ring order that the two conditioning passes share was read
+  from the RTL (``formal/README.rst``, MMSE-IRC).
+* ``solve_vmap`` leaves out the drop flag of the LLR-scale rule and has no cover.
+  ``cond_rcopy`` has no cover in ``make formal``, because the first residual result comes
+  after about 70 steps, and ``cond_restart``, which uses the real residual unit, is
+  bounded to 80 cycles.
+* That validation writes ``K_max`` = 0 when ``gamma`` is 0, and that the fetch managers
+  mark residual beats correctly, were read from the RTL and are not proved.
