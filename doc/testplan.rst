@@ -295,11 +295,11 @@ SINR gap at 30 dB, 521 channels (0.3 dB)            0.072 dB (Rayleigh), no laye
 Channels judged, at 27 to 30 dB (10 per SNR)        4,161, and 308 (at least 33 per SNR)                 ``make accuracy-sinr``
 BER, Rayleigh, 34 points, 19.2 million bits (5%)    1.32% +-1.65% (pi/2-BPSK at 1.04e-3)                 ``make accuracy-ber``
 BER, correlated, 23 points, 17.0 million bits (5%)  0.95% +-1.18% (256QAM at 1.23e-3)                    ``make accuracy-ber``
-Accuracy slot, SINR and BER (0.3 dB, 5%)            0.003 dB, 0.36% +-0.88% (QPSK), 178,536 cycles       ``make accuracy-slot``
+Accuracy slot, SINR and BER (0.3 dB, 5%)            0.003 dB, 0.36% +-0.88% (QPSK), 178,592 cycles       ``make accuracy-slot``
 Fault scenario, 273 PRBs (10%)                      1.62% +-0.87% (64QAM), bursts 3.19% +-1.00% at 0.35  ``make robustness``
 Fault scenario, 32 PRBs (10%)                       1.17% +-0.88% (256QAM), bursts 2.84% +-2.57%         ``make test`` (``top_fault_prod_short``)
-Ten full-load slots (1,900,000 cycles)              1,750,744 cycles, no abort                           ``make ten-slots``
-Three 64-PRB slots (133,627 cycles)                 126,445 cycles, no abort                             ``make test`` (``top_back_to_back_prod_short``)
+Ten full-load slots (1,900,000 cycles)              1,750,743 cycles, no abort                           ``make ten-slots``
+Three 64-PRB slots (133,627 cycles)                 126,444 cycles, no abort                             ``make test`` (``top_back_to_back_prod_short``)
 SINR gap, identical columns (0.3 dB)                0.147 dB, guard not fired                            ``make test`` (``top_identical_columns``)
 Guard slots, doorbell to completion                 4,288 and 4,469 cycles                               ``make test`` (``top_guard_*_prod``)
 Largest abort progress of 23 aborted slots          10,335 of a bound of 27,932 cycles                   ``make test`` (``top_abort_random``)

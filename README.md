@@ -116,7 +116,7 @@ listed in [tools/README.rst](tools/README.rst).
 | MMSE-IRC: full-load slot with IRC on (16 layers on every PRB, so `K_p` = 0) | 190,000 cycles | 178,270 cycles | `make test` (`top_irc_full_load_prod`) |
 | MMSE-IRC: 12 layers on every PRB, `K_max` = 4, two updates | 190,000 cycles | 178,246 cycles | `make test` (`top_irc_twelve_layers_prod`) |
 | Three back-to-back production slots of 64 PRBs | no missed deadline (190,000 cycles a slot, scaled to 64 PRBs: 133,627) | 126,444 cycles | `make test` (`top_back_to_back_prod_short`) |
-| Ten back-to-back full-load slots | no missed deadline | 1,750,744 cycles, no missed deadline, every byte exact | `make ten-slots` |
+| Ten back-to-back full-load slots | no missed deadline | 1,750,743 cycles, no missed deadline, every byte exact | `make ten-slots` |
 | W path interval per channel update, full size | 128 cycles | 85 cycles | `make test` (`wpath_unit_prod`) |
 | MMSE-IRC: W path interval per update with virtual columns, full size | 128 cycles | 85 cycles | `make test` (`wpath_unit_prod`) |
 | W latency, H~ to W committed, empty pipeline, full size | 640 cycles (architecture budget) | 592 cycles | `make test` (`wpath_unit_prod`) |
