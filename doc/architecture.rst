@@ -597,8 +597,8 @@ IRC adds up to ``K_p`` virtual columns to a W set, in the positions that the PRB
 leave free, so the Gram, Cholesky and solve arrays keep their size and their interval per
 set. Most of the cost is on the estimate side: every used update of a PRB with
 ``K_p > 0`` brings a residual record of 49 beats, and ``cm_cond`` turns it into virtual
-columns before the set can start. The wider reciprocal of the pivot stages also makes the
-Cholesky pass longer.
+columns before the set can start. Sets with virtual columns take a 24-bit reciprocal in
+the pivot stages, within the Cholesky pass of the base.
 
 .. list-table::
    :header-rows: 1
@@ -621,7 +621,7 @@ Cholesky pass longer.
        positions
    * - ``cm_chol``
      - works on positions, and a second Newton step gives the pivot stages a 24-bit
-       reciprocal on every set
+       reciprocal on sets with virtual columns (the release reciprocal on the others)
    * - ``cm_solve``
      - writes W rows and scalars through the position map, zero scalars for layers
        outside the mask, dropped virtual count on ``sol_rpt``
@@ -769,19 +769,19 @@ Budgets
      - unchanged: 64, 83 and 85 cycles per set measured
      - ``L_p + K_p <= NL``, so every set has the base size
    * - W latency, H~ set to commit
-     - 626 to 655 cycles (estimate), against 592 measured and the 640-cycle budget
-     - the 24-bit reciprocal adds 34 to 63 cycles to the Cholesky pass (MMSE-IRC
-       numerics, Pipeline cost)
+     - 592 cycles measured with and without virtual columns (``wpath_unit_prod``),
+       against the 640-cycle budget
+     - the pivot reciprocal takes 7 cycles, so the Cholesky pass stays at 224
    * - Estimate head to first H~ set
-     - about 299 cycles, 49 more than the measured 250
+     - 303 cycles measured for a lone PRB, 53 more than the 250 of the base
+       (``cond_set_prod``)
      - the first pass reads 49 more beats after the H beats
    * - W latency, estimate head to commit
-     - 83 to 112 cycles more than the base
-     - the set starts 49 cycles later, and the pass is 34 to 63 cycles longer
+     - 53 cycles more than the base
+     - the set starts later, and the pass keeps its length
 
-The residual adds 49 cycles in front of the H~ set, and the wide reciprocal up to 63
-after it, which may take the W latency up to 15 cycles past its 640-cycle budget. Both
-land in the look-ahead that the rings must cover.
+The residual adds 53 cycles in front of the H~ set, which lands in the look-ahead that
+the rings must cover.
 
 A PRB's heads leave ``cm_fetch`` only when every read of the PRB has finished, so its
 samples wait in the rings while its W is formed. For the combiner to start PRB ``p``
@@ -802,25 +802,24 @@ ring needs at least ``0.510 T + 343`` beats.
      - Provided
    * - Sample ring, per port
      - ``T_lead`` = 250 + 640 + 224 = 1,114, ``T`` = 1,563, 1,141 beats
-     - ``T_lead`` = 299 + 655 + 287 = 1,241, ``T`` = 1,690, 1,205 beats
+     - ``T_lead`` = 303 + 640 + 224 = 1,167, ``T`` = 1,616, 1,168 beats
      - 1,280
    * - Estimate ring
      - 4 records of 74 beats, 296 beats
      - 4 records of 123 beats, 492 beats
      - 512
 
-The base column uses the 640-cycle bound of the W latency rather than the measured 592,
-and the 224-cycle Cholesky pass for the rerun. The IRC column uses the upper estimates
-with the wide reciprocal, 655 and 287 cycles. The estimate ring must hold the records of
+Both columns use the 640-cycle bound of the W latency rather than the measured 592, and
+the 224-cycle Cholesky pass for the rerun. The IRC column adds the measured 303 cycles
+from estimate head to set. The estimate ring must hold the records of
 the PRB whose heads are next and of the PRB after it, two updates each. A record taken by
 ``cm_cond`` frees space for the records two PRBs ahead, which land within 400 + 123
 cycles, well before their heads at least 1,248 cycles later in a full-load slot. Today's
-1,280-beat sample rings and 512-beat estimate ring therefore suffice, with 75 beats and 20
+1,280-beat sample rings and 512-beat estimate ring therefore suffice, with 112 beats and 20
 beats to spare. The estimate ring fits exactly four IRC records, so a record layout that
 grows by a single beat per record (125 beats) would need a deeper ring.
 
 The full-load slot with IRC on has ``K_p = 0`` on every PRB (16 layers) and reads no
-residual. A slot of 12 layers on every PRB with ``K_max = 4`` and two updates keeps the
-combiner's 624 cycles per PRB and gives the W path 250 of them, so it should finish
-within a few hundred cycles of the base full-load slot. Both figures are estimates from
-the budgets above and have not been measured.
+residual (178,270 cycles, ``top_irc_full_load_prod``). A slot of 12 layers on every PRB
+with ``K_max = 4`` and two updates keeps the combiner's 624 cycles per PRB and finishes in
+178,246 cycles (``top_irc_twelve_layers_prod``).
