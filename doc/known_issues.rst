@@ -191,3 +191,9 @@ MMSE-IRC
   bounded to 80 cycles.
 * That validation writes ``K_max`` = 0 when ``gamma`` is 0, and that the fetch managers
   mark residual beats correctly, were read from the RTL and are not proved.
+* Mutant M07 (``cm_cond_rx.v``, ``step_busy_q`` set on a clear) is waived. Since the noise
+  beats are kept instead of stalled, the noise step that it starts after a clear only
+  rewrites factor entries that the next record's own step writes again. No test catches
+  it and it has not been proved equivalent.
+* Two cover properties of the conditioning checker (``c_twelve_groups``,
+  ``c_virtual_set``) need at least 13 layers and are not hit in the 4-layer coverage build.

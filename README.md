@@ -87,7 +87,7 @@ make elab       # elaboration check: no latch, loop, undriven or multiply driven
 make test       # regression: unit benches, top-level cases and Python model tests
 make formal     # SymbiYosys proofs at 4 layers by 8 antennas
 make formal-long  # bounded proofs over 5 minutes, kept out of make formal
-make mutants    # thirty deliberate one-line faults, each on a copy of the RTL
+make mutants    # forty deliberate one-line faults, each on a copy of the RTL
 make coverage   # line and branch coverage under Verilator, with the test plan's cover points
 make eqy        # equivalence proofs of deliberate faults that no test can reach
 make synth      # synthesis of every unit at full size, ASAP7 slow corner
@@ -130,13 +130,13 @@ listed in [tools/README.rst](tools/README.rst).
 | MMSE-IRC benefit: 8 layers, two interfering layers 20 dB over noise, `K_max` = 8 | double IRC BER below double MMSE BER, integer IRC within 5% of double IRC | IRC below MMSE at all 30 points (16QAM at 4 dB: MMSE 1.63e-1, IRC 2.22e-2; QPSK: 3.29e-1 and 7.39e-2), integer within 0.52% ± 0.32% | `make accuracy-irc-benefit` |
 | MMSE-IRC: the benefit slot through the RTL at full size (`K_p` = 8 on 273 PRBs), bit-exact | BER within 5% of double IRC | bit-exact, so the RTL's BER is the integer model's: within 0.55% ± 0.61%, SINR within 0.007 dB, 178,406 cycles | `make accuracy-irc-slot` |
 | Fault scenario at full size (4 dead, 2 clipping, bursts on every fourth PRB), affected layers' BER against the double model with fault knowledge | 10% | 1.62% ± 0.87% worst per allocation, 3.19% ± 1.00% on burst symbols, every dead and clipping antenna flagged, 69 of 69 bursts counted, bit-exact | `make robustness` |
-| Line and branch coverage, small size | 90% each | 98.7% and 96.8%, every unit above 90%, every cover point of the test plan hit, 60 runs at the small size and one at 69 PRBs | `make coverage` |
+| Line and branch coverage, small size | 90% each | 98.9% and 97.1%, every unit above 90%, every cover point of the test plan hit, 75 runs at the small size and one at 69 PRBs | `make coverage` |
 | Formal proofs at 4 layers by 8 antennas: commit ordering, exclusive ownership, LLR count and address uniqueness | proved, a bounded proof stating its depth | proved unit by unit and link by link, except that a PRB command reaches the writer's staging as one head per data symbol (missed, checked in every top-level test) | `make formal` |
 | Formal proofs with MMSE-IRC on at 4 layers by 8 antennas: W sets in order with IRC sets, H~ and group-sum copy ownership, one set per used update, fallback never erases, dropped virtual columns within `kv` | proved | 79 of 79 proofs and covers pass; the set count per PRB is proved stage by stage, not end to end (missed) | `make formal` |
 | Formal proof at 4 layers by 8 antennas: deadline abort to completion entry within a bound | proved bound | 1,495,186 cycles for the largest slot at this size plus the wait for software, 66,624 more for CP-OFDM chunks in flight and 73,094 more for an open DFT-s-OFDM chunk, composed from unbounded proofs; the scheduler model, the one open DFT-s-OFDM chunk, the shared chunk length and some writer wiring are read from the RTL, not proved (missed) | `make formal` |
 | Write-port, completion and report order at 4 layers by 8 antennas | a bound that the specification states | a waiting burst passed by at most 7 grants, a complete slot's entry by at most 2 entries, a ready report by at most 3 x ALLOCS - 1 reports: proved unbounded, and checked at the ports in every top-level test | `make formal` (`rr_share`, `done_wait`, `rpt_order`, `ctx_order`), `make test` |
-| Deliberate faults killed or proved equivalent | 30, at most 2 waived | 23 killed, 7 proved equivalent, none waived, none survive | `make mutants` |
-| Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every unit at reduced sizes: eight whole, `cm_tpd` in 5 modules and `cm_wr` in 9, least setup slack 17.7 ps and hold slack 8.1 ps, 22 of 22 rows passing. The twelve blocks that MMSE-IRC changed or whose table port it widened were laid out again on its RTL | `make pnr` |
+| Deliberate faults killed or proved equivalent | 30 drawn and 10 on the MMSE-IRC lines, at most 2 waived | 32 killed, 7 proved equivalent, 1 waived (M07, whose fault the reworked noise path of `cm_cond_rx` masks, reason in `dv/mutants/waived.tsv`) | `make mutants` |
+| Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every unit at reduced sizes: eight whole, `cm_tpd` in 5 modules and `cm_wr` in 9, least setup slack 17.7 ps and hold slack 8.1 ps, 22 of 22 rows passing. The fourteen blocks that MMSE-IRC changed or whose table port it widened were laid out again on its RTL | `make pnr` |
 | Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | every unit meets, the closest with 4 ps to spare (`cm_tpd`). The seven units that MMSE-IRC changed meet on its RTL, the closest `cm_gram` (+5 ps) and `cm_solve` (+16 ps) | `make synth` |
 | Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +19 ps, latest path inside a `cm_tpd` lane | `make gatesim-synth` (the same run as `make synth-top`) |
 | Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | nine cases pass in the same cycles as RTL (192,624 bytes, each written once, the six generated cases equal to the model), no unknown control output at 116,473 edges | `make gatesim-test`, `make gatesim-xcheck` |
