@@ -424,8 +424,9 @@ latencies and on sets sent back to back for the interval.
 Accuracy
 ~~~~~~~~
 
-The figures below are from the experiment script, not yet from the bit-exact model. It
-runs the Gram, Cholesky and solve steps above in integers at 16 positions and 64
+The figures below are from the experiment script that set the widths. The bit-exact
+model's figures against the double IRC model are those of ``make accuracy-irc`` in the
+test plan (Results). The script runs the Gram, Cholesky and solve steps above in integers at 16 positions and 64
 antennas (4 and 8 in the small build), with the layer and virtual columns quantized by
 the column rule of ``cm_cond``. It takes the SINR in double precision from the integer
 ``M`` and the applied loading instead of running the scalar pipeline, and it compares
