@@ -176,7 +176,7 @@ Results
 -------
 
 Both units meet 2,500 ps at the slow corner when synthesized alone at full size by
-``make synth``, ``cm_gram`` with 4 ps to spare. Their cells, registers, macros and latest
+``make synth``, ``cm_gram`` with 5 ps to spare. Their cells, registers, macros and latest
 paths are in the synthesis notes (Results per unit). With the residual path and the
 nonzero flag ``cm_cond`` meets it with 50 ps to spare by the layout estimate (``make synth
 SYN_UNITS=cm_cond``), with 460,238 cells, 78,461 registers and 536 macros. Its latest

@@ -138,13 +138,13 @@ two-port.
      - ``fakeregfile_64x64``
      - 8 x 8
      - 14,677
-   * - Raw H store (``u_cond.u_raw_p1``, ``u_raw_p2``)
+   * - Raw H store (``u_cond.u_est.u_raw_p1``, ``u_raw_p2``)
      - 2
      - 192 x 512
      - ``fakeregfile_64x64``
      - 3 x 8
      - 5,504
-   * - Exponent store (``u_cond.u_exp_p1``, ``u_exp_p2``)
+   * - Exponent store (``u_cond.u_est.u_exp_p1``, ``u_exp_p2``)
      - 2
      - 24 x 512
      - ``fakeregfile_32x46``
