@@ -47,7 +47,7 @@ written in Verilog-2005 for one 400 MHz clock on ASAP7.
 - A bit-exact integer model and a double-precision model in Python; the RTL matches the
   integer model byte for byte in every generated top-level test.
 
-## Release 1.0
+## Release 1.0 and MMSE-IRC
 
 This is release 1.0 with the fixes of its design review: round-robin write arbitration
 and completion order with stated bounds, reports that wait for their sums by count, gain-0
@@ -64,7 +64,9 @@ other open item are listed in [doc/known_issues.rst](doc/known_issues.rst).
 MMSE-IRC, the first item of later work, is in the RTL and tested at the top level with
 the rest. A PRB with no virtual column is computed exactly as in release 1.0, so every
 base figure below holds with the feature on. Its figures are the MMSE-IRC rows of the
-table below.
+table below. Two of its checks fall short and are listed: no top-level case drops a
+virtual column, because the numerics never fail a raised virtual pivot, and the set count
+per PRB is proved stage by stage rather than end to end.
 
 ## Layout
 
