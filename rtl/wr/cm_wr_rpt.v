@@ -222,7 +222,7 @@ module cm_wr_rpt #(
     er != 9'd0,
     !rec_active && !rec_zfill,
     rec_zfill,
-    aborted_q
+    aborted_q && (rec_active || rec_zfill)
   };
 
   reg [RPT_W-1:0] report;

@@ -11,7 +11,7 @@ module wr_bench #(
   localparam integer BEAT = ANTENNAS;
   localparam integer DW = 8 * ANTENNAS;
   localparam integer TAB_W = 2 * CM_BANK_W;
-  localparam integer NSLOT = 18;
+  localparam integer NSLOT = 24;
   localparam integer MAXA = 24;
   localparam longint WATCHDOG = 4_000_000;
   localparam longint LLR_REGION = 64'h10_0000_0000 >> 4;
@@ -445,6 +445,34 @@ module wr_bench #(
     return s;
   endfunction
 
+  // A malformed allocation of one of the classes of the interface specification
+  function automatic void add_malformed(int s);
+    int a = s_nalloc[s];
+    case ($urandom_range(0, 5))
+      0: add_alloc(s, AK_BAD, 0, 0, 1, 1, 0, 0, 0, 1, 0, 14'h0ff0, CM_RS_BAD_PRB);
+      1: add_alloc(s, AK_BAD, 0, 1, 0, 1, 0, 0, 0, 1, 0, 14'h0ff0, CM_RS_BAD_LAYERS);
+      2: add_alloc(s, AK_BAD, 0, 1, 1, 1, 0, 0, 0, 6, 0, 14'h0ff0, CM_RS_BAD_MOD);
+      3: add_alloc(s, AK_BAD, 0, 1, 1, 1, 0, 0, 0, 1, 0, 14'h0000, CM_RS_BAD_BITMAP);
+      4: add_alloc(s, AK_BAD, 0, 1, 1, 1, 0, 0, 0, 1, 0, 14'h3fff, CM_RS_BAD_BITMAP);
+      default: begin
+        add_alloc(s, AK_BAD, 0, 1, 1, 1, 0, 0, 0, 1, 0, 14'h0ff0, CM_RS_BAD_ADDR);
+        a_base[s][a] += 4 * $urandom_range(1, 15);
+      end
+    endcase
+  endfunction
+
+  // Cases of report rules of the interface specification, at either size
+  task automatic add_report_cases(bit [13:0] all, bit [13:0] one);
+    int s;
+    // Aborted slots with malformed allocations, the deadline passed before the slot starts
+    // or while it runs
+    for (int k = 0; k < 2; k++) begin
+      s = new_slot("malformed allocations in an aborted slot", k, 0, 0, 0);
+      add_alloc(s, AK_ACTIVE, 0, 2, 1, 0, 0, 0, 0, 2, 0, all, 0);
+      for (int a = 1; a < 4; a++) add_malformed(s);
+    end
+  endtask
+
   task automatic setup_cases();
     int s;
     bit [13:0] all = 14'h3ff7;  // symbol 3 carries DMRS
@@ -516,6 +544,7 @@ module wr_bench #(
       add_alloc(s, AK_ACTIVE, 0, 4, 1, 0, 0, 0, 0, 2, 1, all, 0);
       add_alloc(s, AK_ACTIVE, 0, 6, 2, 1, 3, 0, 0, 1, 0, all, 0);
       add_alloc(s, AK_ACTIVE, 4, 2, 1, 0, 0, 0, 0, 3, 1, half, 0);
+      add_report_cases(all, one);
       // Each 12-byte chunk starts 2 bytes into the last beat of a 4 KB page, so it takes two
       // one-beat bursts, and its side item comes late. The second burst must then not be
       // granted while the first pushes its beat, because its own beat waits for the flush.
@@ -569,6 +598,7 @@ module wr_bench #(
       add_alloc(s, AK_ACTIVE, 0, 8, 1, 0, 0, 0, 0, 3, 1, all, 0);
       add_alloc(s, AK_ACTIVE, 0, 12, 4, 4, 5, 6, 7, 4, 0, all, 0);
       add_alloc(s, AK_ACTIVE, 3, 9, 1, 1, 0, 0, 0, 1, 1, half, 0);
+      add_report_cases(all, one);
     end
   endtask
 
@@ -1391,7 +1421,7 @@ module wr_bench #(
         end
       end
       flags = 0;
-      flags |= aborted;
+      flags |= aborted && a_kind[s][a] != AK_BAD;
       flags |= (a_kind[s][a] == AK_ZFILL) << 1;
       flags |= (a_kind[s][a] == AK_BAD) << 2;
       if (a_kind[s][a] == AK_ACTIVE) begin
