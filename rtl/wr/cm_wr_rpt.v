@@ -159,6 +159,9 @@ module cm_wr_rpt #(
     {(PAD_ALLOCS * WR_ACC_W) {1'b0}}, acc_tab[pick_ctx*ALLOCS*WR_ACC_W+:ALLOCS*WR_ACC_W]
   };
 
+  wire [CM_AR_W-1:0] pick_rec = ar_ctx[pick_alloc*CM_AR_W+:CM_AR_W];
+  wire pick_unaligned = pick_rec[CM_AR_REPORT_LO+:6] != 6'd0;
+
   wire [WR_NSET_W-1:0] nset = sum_q[WR_SUM_NSET_LO+:WR_NSET_W];
   wire [WR_NSET_W-1:0] pa_sets = sum_q[WR_SUM_PAN_LO+:WR_NSET_W];
   wire planner_idle;
@@ -269,8 +272,9 @@ module cm_wr_rpt #(
     end else begin
       case (state_q)
         ST_IDLE: begin
+          // A report address off its 64-byte line gets no report.
           if (pick_valid) begin
-            state_q <= ST_READ;
+            state_q <= pick_unaligned ? ST_DONE : ST_READ;
           end
         end
         ST_READ: begin
@@ -306,7 +310,7 @@ module cm_wr_rpt #(
     if (state_q == ST_IDLE) begin
       ctx_q <= pick_ctx;
       alloc_q <= pick_alloc;
-      rec_q <= ar_ctx[pick_alloc*CM_AR_W+:CM_AR_W];
+      rec_q <= pick_rec;
       acc_q <= acc_ctx[pick_alloc*WR_ACC_W+:WR_ACC_W];
       sr_q <= sr_tab[pick_ctx*CM_SR_W+:CM_SR_W];
       aborted_q <= aborted_tab[pick_ctx];

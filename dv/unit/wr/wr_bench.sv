@@ -391,6 +391,7 @@ module wr_bench #(
     for (int a = 0; a < s_nalloc[s]; a++) begin
       longint L = count_of(s, a);
       for (longint x = 0; x < L; x++) owner[a_base[s][a]+x] = s * 10000 + a * 10;
+      if (a_rpt[s][a] % 64 != 0) continue;
       for (int x = 0; x < CM_REPORT_BYTES; x++) owner[a_rpt[s][a]+x] = s * 10000 + a * 10 + 1;
     end
   endtask
@@ -464,6 +465,12 @@ module wr_bench #(
   // Cases of report rules of the interface specification, at either size
   task automatic add_report_cases(bit [13:0] all, bit [13:0] one);
     int s;
+    // A report address 4 to 60 bytes into its 64-byte line makes the allocation malformed
+    // and leaves it without a report.
+    s = new_slot("report address off its line", -1, 0, 0, 0);
+    add_alloc(s, AK_BAD, 0, 2, 1, 0, 0, 0, 0, 2, 0, all, CM_RS_BAD_ADDR);
+    a_rpt[s][0] += 4 * $urandom_range(1, 15);
+    add_alloc(s, AK_ACTIVE, 0, 3, 2, 1, 2, 0, 0, 1, 0, all, 0);
     // Aborted slots with malformed allocations, the deadline passed before the slot starts
     // or while it runs
     for (int k = 0; k < 2; k++) begin
@@ -1412,7 +1419,8 @@ module wr_bench #(
         if (db != db_hi) db = rd32(r + 28);
       end
 
-      // report
+      // report, none at an address off its 64-byte line
+      if (r % 64 != 0) continue;
       for (int x = 0; x < CM_REPORT_BYTES; x++) begin
         if (!wcnt.exists(r + x) || wcnt[r+x] != 1) begin
           $error("slot %0d alloc %0d report byte %0d not written once", s, a, x);
