@@ -123,6 +123,15 @@ Weaknesses found by reasoning or by probes
 * Report order is checked at the ports only in total for aborted slots, because the ports
   cannot show when the rest of a slot's zero-fill holds a report back
   (``top_abort_random``).
+* A built report that stops being ready before its first burst gives way to any other
+  ready report and is built again when it is next in order, 47 cycles each time. Nothing
+  bounds how often that happens while its slot keeps starting LLR writes, so the report
+  order bound counts reports written, not builds. The writer benches saw at most three
+  such restarts in a run.
+* The port check that a report's first burst follows the B responses of every LLR and
+  zero-fill write of its slot (``cm_slot_sva``) gives a burst to the oldest open slot
+  whose LLR range it overlaps, as the allocation check beside it does. Two open slots
+  with overlapping LLR ranges would make it fail wrongly.
 * An ``RD_TIMEOUT`` of 0x400 erased 4 of 6 PRBs per slot at the small size with no fault,
   and 0x800 none. The interface states no lower limit for it.
 * ``sum_land`` assumes one W set per PRB and update and one antenna record per PRB, which

@@ -96,7 +96,8 @@ module cm_formal_rpt (
 
   // OWN CYCLES OF A REPORT
   // A cycle of a report with no sums read waiting, no request up and no beat waiting is
-  // the writer's own. A report spends at most 47 of them: the sums step, 43 divider steps,
+  // the writer's own. A first burst held back until the report is ready again counts as a
+  // request up. A report spends at most 47 own cycles: the sums step, 43 divider steps,
   // the build and load steps and the planner's last idle cycle.
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_DIV = 3'd1;
@@ -114,7 +115,7 @@ module cm_formal_rpt (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) own_q <= 7'd0;
     else if (state == ST_IDLE) own_q <= 7'd0;
-    else if (state != ST_READ && !req_valid && !beat_valid) own_q <= own_q + 7'd1;
+    else if (state != ST_READ && !u_rpt.pl_req_valid && !beat_valid) own_q <= own_q + 7'd1;
   end
 
 `ifndef ORDER
@@ -127,6 +128,21 @@ module cm_formal_rpt (
       if (state == ST_LOAD) assert (own_q <= 7'd45);
       if (state == ST_RUN) assert (own_q <= 7'd46);
       if (state == ST_DONE) assert (own_q <= 7'd47);
+
+      // The first burst is requested only while the report is ready and built for its
+      // slot's abort state, never for a report address off its 64-byte line, and only an
+      // admitted or zero-filled allocation's report has the aborted flag.
+      if (state != ST_IDLE) assert (u_rpt.ctx_q < WR_CTX && u_rpt.alloc_q < ALLOCS);
+      if (req_valid && !u_rpt.issued_q) begin
+        assert (ctx_rpt_ready[{5'd0, u_rpt.ctx_q}*ALLOCS[6:0]+{2'd0, u_rpt.alloc_q}]);
+        assert (ctx_aborted[u_rpt.ctx_q] == u_rpt.aborted_q);
+      end
+      if (state != ST_IDLE && state != ST_DONE) begin
+        assert (u_rpt.rec_q[CM_AR_REPORT_LO+:6] == 6'd0);
+      end
+      if (state == ST_LOAD || state == ST_RUN) begin
+        assert (!u_rpt.img_q[32] || u_rpt.rec_active || u_rpt.rec_zfill);
+      end
     end
   end
 `endif

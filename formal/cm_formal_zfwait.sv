@@ -97,7 +97,8 @@ module cm_formal_zfwait (
 
   // SOURCES
   // A request holds until its grant, zero-fill asks for at most its own cap, and every
-  // other burst is at most MAX_LEN beats long.
+  // other burst is at most MAX_LEN beats long. The report source may drop its request
+  // before the grant, because its first burst waits while its report is not ready.
   reg [WR_SRCS-1:0] req_q;
   reg [WR_SRCS*9-1:0] len_q;
   integer s;
@@ -112,7 +113,7 @@ module cm_formal_zfwait (
     if (!init_q && !ctl_clear) begin
       for (s = 0; s < WR_SRCS; s = s + 1) begin
 `ifndef GRANT
-        if (req_q[s]) begin
+        if (req_q[s] && s != WR_SRC_RPT) begin
           assume (src_req_valid[s]);
           assume (src_req_len[s*9+:9] == len_q[s*9+:9]);
         end

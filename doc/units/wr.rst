@@ -189,14 +189,27 @@ Erased sets count as landed although they add nothing. Each allocation registers
 with that bit. The marks return to zero when the context starts a slot. An aborted
 context takes no more records, so its reports do not wait on the marks.
 
+The ready term is tested when the builder takes a report and again at the grant of its
+first burst, because the slot can start LLR writes or be aborted in the 47 cycles of the
+sums read and the divider. The builder holds the request of the first burst low until
+the report is ready again. While it waits it gives way to any other ready report: it
+clears the burst planner, returns to the pick and builds the other report, and takes the
+first one again when it is next in order. A report built before its slot's abort is
+built again, because the abort changes its flags, reason and forced-zero counts. An
+allocation whose report address is not 64-byte aligned is malformed and gets no report.
+The builder goes from the pick straight to its done step, which sets the allocation's
+report done bit without a write.
+
 The builder takes the ready reports of the oldest slot first, and within a slot the
 lowest allocation index. The contexts keep their start order in a 3 x 3 matrix
 (``ctx_older``) that is written when a slot starts. A younger slot never passes a ready
 report, and an older context cannot start a new slot before all its reports are written,
 so a ready report waits for at most the ``2 x ALLOCS`` reports of the two older slots and
-the ``ALLOCS - 1`` of its own slot with a lower index. We first rotated over the
-contexts, which has the same bound, but it interleaved the reports of two finishing
-slots and held back the first slot's completion and the release of its table bank.
+the ``ALLOCS - 1`` of its own slot with a lower index. A report that gives way is not
+written then, so it passes a ready report only when it is taken again and written. We
+first rotated over the contexts, which has the same bound, but it interleaved the
+reports of two finishing slots and held back the first slot's completion and the release
+of its table bank.
 
 The context presents ``wr_done`` when its last PRB is retired (or the slot is empty or
 aborted), every report is written, no zero-fill is pending, no record of the context is
@@ -312,7 +325,8 @@ Rules decided here
   least one of its data symbols selects the set's update. Erased sets are excluded.
 * Every report of an aborted slot has the aborted flag, except that of a malformed
   allocation. Reason 32 replaces the reason of admitted allocations only. A report
-  written before the abort is not rewritten.
+  written before the abort is not rewritten, and one built before it whose first burst
+  has not been granted is built again.
 * ``wr_done_flags`` bit 3 is the OR of the dropped-layer flags, bit 4 is set when the
   slot has a rejected (zero-filled) allocation, bit 5 when it has a malformed one and
   bit 6 when a PRB of one of its allocations fell back.
@@ -385,6 +399,28 @@ Two slots at each size cover the report sums:
   allocation on that PRB that is written before the records have been taken fails the
   bench, and the means must include the late sets.
 
+Six slots at each size cover when a report is written, and whether:
+
+* In three slots allocation 0 has one layer on PRBs 0 to ``n0 - 1`` (``n0`` from 1 to a
+  third of the PRBs, at most 64) and one data symbol, and allocations 1 and 2 have one
+  layer each on PRB ``n0``. The bench sends PRB ``n0`` only once every LLR byte of
+  allocation 0 is written and answered, so that its report is ready, and answers the
+  bursts of these slots 1 to 120 cycles after their last beat. The writes of PRB ``n0``
+  then often wait for B when the report has been built.
+* In one slot allocation 0 is malformed only by a report address 4 to 60 bytes into its
+  64-byte line (reason 5), beside an admitted allocation. Its report bytes are not
+  registered, so any write there fails the bench.
+* In two aborted slots, one aborted before its first PRB and one after it, allocation 0
+  is admitted (2 PRBs, 13 data symbols) and allocations 1 to 3 are malformed, each of a
+  class drawn from N = 0, nu = 0, modulation 6, an empty or full bitmap and an
+  unaligned LLR base. Their reports must have flags 0x4.
+
+At the address of every report's first burst the bench counts the LLR and zero-fill
+bursts of the report's slot that still wait for B, and fails if there is one, except for
+a malformed allocation. It also fails if no built report ever waited at its first burst.
+With the report's request not held at the grant, every one of the six writer tests
+fails this check.
+
 The power, erased and distance counts of a DFT-s-OFDM allocation are predicted from the
 flags of the PRB-symbols that the bench sent before the abort, and from the chunks it
 sent. Where the abort overtakes PRBs that are still staged, the bench can't know which of
@@ -411,7 +447,12 @@ never read the sums RAM in the same cycle, and a report read is granted within
 * ``a_rr_once`` and ``a_rr_bound``: a waiting completion entry, report or chunk burst is
   passed by each other rotating source at most once and by at most seven grants.
 * ``a_done_bound``: a complete context is passed by at most two completions.
-* ``a_rpt_bound``: a ready report is passed by at most ``3 x ALLOCS - 1`` reports.
+* ``a_rpt_bound``: a ready report is passed by at most ``3 x ALLOCS - 1`` reports, each
+  counted when it is written after being taken while the ready report waited.
+* ``a_rpt_grant_ready``, ``a_rpt_grant_aborted``, ``a_rpt_grant_aligned`` and
+  ``a_rpt_grant_flag``: the first burst of a report is granted only while the report is
+  ready, built for its slot's present abort state, at a 64-byte-aligned report address,
+  and with the aborted flag only for an admitted or zero-filled allocation.
 * ``a_rpt_after_sums``: when the report of an admitted allocation that was not aborted
   reads the sums RAM, the sets of every update it uses and the antenna record of its last
   PRB have been taken. The checker keeps its own marks from the ``sol_rpt`` and

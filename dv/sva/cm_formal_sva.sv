@@ -1345,7 +1345,7 @@ bind cm_wr_rpt cm_formal_rpt_sva u_cm_formal_rpt_sva (
     .ctl_clear(ctl_clear),
     .idle     (state_q == ST_IDLE),
     .reading  (state_q == ST_READ),
-    .busy     (req_valid || pl_beat_valid),
+    .busy     (pl_req_valid || pl_beat_valid),
     .done     (state_q == ST_DONE)
 );
 

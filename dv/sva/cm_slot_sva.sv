@@ -174,6 +174,7 @@ module cm_slot_sva #(
   bit entry_early;
   bit entry_unknown;
   bit report_early;
+  bit report_not_quiet;
 
   // order bound logs
   longint unsigned grant_cycle[$];  // AW handshakes, entries marked
@@ -520,6 +521,22 @@ module cm_slot_sva #(
     end
   endfunction
 
+  // The first burst of a report, other than that of a malformed allocation, is issued only
+  // when every LLR and zero-fill write of its slot whose address was taken has its B
+  // response.
+  function automatic void check_report_start(slot_track slot, longint unsigned low,
+                                             longint unsigned high, longint unsigned when);
+    foreach (slot.reports[r]) begin
+      if (slot.report_seen[r] || slot.report_llr_length[r] == 0) continue;
+      if (slot.reports[r] < low || slot.reports[r] >= high) continue;
+      if (slot.llr_open == 0) continue;
+      report_not_quiet = 1;
+      tb_error($sformatf(
+               "slot of ring index %0d: report %010h issued at cycle %0d while %0d LLR or zero-fill writes of its slot wait for B",
+               slot.ring_index, slot.reports[r], when, slot.llr_open));
+    end
+  endfunction
+
   // A report is written after the last LLR write of its allocation has been issued, so
   // every LLR byte of the allocation is taken before the report's first byte.
   function automatic void check_report_order(slot_track slot, longint unsigned key,
@@ -795,6 +812,7 @@ module cm_slot_sva #(
     entry_early = 0;
     entry_unknown = 0;
     report_early = 0;
+    report_not_quiet = 0;
     completion_overtaken = 0;
     report_overtaken = 0;
     report_unanswered = 0;
@@ -864,6 +882,8 @@ module cm_slot_sva #(
         if (burst.entry) entries_issued++;
         else begin
           automatic longint unsigned low = burst.address - (burst.address % BEAT_BYTES);
+          foreach (open_slots[s])
+          check_report_start(open_slots[s], low, low + longint'(burst.length) * BEAT_BYTES, cycle);
           foreach (open_slots[s]) begin
             if (note_alloc(burst, open_slots[s], low, low + longint'(burst.length) * BEAT_BYTES))
             begin
@@ -940,6 +960,10 @@ module cm_slot_sva #(
   report_after_llrs :
   assert property (@(posedge clk) disable iff (!rst_n) !report_early)
   else $error("report written before every LLR byte of its allocation");
+
+  report_after_slot_responses :
+  assert property (@(posedge clk) disable iff (!rst_n) !report_not_quiet)
+  else $error("report issued while an LLR or zero-fill write of its slot waits for B");
 
   completion_order :
   assert property (@(posedge clk) disable iff (!rst_n) !completion_overtaken)

@@ -85,6 +85,15 @@ module cm_wr_sva #(
     input logic rpt_take,
     input logic [1:0] rpt_ctx,
     input logic [4:0] rpt_alloc,
+    input logic rpt_restart,  // the report in the builder gives way or is built again
+    input logic rpt_done,
+    input logic rpt_first_grant,
+    input logic [1:0] rpt_cur_ctx,  // report in the builder
+    input logic [4:0] rpt_cur_alloc,
+    input logic rpt_cur_aborted,
+    input logic [5:0] rpt_cur_offset,  // report address within its 64-byte line
+    input logic rpt_cur_flagged,  // aborted flag in the report image
+    input logic rpt_cur_written,  // record of an admitted or zero-filled allocation
     input logic [3*ALLOCS-1:0] ctx_rpt_ready,
     // report sums ahead of the report
     input logic [INFO_W-1:0] sol_rpt_info,
@@ -397,24 +406,48 @@ module cm_wr_sva #(
   end
 
   // REPORTS OLDEST SLOT FIRST
-  // A ready report is passed by at most 3 x ALLOCS - 1 other reports.
+  // A ready report is passed by at most 3 x ALLOCS - 1 other reports. A report passes it
+  // when it is written, having been taken while the ready one waited. A report that gives
+  // way is not written then, so it counts only when it is taken again and written.
   int unsigned rpt_passed[3*ALLOCS];
+  bit [3*ALLOCS-1:0] rpt_ahead;  // the report in the builder was taken while this one waited
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n || ctl_clear) begin
       foreach (rpt_passed[k]) rpt_passed[k] <= 0;
+      rpt_ahead <= '0;
     end else begin
       for (int k = 0; k < 3 * ALLOCS; k++) begin
         if (!ctx_rpt_ready[k] || (rpt_take && rpt_ctx * ALLOCS + rpt_alloc == k)) begin
           rpt_passed[k] <= 0;
+          rpt_ahead[k] <= 1'b0;
         end else if (rpt_take) begin
+          rpt_ahead[k] <= 1'b1;
+        end else if (rpt_restart) begin
+          rpt_ahead[k] <= 1'b0;
+        end else if (rpt_done && rpt_ahead[k]) begin
           a_rpt_bound :
           assert (rpt_passed[k] < 3 * ALLOCS - 1)
           else $error("ready report %0d passed by %0d reports", k, rpt_passed[k] + 1);
           rpt_passed[k] <= rpt_passed[k] + 1;
+          rpt_ahead[k] <= 1'b0;
         end
       end
     end
   end
+
+  // REPORT STILL READY AT ITS FIRST BURST
+  // The conditions of the interface specification hold when the first burst of a report is
+  // granted, and its image carries the abort state of its slot at that grant. An
+  // allocation whose report address is off its 64-byte line gets no report, and the
+  // report of a malformed allocation never has the aborted flag.
+  a_rpt_grant_ready :
+  assert property (rpt_first_grant |-> ctx_rpt_ready[rpt_cur_ctx*ALLOCS+rpt_cur_alloc]);
+  a_rpt_grant_aborted :
+  assert property (rpt_first_grant |-> rpt_cur_aborted == ctx_aborted[rpt_cur_ctx]);
+  a_rpt_grant_aligned :
+  assert property (rpt_first_grant |-> rpt_cur_offset == 6'd0);
+  a_rpt_grant_flag :
+  assert property (rpt_first_grant && rpt_cur_flagged |-> rpt_cur_written);
 
   // REPORT AFTER ITS SUMS
   // Kept from the record handshakes: one more than the PRB of the last set of each update
@@ -498,6 +531,8 @@ module cm_wr_sva #(
       && ({1'b0, m_axi_w_awaddr[11:0]} + (m_axi_w_awlen + 13'd1) * BEAT) == 13'd4096);
   c_done :
   cover property (wr_done_valid && wr_done_ready);
+  c_rpt_restart :
+  cover property (rpt_restart);
   c_cqe :
   cover property (ctl_cqe_valid && ctl_cqe_ready);
 
@@ -585,6 +620,15 @@ bind cm_wr cm_wr_sva #(
     .rpt_take        (u_rpt.state_q == 3'd0 && u_rpt.pick_valid),
     .rpt_ctx         (u_rpt.pick_ctx),
     .rpt_alloc       (u_rpt.pick_alloc),
+    .rpt_restart     (u_rpt.restart),
+    .rpt_done        (u_rpt.ev_done_valid),
+    .rpt_first_grant (src_grant[1] && !u_rpt.issued_q),
+    .rpt_cur_ctx     (u_rpt.ctx_q),
+    .rpt_cur_alloc   (u_rpt.alloc_q),
+    .rpt_cur_aborted (u_rpt.aborted_q),
+    .rpt_cur_offset  (u_rpt.rec_q[CM_AR_REPORT_LO+:6]),
+    .rpt_cur_flagged (u_rpt.img_q[32]),
+    .rpt_cur_written (u_rpt.rec_active || u_rpt.rec_zfill),
     .ctx_rpt_ready   (ctx_rpt_ready),
     .sol_rpt_info    (sol_rpt_info),
     .sol_rpt_vdrop   (sol_rpt_vdrop),

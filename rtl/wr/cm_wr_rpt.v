@@ -97,6 +97,7 @@ module cm_wr_rpt #(
   reg [CM_SR_W-1:0] sr_q;
   /* verilator lint_on UNUSEDSIGNAL */
   reg aborted_q;
+  reg issued_q;  // first burst granted
   reg [5:0] step_q;
   reg [LANES*QUO_W-1:0] num_q;  // dividends, shifted out from the top
   reg [LANES*QUO_W-1:0] quo_q;
@@ -152,6 +153,7 @@ module cm_wr_rpt #(
   wire [WR_CTX_ALL*ALLOCS*WR_ACC_W-1:0] acc_tab = {{(PAD_CTX * ALLOCS * WR_ACC_W) {1'b0}}, ctx_acc};
   wire [WR_CTX_ALL*CM_SR_W-1:0] sr_tab = {{(PAD_CTX * CM_SR_W) {1'b0}}, ctx_sr};
   wire [WR_CTX_ALL-1:0] aborted_tab = {{PAD_CTX{1'b0}}, ctx_aborted};
+  wire [WR_CTX_ALL*ALLOCS-1:0] ready_tab = {{(PAD_CTX * ALLOCS) {1'b0}}, ctx_rpt_ready};
   wire [32*CM_AR_W-1:0] ar_ctx = {
     {(PAD_ALLOCS * CM_AR_W) {1'b0}}, ar_tab[pick_ctx*ALLOCS*CM_AR_W+:ALLOCS*CM_AR_W]
   };
@@ -161,6 +163,16 @@ module cm_wr_rpt #(
 
   wire [CM_AR_W-1:0] pick_rec = ar_ctx[pick_alloc*CM_AR_W+:CM_AR_W];
   wire pick_unaligned = pick_rec[CM_AR_REPORT_LO+:6] != 6'd0;
+
+  // READY AGAIN AT THE FIRST BURST
+  // The slot can start LLR writes or be aborted while the sums are divided, so the first
+  // burst waits until the report is ready again. Meanwhile it gives way to a ready report,
+  // and a report built before its slot's abort is built again with the abort's fields.
+  wire [31:0] ready_ctx = {{PAD_ALLOCS{1'b0}}, ready_tab[ctx_q*ALLOCS+:ALLOCS]};
+  wire own_ready = ready_ctx[alloc_q];
+  wire stale = aborted_tab[ctx_q] != aborted_q;
+  wire restart = (state_q == ST_RUN) && !issued_q && (stale || (!own_ready && pick_valid));
+  wire pl_req_valid;
 
   wire [WR_NSET_W-1:0] nset = sum_q[WR_SUM_NSET_LO+:WR_NSET_W];
   wire [WR_NSET_W-1:0] pa_sets = sum_q[WR_SUM_PAN_LO+:WR_NSET_W];
@@ -264,12 +276,19 @@ module cm_wr_rpt #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= ST_IDLE;
-      step_q  <= 6'd0;
+      state_q  <= ST_IDLE;
+      step_q   <= 6'd0;
+      issued_q <= 1'b0;
     end else if (ctl_clear) begin
-      state_q <= ST_IDLE;
-      step_q  <= 6'd0;
+      state_q  <= ST_IDLE;
+      step_q   <= 6'd0;
+      issued_q <= 1'b0;
     end else begin
+      if (state_q == ST_LOAD) begin
+        issued_q <= 1'b0;
+      end else if (grant) begin
+        issued_q <= 1'b1;
+      end
       case (state_q)
         ST_IDLE: begin
           // A report address off its 64-byte line gets no report.
@@ -295,7 +314,9 @@ module cm_wr_rpt #(
         ST_BUILD: state_q <= ST_LOAD;
         ST_LOAD:  state_q <= ST_RUN;
         ST_RUN: begin
-          if (planner_idle) begin
+          if (restart) begin
+            state_q <= ST_IDLE;
+          end else if (planner_idle) begin
             state_q <= ST_DONE;
           end
         end
@@ -355,14 +376,14 @@ module cm_wr_rpt #(
   ) u_burst (
       .clk       (clk),
       .rst_n     (rst_n),
-      .clear     (ctl_clear),
+      .clear     (ctl_clear || restart),
       .load      (state_q == ST_LOAD),
       .load_addr (rec_q[CM_AR_REPORT_LO+:40]),
       .load_bytes(CM_REPORT_BYTES[7:0]),
       .grant     (grant),
       .take      (take),
       .idle      (planner_idle),
-      .req_valid (req_valid),
+      .req_valid (pl_req_valid),
       .req_addr  (req_addr),
       .req_len   (req_len),
       .req_last  (pl_req_last),
@@ -373,6 +394,7 @@ module cm_wr_rpt #(
   );
 
   assign sum_req = (state_q == ST_READ);
+  assign req_valid = pl_req_valid && (issued_q || (own_ready && !stale));
   assign req_tag = {1'b0, WR_SRC_RPT[2:0], ctx_q, alloc_q};
   assign beat_data = img_q[pl_idx[IMG_IDX_W-1:0]*DW+:DW];
 

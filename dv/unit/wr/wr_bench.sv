@@ -219,6 +219,8 @@ module wr_bench #(
   int s_gain0[NSLOT];  // layer sent with gain 0 and the dropped flag on every W set
   bit s_late_sums[NSLOT];  // records of the last PRB only after its LLRs are answered
   int s_side_wait[NSLOT];  // cycles before each DFT-s-OFDM side item
+  bit s_b_wide[NSLOT];  // B 1 to 120 cycles after a burst's last beat, not 4 to 60
+  int s_quiet_at[NSLOT];  // PRB sent only once allocation 0 is written and answered
   bit s_irc[NSLOT];  // MMSE-IRC on
   longint late_records_at[NSLOT];
   bit early_report[int];
@@ -440,6 +442,8 @@ module wr_bench #(
     s_late_sums[s] = 0;
     late_records_at[s] = 0;
     s_side_wait[s] = 0;
+    s_b_wide[s] = 0;
+    s_quiet_at[s] = -1;
     s_irc[s] = (s % 3 != 2);
     for (int a = 0; a < MAXA; a++) e_kp_min[s][a] = -1;
     s_health[s] = {$urandom, $urandom};
@@ -465,6 +469,19 @@ module wr_bench #(
   // Cases of report rules of the interface specification, at either size
   task automatic add_report_cases(bit [13:0] all, bit [13:0] one);
     int s;
+    // Allocation 0 ends on the PRB before allocations 1 and 2. That PRB is sent once the
+    // writes of allocation 0 are answered, so its report is ready, and B responses take up
+    // to 120 cycles, so the writes of the next PRB can still wait for their responses when
+    // the report has been built.
+    for (int k = 0; k < 3; k++) begin
+      int n0 = $urandom_range(1, PRBS < 192 ? PRBS / 3 : 64);
+      s = new_slot("report behind the next PRB's writes", -1, 0, 0, 0);
+      s_b_wide[s] = 1;
+      s_quiet_at[s] = n0;
+      add_alloc(s, AK_ACTIVE, 0, n0, 1, 0, 0, 0, 0, $urandom_range(1, 4), 0, one, 0);
+      add_alloc(s, AK_ACTIVE, n0, 1, 1, 1, 0, 0, 0, $urandom_range(1, 4), 0, one, 0);
+      add_alloc(s, AK_ACTIVE, n0, 1, 1, 2, 0, 0, 0, $urandom_range(1, 4), 0, one, 0);
+    end
     // A report address 4 to 60 bytes into its 64-byte line makes the allocation malformed
     // and leaves it without a report.
     s = new_slot("report address off its line", -1, 0, 0, 0);
@@ -615,6 +632,7 @@ module wr_bench #(
     int len;
     int beats;
     int own;
+    int own_aw;  // owner of the first owned byte of its first beat
     bit err;
   } burst_t;
   burst_t aw_q[$];
@@ -624,7 +642,39 @@ module wr_bench #(
   int w_bursts = 0;
   longint w_beats = 0;
   int err_pct = 0;
+  bit b_wide = 0;
   longint stall_until = 0;
+
+  function automatic int owner_at(longint addr);
+    for (int lane = 0; lane < BEAT; lane++) if (owner.exists(addr + lane)) return owner[addr+lane];
+    return -1;
+  endfunction
+
+  function automatic bit alloc_written(int s, int a);
+    for (longint x = 0; x < count_of(s, a); x++) if (!wcnt.exists(a_base[s][a] + x)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // LLR and zero-fill bursts of a slot whose address was taken and whose B has not come
+  function automatic int llr_waiting(int s);
+    int waiting = 0;
+    foreach (aw_q[i]) if (aw_q[i].own_aw >= 0 && aw_q[i].own_aw % 10 == 0 && aw_q[i].own_aw / 10000 == s) waiting++;
+    foreach (b_wait[i]) if (b_wait[i].own_aw >= 0 && b_wait[i].own_aw % 10 == 0 && b_wait[i].own_aw / 10000 == s) waiting++;
+    return waiting;
+  endfunction
+
+  // The first burst of a report that is not malformed is issued only when every LLR and
+  // zero-fill burst of its slot whose address was taken has its B response.
+  function automatic void check_report_quiet(int s, int a, longint addr);
+    int waiting;
+    if (addr != a_rpt[s][a] || a_kind[s][a] == AK_BAD) return;
+    waiting = llr_waiting(s);
+    if (waiting != 0) begin
+      $error("slot %0d alloc %0d report issued while %0d LLR or zero-fill bursts of its slot wait for B",
+             s, a, waiting);
+      errors++;
+    end
+  endfunction
 
   // Cycles with two aborted slots still zero-filling
   longint two_zf_cycles = 0;
@@ -638,6 +688,15 @@ module wr_bench #(
   int irc_reports[4] = '{0, 0, 0, 0};  // residual power, fallback, dropped columns, K_p
   always @(posedge clk) begin
     if (rst_n && u_dut.u_ctx.u_sum.rd_req && u_dut.u_ctx.u_sum.issue) rpt_wait_cycles++;
+  end
+
+  // Cycles in which a built report waits for its slot's responses, and reports that give
+  // way or are built again
+  longint rpt_held_cycles = 0;
+  int rpt_restarts = 0;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_rpt.pl_req_valid && !u_dut.u_rpt.req_valid) rpt_held_cycles++;
+    if (rst_n && u_dut.u_rpt.restart) rpt_restarts++;
   end
 
   // Share of write beats taken by zero-fill while it has work
@@ -665,6 +724,7 @@ module wr_bench #(
         b.len = awlen + 1;
         b.beats = 0;
         b.own = -1;
+        b.own_aw = owner_at(awaddr);
         b.err = ($urandom_range(0, 99) < err_pct);
         if (awsize != $clog2(BEAT) || awburst != 2'b01) begin
           $error("AW size %0d or burst %0d not full-width INCR", awsize, awburst);
@@ -674,6 +734,8 @@ module wr_bench #(
           $error("AW %h len %0d misaligned or crosses 4 KB", awaddr, b.len);
           errors++;
         end
+        if (b.own_aw >= 0 && b.own_aw % 10 == 1)
+          check_report_quiet(b.own_aw / 10000, (b.own_aw / 10) % 1000, awaddr);
         aw_q.push_back(b);
         aw_accepted++;
       end
@@ -713,7 +775,7 @@ module wr_bench #(
           if (h.beats == h.len) begin
             void'(aw_q.pop_front());
             b_wait.push_back(h);
-            b_time.push_back(cycle + $urandom_range(4, 60));
+            b_time.push_back(cycle + (b_wide ? $urandom_range(1, 120) : $urandom_range(4, 60)));
             w_bursts++;
           end else begin
             aw_q[0] = h;
@@ -1111,6 +1173,7 @@ module wr_bench #(
     load_bank(s);
     claim(s);
     err_pct = s_err_pct[s];
+    b_wide = s_b_wide[s];
     ctl_slot_bank = b;
     ctl_slot_empty = s_empty[s];
     begin
@@ -1154,6 +1217,10 @@ module wr_bench #(
         bank_busy[b] = 1'b0;
         t_prbs_done[s] = cycle;
         return;
+      end
+      if (sched[n] == s_quiet_at[s]) begin
+        while (!alloc_written(s, 0) || llr_waiting(s) != 0) @(negedge clk);
+        repeat ($urandom_range(0, 8)) @(negedge clk);
       end
       for (int a = 0; a < s_nalloc[s]; a++)
       if (a_kind[s][a] == AK_ACTIVE && sched[n] >= a_p0[s][a] && sched[n] < a_p0[s][a] + a_n[s][a])
@@ -1568,6 +1635,12 @@ module wr_bench #(
     $display("reports waited for a record walk in %0d cycles", rpt_wait_cycles);
     if (ALLOCS >= 6 && rpt_wait_cycles == 0) begin
       $error("no report read met a record walk");
+      errors++;
+    end
+    $display("built reports waited for their slot's responses in %0d cycles, %0d gave way or were built again",
+             rpt_held_cycles, rpt_restarts);
+    if (rpt_held_cycles == 0) begin
+      $error("no built report waited for its slot's responses");
       errors++;
     end
     $display("zero-fill took %0d of %0d write beats while it had work (%0.2f)", zf_beats,
