@@ -52,7 +52,9 @@ LLR byte of each allocation that is not malformed and every aligned report must 
 written exactly once, none of a refused slot, and the status must be 2 or 3 exactly for
 a refused slot (``llr_complete``). Every burst of the slot must have had its B response
 (``entry_after_responses``). A report must follow the LLRs of its allocation
-(``report_after_llrs``).
+(``report_after_llrs``), and the first burst of a report that is not malformed must
+follow the B responses of every LLR and zero-fill write of its slot whose address was
+taken (``report_after_slot_responses``).
 
 A slot is aborted when the block's counter reaches its deadline while it is open, or when
 it opens past it. From then to its completion entry, the cycles in which the write port
