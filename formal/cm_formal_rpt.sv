@@ -8,6 +8,12 @@ module cm_formal_rpt (
     ctx_aborted,
     ctx_rpt_ready,
     ctx_older,
+    grant_valid,
+    grant_tag,
+    ev_chunk_valid,
+    ev_chunk_ctx,
+    ev_tph_valid,
+    ev_tph_ctx,
     sum_grant,
     sum_data,
     grant,
@@ -30,6 +36,12 @@ module cm_formal_rpt (
   input wire [WR_CTX-1:0] ctx_aborted;
   input wire [WR_CTX*ALLOCS-1:0] ctx_rpt_ready;
   input wire [WR_CTX*WR_CTX-1:0] ctx_older;
+  input wire grant_valid;
+  input wire [WR_TAG_W-1:0] grant_tag;
+  input wire ev_chunk_valid;
+  input wire [WR_CTX_W-1:0] ev_chunk_ctx;
+  input wire ev_tph_valid;
+  input wire [WR_CTX_W-1:0] ev_tph_ctx;
   input wire sum_grant;
   input wire [WR_SUM_W-1:0] sum_data;
   input wire grant;
@@ -53,6 +65,12 @@ module cm_formal_rpt (
       .ctx_aborted  (ctx_aborted),
       .ctx_rpt_ready(ctx_rpt_ready),
       .ctx_older    (ctx_older),
+      .grant_valid  (grant_valid),
+      .grant_tag    (grant_tag),
+      .ev_chunk_valid(ev_chunk_valid),
+      .ev_chunk_ctx (ev_chunk_ctx),
+      .ev_tph_valid (ev_tph_valid),
+      .ev_tph_ctx   (ev_tph_ctx),
       .sum_req      (sum_req),
       .sum_grant    (sum_grant),
       .sum_data     (sum_data),
@@ -71,9 +89,11 @@ module cm_formal_rpt (
 
   // RESET
   reg init_q = 1'b1;
+  reg init_late_q = 1'b1;
 
   always @(posedge clk) begin
     init_q <= 1'b0;
+    init_late_q <= init_q;
   end
 
   // ENVIRONMENT
@@ -91,6 +111,7 @@ module cm_formal_rpt (
       if (sum_grant) assume (sum_req);
       if (grant) assume (req_valid && (beats_left == 9'd0 || (beats_left == 9'd1 && take)));
       if (take) assume (beat_valid);
+      assume (grant == (grant_valid && grant_tag[WR_TAG_SRC_LO+:3] == WR_SRC_RPT[2:0]));
     end
   end
 
@@ -111,6 +132,46 @@ module cm_formal_rpt (
   wire [2:0] state = u_rpt.state_q;
   wire [5:0] step = u_rpt.step_q;
   reg [6:0] own_q;
+
+  // CONTEXT CONTRACT
+  // A report's ready bit falls only in the cycle after a grant of an LLR or zero-fill
+  // burst of its context, a chunk formed for the context, the context's abort or the
+  // report's own done event, as the ready term of cm_wr_alloc gives (read from the RTL,
+  // with the landed marks rising while a context keeps its slot).
+  reg [WR_CTX*ALLOCS-1:0] ready_q;
+  reg [WR_CTX-1:0] aborted_hq;
+  reg [WR_CTX-1:0] started_q;  // an LLR write of the context started
+  reg done_q;
+  reg [WR_CTX_W-1:0] done_ctx_q;
+  reg [4:0] done_alloc_q;
+  integer k;
+
+  always @(posedge clk) begin
+    ready_q <= ctx_rpt_ready;
+    aborted_hq <= ctx_aborted;
+    done_q <= ev_done_valid;
+    done_ctx_q <= u_rpt.ev_done_ctx;
+    done_alloc_q <= u_rpt.ev_done_alloc;
+    for (k = 0; k < WR_CTX; k = k + 1) begin
+      started_q[k] <= (grant_valid && grant_tag[WR_TAG_SRC_LO+:3] != WR_SRC_RPT[2:0]
+          && grant_tag[WR_TAG_SRC_LO+:3] != WR_SRC_CQE[2:0]
+          && grant_tag[WR_TAG_CTX_LO+:WR_CTX_W] == k)
+          || (ev_chunk_valid && ev_chunk_ctx == k) || (ev_tph_valid && ev_tph_ctx == k);
+    end
+  end
+
+  always @(*) begin
+    if (!init_q && !init_late_q) begin
+      // A context stays aborted while a report of it is being built.
+      if (state != ST_IDLE && aborted_hq[u_rpt.ctx_q]) assume (ctx_aborted[u_rpt.ctx_q]);
+      for (k = 0; k < WR_CTX * ALLOCS; k = k + 1) begin
+        if (ready_q[k] && !started_q[k/ALLOCS] && ctx_aborted[k/ALLOCS] == aborted_hq[k/ALLOCS]
+            && !(done_q && done_ctx_q == k / ALLOCS && done_alloc_q == k % ALLOCS)) begin
+          assume (ctx_rpt_ready[k]);
+        end
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) own_q <= 7'd0;
@@ -133,6 +194,11 @@ module cm_formal_rpt (
       // slot's abort state, never for a report address off its 64-byte line, and only an
       // admitted or zero-filled allocation's report has the aborted flag.
       if (state != ST_IDLE) assert (u_rpt.ctx_q < WR_CTX && u_rpt.alloc_q < ALLOCS);
+      if (state != ST_IDLE && u_rpt.aborted_q && !init_late_q) assert (aborted_hq[u_rpt.ctx_q]);
+      if (state != ST_IDLE && state != ST_READ && state != ST_DONE && !init_late_q) begin
+        assert (u_rpt.gate_q == (ready_q[{5'd0, u_rpt.ctx_q}*ALLOCS[6:0]+{2'd0, u_rpt.alloc_q}]
+            && !started_q[u_rpt.ctx_q]));
+      end
       if (req_valid && !u_rpt.issued_q) begin
         assert (ctx_rpt_ready[{5'd0, u_rpt.ctx_q}*ALLOCS[6:0]+{2'd0, u_rpt.alloc_q}]);
         assert (ctx_aborted[u_rpt.ctx_q] == u_rpt.aborted_q);

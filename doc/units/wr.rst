@@ -192,13 +192,18 @@ context takes no more records, so its reports do not wait on the marks.
 The ready term is tested when the builder takes a report and again at the grant of its
 first burst, because the slot can start LLR writes or be aborted in the 47 cycles of the
 sums read and the divider. The builder holds the request of the first burst low until
-the report is ready again. While it waits it gives way to any other ready report: it
-clears the burst planner, returns to the pick and builds the other report, and takes the
-first one again when it is next in order. A report built before its slot's abort is
-built again, because the abort changes its flags, reason and forced-zero counts. An
-allocation whose report address is not 64-byte aligned is malformed and gets no report.
-The builder goes from the pick straight to its done step, which sets the allocation's
-report done bit without a write.
+the report is ready again. The request is gated by a flop, so that the ready terms stay
+off the arbiter's path. It holds the report's ready term of the last cycle, cleared when
+an LLR or zero-fill burst of the slot was granted or a chunk of the slot was formed in
+that cycle, since a ready term falls only after those events, the slot's abort or the
+report's own done event. The abort is caught by comparing the slot's abort state with
+the one the image was built for. While the report waits it gives way to any other ready
+report: it clears the burst planner, returns to the pick and builds the other report,
+and takes the first one again when it is next in order. A report built before its slot's
+abort is built again, because the abort changes its flags, reason and forced-zero
+counts. An allocation whose report address is not 64-byte aligned is malformed and gets
+no report. The builder goes from the pick straight to its done step, which sets the
+allocation's report done bit without a write.
 
 The builder takes the ready reports of the oldest slot first, and within a slot the
 lowest allocation index. The contexts keep their start order in a 3 x 3 matrix

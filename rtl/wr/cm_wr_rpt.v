@@ -12,6 +12,12 @@ module cm_wr_rpt #(
     ctx_aborted,
     ctx_rpt_ready,
     ctx_older,
+    grant_valid,
+    grant_tag,
+    ev_chunk_valid,
+    ev_chunk_ctx,
+    ev_tph_valid,
+    ev_tph_ctx,
     sum_req,
     sum_grant,
     sum_data,
@@ -45,6 +51,14 @@ module cm_wr_rpt #(
   input wire [WR_CTX-1:0] ctx_aborted;
   input wire [WR_CTX*ALLOCS-1:0] ctx_rpt_ready;
   input wire [WR_CTX*WR_CTX-1:0] ctx_older;  // [i * WR_CTX + j]: context i started before j
+
+  // LLR WRITES STARTED IN THIS CYCLE
+  input wire grant_valid;  // grant of any write source
+  input wire [WR_TAG_W-1:0] grant_tag;
+  input wire ev_chunk_valid;  // CP-OFDM chunk formed
+  input wire [WR_CTX_W-1:0] ev_chunk_ctx;
+  input wire ev_tph_valid;  // DFT-s-OFDM chunk formed
+  input wire [WR_CTX_W-1:0] ev_tph_ctx;
 
   // REPORT SUMS, READ BY CONTEXT AND ALLOCATION OF THIS REPORT
   output wire sum_req;
@@ -98,6 +112,7 @@ module cm_wr_rpt #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg aborted_q;
   reg issued_q;  // first burst granted
+  reg gate_q;  // ready in the last cycle, and no LLR write of its slot started then
   reg [5:0] step_q;
   reg [LANES*QUO_W-1:0] num_q;  // dividends, shifted out from the top
   reg [LANES*QUO_W-1:0] quo_q;
@@ -168,10 +183,20 @@ module cm_wr_rpt #(
   // The slot can start LLR writes or be aborted while the sums are divided, so the first
   // burst waits until the report is ready again. Meanwhile it gives way to a ready report,
   // and a report built before its slot's abort is built again with the abort's fields.
+  // The gate is registered to keep the ready terms off the arbiter's path. A ready term
+  // falls only in the cycle after a grant of an LLR or zero-fill burst of its slot, a
+  // chunk formed for the slot or the slot's abort, so the gate is cleared by the first two
+  // in their own cycle and the abort is caught by the stale image.
   wire [31:0] ready_ctx = {{PAD_ALLOCS{1'b0}}, ready_tab[ctx_q*ALLOCS+:ALLOCS]};
   wire own_ready = ready_ctx[alloc_q];
   wire stale = aborted_tab[ctx_q] != aborted_q;
-  wire restart = (state_q == ST_RUN) && !issued_q && (stale || (!own_ready && pick_valid));
+  wire [2:0] grant_src = grant_tag[WR_TAG_SRC_LO+:3];
+  wire llr_grant = grant_valid && (grant_src != WR_SRC_RPT[2:0])
+      && (grant_src != WR_SRC_CQE[2:0]) && (grant_tag[WR_TAG_CTX_LO+:WR_CTX_W] == ctx_q);
+  wire llr_start = llr_grant || (ev_chunk_valid && (ev_chunk_ctx == ctx_q))
+      || (ev_tph_valid && (ev_tph_ctx == ctx_q));
+  wire restart = (state_q == ST_RUN) && !issued_q && !req_valid
+      && (stale || (!own_ready && pick_valid));
   wire pl_req_valid;
 
   wire [WR_NSET_W-1:0] nset = sum_q[WR_SUM_NSET_LO+:WR_NSET_W];
@@ -279,11 +304,14 @@ module cm_wr_rpt #(
       state_q  <= ST_IDLE;
       step_q   <= 6'd0;
       issued_q <= 1'b0;
+      gate_q   <= 1'b0;
     end else if (ctl_clear) begin
       state_q  <= ST_IDLE;
       step_q   <= 6'd0;
       issued_q <= 1'b0;
+      gate_q   <= 1'b0;
     end else begin
+      gate_q <= own_ready && !llr_start;
       if (state_q == ST_LOAD) begin
         issued_q <= 1'b0;
       end else if (grant) begin
@@ -394,7 +422,7 @@ module cm_wr_rpt #(
   );
 
   assign sum_req = (state_q == ST_READ);
-  assign req_valid = pl_req_valid && (issued_q || (own_ready && !stale));
+  assign req_valid = pl_req_valid && (issued_q || (gate_q && !stale));
   assign req_tag = {1'b0, WR_SRC_RPT[2:0], ctx_q, alloc_q};
   assign beat_data = img_q[pl_idx[IMG_IDX_W-1:0]*DW+:DW];
 
@@ -402,6 +430,13 @@ module cm_wr_rpt #(
   assign ev_done_ctx = ctx_q;
   assign ev_done_alloc = alloc_q;
 
-  wire unused = ^{pl_req_last, pl_beat_valid, pl_beat_end, pl_idx[15:IMG_IDX_W]};
+  wire unused = ^{
+    pl_req_last,
+    pl_beat_valid,
+    pl_beat_end,
+    pl_idx[15:IMG_IDX_W],
+    grant_tag[WR_TAG_END],
+    grant_tag[WR_TAG_ALLOC_LO+:5]
+  };
 
 endmodule
