@@ -160,6 +160,8 @@ module cm_formal_rpt (
     end
   end
 
+  // The order proof takes the ready bits free.
+`ifndef ORDER
   always @(*) begin
     if (!init_q && !init_late_q) begin
       // A context stays aborted while a report of it is being built.
@@ -172,6 +174,7 @@ module cm_formal_rpt (
       end
     end
   end
+`endif
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) own_q <= 7'd0;
