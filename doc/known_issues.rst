@@ -128,11 +128,6 @@ Weaknesses found by reasoning or by probes
   bounds how often that happens while its slot keeps starting LLR writes, so the report
   order bound counts reports written, not builds. The writer benches saw at most three
   such restarts in a run.
-* ``rpt_steps`` assumes that a report's ready term falls only after a grant or chunk of
-  its slot, the slot's abort or the report's own done event, which holds only while the
-  landed marks of the report sums rise. That was read from ``cm_wr_alloc`` and
-  ``cm_wr_sum``, not proved. ``a_rpt_grant_ready`` checks the result at every report
-  grant in simulation.
 * The port check that a report's first burst follows the B responses of every LLR and
   zero-fill write of its slot (``cm_slot_sva``) gives a burst to the oldest open slot
   whose LLR range it overlaps, as the allocation check beside it does. Two open slots
@@ -142,6 +137,11 @@ Weaknesses found by reasoning or by probes
 * ``sum_land`` assumes one W set per PRB and update and one antenna record per PRB, which
   upstream guarantees but no proof shows. That each report is built once per slot rests
   on the report-done wiring in ``cm_wr``, which was read, not proved.
+* ``rpt_steps`` assumes that a report's ready term falls only after a grant or chunk of
+  its slot, the slot's abort or the report's own done event, which holds only while the
+  landed marks of the report sums rise. That was read from ``cm_wr_alloc`` and
+  ``cm_wr_sum``, not proved. ``a_rpt_grant_ready`` checks the result at every report
+  grant in simulation.
 * ``cm_wr`` meets 2,500 ps at full size with 25 ps to spare by the layout estimate
   (``make synth SYN_UNITS=cm_wr``). The latest path is the sums-RAM update, whose margin
   moved by tens of picoseconds between netlists with unrelated changes.
