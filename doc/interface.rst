@@ -84,12 +84,14 @@ Ports
      - 1
      - level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` nonzero
 
-Every read burst is INCR with ``arsize`` equal to the full data width, at most 256 beats,
-aligned to the beat, and never crosses a 4 KB boundary. Each read manager keeps up to 32
-bursts outstanding. Read data may return in any ID order and may interleave beats of
-different IDs. Write bursts are INCR, full width, never cross 4 KB, and use byte strobes
-on partial beats. Write data follows the order of the write addresses. A manager never
-holds ``wvalid`` for a burst whose address has not been issued.
+A burst is issued in the first cycle in which its address is presented (``arvalid`` or
+``awvalid`` high). Every read burst is INCR with ``arsize`` equal to the full data width,
+at most 256 beats, aligned to the beat, and never crosses a 4 KB boundary. Each read
+manager keeps up to 32 bursts outstanding. Read data may return in any ID order and may
+interleave beats of different IDs. Write bursts are INCR, full width, never cross 4 KB,
+and use byte strobes on partial beats. Write data follows the order of the write
+addresses, and the first beat of a burst is offered (``wvalid``) in the cycle after its
+AW handshake at the earliest.
 
 Registers
 ---------
@@ -132,9 +134,10 @@ written.
      - ``STATUS``
      - RO
      - 0x1
-     - [0] ``READY``: not in soft reset. [1] ``BUSY``: a slot is between its descriptor
-       read and its completion entry. [2] ``ZFILL``: an aborted slot has not completed
-       yet. [3] ``CQ_WAIT``: a completion waits for queue space
+     - [0] ``READY``: not in soft reset. [1] ``BUSY``: a slot is between its start and
+       its completion entry. [2] ``ZFILL``: set from a slot's abort until the writer
+       reports the slot's last write response, before its completion entry. [3]
+       ``CQ_WAIT``: a completion waits for queue space
    * - 0x018
      - ``IRQ_STATUS``
      - W1C
@@ -224,7 +227,10 @@ written.
      - ``RD_TIMEOUT``
      - RW
      - 0x1000
-     - [15:0] cycles from a burst's issue to its last beat before the burst times out
+     - [15:0] read timeout in cycles, counted from the cycle before a burst is issued.
+       The block checks one burst per cycle, so a burst times out in a cycle from
+       ``RD_TIMEOUT`` to ``RD_TIMEOUT + 31`` cycles after that, unless its last beat was
+       accepted in an earlier cycle. 0 disables the timeout
    * - 0x074
      - ``EVM_THRESH``
      - RW
@@ -255,10 +261,10 @@ written.
      - ``LAST_DURATION``
      - RO
      - 0
-     - cycles from the descriptor read of the last completed slot to the B response
-       of its completion entry
+     - cycles from the start of the last completed slot to the cycle after the B
+       response of its completion entry
 
-At most four slots can be between their descriptor read and their completion entry.
+At most four slots can be between their start and their completion entry.
 Further descriptors wait in the ring.
 
 Reserved register bits read as zero. ``RING_SIZE`` and ``CQ_SIZE`` must be written with
@@ -612,7 +618,8 @@ Each slot taken from the ring produces one 32-byte entry at
    * - 0x10
      - erased PRBs
    * - 0x14
-     - cycle counter [31:0] at the descriptor read
+     - cycle counter [31:0] when the block requested the descriptor read, three or more
+       cycles before the read is issued and more while manager C is busy
    * - 0x18
      - cycle counter [31:0] when the slot's last write response arrived
    * - 0x1C
@@ -806,7 +813,8 @@ Order where requests meet
 
 * Doorbells. ``RING_HEAD`` may be written at any time. Descriptors are taken in ring
   order whenever ``ENABLE`` is set and a table bank is free, which can be while the
-  previous slot runs. A slot starts when its descriptor read is issued.
+  previous slot runs. A slot starts when the block requests its descriptor read (the
+  stamp at 0x14 of its completion entry).
 * Slots. Slots are processed in ring order. A slot's PRBs enter the datapath only after
   the previous slot's last PRB has. Completion entries are posted in completion order, so
   an aborted slot that is still zero-filling can complete after its successor.

@@ -234,6 +234,5 @@ Decisions beyond the interface
 * The beat width must be at least 8 bytes (``ANTENNAS`` of 8 or more), so the health mask
   lies in one beat.
 * A failed completion-entry write (``wr_cqe_err``) still advances ``CQ_TAIL``.
-* ``STATUS.ZFILL`` is set while an aborted slot has not yet completed.
 * ``CQ_HEAD`` writes are ignored during a soft reset, like ``RING_HEAD`` writes.
 * ``LAST_DURATION`` returns to zero at a soft reset with the slot counters.

@@ -86,10 +86,11 @@ beat.
 Timeout rule
 ------------
 
-A scan checks one tracker entry per cycle. An entry whose burst has been outstanding for
-at least ``ctl_cfg_rd_timeout`` cycles, counted from the cycle it entered the AR
-register, is marked timed out, so a hung burst is detected at most 32 cycles after its
-deadline. A timeout of zero disables the scan. When the last beat of a burst reaches the
+A scan checks one tracker entry per cycle. The issue time of an entry is stamped in the
+cycle in which its burst is loaded into the AR register, the cycle before its ``arvalid``,
+and the scan marks the entry timed out once ``ctl_cfg_rd_timeout`` cycles have passed
+since the stamp. The window that this gives at the ports is under ``RD_TIMEOUT`` in the
+interface specification (Registers). When the last beat of a burst reaches the
 tracker in the cycle in which the scan would expire its entry, the last beat wins and the
 burst does not count as timed out. A timed-out entry counts as finished for its PRB at
 once, and the PRB is erased with ``CM_HDR_RDERR``. The entry and its ID stay busy until
