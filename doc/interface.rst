@@ -297,16 +297,17 @@ the symbols in the union of the data-symbol bitmaps of the allocations on a PRB 
 Exponent plane
 ~~~~~~~~~~~~~~
 
-One beat of ``NA`` bytes per PRB-symbol, at ``exponent_base + (l x NP + p) x NA``. The
-4-bit unsigned exponent of antenna ``a`` is in byte ``a / 2``, in bits [3:0] for even
-``a`` and [7:4] for odd ``a``. Bytes ``NA/2`` and above are ignored.
+One beat of ``NA`` bytes per PRB-symbol, at ``exponent_base + (l x NP + p) x NA``, so
+``exponent_base`` must be aligned to the beat. The 4-bit unsigned exponent of antenna
+``a`` is in byte ``a / 2``, in bits [3:0] for even ``a`` and [7:4] for odd ``a``. Bytes
+``NA/2`` and above are ignored.
 
 Estimate record
 ~~~~~~~~~~~~~~~
 
 One record per channel update ``u`` (0 or 1) and PRB ``p``, at
 ``estimate_base + (u x NP + p) x R`` with ``R = (4 NL + NL/2 + 2) x NA`` bytes
-(74 beats in production).
+(74 beats in production). ``estimate_base`` must be aligned to the beat.
 
 .. list-table::
    :header-rows: 1
@@ -382,6 +383,10 @@ A descriptor is a ring entry of 1,024 bytes, of which the block reads the first
      -
      - reserved, ignored
 
+Symbol ``l`` uses update 0 when the slot has one update or when ``2 l <= s0 + s1``, and
+update 1 otherwise. The used updates of a PRB are those that the symbols read on it
+select.
+
 Allocation record ``i`` is eight words at byte ``64 + 32 i``. The layouts do not change
 with ``ALLOCS``. The allocation-count field of the header, the allocation index of a
 report and the allocation count of a completion entry keep their widths in every build.
@@ -450,6 +455,8 @@ fails or the allocation count is above ``ALLOCS``. The completion entry gives th
 reason. Any other header fault (update count not 1 or 2, an update symbol above 13, or
 ``s0 >= s1`` with two updates) rejects the slot, but every well-formed allocation in it
 is zero-filled for its full count and flagged, and every allocation gets its report.
+An allocation with several faults reports the lowest of its malformed codes, else 22 when
+the header is invalid, else the lowest of its rejected codes (Reason codes, under Report).
 
 Because layer indices are distinct on overlapping PRBs, no PRB carries more than
 ``LAYERS`` layers.

@@ -81,9 +81,8 @@ summed for the store capacity check and give the store offsets (12 N per admitte
 allocation, in admission order). A PRB count of the form 2^a 3^b 5^c is checked against a
 512-bit constant table.
 
-When several rules apply, the lowest reason code wins, among the malformed codes (1 to
-5) and among the rejected codes (16 to 21). Malformed rules are checked first, then the
-slot header (code 22), then the conflicts. The LLR count uses two small multiplies
+The decide stage picks the reason code in the order that the interface specification
+gives (Validation). The LLR count uses two small multiplies
 (``12 nu Qm`` times ``N S``) and is zero for malformed records. The address rule
 ``LLR base + L > 2^40`` uses that count.
 

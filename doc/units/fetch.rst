@@ -158,7 +158,6 @@ Rules this unit adds to the contract
 
 * ``ctl_tab`` and the header width enter as parameters ``TAB_W`` and ``HDR_W`` with the
   defaults of ``cm_tab.vh`` and ``cm_defs.vh``.
-* Sample, exponent and estimate bases must be aligned to the beat (``NA`` bytes).
 * The exponent item carries the exponent beat's low ``4 NA`` bits, the rest zero.
 * A descriptor read of zero bytes returns one beat. A descriptor burst that times out is
   completed with zero beats and ``fet_drd_err``. Descriptor bursts of one request are
