@@ -491,10 +491,10 @@ address. A malformed allocation has no LLR writes, and its report waits for none
 every other allocation, the report's first write burst is issued only when all of these
 hold:
 
-* Every LLR write of the allocation, zero-fill included, has been started.
-* Every LLR and zero-fill write of its slot that has been started, for any allocation of
+* Every LLR write of the allocation, zero-fill included, has been issued.
+* Every LLR and zero-fill write of its slot that has been issued, for any allocation of
   the slot, has its B response, and no LLR chunk that the writer has formed for the slot
-  is waiting to be started. A chunk is formed when its PRB-symbol reaches the writer,
+  is waiting to be issued. A chunk is formed when its PRB-symbol reaches the writer,
   which the ports do not show.
 * For an admitted allocation that was not aborted, the W sets and antenna measurements
   of the allocation's last PRB have been added to its report.
@@ -536,7 +536,7 @@ zero-fill writes of the other allocations of the slot.
    * - 0x50 + 4i
      - layer ``i`` LLRs forced to zero
    * - 0x60
-     - health mask of the slot, 64 bits
+     - health mask of the slot as read, all 64 bits (zero when the read failed)
    * - 0x68
      - OR over the allocation's PRBs of the clip flags, 64 bits
    * - 0x70
@@ -554,13 +554,18 @@ zero. A transform-precoded allocation takes its LLRs from the chunk demapper, wh
 comes from the SINR over all its PRBs, so there the drop sets only the flag. The SINR and
 gain of a dropped layer enter the means as computed, whatever the cause of the drop.
 
-Means are taken over the W sets that the allocation used (one per PRB and used update),
-erased sets excluded, and truncated; with no such set they are zero. Unused layer fields
-are zero. A zero-filled allocation counts ``L / nu`` forced-zero LLRs on each of its
-layers. The write-response count and flag 9 cover the responses that arrived before the
-report was written; the completion entry counts them all. An allocation whose report
-address is not 64-byte aligned gets no report, and the completion entry's malformed flag
-covers it. The health mask is read for every slot that is not refused.
+The block forms one W set per PRB and used update. An allocation uses the sets of its
+PRBs whose update at least one of its own data symbols selects. Means are taken over
+those sets, erased sets excluded, and truncated; with no such set they are zero. Unused
+layer fields are zero. A zero-filled allocation counts ``L / nu`` forced-zero LLRs on
+each of its layers.
+
+A report's fields, flags and reason code included, are taken when the block builds the
+report, before its first write burst is issued. The write-response count and flag 9
+therefore cover the responses that arrived before then; the completion entry counts them
+all. An allocation whose report address is not 64-byte aligned gets no report, and the
+completion entry's malformed flag covers it. The health mask is read for every slot that
+is not refused.
 
 For a transform-precoded allocation, 0x10 counts its PRB-symbols with data that the power
 check flagged, as for a CP-OFDM allocation. A burst on one data symbol that hits several
@@ -569,15 +574,15 @@ single chunk. 0x1C counts its PRB-symbols with data on which the CP-OFDM demappe
 fired on any layer of the shared PRB-symbol, and a chunk whose own check fired counts all
 ``N`` PRB-symbols of its data symbol. Flag 11 is set when 0x1C is nonzero.
 
-An admitted allocation that is aborted at the deadline before its report is written
-(reason code 32) has the aborted flag (bit 0) set and the zero-filled flag (bit 1) clear.
-This holds also when the abort came before any of its LLRs were written and every byte of
-it was zero-filled. The zero-filled flag marks only allocations zero-filled at validation,
+In an aborted slot, every report built after the abort has the aborted flag (bit 0),
+except that of a malformed allocation, which has nothing to abort. A report built before
+the abort keeps its own code and has the aborted flag clear. An admitted allocation whose
+report is built after the abort has reason code 32 and the zero-filled flag (bit 1)
+clear, also when the abort came before any of its LLRs were written and every byte of it
+was zero-filled. The zero-filled flag marks only allocations zero-filled at validation,
 which are the rejected allocations and those of a slot with an invalid header (reason
-codes 16 to 22). In an aborted slot, every report written after the abort has the aborted
-flag, except that of a malformed allocation, which has nothing to abort. Rejected and
-header-zero-filled allocations keep their own reason code and the zero-filled flag
-beside it.
+codes 16 to 22). When their report is built after the abort, they keep their own reason
+code and the zero-filled flag beside the aborted flag.
 
 .. list-table:: Reason codes
    :header-rows: 1
@@ -599,8 +604,7 @@ beside it.
    * - 22
      - zero-filled because the slot header was invalid
    * - 32
-     - admitted, then aborted at the deadline before its report was written (a report
-       written before the deadline keeps its own code)
+     - admitted, with the report built after the slot was aborted at the deadline
 
 Completion queue
 ~~~~~~~~~~~~~~~~
@@ -619,11 +623,11 @@ Each slot taken from the ring produces one 32-byte entry at
      - [15:0] descriptor ring index
    * - 0x08
      - flags: [0] aborted, [1] erased PRBs, [2] write error, [3] dropped layer, [4]
-       zero-filled allocations, [5] malformed allocations
+       allocations zero-filled at validation, [5] malformed allocations
    * - 0x0C
      - write responses other than OKAY
    * - 0x10
-     - erased PRBs
+     - erased PRBs of the slot, each counted once
    * - 0x14
      - cycle counter [31:0] when the block requested the descriptor read, three or more
        cycles before the read is issued and more while manager C is busy

@@ -308,13 +308,14 @@ Rules decided here
 * A report counts the write errors of its allocation's LLR and zero-fill writes. The
   report's own response counts only in the completion entry.
 * EXOKAY counts as a write error, as every response other than OKAY does.
-* An allocation uses a W set when it owns the set's lead layer (first list layer) and at
-  least one of its data symbols selects the set's update. Erased sets are excluded.
-* Every report of an aborted slot has the aborted flag, except that of a malformed
-  allocation. Reason 32 replaces the reason of admitted allocations only. A report
-  written before the abort is not rewritten.
+* A W set is credited to an allocation when the set's owner table gives it the
+  allocation's first list layer and one of the allocation's data symbols selects the
+  set's update. Which sets a report counts is given in the interface specification
+  (Report).
+* The report builder takes the context's aborted state, and so the aborted flag and
+  reason 32, when it picks the allocation (interface specification, Report).
 * ``wr_done_flags`` bit 3 is the OR of the dropped-layer flags, bit 4 is set when the
-  slot has a rejected (zero-filled) allocation, bit 5 when it has a malformed one and
+  slot has an allocation zero-filled at validation, bit 5 when it has a malformed one and
   bit 6 when a PRB of one of its allocations fell back.
 * ``sol_rpt`` and ``cond_rpt`` are taken one record at a time and matched to a context by
   bank and slot number when they are taken. ``sol_rpt_ready`` and ``cond_rpt_ready`` are
