@@ -860,17 +860,23 @@ Order where requests meet
   report addresses, the order of the writes to the shared bytes is free.
 * Register port. A read and a write that arrive in the same cycle are both accepted; the
   read returns the value before the write.
-* Deadline. When the cycle counter reaches a running slot's deadline, the slot is
-  aborted, unless the writer has already reported its last write response. A deadline
-  that passed before the slot started aborts it as soon as it starts. No more of its
-  PRBs are issued, PRBs in flight are erased, every unwritten LLR byte of every
-  allocation is written as zero, reports say aborted, and the completion status is 1.
-  Bytes written before the abort keep their values.
-* Read errors. A read burst that ends with SLVERR or DECERR, or times out, erases the PRB
-  it belongs to. All LLRs of the allocations' chunks on that PRB are written as zero and
-  counted. An error on a descriptor read refuses the slot; an error on the health-mask
-  read treats every antenna as healthy and sets the erased flag of no PRB (it is counted
-  in the completion flags as bit 1).
+* Deadline. The deadline is compared from the time the slot's PRBs may enter the
+  datapath, after the previous slot's last PRB has, until the writer reports the slot's
+  last write response. When the cycle counter reaches it in that time, the slot is
+  aborted, and a deadline that has passed by then aborts the slot at once. No more reads
+  of its PRBs are issued, PRBs in flight are erased and not counted as erased PRBs,
+  every unwritten LLR byte of every allocation is written as zero, reports built after
+  the abort are flagged as under Report, and the completion status is 1. Bytes written
+  before the abort keep their values. A refused slot is never aborted. A slot with no
+  allocations whose deadline has passed completes with status 0 or 1 (4 or 1 with an
+  invalid header).
+* Read errors. SLVERR or DECERR on any beat of a read burst, or a timeout of the burst,
+  erases the PRB it belongs to. All LLRs of the CP-OFDM allocations' chunks on that PRB
+  are written as zero and counted. A transform-precoded allocation transforms an erased
+  PRB as zero samples with zero gain. Only a data symbol erased on every one of its PRBs
+  is written as zero and counted. An error on a descriptor read refuses the slot; an
+  error on the health-mask read treats every antenna as healthy and sets the erased flag
+  of no PRB (it is counted in the completion flags as bit 1).
 * Write errors. A B response other than OKAY is counted in the report of the allocation
   whose write it answers and in the completion entry. Nothing is retried.
 

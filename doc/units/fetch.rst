@@ -94,8 +94,9 @@ interface specification (Registers). When the last beat of a burst reaches the
 tracker in the cycle in which the scan would expire its entry, the last beat wins and the
 burst does not count as timed out. A timed-out entry counts as finished for its PRB at
 once, and the PRB is erased with ``CM_HDR_RDERR``. The entry and its ID stay busy until
-the last beat arrives, and every late beat is dropped before the ring. SLVERR or DECERR
-on any beat erases the PRB in the same way, and the beat still lands.
+the last beat arrives, and every late beat is dropped before the ring. A beat with an
+error response marks its PRB in the same way (interface specification, Order where
+requests meet) and still lands.
 
 A residual burst is the exception. SLVERR, DECERR or a timeout on it sets the context's
 fallback flag instead of erasing the PRB, and the head carries ``CM_HDR_FALLBACK``. The

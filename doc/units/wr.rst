@@ -303,8 +303,8 @@ Rules decided here
   erase bit the unit counts ``12 Qm`` per layer and chunk instead of ``dm_llr_zero``.
 * With an odd PRB count a DFT-s-OFDM chunk has ``ceil(12 N / 8)`` data items and the last
   carries four REs.
-* PRBs erased by the deadline and dropped after the capture are not counted as erased
-  PRBs. Their bytes are counted as forced to zero by the zero-fill.
+* A PRB that reaches the scheduler after the capture is dropped without counting it as
+  erased, whatever erased it. Its bytes are counted as forced to zero by the zero-fill.
 * A report counts the write errors of its allocation's LLR and zero-fill writes. The
   report's own response counts only in the completion entry.
 * EXOKAY counts as a write error, as every response other than OKAY does.
