@@ -898,7 +898,10 @@ clears all processing state. A read that never returns keeps the block in soft r
 only ``rst_n`` recovers it. Slots in flight are abandoned without completion entries.
 Configuration registers (``CTRL.ENABLE``, bases, sizes, thresholds, ``IRQ_ENABLE``) keep
 their values. ``RING_HEAD``, ``RING_TAIL``, ``CQ_HEAD``, ``CQ_TAIL``, ``IRQ_STATUS``, the
-slot counters and ``LAST_DURATION`` return to zero, and writes to ``RING_HEAD`` and
+slot counters and ``LAST_DURATION`` return to zero when the reset clears the processing
+state at its end. Until then they keep their values, except that a descriptor read or
+completion entry write already issued still counts when it ends, a deadline can still
+abort a slot, and ``IRQ_STATUS`` can still be cleared. Writes to ``RING_HEAD`` and
 ``CQ_HEAD`` are ignored until the reset is done. The cycle counter keeps running.
 ``STATUS.READY`` and the clearing of ``CTRL.SOFT_RESET`` show that the block accepts
 doorbells again. The register port stays live throughout.
