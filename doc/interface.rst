@@ -632,7 +632,7 @@ Each slot taken from the ring produces one 32-byte entry at
      - cycle counter [31:0] when the block requested the descriptor read, three or more
        cycles before the read is issued and more while manager C is busy
    * - 0x18
-     - cycle counter [31:0] when the slot's last write response arrived
+     - cycle counter [31:0] when the writer reported the slot's last write response
    * - 0x1C
      - reserved, zero
 
@@ -640,8 +640,7 @@ For status 2 the slot id and allocation count fields hold no meaning. Status is 
 done, 1 aborted at the deadline, 2 descriptor read failed, 3 allocation
 count above ``ALLOCS``, 4 invalid header (allocations zero-filled). An aborted slot
 with an invalid header reports 1. The allocation-count field holds the low five bits of
-the descriptor's count. The second cycle stamp is taken when the writer reports the
-slot's last write response. A completion entry whose own write fails still advances
+the descriptor's count. A completion entry whose own write fails still advances
 ``CQ_TAIL``. The entry is written only after every LLR and report write of its slot has
 its B response. ``CQ_TAIL`` advances and ``IRQ_STATUS.CQ`` is set only after the entry's
 own B response.
