@@ -140,6 +140,11 @@ Weaknesses found by reasoning or by probes
   so ``seed=N`` changes only the simulator seed and the random start state.
 * Design-review finding B4 is accepted. Update symbols 1 and 2 make the combiner wait on
   W, as measured in ``top_mu_mix``.
+* Some cycle rules of the interface were read from the RTL and no test checks them.
+  ``cm_axi_sva`` lets ``wvalid`` rise with ``awvalid``, although the first beat of a
+  write burst comes in the cycle after its AW handshake at the earliest. The two cycle
+  stamps of a completion entry and ``LAST_DURATION`` are not compared with the cycles
+  they name, and ``STATUS.ZFILL`` is read only while an abort is in progress.
 * The reset checks of ``cm_axi_sva`` and the unit checkers skip the first clock edge of a
   run, because a two-state random start can hold the synchronized reset with no edge to
   clear the registers (seeds 3 and 12 of ``cm_top``).
