@@ -55,10 +55,11 @@ empty, no soft reset is running, a bank is free and the bookkeeping entry of the
 slot number is free. It then:
 
 #. reads ``64 + 32 ALLOCS`` bytes (832 at 24 allocations) from
-   ``ring base + (tail mod size) x 1024``. The cycle counter is sampled when the read is
-   accepted. Allocation words go straight into the bank records as beats arrive and
-   header words into a small header buffer. ``RING_TAIL`` advances on the last beat, so
-   software never sees an entry as free while it is still being read.
+   ``ring base + (tail mod size) x 1024``. The cycle counter is sampled when
+   ``cm_fetch`` accepts the request on ``ctl_drd``. Allocation words go straight into
+   the bank records as beats arrive and header words into a small header buffer.
+   ``RING_TAIL`` advances on the last beat, so software never sees an entry as free
+   while it is still being read.
 #. refuses the slot if the read ended with an error (status 2) or the allocation count
    is above ``ALLOCS`` (status 3). A refused slot posts its completion entry and frees
    its bank at once. No ``ctl_slot`` is sent.
