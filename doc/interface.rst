@@ -84,12 +84,14 @@ Ports
      - 1
      - level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` nonzero
 
-Every read burst is INCR with ``arsize`` equal to the full data width, at most 256 beats,
-aligned to the beat, and never crosses a 4 KB boundary. Each read manager keeps up to 32
-bursts outstanding. Read data may return in any ID order and may interleave beats of
-different IDs. Write bursts are INCR, full width, never cross 4 KB, and use byte strobes
-on partial beats. Write data follows the order of the write addresses. A manager never
-holds ``wvalid`` for a burst whose address has not been issued.
+A burst is issued in the first cycle in which its address is presented (``arvalid`` or
+``awvalid`` high). Every read burst is INCR with ``arsize`` equal to the full data width,
+at most 256 beats, aligned to the beat, and never crosses a 4 KB boundary. Each read
+manager keeps up to 32 bursts outstanding. Read data may return in any ID order and may
+interleave beats of different IDs. Write bursts are INCR, full width, never cross 4 KB,
+and use byte strobes on partial beats. Write data follows the order of the write
+addresses, and the first beat of a burst is offered (``wvalid``) in the cycle after its
+AW handshake at the earliest.
 
 Registers
 ---------
@@ -132,9 +134,10 @@ written.
      - ``STATUS``
      - RO
      - 0x1
-     - [0] ``READY``: not in soft reset. [1] ``BUSY``: a slot is between its descriptor
-       read and its completion entry. [2] ``ZFILL``: an aborted slot has not completed
-       yet. [3] ``CQ_WAIT``: a completion waits for queue space
+     - [0] ``READY``: not in soft reset. [1] ``BUSY``: a slot is between its start and
+       its completion entry. [2] ``ZFILL``: set from a slot's abort until the writer
+       reports the slot's last write response, before its completion entry. [3]
+       ``CQ_WAIT``: a completion waits for queue space
    * - 0x018
      - ``IRQ_STATUS``
      - W1C
@@ -224,7 +227,10 @@ written.
      - ``RD_TIMEOUT``
      - RW
      - 0x1000
-     - [15:0] cycles from a burst's issue to its last beat before the burst times out
+     - [15:0] read timeout in cycles, counted from the cycle before a burst is issued.
+       The block checks one burst per cycle, so a burst times out in a cycle from
+       ``RD_TIMEOUT`` to ``RD_TIMEOUT + 31`` cycles after that, unless its last beat was
+       accepted in an earlier cycle. 0 disables the timeout
    * - 0x074
      - ``EVM_THRESH``
      - RW
@@ -255,10 +261,10 @@ written.
      - ``LAST_DURATION``
      - RO
      - 0
-     - cycles from the descriptor read of the last completed slot to the B response
-       of its completion entry
+     - cycles from the start of the last completed slot to the cycle after the B
+       response of its completion entry
 
-At most four slots can be between their descriptor read and their completion entry.
+At most four slots can be between their start and their completion entry.
 Further descriptors wait in the ring.
 
 Reserved register bits read as zero. ``RING_SIZE`` and ``CQ_SIZE`` must be written with
@@ -291,16 +297,17 @@ the symbols in the union of the data-symbol bitmaps of the allocations on a PRB 
 Exponent plane
 ~~~~~~~~~~~~~~
 
-One beat of ``NA`` bytes per PRB-symbol, at ``exponent_base + (l x NP + p) x NA``. The
-4-bit unsigned exponent of antenna ``a`` is in byte ``a / 2``, in bits [3:0] for even
-``a`` and [7:4] for odd ``a``. Bytes ``NA/2`` and above are ignored.
+One beat of ``NA`` bytes per PRB-symbol, at ``exponent_base + (l x NP + p) x NA``, so
+``exponent_base`` must be aligned to the beat. The 4-bit unsigned exponent of antenna
+``a`` is in byte ``a / 2``, in bits [3:0] for even ``a`` and [7:4] for odd ``a``. Bytes
+``NA/2`` and above are ignored.
 
 Estimate record
 ~~~~~~~~~~~~~~~
 
 One record per channel update ``u`` (0 or 1) and PRB ``p``, at
 ``estimate_base + (u x NP + p) x R`` with ``R = (4 NL + NL/2 + 2) x NA`` bytes
-(74 beats in production).
+(74 beats in production). ``estimate_base`` must be aligned to the beat.
 
 .. list-table::
    :header-rows: 1
@@ -376,6 +383,10 @@ A descriptor is a ring entry of 1,024 bytes, of which the block reads the first
      -
      - reserved, ignored
 
+Symbol ``l`` uses update 0 when the slot has one update or when ``2 l <= s0 + s1``, and
+update 1 otherwise. The used updates of a PRB are those that the symbols read on it
+select.
+
 Allocation record ``i`` is eight words at byte ``64 + 32 i``. The layouts do not change
 with ``ALLOCS``. The allocation-count field of the header, the allocation index of a
 report and the allocation count of a completion entry keep their widths in every build.
@@ -444,6 +455,8 @@ fails or the allocation count is above ``ALLOCS``. The completion entry gives th
 reason. Any other header fault (update count not 1 or 2, an update symbol above 13, or
 ``s0 >= s1`` with two updates) rejects the slot, but every well-formed allocation in it
 is zero-filled for its full count and flagged, and every allocation gets its report.
+An allocation with several faults reports the lowest of its malformed codes, else 22 when
+the header is invalid, else the lowest of its rejected codes (Reason codes, under Report).
 
 Because layer indices are distinct on overlapping PRBs, no PRB carries more than
 ``LAYERS`` layers.
@@ -478,10 +491,10 @@ address. A malformed allocation has no LLR writes, and its report waits for none
 every other allocation, the report's first write burst is issued only when all of these
 hold:
 
-* Every LLR write of the allocation, zero-fill included, has been started.
-* Every LLR and zero-fill write of its slot that has been started, for any allocation of
+* Every LLR write of the allocation, zero-fill included, has been issued.
+* Every LLR and zero-fill write of its slot that has been issued, for any allocation of
   the slot, has its B response, and no LLR chunk that the writer has formed for the slot
-  is waiting to be started. A chunk is formed when its PRB-symbol reaches the writer,
+  is waiting to be issued. A chunk is formed when its PRB-symbol reaches the writer,
   which the ports do not show.
 * For an admitted allocation that was not aborted, the W sets and antenna measurements
   of the allocation's last PRB have been added to its report.
@@ -523,7 +536,7 @@ zero-fill writes of the other allocations of the slot.
    * - 0x50 + 4i
      - layer ``i`` LLRs forced to zero
    * - 0x60
-     - health mask of the slot, 64 bits
+     - health mask of the slot as read, all 64 bits (zero when the read failed)
    * - 0x68
      - OR over the allocation's PRBs of the clip flags, 64 bits
    * - 0x70
@@ -541,13 +554,20 @@ zero. A transform-precoded allocation takes its LLRs from the chunk demapper, wh
 comes from the SINR over all its PRBs, so there the drop sets only the flag. The SINR and
 gain of a dropped layer enter the means as computed, whatever the cause of the drop.
 
-Means are taken over the W sets that the allocation used (one per PRB and used update),
-erased sets excluded, and truncated; with no such set they are zero. Unused layer fields
-are zero. A zero-filled allocation counts ``L / nu`` forced-zero LLRs on each of its
-layers. The write-response count and flag 9 cover the responses that arrived before the
-report was written; the completion entry counts them all. An allocation whose report
-address is not 64-byte aligned gets no report, and the completion entry's malformed flag
-covers it. The health mask is read for every slot that is not refused.
+The block forms one W set per PRB and used update. An allocation uses the sets of its
+PRBs whose update at least one of its own data symbols selects. Means are taken over
+those sets, erased sets excluded, and truncated; with no such set they are zero. Unused
+layer fields are zero. A zero-filled allocation counts ``L / nu`` forced-zero LLRs on
+each of its layers.
+
+A report's fields, flags and reason code included, are taken when the block builds the
+report, before its first write burst is issued. A report whose slot is aborted after it
+was built, but before its first burst has been granted to the write port, is built
+again. The grant comes a few cycles before the burst is issued. The write-response count
+and flag 9 cover the responses that arrived before the last build; the completion entry
+counts them all. An allocation whose report address is not 64-byte aligned gets no report, and the
+completion entry's malformed flag covers it. The health mask is read for every slot that
+is not refused.
 
 For a transform-precoded allocation, 0x10 counts its PRB-symbols with data that the power
 check flagged, as for a CP-OFDM allocation. A burst on one data symbol that hits several
@@ -556,15 +576,15 @@ single chunk. 0x1C counts its PRB-symbols with data on which the CP-OFDM demappe
 fired on any layer of the shared PRB-symbol, and a chunk whose own check fired counts all
 ``N`` PRB-symbols of its data symbol. Flag 11 is set when 0x1C is nonzero.
 
-An admitted allocation that is aborted at the deadline before its report is written
-(reason code 32) has the aborted flag (bit 0) set and the zero-filled flag (bit 1) clear.
-This holds also when the abort came before any of its LLRs were written and every byte of
-it was zero-filled. The zero-filled flag marks only allocations zero-filled at validation,
+In an aborted slot, every report built after the abort has the aborted flag (bit 0),
+except that of a malformed allocation, which has nothing to abort. A report whose first
+burst was granted before the abort keeps its own code and has the aborted flag clear. An admitted allocation whose
+report is built after the abort has reason code 32 and the zero-filled flag (bit 1)
+clear, also when the abort came before any of its LLRs were written and every byte of it
+was zero-filled. The zero-filled flag marks only allocations zero-filled at validation,
 which are the rejected allocations and those of a slot with an invalid header (reason
-codes 16 to 22). In an aborted slot, every report written after the abort has the aborted
-flag, except that of a malformed allocation, which has nothing to abort. Rejected and
-header-zero-filled allocations keep their own reason code and the zero-filled flag
-beside it.
+codes 16 to 22). When their report is built after the abort, they keep their own reason
+code and the zero-filled flag beside the aborted flag.
 
 .. list-table:: Reason codes
    :header-rows: 1
@@ -586,8 +606,7 @@ beside it.
    * - 22
      - zero-filled because the slot header was invalid
    * - 32
-     - admitted, then aborted at the deadline before its report was written (a report
-       written before the deadline keeps its own code)
+     - admitted, with the report built after the slot was aborted at the deadline
 
 Completion queue
 ~~~~~~~~~~~~~~~~
@@ -606,15 +625,16 @@ Each slot taken from the ring produces one 32-byte entry at
      - [15:0] descriptor ring index
    * - 0x08
      - flags: [0] aborted, [1] erased PRBs, [2] write error, [3] dropped layer, [4]
-       zero-filled allocations, [5] malformed allocations
+       allocations zero-filled at validation, [5] malformed allocations
    * - 0x0C
      - write responses other than OKAY
    * - 0x10
-     - erased PRBs
+     - erased PRBs of the slot, each counted once
    * - 0x14
-     - cycle counter [31:0] at the descriptor read
+     - cycle counter [31:0] when the block requested the descriptor read, three or more
+       cycles before the read is issued and more while manager C is busy
    * - 0x18
-     - cycle counter [31:0] when the slot's last write response arrived
+     - cycle counter [31:0] when the writer reported the slot's last write response
    * - 0x1C
      - reserved, zero
 
@@ -622,8 +642,7 @@ For status 2 the slot id and allocation count fields hold no meaning. Status is 
 done, 1 aborted at the deadline, 2 descriptor read failed, 3 allocation
 count above ``ALLOCS``, 4 invalid header (allocations zero-filled). An aborted slot
 with an invalid header reports 1. The allocation-count field holds the low five bits of
-the descriptor's count. The second cycle stamp is taken when the writer reports the
-slot's last write response. A completion entry whose own write fails still advances
+the descriptor's count. A completion entry whose own write fails still advances
 ``CQ_TAIL``. The entry is written only after every LLR and report write of its slot has
 its B response. ``CQ_TAIL`` advances and ``IRQ_STATUS.CQ`` is set only after the entry's
 own B response.
@@ -806,7 +825,8 @@ Order where requests meet
 
 * Doorbells. ``RING_HEAD`` may be written at any time. Descriptors are taken in ring
   order whenever ``ENABLE`` is set and a table bank is free, which can be while the
-  previous slot runs. A slot starts when its descriptor read is issued.
+  previous slot runs. A slot starts when the block requests its descriptor read (the
+  stamp at 0x14 of its completion entry).
 * Slots. Slots are processed in ring order. A slot's PRBs enter the datapath only after
   the previous slot's last PRB has. Completion entries are posted in completion order, so
   an aborted slot that is still zero-filling can complete after its successor.
@@ -841,17 +861,23 @@ Order where requests meet
   report addresses, the order of the writes to the shared bytes is free.
 * Register port. A read and a write that arrive in the same cycle are both accepted; the
   read returns the value before the write.
-* Deadline. When the cycle counter reaches a running slot's deadline, the slot is
-  aborted, unless the writer has already reported its last write response. A deadline
-  that passed before the slot started aborts it as soon as it starts. No more of its
-  PRBs are issued, PRBs in flight are erased, every unwritten LLR byte of every
-  allocation is written as zero, reports say aborted, and the completion status is 1.
-  Bytes written before the abort keep their values.
-* Read errors. A read burst that ends with SLVERR or DECERR, or times out, erases the PRB
-  it belongs to. All LLRs of the allocations' chunks on that PRB are written as zero and
-  counted. An error on a descriptor read refuses the slot; an error on the health-mask
-  read treats every antenna as healthy and sets the erased flag of no PRB (it is counted
-  in the completion flags as bit 1).
+* Deadline. The deadline is compared from the time the slot's PRBs may enter the
+  datapath, after the previous slot's last PRB has, until the writer reports the slot's
+  last write response. When the cycle counter reaches it in that time, the slot is
+  aborted, and a deadline that has passed by then aborts the slot at once. No more reads
+  of its PRBs are issued, PRBs in flight are erased and not counted as erased PRBs,
+  every unwritten LLR byte of every allocation is written as zero, reports built after
+  the abort are flagged as under Report, and the completion status is 1. Bytes written
+  before the abort keep their values. A refused slot is never aborted. A slot with no
+  allocations whose deadline has passed completes with status 0 or 1 (4 or 1 with an
+  invalid header).
+* Read errors. SLVERR or DECERR on any beat of a read burst, or a timeout of the burst,
+  erases the PRB it belongs to. All LLRs of the CP-OFDM allocations' chunks on that PRB
+  are written as zero and counted. A transform-precoded allocation transforms an erased
+  PRB as zero samples with zero gain. Only a data symbol erased on every one of its PRBs
+  is written as zero and counted. An error on a descriptor read refuses the slot; an
+  error on the health-mask read treats every antenna as healthy and sets the erased flag
+  of no PRB (it is counted in the completion flags as bit 1).
 * Write errors. A B response other than OKAY is counted in the report of the allocation
   whose write it answers and in the completion entry. Nothing is retried.
 
@@ -873,7 +899,10 @@ clears all processing state. A read that never returns keeps the block in soft r
 only ``rst_n`` recovers it. Slots in flight are abandoned without completion entries.
 Configuration registers (``CTRL.ENABLE``, bases, sizes, thresholds, ``IRQ_ENABLE``) keep
 their values. ``RING_HEAD``, ``RING_TAIL``, ``CQ_HEAD``, ``CQ_TAIL``, ``IRQ_STATUS``, the
-slot counters and ``LAST_DURATION`` return to zero, and writes to ``RING_HEAD`` and
+slot counters and ``LAST_DURATION`` return to zero when the reset clears the processing
+state at its end. Until then they keep their values, except that a descriptor read or
+completion entry write already issued still counts when it ends, a deadline can still
+abort a slot, and ``IRQ_STATUS`` can still be cleared. Writes to ``RING_HEAD`` and
 ``CQ_HEAD`` are ignored until the reset is done. The cycle counter keeps running.
 ``STATUS.READY`` and the clearing of ``CTRL.SOFT_RESET`` show that the block accepts
 doorbells again. The register port stays live throughout.

@@ -55,10 +55,11 @@ empty, no soft reset is running, a bank is free and the bookkeeping entry of the
 slot number is free. It then:
 
 #. reads ``64 + 32 ALLOCS`` bytes (832 at 24 allocations) from
-   ``ring base + (tail mod size) x 1024``. The cycle counter is sampled when the read is
-   accepted. Allocation words go straight into the bank records as beats arrive and
-   header words into a small header buffer. ``RING_TAIL`` advances on the last beat, so
-   software never sees an entry as free while it is still being read.
+   ``ring base + (tail mod size) x 1024``. The cycle counter is sampled when
+   ``cm_fetch`` accepts the request on ``ctl_drd``. Allocation words go straight into
+   the bank records as beats arrive and header words into a small header buffer.
+   ``RING_TAIL`` advances on the last beat, so software never sees an entry as free
+   while it is still being read.
 #. refuses the slot if the read ended with an error (status 2) or the allocation count
    is above ``ALLOCS`` (status 3). A refused slot posts its completion entry and frees
    its bank at once. No ``ctl_slot`` is sent.
@@ -81,9 +82,8 @@ summed for the store capacity check and give the store offsets (12 N per admitte
 allocation, in admission order). A PRB count of the form 2^a 3^b 5^c is checked against a
 512-bit constant table.
 
-When several rules apply, the lowest reason code wins, among the malformed codes (1 to
-5) and among the rejected codes (16 to 21). Malformed rules are checked first, then the
-slot header (code 22), then the conflicts. The LLR count uses two small multiplies
+The decide stage picks the reason code in the order that the interface specification
+gives (Validation). The LLR count uses two small multiplies
 (``12 nu Qm`` times ``N S``) and is zero for malformed records. The address rule
 ``LLR base + L > 2^40`` uses that count.
 
@@ -234,6 +234,5 @@ Decisions beyond the interface
 * The beat width must be at least 8 bytes (``ANTENNAS`` of 8 or more), so the health mask
   lies in one beat.
 * A failed completion-entry write (``wr_cqe_err``) still advances ``CQ_TAIL``.
-* ``STATUS.ZFILL`` is set while an aborted slot has not yet completed.
 * ``CQ_HEAD`` writes are ignored during a soft reset, like ``RING_HEAD`` writes.
 * ``LAST_DURATION`` returns to zero at a soft reset with the slot counters.

@@ -86,15 +86,17 @@ beat.
 Timeout rule
 ------------
 
-A scan checks one tracker entry per cycle. An entry whose burst has been outstanding for
-at least ``ctl_cfg_rd_timeout`` cycles, counted from the cycle it entered the AR
-register, is marked timed out, so a hung burst is detected at most 32 cycles after its
-deadline. A timeout of zero disables the scan. When the last beat of a burst reaches the
+A scan checks one tracker entry per cycle. The issue time of an entry is stamped in the
+cycle in which its burst is loaded into the AR register, the cycle before its ``arvalid``,
+and the scan marks the entry timed out once ``ctl_cfg_rd_timeout`` cycles have passed
+since the stamp. The window that this gives at the ports is under ``RD_TIMEOUT`` in the
+interface specification (Registers). When the last beat of a burst reaches the
 tracker in the cycle in which the scan would expire its entry, the last beat wins and the
 burst does not count as timed out. A timed-out entry counts as finished for its PRB at
 once, and the PRB is erased with ``CM_HDR_RDERR``. The entry and its ID stay busy until
-the last beat arrives, and every late beat is dropped before the ring. SLVERR or DECERR
-on any beat erases the PRB in the same way, and the beat still lands.
+the last beat arrives, and every late beat is dropped before the ring. A beat with an
+error response marks its PRB in the same way (interface specification, Order where
+requests meet) and still lands.
 
 A residual burst is the exception. SLVERR, DECERR or a timeout on it sets the context's
 fallback flag instead of erasing the PRB, and the head carries ``CM_HDR_FALLBACK``. The
@@ -157,7 +159,6 @@ Rules this unit adds to the contract
 
 * ``ctl_tab`` and the header width enter as parameters ``TAB_W`` and ``HDR_W`` with the
   defaults of ``cm_tab.vh`` and ``cm_defs.vh``.
-* Sample, exponent and estimate bases must be aligned to the beat (``NA`` bytes).
 * The exponent item carries the exponent beat's low ``4 NA`` bits, the rest zero.
 * A descriptor read of zero bytes returns one beat. A descriptor burst that times out is
   completed with zero beats and ``fet_drd_err``. Descriptor bursts of one request are

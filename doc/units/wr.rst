@@ -321,19 +321,21 @@ Rules decided here
   erase bit the unit counts ``12 Qm`` per layer and chunk instead of ``dm_llr_zero``.
 * With an odd PRB count a DFT-s-OFDM chunk has ``ceil(12 N / 8)`` data items and the last
   carries four REs.
-* PRBs erased by the deadline and dropped after the capture are not counted as erased
-  PRBs. Their bytes are counted as forced to zero by the zero-fill.
+* A PRB that reaches the scheduler after the capture is dropped without counting it as
+  erased, whatever erased it. Its bytes are counted as forced to zero by the zero-fill.
 * A report counts the write errors of its allocation's LLR and zero-fill writes. The
   report's own response counts only in the completion entry.
 * EXOKAY counts as a write error, as every response other than OKAY does.
-* An allocation uses a W set when it owns the set's lead layer (first list layer) and at
-  least one of its data symbols selects the set's update. Erased sets are excluded.
+* A W set is credited to an allocation when the set's owner table gives it the
+  allocation's first list layer and one of the allocation's data symbols selects the
+  set's update. Which sets a report counts is given in the interface specification
+  (Report).
 * Every report of an aborted slot has the aborted flag, except that of a malformed
   allocation. Reason 32 replaces the reason of admitted allocations only. A report
   written before the abort is not rewritten, and one built before it whose first burst
   has not been granted is built again.
 * ``wr_done_flags`` bit 3 is the OR of the dropped-layer flags, bit 4 is set when the
-  slot has a rejected (zero-filled) allocation, bit 5 when it has a malformed one and
+  slot has an allocation zero-filled at validation, bit 5 when it has a malformed one and
   bit 6 when a PRB of one of its allocations fell back.
 * ``sol_rpt`` and ``cond_rpt`` are taken one record at a time and matched to a context by
   bank and slot number when they are taken. ``sol_rpt_ready`` and ``cond_rpt_ready`` are
