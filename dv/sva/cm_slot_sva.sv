@@ -89,17 +89,23 @@ module cm_slot_sva #(
   localparam logic [11:0] REG_CYCLE_LO = 12'h078;
 
   // SLOT AND BURST RECORDS
+  typedef class burst_track;
+
   class slot_track;
     int unsigned ring_index;  // free-running, as in the completion entry
     longint unsigned start_cycle;
     longint unsigned deadline;
     bit refused;
+    int unsigned slot_id;
     int unsigned prbs_used;
     longint unsigned fill_beats;  // zero-fill, report and entry beats at most
     longint unsigned reports[$];
     longint unsigned report_llr_base[$];  // LLR range of each report's allocation
     longint unsigned report_llr_length[$];
     bit report_seen[$];
+    int unsigned report_alloc[$];  // allocation index of each report
+    int unsigned report_reason[$];  // malformed reason code, zero for every other class
+    longint unsigned report_issue[$];  // AW cycle of each report's first burst
     bit [63:0] expect_lines[longint unsigned];  // bytes the slot must write, per 64-byte line
     bit [63:0] seen_lines[longint unsigned];
     int unsigned expect_extra[longint unsigned];  // further allocations covering a byte
@@ -119,6 +125,7 @@ module cm_slot_sva #(
     int unsigned llr_open;  // LLR and zero-fill bursts of the slot waiting for B
     longint unsigned quiet_cycles[$];  // B responses that left none waiting
     longint unsigned llr_address_cycles[$];  // AW of LLR and zero-fill bursts
+    burst_track llr_bursts[$];  // bursts that carried LLR or zero-fill bytes of the slot
   endclass
 
   class burst_track;
@@ -127,6 +134,8 @@ module cm_slot_sva #(
     int unsigned length;
     int unsigned beat;
     longint unsigned address_cycle;
+    longint unsigned valid_cycle;  // first cycle of awvalid for this address
+    longint unsigned response_cycle;  // B handshake, zero until then
     bit entry;  // completion-queue entry
     bit entry_placed;
     longint unsigned entry_address;
@@ -174,6 +183,9 @@ module cm_slot_sva #(
   bit entry_early;
   bit entry_unknown;
   bit report_early;
+  bit report_unquiet;
+  bit write_stray;
+  bit malformed_report_wrong;
 
   // order bound logs
   longint unsigned grant_cycle[$];  // AW handshakes, entries marked
@@ -206,6 +218,13 @@ module cm_slot_sva #(
   longint unsigned reports_before_responses;  // reports begun while an LLR write of theirs waits for B
   longint unsigned reports_not_quiet;  // reports begun while other LLR writes of their slot wait for B
   longint unsigned aborted_reports;  // reports of aborted slots, whose order is not checked
+  longint unsigned reports_quiet_checked;  // reports checked against every LLR write of their slot
+  longint unsigned stray_bytes;
+  longint unsigned malformed_reports_checked;
+
+  // write address presentation
+  bit aw_waiting;
+  longint unsigned aw_valid_cycle;
 
   // TABLE DECODE
   function automatic longint unsigned read_word(longint unsigned address, int unsigned bytes);
@@ -255,6 +274,7 @@ module cm_slot_sva #(
     bit [PRBS-1:0] used = '0;
     longint unsigned beats = 0;
     slot.ring_index = next_ring_index;
+    slot.slot_id = int'(word0 & 'hFFFF);
     slot.start_cycle = cycle;
     slot.deadline = read_word(address + 8, 8);
     test_case.read_fault("c", address, address + DESC_READ_BYTES, response, hang);
@@ -275,20 +295,29 @@ module cm_slot_sva #(
         int unsigned qm = modulation == 0 ? 1 : 2 * modulation;
         int unsigned symbols = count_bits(longint'(bitmap));
         longint unsigned length = 12 * longint'(nprb) * nu * qm * symbols;
-        bit malformed = 0;
-        if (nprb == 0 || p0 + nprb > PRBS) malformed = 1;
-        if (nu == 0 || nu > 4) malformed = 1;
+        bit malformed;
+        int unsigned reason = 0;
+        bit bad_layer = nu == 0 || nu > 4;
         for (int unsigned k = 0; k < nu && k < 4; k++)
-        if (((a1 >> (4 * k)) & 'hF) >= LAYERS) malformed = 1;
-        if (modulation > 4) malformed = 1;
-        if (symbols == 0 || symbols == 14) malformed = 1;
-        if (llr_base % 64 != 0 || report % 64 != 0) malformed = 1;
-        if (!malformed && llr_base + length > ADDR_LIMIT) malformed = 1;
+        if (((a1 >> (4 * k)) & 'hF) >= LAYERS) bad_layer = 1;
+
+        // lowest reason code that applies
+        if (nprb == 0 || p0 + nprb > PRBS) reason = 1;
+        else if (bad_layer) reason = 2;
+        else if (modulation > 4) reason = 3;
+        else if (symbols == 0 || symbols == 14) reason = 4;
+        else if (llr_base % 64 != 0 || report % 64 != 0 || llr_base + length > ADDR_LIMIT)
+          reason = 5;
+        malformed = reason != 0;
+
         if (report % 64 == 0) begin
           slot.reports.push_back(report);
           slot.report_llr_base.push_back(llr_base);
           slot.report_llr_length.push_back(malformed ? 0 : length);
           slot.report_seen.push_back(1'b0);
+          slot.report_alloc.push_back(i);
+          slot.report_reason.push_back(reason);
+          slot.report_issue.push_back(0);
           slot.alloc_open.push_back(0);
           slot.alloc_last_response.push_back(0);
           add_range(slot, report, REPORT_BYTES);
@@ -376,6 +405,7 @@ module cm_slot_sva #(
     descriptor_ids.delete();
     cq_full_seen = 0;
     entry_response_cycle = 0;
+    aw_waiting = 0;
     ring_base = '0;
     ring_size = 9'd1;
     cq_base = '0;
@@ -520,6 +550,56 @@ module cm_slot_sva #(
     end
   endfunction
 
+  // The first burst of a report that has LLR writes is issued only when every LLR and
+  // zero-fill burst of its slot issued before it has its B response. Bursts belong to the
+  // slot whose LLR bytes they carried, which is known for each of them by the time the
+  // report's first beat moves, because write data follows the address order.
+  function automatic void check_report_quiet(slot_track slot, int unsigned r, burst_track burst);
+    int unsigned waiting = 0;
+    burst_track first = null;
+    foreach (slot.llr_bursts[i]) begin
+      burst_track other = slot.llr_bursts[i];
+      if (other.address_cycle >= burst.valid_cycle) continue;
+      if (other.response_cycle != 0 && other.response_cycle < burst.valid_cycle) continue;
+      if (first == null) first = other;
+      waiting++;
+    end
+    reports_quiet_checked++;
+    if (waiting == 0) return;
+    report_unquiet = 1;
+    tb_error($sformatf(
+             "slot of ring index %0d: report %010h of allocation %0d issued at cycle %0d while %0d LLR or zero-fill bursts of its slot wait for B, the first at %010h, address at cycle %0d, B %s",
+             slot.ring_index, slot.reports[r], slot.report_alloc[r], burst.valid_cycle, waiting,
+             first.address, first.address_cycle,
+             first.response_cycle == 0 ? "not yet" : $sformatf("at cycle %0d", first.response_cycle)));
+  endfunction
+
+  function automatic void note_llr_burst(slot_track slot, burst_track burst);
+    foreach (slot.llr_bursts[i]) if (slot.llr_bursts[i] == burst) return;
+    slot.llr_bursts.push_back(burst);
+  endfunction
+
+  // A malformed allocation's report carries its reason, the malformed flag alone and no
+  // LLR, whatever happened to the rest of its slot.
+  function automatic void check_malformed_report(slot_track slot, int unsigned r);
+    longint unsigned address = slot.reports[r];
+    longint unsigned want[4];
+    longint unsigned seen[4];
+    want[0] = slot.slot_id | (slot.report_alloc[r] << 16) | (slot.report_reason[r] << 24);
+    want[1] = 'h4;
+    want[2] = 0;
+    want[3] = 0;
+    for (int i = 0; i < 4; i++) seen[i] = read_word(address + 4 * i, 4);
+    malformed_reports_checked++;
+    if (seen[0] == want[0] && seen[1] == want[1] && seen[2] == want[2] && seen[3] == want[3])
+      return;
+    malformed_report_wrong = 1;
+    tb_error($sformatf(
+             "slot of ring index %0d: malformed allocation %0d, report %010h holds %08h %08h %08h %08h, expected %08h %08h %08h %08h%s",
+             slot.ring_index, slot.report_alloc[r], address, seen[0], seen[1], seen[2], seen[3],
+             want[0], want[1], want[2], want[3], slot.aborted ? " (slot aborted)" : ""));
+  endfunction
+
   // A report is written after the last LLR write of its allocation has been issued, so
   // every LLR byte of the allocation is taken before the report's first byte.
   function automatic void check_report_order(slot_track slot, longint unsigned key,
@@ -529,7 +609,11 @@ module cm_slot_sva #(
       longint unsigned stop = base + slot.report_llr_length[r];
       if (slot.report_seen[r] || key != slot.reports[r] >> 6) continue;
       slot.report_seen[r] = 1'b1;
-      if (slot.report_llr_length[r] != 0) check_report_wait(slot, r, burst);
+      slot.report_issue[r] = burst.valid_cycle;
+      if (slot.report_llr_length[r] != 0) begin
+        check_report_quiet(slot, r, burst);
+        check_report_wait(slot, r, burst);
+      end
       report_cycle.push_back(burst.address_cycle);
       report_ring.push_back(slot.ring_index);
       report_index.push_back(r);
@@ -590,7 +674,7 @@ module cm_slot_sva #(
       slot.written_bytes += count_bits(fresh);
       bytes_checked += count_bits(fresh);
       if (fresh != 0) begin
-        void'(note_alloc(burst, slot, key << 6, (key << 6) + 64));
+        if (note_alloc(burst, slot, key << 6, (key << 6) + 64)) note_llr_burst(slot, burst);
         check_report_order(slot, key, burst);
       end
       remaining &= ~fresh;
@@ -620,6 +704,22 @@ module cm_slot_sva #(
                          closed_slots[s].ring_index, first_address(late, key)));
       remaining &= ~late;
     end
+
+    // Whatever is left belongs to no slot's table: only completion entries and the
+    // remains of slots abandoned by a soft reset may be written there.
+    foreach (abandoned_slots[s]) begin
+      if (remaining == 0) break;
+      if (abandoned_slots[s].expect_lines.exists(key))
+        remaining &= ~abandoned_slots[s].expect_lines[key];
+    end
+    if (burst.entry)
+    for (int i = 0; i < 64; i++) if (remaining[i] && in_queue((key << 6) + i)) remaining[i] = 1'b0;
+    if (remaining == 0) return;
+    write_stray = 1;
+    stray_bytes += count_bits(remaining);
+    tb_error($sformatf(
+             "byte %010h written outside every LLR range, report and completion entry of the slot tables (%0d bytes of this line)",
+             first_address(remaining, key), count_bits(remaining)));
   endfunction
 
   function automatic void take_beat(burst_track burst, logic [8*ANTENNAS-1:0] data,
@@ -746,11 +846,12 @@ module cm_slot_sva #(
       tb_error($sformatf("slot of ring index %0d: completion status %0d, table says refused %0d",
                          slot.ring_index, status, slot.refused));
     end
+    foreach (slot.reports[r]) if (slot.report_reason[r] != 0) check_malformed_report(slot, r);
     if (slot.aborted) begin
       aborts_checked++;
       foreach (slot.reports[r])
-      $display("REPORT aborted slot, ring index %0d, report %010h: word 0 %08h, flags %08h, %0d of %0d LLRs forced to zero",
-               slot.ring_index, slot.reports[r], read_word(slot.reports[r], 4),
+      $display("REPORT aborted slot, ring index %0d, report %010h issued at cycle %0d: word 0 %08h, flags %08h, %0d of %0d LLRs forced to zero",
+               slot.ring_index, slot.reports[r], slot.report_issue[r], read_word(slot.reports[r], 4),
                read_word(slot.reports[r] + 4, 4), read_word(slot.reports[r] + 12, 4),
                read_word(slot.reports[r] + 8, 4));
       $display(
@@ -768,6 +869,7 @@ module cm_slot_sva #(
     foreach (response_queue[i]) begin
       if (response_queue[i].id == id) begin
         burst_track burst = response_queue[i];
+        burst.response_cycle = cycle;
         foreach (burst.slots[s]) begin
           burst.slots[s].open_bursts--;
           burst.slots[s].last_response_cycle = cycle;
@@ -795,6 +897,9 @@ module cm_slot_sva #(
     entry_early = 0;
     entry_unknown = 0;
     report_early = 0;
+    report_unquiet = 0;
+    write_stray = 0;
+    malformed_report_wrong = 0;
     completion_overtaken = 0;
     report_overtaken = 0;
     report_unanswered = 0;
@@ -836,6 +941,8 @@ module cm_slot_sva #(
         automatic longint unsigned entry = longint'(ring_base) + (longint'(next_ring_index) % size) * DESC_BYTES;
         if (longint'(m_axi_c_araddr) == entry) begin
           automatic slot_track slot = open_slot(entry);
+          $display("SLOT ring index %0d: descriptor read at cycle %0d, block counter %0d, deadline %0d",
+                   slot.ring_index, cycle, block_counter(), slot.deadline);
           open_slots.push_back(slot);
           descriptor_ids[m_axi_c_arid] = slot.ring_index;
           next_ring_index++;
@@ -852,6 +959,10 @@ module cm_slot_sva #(
       end
 
       // write manager
+      if (m_axi_w_awvalid === 1'b1 && !aw_waiting) begin
+        aw_waiting = 1;
+        aw_valid_cycle = cycle;
+      end
       if (m_axi_w_awvalid === 1'b1 && m_axi_w_awready === 1'b1) begin
         automatic burst_track burst = new;
         burst.id = m_axi_w_awid;
@@ -859,6 +970,8 @@ module cm_slot_sva #(
         burst.length = int'(m_axi_w_awlen) + 1;
         burst.beat = 0;
         burst.address_cycle = cycle;
+        burst.valid_cycle = aw_valid_cycle;
+        aw_waiting = 0;
         burst.entry = burst_in_queue(m_axi_w_awaddr, burst.length);
         burst.entry_response_before = entry_response_cycle;
         if (burst.entry) entries_issued++;
@@ -941,6 +1054,18 @@ module cm_slot_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !report_early)
   else $error("report written before every LLR byte of its allocation");
 
+  report_after_slot_responses :
+  assert property (@(posedge clk) disable iff (!rst_n) !report_unquiet)
+  else $error("report issued while an LLR or zero-fill write of its slot waits for B");
+
+  write_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_stray)
+  else $error("write outside every range of the slot tables");
+
+  malformed_report :
+  assert property (@(posedge clk) disable iff (!rst_n) !malformed_report_wrong)
+  else $error("malformed allocation's report with other flags, reason or counts");
+
   completion_order :
   assert property (@(posedge clk) disable iff (!rst_n) !completion_overtaken)
   else $error("completion order: entry passed by more entries of later-completing slots than the bound");
@@ -972,6 +1097,9 @@ module cm_slot_sva #(
     $display("MEASURE order_reports_unchecked %0d, begun with LLR writes of their slot waiting for B",
              reports_not_quiet);
     $display("MEASURE order_reports_total_only %0d, of aborted slots", aborted_reports);
+    $display("MEASURE slot_check_reports_after_slot_responses %0d", reports_quiet_checked);
+    $display("MEASURE slot_check_malformed_reports %0d", malformed_reports_checked);
+    $display("MEASURE slot_check_stray_bytes %0d", stray_bytes);
     $display("MEASURE order_entry_checks %0d, most passing %0d grants of %0d", entry_checks,
              entry_grant_peak, WRITE_PASS_LIMIT);
   endfunction
