@@ -200,6 +200,9 @@ def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
     for index, (alloc, res) in enumerate(zip(slot.allocs, result.results)):
         if result.refused:
             break
+        if alloc.report_addr % 64:
+            # no report at an unaligned address, and no LLR either, as the allocation is malformed
+            continue
         case.written(alloc.report_addr, lay.REPORT_BYTES)
         if res.cls == lay.MALFORMED:
             if plan.check_report:
