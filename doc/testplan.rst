@@ -47,12 +47,21 @@ Slot checks at the ports
 
 ``cm_slot_sva`` in ``tb_top`` follows each slot from its ring entry read to its
 completion entry at the ports alone, with the allocation table decoded from the testbench
-memory. A byte that no open slot can take is a repeat (``llr_once``). At the entry, every
-LLR byte of each allocation that is not malformed and every aligned report must have been
-written exactly once, none of a refused slot, and the status must be 2 or 3 exactly for
-a refused slot (``llr_complete``). Every burst of the slot must have had its B response
-(``entry_after_responses``). A report must follow the LLRs of its allocation
-(``report_after_llrs``).
+memory. A byte that an open slot has already taken is a repeat, and one of a completed
+slot is late (``llr_once``). A byte that no slot's LLR ranges, aligned reports or
+completion queue cover is a stray write (``write_in_range``), unless it belongs to a slot
+abandoned by a soft reset. At the entry, every LLR byte of each allocation that is not
+malformed and every aligned report must have been written exactly once, none of a
+refused slot, and the status must be 2 or 3 exactly for a refused slot (``llr_complete``).
+Every burst of the slot must have had its B response (``entry_after_responses``). Each
+malformed allocation's report must hold its slot id, index and reason code (the lowest
+that applies, found from the table), flags 0x4 and zero counts (``malformed_report``).
+
+A report must follow the LLRs of its allocation (``report_after_llrs``). The first burst
+of a report of an allocation with LLR writes counts as issued in the first cycle of its
+``awvalid``. Every LLR and zero-fill burst of its slot whose address was taken before
+then must have had its B response in an earlier cycle (``report_after_slot_responses``).
+A burst belongs to the slot whose LLR bytes it carries.
 
 A slot is aborted when the block's counter reaches its deadline while it is open, or when
 it opens past it. From then to its completion entry, the cycles in which the write port
@@ -200,6 +209,22 @@ Test                                  Checks
 ``top_irc_guard_rerun_prod``          residuals in the span of two layers at 40 dB: the guard reruns, no guard drop
 ``top_irc_full_load_prod``            16 layers on 273 PRBs with IRC on (``K_p`` 0, no read), ``E CYCLES 190000``
 ``top_irc_twelve_layers_prod``        12 layers on 273 PRBs, ``K_max`` 4, two updates, ``E CYCLES 190000``
+``top_report_wait_small``             eight slots of a first allocation on 1 or 2 PRBs and two single-PRB ones after it,
+                                      QPSK to 256QAM, one data symbol, ``awready`` always, ``wready`` 90%, B after 1 to
+                                      120 cycles, one doorbell per slot
+``top_report_wait_small_seed7``       the same from case seed 7
+``top_report_wait_two``               the same in the 2-layer build
+``top_report_wait_prod``              the same at production size with first allocations of 1, 30, 45 and 91 PRBs
+``top_report_unaligned``              three slots whose allocation 0 has its report address 0x24, 0x04 or 0x3C past a
+                                      64-byte boundary: nothing written for it, allocation 1 exact, completion flag 5
+``top_report_unaligned_two``          the same in the 2-layer build at 0x10
+``top_report_unaligned_prod``         the same at production size at 0x24
+``top_abort_malformed_early``         two slots past their deadline at the start, allocation 0 admitted and six
+                                      malformed ones (N 0, ``nu`` 0, modulation 6, empty and full bitmap, unaligned LLR
+                                      base) in two orders: malformed reports exact with flags 0x4, completion status 1
+``top_abort_malformed_mid``           the same slot with its deadline passing after validation, before any report
+``top_abort_malformed_mid_rotated``   the same in the second order
+``top_abort_malformed_between``       the same with the deadline passing between the malformed reports
 ``top_irc_accuracy_prod``             the MMSE-IRC benefit slot on 273 PRBs (``make accuracy-irc-slot``)
 ``cond_set_stream_mixed_small``       a set with residuals then two erased records, no first-pass restart
 ``top_ten_slots``                     ten 273-PRB slots with deadlines (``make ten-slots``)
@@ -208,9 +233,10 @@ Test                                  Checks
 ====================================  ===================================================================================
 
 A slot aborted with PRBs in flight is checked byte by byte between zero and the model
-value (``E T``), with its report flags under masks (``E M``). For an allocation not
-admitted in an aborted slot the interface leaves the aborted flag open, so it is not
-checked. The block writes 0x3 there, and 0x4 for a malformed allocation.
+value (``E T``), with its report flags under masks (``E M``). The aborted flag of a
+rejected allocation in an aborted slot is not checked, because its report may be written
+before the deadline. The block writes 0x3 there. A malformed allocation's report must
+have flags 0x4 in every slot (``malformed_report``).
 
 The guard cases put four 4-layer allocations on PRBs 0 and 1, with one estimate value on
 every antenna (exponent 0, noise code 0x1c00, ``NOISE_FLOOR`` 1, ``DEAD_THRESH`` 0x100),

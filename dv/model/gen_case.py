@@ -16,6 +16,7 @@ import cm_irc_accuracy  # noqa: E402
 import cm_layout as lay  # noqa: E402
 import cm_scenarios_extra  # noqa: E402
 import cm_scenarios_report  # noqa: E402
+import cm_scenarios_review  # noqa: E402
 import cm_scenarios_prod  # noqa: E402
 import cm_scenarios_guard  # noqa: E402
 import cm_scenarios_irc  # noqa: E402
@@ -567,6 +568,7 @@ SCENARIOS = {
 }
 SCENARIOS.update(cm_scenarios_extra.SCENARIOS)
 SCENARIOS.update(cm_scenarios_report.SCENARIOS)
+SCENARIOS.update(cm_scenarios_review.SCENARIOS)
 SCENARIOS.update(cm_scenarios_prod.SCENARIOS)
 SCENARIOS.update(cm_scenarios_guard.SCENARIOS)
 SCENARIOS.update(cm_scenarios_irc.SCENARIOS)
