@@ -11,7 +11,7 @@ module wr_bench #(
   localparam integer BEAT = ANTENNAS;
   localparam integer DW = 8 * ANTENNAS;
   localparam integer TAB_W = 2 * CM_BANK_W;
-  localparam integer NSLOT = 18;
+  localparam integer NSLOT = 24;
   localparam integer MAXA = 24;
   localparam longint WATCHDOG = 4_000_000;
   localparam longint LLR_REGION = 64'h10_0000_0000 >> 4;
@@ -219,6 +219,8 @@ module wr_bench #(
   int s_gain0[NSLOT];  // layer sent with gain 0 and the dropped flag on every W set
   bit s_late_sums[NSLOT];  // records of the last PRB only after its LLRs are answered
   int s_side_wait[NSLOT];  // cycles before each DFT-s-OFDM side item
+  bit s_b_wide[NSLOT];  // B 1 to 120 cycles after a burst's last beat, not 4 to 60
+  int s_quiet_at[NSLOT];  // PRB sent only once allocation 0 is written and answered
   bit s_irc[NSLOT];  // MMSE-IRC on
   longint late_records_at[NSLOT];
   bit early_report[int];
@@ -391,6 +393,7 @@ module wr_bench #(
     for (int a = 0; a < s_nalloc[s]; a++) begin
       longint L = count_of(s, a);
       for (longint x = 0; x < L; x++) owner[a_base[s][a]+x] = s * 10000 + a * 10;
+      if (a_rpt[s][a] % 64 != 0) continue;
       for (int x = 0; x < CM_REPORT_BYTES; x++) owner[a_rpt[s][a]+x] = s * 10000 + a * 10 + 1;
     end
   endtask
@@ -439,11 +442,60 @@ module wr_bench #(
     s_late_sums[s] = 0;
     late_records_at[s] = 0;
     s_side_wait[s] = 0;
+    s_b_wide[s] = 0;
+    s_quiet_at[s] = -1;
     s_irc[s] = (s % 3 != 2);
     for (int a = 0; a < MAXA; a++) e_kp_min[s][a] = -1;
     s_health[s] = {$urandom, $urandom};
     return s;
   endfunction
+
+  // A malformed allocation of one of the classes of the interface specification
+  function automatic void add_malformed(int s);
+    int a = s_nalloc[s];
+    case ($urandom_range(0, 5))
+      0: add_alloc(s, AK_BAD, 0, 0, 1, 1, 0, 0, 0, 1, 0, 14'h0ff0, CM_RS_BAD_PRB);
+      1: add_alloc(s, AK_BAD, 0, 1, 0, 1, 0, 0, 0, 1, 0, 14'h0ff0, CM_RS_BAD_LAYERS);
+      2: add_alloc(s, AK_BAD, 0, 1, 1, 1, 0, 0, 0, 6, 0, 14'h0ff0, CM_RS_BAD_MOD);
+      3: add_alloc(s, AK_BAD, 0, 1, 1, 1, 0, 0, 0, 1, 0, 14'h0000, CM_RS_BAD_BITMAP);
+      4: add_alloc(s, AK_BAD, 0, 1, 1, 1, 0, 0, 0, 1, 0, 14'h3fff, CM_RS_BAD_BITMAP);
+      default: begin
+        add_alloc(s, AK_BAD, 0, 1, 1, 1, 0, 0, 0, 1, 0, 14'h0ff0, CM_RS_BAD_ADDR);
+        a_base[s][a] += 4 * $urandom_range(1, 15);
+      end
+    endcase
+  endfunction
+
+  // Cases of report rules of the interface specification, at either size
+  task automatic add_report_cases(bit [13:0] all, bit [13:0] one);
+    int s;
+    // Allocation 0 ends on the PRB before allocations 1 and 2. That PRB is sent once the
+    // writes of allocation 0 are answered, so its report is ready, and B responses take up
+    // to 120 cycles, so the writes of the next PRB can still wait for their responses when
+    // the report has been built.
+    for (int k = 0; k < 3; k++) begin
+      int n0 = $urandom_range(1, PRBS < 192 ? PRBS / 3 : 64);
+      s = new_slot("report behind the next PRB's writes", -1, 0, 0, 0);
+      s_b_wide[s] = 1;
+      s_quiet_at[s] = n0;
+      add_alloc(s, AK_ACTIVE, 0, n0, 1, 0, 0, 0, 0, $urandom_range(1, 4), 0, one, 0);
+      add_alloc(s, AK_ACTIVE, n0, 1, 1, 1, 0, 0, 0, $urandom_range(1, 4), 0, one, 0);
+      add_alloc(s, AK_ACTIVE, n0, 1, 1, 2, 0, 0, 0, $urandom_range(1, 4), 0, one, 0);
+    end
+    // A report address 4 to 60 bytes into its 64-byte line makes the allocation malformed
+    // and leaves it without a report.
+    s = new_slot("report address off its line", -1, 0, 0, 0);
+    add_alloc(s, AK_BAD, 0, 2, 1, 0, 0, 0, 0, 2, 0, all, CM_RS_BAD_ADDR);
+    a_rpt[s][0] += 4 * $urandom_range(1, 15);
+    add_alloc(s, AK_ACTIVE, 0, 3, 2, 1, 2, 0, 0, 1, 0, all, 0);
+    // Aborted slots with malformed allocations, the deadline passed before the slot starts
+    // or while it runs
+    for (int k = 0; k < 2; k++) begin
+      s = new_slot("malformed allocations in an aborted slot", k, 0, 0, 0);
+      add_alloc(s, AK_ACTIVE, 0, 2, 1, 0, 0, 0, 0, 2, 0, all, 0);
+      for (int a = 1; a < 4; a++) add_malformed(s);
+    end
+  endtask
 
   task automatic setup_cases();
     int s;
@@ -516,6 +568,7 @@ module wr_bench #(
       add_alloc(s, AK_ACTIVE, 0, 4, 1, 0, 0, 0, 0, 2, 1, all, 0);
       add_alloc(s, AK_ACTIVE, 0, 6, 2, 1, 3, 0, 0, 1, 0, all, 0);
       add_alloc(s, AK_ACTIVE, 4, 2, 1, 0, 0, 0, 0, 3, 1, half, 0);
+      add_report_cases(all, one);
       // Each 12-byte chunk starts 2 bytes into the last beat of a 4 KB page, so it takes two
       // one-beat bursts, and its side item comes late. The second burst must then not be
       // granted while the first pushes its beat, because its own beat waits for the flush.
@@ -569,6 +622,7 @@ module wr_bench #(
       add_alloc(s, AK_ACTIVE, 0, 8, 1, 0, 0, 0, 0, 3, 1, all, 0);
       add_alloc(s, AK_ACTIVE, 0, 12, 4, 4, 5, 6, 7, 4, 0, all, 0);
       add_alloc(s, AK_ACTIVE, 3, 9, 1, 1, 0, 0, 0, 1, 1, half, 0);
+      add_report_cases(all, one);
     end
   endtask
 
@@ -578,6 +632,7 @@ module wr_bench #(
     int len;
     int beats;
     int own;
+    int own_aw;  // owner of the first owned byte of its first beat
     bit err;
   } burst_t;
   burst_t aw_q[$];
@@ -587,7 +642,39 @@ module wr_bench #(
   int w_bursts = 0;
   longint w_beats = 0;
   int err_pct = 0;
+  bit b_wide = 0;
   longint stall_until = 0;
+
+  function automatic int owner_at(longint addr);
+    for (int lane = 0; lane < BEAT; lane++) if (owner.exists(addr + lane)) return owner[addr+lane];
+    return -1;
+  endfunction
+
+  function automatic bit alloc_written(int s, int a);
+    for (longint x = 0; x < count_of(s, a); x++) if (!wcnt.exists(a_base[s][a] + x)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // LLR and zero-fill bursts of a slot whose address was taken and whose B has not come
+  function automatic int llr_waiting(int s);
+    int waiting = 0;
+    foreach (aw_q[i]) if (aw_q[i].own_aw >= 0 && aw_q[i].own_aw % 10 == 0 && aw_q[i].own_aw / 10000 == s) waiting++;
+    foreach (b_wait[i]) if (b_wait[i].own_aw >= 0 && b_wait[i].own_aw % 10 == 0 && b_wait[i].own_aw / 10000 == s) waiting++;
+    return waiting;
+  endfunction
+
+  // The first burst of a report that is not malformed is issued only when every LLR and
+  // zero-fill burst of its slot whose address was taken has its B response.
+  function automatic void check_report_quiet(int s, int a, longint addr);
+    int waiting;
+    if (addr != a_rpt[s][a] || a_kind[s][a] == AK_BAD) return;
+    waiting = llr_waiting(s);
+    if (waiting != 0) begin
+      $error("slot %0d alloc %0d report issued while %0d LLR or zero-fill bursts of its slot wait for B",
+             s, a, waiting);
+      errors++;
+    end
+  endfunction
 
   // Cycles with two aborted slots still zero-filling
   longint two_zf_cycles = 0;
@@ -601,6 +688,15 @@ module wr_bench #(
   int irc_reports[4] = '{0, 0, 0, 0};  // residual power, fallback, dropped columns, K_p
   always @(posedge clk) begin
     if (rst_n && u_dut.u_ctx.u_sum.rd_req && u_dut.u_ctx.u_sum.issue) rpt_wait_cycles++;
+  end
+
+  // Cycles in which a built report waits for its slot's responses, and reports that give
+  // way or are built again
+  longint rpt_held_cycles = 0;
+  int rpt_restarts = 0;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_rpt.pl_req_valid && !u_dut.u_rpt.req_valid) rpt_held_cycles++;
+    if (rst_n && u_dut.u_rpt.restart) rpt_restarts++;
   end
 
   // Share of write beats taken by zero-fill while it has work
@@ -628,6 +724,7 @@ module wr_bench #(
         b.len = awlen + 1;
         b.beats = 0;
         b.own = -1;
+        b.own_aw = owner_at(awaddr);
         b.err = ($urandom_range(0, 99) < err_pct);
         if (awsize != $clog2(BEAT) || awburst != 2'b01) begin
           $error("AW size %0d or burst %0d not full-width INCR", awsize, awburst);
@@ -637,6 +734,8 @@ module wr_bench #(
           $error("AW %h len %0d misaligned or crosses 4 KB", awaddr, b.len);
           errors++;
         end
+        if (b.own_aw >= 0 && b.own_aw % 10 == 1)
+          check_report_quiet(b.own_aw / 10000, (b.own_aw / 10) % 1000, awaddr);
         aw_q.push_back(b);
         aw_accepted++;
       end
@@ -676,7 +775,7 @@ module wr_bench #(
           if (h.beats == h.len) begin
             void'(aw_q.pop_front());
             b_wait.push_back(h);
-            b_time.push_back(cycle + $urandom_range(4, 60));
+            b_time.push_back(cycle + (b_wide ? $urandom_range(1, 120) : $urandom_range(4, 60)));
             w_bursts++;
           end else begin
             aw_q[0] = h;
@@ -1074,6 +1173,7 @@ module wr_bench #(
     load_bank(s);
     claim(s);
     err_pct = s_err_pct[s];
+    b_wide = s_b_wide[s];
     ctl_slot_bank = b;
     ctl_slot_empty = s_empty[s];
     begin
@@ -1117,6 +1217,10 @@ module wr_bench #(
         bank_busy[b] = 1'b0;
         t_prbs_done[s] = cycle;
         return;
+      end
+      if (sched[n] == s_quiet_at[s]) begin
+        while (!alloc_written(s, 0) || llr_waiting(s) != 0) @(negedge clk);
+        repeat ($urandom_range(0, 8)) @(negedge clk);
       end
       for (int a = 0; a < s_nalloc[s]; a++)
       if (a_kind[s][a] == AK_ACTIVE && sched[n] >= a_p0[s][a] && sched[n] < a_p0[s][a] + a_n[s][a])
@@ -1382,7 +1486,8 @@ module wr_bench #(
         if (db != db_hi) db = rd32(r + 28);
       end
 
-      // report
+      // report, none at an address off its 64-byte line
+      if (r % 64 != 0) continue;
       for (int x = 0; x < CM_REPORT_BYTES; x++) begin
         if (!wcnt.exists(r + x) || wcnt[r+x] != 1) begin
           $error("slot %0d alloc %0d report byte %0d not written once", s, a, x);
@@ -1391,7 +1496,7 @@ module wr_bench #(
         end
       end
       flags = 0;
-      flags |= aborted;
+      flags |= aborted && a_kind[s][a] != AK_BAD;
       flags |= (a_kind[s][a] == AK_ZFILL) << 1;
       flags |= (a_kind[s][a] == AK_BAD) << 2;
       if (a_kind[s][a] == AK_ACTIVE) begin
@@ -1530,6 +1635,12 @@ module wr_bench #(
     $display("reports waited for a record walk in %0d cycles", rpt_wait_cycles);
     if (ALLOCS >= 6 && rpt_wait_cycles == 0) begin
       $error("no report read met a record walk");
+      errors++;
+    end
+    $display("built reports waited for their slot's responses in %0d cycles, %0d gave way or were built again",
+             rpt_held_cycles, rpt_restarts);
+    if (rpt_held_cycles == 0) begin
+      $error("no built report waited for its slot's responses");
       errors++;
     end
     $display("zero-fill took %0d of %0d write beats while it had work (%0.2f)", zf_beats,
