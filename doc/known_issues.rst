@@ -142,6 +142,11 @@ Weaknesses found by reasoning or by probes
 * ``sum_land`` assumes one W set per PRB and update and one antenna record per PRB, which
   upstream guarantees but no proof shows. That each report is built once per slot rests
   on the report-done wiring in ``cm_wr``, which was read, not proved.
+* ``rpt_steps`` assumes that a report's ready term falls only after a grant or chunk of
+  its slot, the slot's abort or the report's own done event, which holds only while the
+  landed marks of the report sums rise. That was read from ``cm_wr_alloc`` and
+  ``cm_wr_sum``, not proved. ``a_rpt_grant_ready`` checks the result at every report
+  grant in simulation.
 * ``cm_wr`` meets 2,500 ps at full size with 25 ps to spare by the layout estimate
   (``make synth SYN_UNITS=cm_wr``). The latest path is the sums-RAM update, whose margin
   moved by tens of picoseconds between netlists with unrelated changes.
