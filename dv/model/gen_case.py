@@ -16,6 +16,7 @@ import cm_irc_accuracy  # noqa: E402
 import cm_layout as lay  # noqa: E402
 import cm_scenarios_extra  # noqa: E402
 import cm_scenarios_report  # noqa: E402
+import cm_scenarios_review  # noqa: E402
 import cm_scenarios_prod  # noqa: E402
 import cm_scenarios_guard  # noqa: E402
 import cm_scenarios_irc  # noqa: E402
@@ -200,6 +201,9 @@ def write_slot(case, plan, rng, ring_index, cq_index, wseq_base, cfg_regs):
     for index, (alloc, res) in enumerate(zip(slot.allocs, result.results)):
         if result.refused:
             break
+        if alloc.report_addr % 64:
+            # no report at an unaligned address, and no LLR either, as the allocation is malformed
+            continue
         case.written(alloc.report_addr, lay.REPORT_BYTES)
         if res.cls == lay.MALFORMED:
             if plan.check_report:
@@ -564,6 +568,7 @@ SCENARIOS = {
 }
 SCENARIOS.update(cm_scenarios_extra.SCENARIOS)
 SCENARIOS.update(cm_scenarios_report.SCENARIOS)
+SCENARIOS.update(cm_scenarios_review.SCENARIOS)
 SCENARIOS.update(cm_scenarios_prod.SCENARIOS)
 SCENARIOS.update(cm_scenarios_guard.SCENARIOS)
 SCENARIOS.update(cm_scenarios_irc.SCENARIOS)
