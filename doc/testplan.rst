@@ -24,7 +24,8 @@ Testbench
 ---------
 
 * The read subordinates interleave IDs out of order, keep each ID in order, leave gaps
-  in ``rvalid`` and raise ``arready`` on 75% of cycles. A hung burst never returns.
+  in ``rvalid`` and raise ``arready`` on 75% of cycles unless the case sets
+  ``C ARREADY``. A hung burst never returns.
 * The scoreboard requires each strobed byte to be written once per ``E W`` range that
   covers it, counted since the last reset, and reports a write outside every range.
 * ``cm_axi_sva`` and the unit checkers of ``dv/sva`` are bound into ``cm_top``. Their

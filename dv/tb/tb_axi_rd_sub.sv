@@ -24,7 +24,6 @@ module tb_axi_rd_sub #(
   import tb_pkg::*;
 
   localparam integer BEAT_BYTES = DW / 8;
-  localparam integer AR_READY_PERCENT = 75;
   localparam integer GAP_PERCENT = 10;
 
   tb_random random;
@@ -113,7 +112,7 @@ module tb_axi_rd_sub #(
         end
       end
 
-      arready <= random.chance(AR_READY_PERCENT);
+      arready <= random.chance(test_case.arready_percent);
       outstanding <= pending.size();
       reads_in_flight[PORT] = pending.size();
       if (pending.size() > peak_outstanding) peak_outstanding <= pending.size();

@@ -8,6 +8,7 @@ class tb_case;
   int unsigned latency_max = 400;
   int unsigned wready_percent = 90;
   int unsigned awready_percent = 70;
+  int unsigned arready_percent = 75;
   int unsigned b_latency_min = 2;
   int unsigned b_latency_max = 40;
   longint unsigned seed = 1;
@@ -128,6 +129,10 @@ class tb_case;
           "AWREADY": begin
             if (words.size() != 3 || !decimal(words[2], a) || a == 0 || a > 100) return 0;
             awready_percent = a;
+          end
+          "ARREADY": begin
+            if (words.size() != 3 || !decimal(words[2], a) || a == 0 || a > 100) return 0;
+            arready_percent = a;
           end
           "BLAT": begin
             if (words.size() != 4 || !decimal(words[2], a) || !decimal(words[3], b) || a > b)
