@@ -1,12 +1,18 @@
 Known issues
 ============
 
-Each entry is one missed target, sign-off step not run or weakness, with its reason. No
-test in ``dv/tests.list`` is marked ``xfail``.
+Each entry is one missed target, sign-off step not run or weakness, with its reason. The
+``xfail`` tests of ``dv/tests.list`` are listed under missed targets.
 
 Missed targets
 --------------
 
+* Full-load slot whose 270-PRB DFT-s-OFDM allocation is 256QAM and holds the last PRB
+  (``top_dfts_full_256_prod``, ``xfail``). It takes 191,597 cycles from the doorbell to
+  the completion entry's B response, against the 190,000 of the requirements (Targets).
+  Every LLR and report byte equals the integer model. The deprecoder's tail after the
+  last store write adds to the combiner's time. With the allocation on PRBs 0 to 269
+  (``top_dfts_full_256_low_prod``) the same slot takes 189,727 cycles and passes.
 * Abort bound at 4 layers by 8 antennas, composed from unbounded proofs: 1,495,186 cycles
   for the largest slot at the small size plus the wait for software, 66,624 more for
   CP-OFDM chunks in flight and 73,094 more for an open DFT-s-OFDM chunk. It still reads

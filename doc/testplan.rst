@@ -142,6 +142,8 @@ Test                                  Checks
 ``top_fault_prod_short``              the fault scenario at production size on 32 PRBs
 ``top_tp_two_allocs``                 two transform-precoded allocations, store writes during a transform
 ``top_dfts_long_prod``                a 270-PRB transform-precoded allocation beside full MU-MIMO, 190,000 cycles
+``top_dfts_full_256_prod``            the same at 256QAM, 5 to 25 dB, ``arready`` and ``awready`` always high, 190,000 cycles
+``top_dfts_full_256_low_prod``        the same with the transform-precoded allocation on PRBs 0 to 269
 ``top_dfts_sizes_prod``               1-PRB and 270-PRB transform-precoded allocations beside MU-MIMO
 ``top_tp_read_error``                 an erased PRB and a burst inside a transform-precoded allocation
 ``top_dfts_colocated``                identical columns at 40 dB beside a transform-precoded layer

@@ -192,7 +192,42 @@ def scenario_fault_prod_short(case, rng):
     scenario_fault_prod(case, rng, prbs=32, base_db=-3.0)
 
 
+# FULL-LOAD DFT-S-OFDM SLOT AT 256QAM
+def dfts_full_256_slot(tp_p0):
+    """Sixteen 256QAM layers on every PRB, layer 0 transform-precoded on 270 PRBs from tp_p0."""
+    gen = _gen()
+    rest = (0, 3) if tp_p0 == 3 else (270, 3)
+    allocs = [gen.alloc_at(0, 0, tp_p0, 270, [0], lay.MOD_QAM256, gen.DATA13, tp=True),
+              gen.alloc_at(0, 1, rest[0], rest[1], [0], lay.MOD_QAM256, gen.DATA13)]
+    groups = ([1, 2, 3, 4], [5, 6, 7, 8], [9, 10, 11, 12], [13, 14, 15])
+    allocs += [gen.alloc_at(0, 2 + i, 0, 273, layers, lay.MOD_QAM256, gen.DATA13) for i, layers in enumerate(groups)]
+    return lay.Slot(slot_id=0xD60, nupd=1, s0=2, allocs=allocs)
+
+
+def scenario_dfts_full_256_prod(case, rng, tp_p0=3):
+    """Full-load slot with its 270-PRB DFT-s-OFDM allocation at 256QAM, held to the slot target.
+
+    Reads come 150 to 400 cycles after their AR with arready high, and the write port has
+    awready high, wready 90% and B 1 to 40 cycles after the burst.
+    """
+    gen = _gen()
+    slot = dfts_full_256_slot(tp_p0)
+    cfg = chan.SlotConfig(snr_db=5.0, layer_gain_db=lambda k: 20.0 * k / 15)
+    result = lay.validate(slot, case.params)
+    _require(all(r.cls == lay.ACTIVE for r in result.results), "dfts_full_256_prod: an allocation was not admitted")
+    for text in ("LAT 150 400", "ARREADY 100", "AWREADY 100", "WREADY 90", "BLAT 1 40", "MAXCYCLES 600000"):
+        case.config(text)
+    case.expect.append(f"E CYCLES {extra.SLOT_TARGET}")
+    gen.build(case, [gen.SlotPlan(slot, 0, cfg)], rng)
+
+
+def scenario_dfts_full_256_low_prod(case, rng):
+    scenario_dfts_full_256_prod(case, rng, tp_p0=0)
+
+
 SCENARIOS = {
+    "dfts_full_256_prod": (scenario_dfts_full_256_prod, lay.PRODUCTION),
+    "dfts_full_256_low_prod": (scenario_dfts_full_256_low_prod, lay.PRODUCTION),
     "accuracy_prod": (scenario_accuracy_prod, lay.PRODUCTION),
     "fault_prod": (scenario_fault_prod, lay.PRODUCTION),
     "fault_prod_short": (scenario_fault_prod_short, lay.PRODUCTION),

@@ -115,6 +115,8 @@ listed in [tools/README.rst](tools/README.rst).
 |---|---|---|---|
 | Full-load slot (16 layers, 64 antennas, 273 PRBs, 13 data symbols), doorbell to completion | 190,000 cycles | 178,270 cycles | `make test` (`top_full_load`) |
 | Full-load slot whose 270-PRB allocation is transform-precoded | 190,000 cycles | 189,352 cycles | `make test` (`top_dfts_long_prod`) |
+| The same slot at 256QAM, with the 270-PRB allocation on PRBs 3 to 272 | 190,000 cycles | 191,597 cycles (missed, listed in the known issues) | `make test` (`top_dfts_full_256_prod`) |
+| The same slot at 256QAM, with the 270-PRB allocation on PRBs 0 to 269 | 190,000 cycles | 189,727 cycles | `make test` (`top_dfts_full_256_low_prod`) |
 | MMSE-IRC: full-load slot with IRC on (16 layers on every PRB, so `K_p` = 0) | 190,000 cycles | 178,270 cycles | `make test` (`top_irc_full_load_prod`) |
 | MMSE-IRC: 12 layers on every PRB, `K_max` = 4, two updates | 190,000 cycles | 178,246 cycles | `make test` (`top_irc_twelve_layers_prod`) |
 | Three back-to-back production slots of 64 PRBs | no missed deadline (190,000 cycles a slot, scaled to 64 PRBs: 133,627) | 126,444 cycles | `make test` (`top_back_to_back_prod_short`) |
