@@ -38,6 +38,17 @@ def msb(value):
     return value.bit_length() - 1
 
 
+def fl(z, n):
+    """(mantissa, exponent) of z >= 0 kept to n mantissa bits, truncated."""
+    t = max(0, int(z).bit_length() - n)
+    return int(z) >> t, t
+
+
+def fl_value(z, n):
+    mant, t = fl(z, n)
+    return mant << t
+
+
 def np_rnd(z, n):
     """Vectorized rnd for int64 arrays with per-element shifts."""
     z = np.asarray(z, np.int64)
@@ -112,6 +123,27 @@ def noise_whitening(code, floor_code):
     return y1, t - expo - 20, floored
 
 
+def entry_energy(pI, pQ, x, vI, vQ):
+    """Entry energies w2 in Q.16 as Python ints, from the products p, their shifts x and the Q.8 values v.
+
+    Entries with L <= 7 keep vI^2 + vQ^2. Above that both part magnitudes are scaled to a
+    15-bit mantissa for the larger one, truncated, and the shift f = L - 7 restores the scale.
+    """
+    peak = np.maximum(np.abs(pI), np.abs(pQ))
+    bits = np.vectorize(lambda v: int(v).bit_length(), otypes=[np.int64])(peak) if peak.size else peak
+    length = bits + x
+    small = (peak == 0) | (length <= 7)
+    up = np.clip(15 - bits, 0, 15)
+    down = np.clip(bits - 15, 0, 16)
+    aI = (np.abs(pI) << up) >> down
+    aQ = (np.abs(pQ) << up) >> down
+    base = np.where(small, vI * vI + vQ * vQ, aI * aI + aQ * aQ)
+    shift = np.where(small, 0, 2 * (length - 7))
+    if not shift.any():
+        return base.astype(object)
+    return np.frompyfunc(lambda w, n: int(w) << int(n), 2, 1)(base, shift)
+
+
 @dataclass
 class HSet:
     q: np.ndarray  # [antennas, layers] complex int as two int64 arrays stacked [.., 2]
@@ -143,14 +175,14 @@ def cond_estimate(est_re, est_im, est_exp, codes, layer_mask, hc, dead_thresh, f
     x = est_exp.T.astype(np.int64) + c[:, None]
     vI = np.clip(np_rnd(pI, -(x + 8)), -32767, 32767)
     vQ = np.clip(np_rnd(pQ, -(x + 8)), -32767, 32767)
-    w2 = vI * vI + vQ * vQ
+    w2 = entry_energy(pI, pQ, x, vI, vQ)
     peak = np.maximum(np.abs(pI), np.abs(pQ))
     bits = np.array([[int(v).bit_length() for v in row] for row in peak], np.int64)
     length = bits + x
-    energy = (w2 * act[None, :]).sum(axis=1)
-    dead = (~hc) & (energy < dead_thresh)
+    energy = [sum(int(w2[a, k]) for k in range(nl) if act[k]) for a in range(na)]
+    dead = (~hc) & np.array([e < dead_thresh for e in energy], bool)
     live = (~hc) & (~dead)
-    norms = (w2 * (~hc)[:, None]).sum(axis=0)
+    norms = [sum(int(w2[a, k]) for a in range(na) if not hc[a]) for k in range(nl)]
     dexp = []
     for k in range(nl):
         if not act[k]:
@@ -164,7 +196,7 @@ def cond_estimate(est_re, est_im, est_exp, codes, layer_mask, hc, dead_thresh, f
     qQ = np.clip(np_rnd(pQ, shift), -32767, 32767)
     keep = act[None, :] & live[:, None]
     q = np.stack([np.where(keep, qI, 0), np.where(keep, qQ, 0)], axis=-1)
-    nq = [int((norms[k] + 128) >> 8) if act[k] else 0 for k in range(nl)]
+    nq = [fl_value((norms[k] + 128) >> 8, 30) if act[k] else 0 for k in range(nl)]
     return HSet(q, dexp, layer_mask, False, live, dead, np.array(floored), list(r), list(c), nq)
 
 
@@ -184,8 +216,15 @@ def cond_samples(mant_re, mant_im, exps, hset):
 
 
 def expected_power(hset, layers_with_data, p_res=0):
+    """Expected power as cond_smp_epow carries it: em in bits [31:0] and ee in [37:32]."""
     total = sum(hset.nq[k] for k in layers_with_data) + max(256 * int(hset.live.sum()), p_res)
-    return min(total, 2 ** 32 - 1)
+    em, ee = fl(total, 32)
+    return em | (ee << 32)
+
+
+def epow_value(epow):
+    """Expected power in UQ.8 from the packed mantissa and exponent."""
+    return (epow & 0xFFFFFFFF) << (epow >> 32)
 
 
 # GRAM
@@ -495,8 +534,8 @@ def combine(wset, s, sexp, tp_layers=0):
 
 def power_burst(s, sexp, epow, burst_thresh):
     r = int((s[..., 0].astype(np.int64) ** 2 + s[..., 1].astype(np.int64) ** 2).sum())
-    t = 12 * epow * burst_thresh
-    k = 2 * sexp + 20
+    t = 12 * (epow & 0xFFFFFFFF) * burst_thresh
+    k = 2 * sexp + 20 - (epow >> 32)
     return (r << k) > t if k >= 0 else r > (t << (-k))
 
 

@@ -274,19 +274,22 @@ def cond_residual(res_re, res_im, res_exp, hset, groups, gm, gexp):
 
 
 def residual_power(res_re, res_im, res_exp, hset):
-    """P_res in UQ24.8 noise units over the live antennas."""
-    shift = -(np.asarray(res_exp, np.int64) + np.array(hset.c, np.int64) + 8)
+    """Value of P_res in UQ.8 noise units over the live antennas, kept to a 30-bit mantissa."""
+    x = np.asarray(res_exp, np.int64) + np.array(hset.c, np.int64)
     r = np.array(hset.r, np.int64)
-    total = 0
-    for part in (res_re, res_im):
-        v = np.clip(ci.np_rnd(np.asarray(part, np.int64) * r[None, :], shift[None, :]), -32767, 32767)
-        total += int(np.sum(v[:, hset.live] ** 2))
-    return min(ci.rhu(total * 2731, 23), (1 << 32) - 1)
+    pI = np.asarray(res_re, np.int64) * r[None, :]
+    pQ = np.asarray(res_im, np.int64) * r[None, :]
+    xs = np.broadcast_to(x[None, :], pI.shape)
+    vI = np.clip(ci.np_rnd(pI, -(xs + 8)), -32767, 32767)
+    vQ = np.clip(ci.np_rnd(pQ, -(xs + 8)), -32767, 32767)
+    wr = ci.entry_energy(pI, pQ, xs, vI, vQ)
+    live = np.asarray(hset.live, bool)
+    total = sum(int(w) for w in wr[:, live].ravel())
+    return ci.fl_value(ci.rhu(total * 2731, 23), 30)
 
 
 def expected_power_int(hset, layers_with_data, p_res):
-    total = sum(hset.nq[k] for k in layers_with_data) + max(256 * int(hset.live.sum()), p_res)
-    return min(total, (1 << 32) - 1)
+    return ci.expected_power(hset, layers_with_data, p_res)
 
 
 def residual_power_report(p_res, hset, read):

@@ -42,9 +42,10 @@ def threshold_terms(inputs, result, regs):
             s, sexp = ci.cond_samples(inputs.front.re[symbol, cmd.prb], inputs.front.im[symbol, cmd.prb],
                                       inputs.front.exp[symbol, cmd.prb], hset)
             with_data = [k for k, owner in cmd.owner.items() if (slot.allocs[owner].bitmap >> symbol) & 1]
-            t = 12 * ci.expected_power(hset, with_data) * regs["burst_thresh"]
+            epow = ci.expected_power(hset, with_data)
+            t = 12 * (epow & 0xFFFFFFFF) * regs["burst_thresh"]
             r = int((s[..., 0].astype(np.int64) ** 2 + s[..., 1].astype(np.int64) ** 2).sum())
-            terms.append((cmd.prb, symbol, 2 * sexp + 20, t, r, int(hset.live.sum())))
+            terms.append((cmd.prb, symbol, 2 * sexp + 20 - (epow >> 32), t, r, int(hset.live.sum())))
     return terms
 
 
@@ -52,7 +53,9 @@ def scenario_power_thresh_limits(case, rng, zero_thresh=False):
     """Whitened sample exponents at both ends of their range, so the power threshold saturates.
 
     Noise codes far above the true noise push the block exponent of the whitened samples
-    down, and the floor code on loud samples pushes it up. DEAD_THRESH is zero so that no
+    down, and the floor code on loud samples pushes it up. On PRB 4 the loud estimate
+    raises the expected power's exponent with them. PRB 5 has a zero estimate under its
+    loud samples, so its threshold shifts out to zero. DEAD_THRESH is zero so that no
     antenna is masked for its tiny whitened estimate. With zero_thresh the same slot runs
     with BURST_THRESH 0, where every PRB-symbol with any received power is a burst.
     """
@@ -68,7 +71,7 @@ def scenario_power_thresh_limits(case, rng, zero_thresh=False):
                  for a in range(case.params.antennas)}
     cfg = chan.SlotConfig(snr_db=12.0, noise_code_override=overrides,
                           prb_gain_db=lambda p: LOUD_GAIN_DB.get(p, 0.0),
-                          burst=(6, lambda p: True, 20.0))
+                          burst=(6, lambda p: True, 20.0), degenerate={(0, 5): "zero"})
     plan = gen.SlotPlan(slot, 0, cfg)
     regs = extra.slot_regs(limit_regs)
     inputs, result, _ = extra.preview(case, plan, rng, regs)

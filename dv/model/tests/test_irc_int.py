@@ -84,8 +84,16 @@ def test_zero_and_full_scale_residuals_stay_in_range():
     assert -58 <= xv.min() and xv.max() <= 1
     value = 12 * 32768 * 2.0 ** 15 * math.sqrt(65535 / 4096 / 12) * hset.r[0] * 2.0 ** hset.c[0]
     assert abs(abs(q[0, 0, 0]) * 2.0 ** (dexp[0] - 15) / value - 1) < 1e-3
-    assert irc.residual_power(full.re, full.im, full.exp, hset) == min(
-        ci.rhu(12 * PARAMS.antennas * 2 * 32767 ** 2 * 2731, 23), (1 << 32) - 1)
+
+    # every part far above 128 noise standard deviations: the residual power follows them
+    r, c = int(hset.r[0]), int(hset.c[0])
+    bits = (32768 * r).bit_length()
+    scale = bits + 15 + c - 7
+    energy = (((32768 * r) >> (bits - 15)) ** 2 + ((32767 * r) >> (bits - 15)) ** 2) << (2 * scale)
+    p_res = irc.residual_power(full.re, full.im, full.exp, hset)
+    assert p_res == ci.fl_value(ci.rhu(12 * PARAMS.antennas * energy * 2731, 23), 30)
+    exact = PARAMS.antennas * (32768 ** 2 + 32767 ** 2) * (r * 2.0 ** (15 + c)) ** 2 * 256
+    assert p_res == pytest.approx(exact, rel=5e-4) and p_res > 1 << 32
 
 
 # POSITIONS AND WRITES

@@ -32,7 +32,7 @@ def test_threshold_cases_expect_power_bursts():
     report = gen_case.slot_area(0) + gen_case.REPORT_OFFSET
     limits = gen_case.generate("power_thresh_limits", 1)
     flags, power = report_word(limits, report)
-    assert flags & lay.RF_POWER_BURST and 26 <= power < 78
+    assert flags & lay.RF_POWER_BURST and 13 <= power < 78  # at least every symbol of PRB 5
     zero = gen_case.generate("power_thresh_zero", 1)
     flags, power = report_word(zero, report)
     assert flags & lay.RF_POWER_BURST and power == 78  # every PRB-symbol of the allocation
