@@ -178,6 +178,11 @@ Test                                  Checks
 ``top_cov_abort_flags``               allocations not admitted in aborted slots, completion flags 0x31
 ``top_power_thresh_limits``           power threshold saturating and shifting to zero at extreme exponents
 ``top_power_thresh_zero``             ``BURST_THRESH`` 0, every PRB-symbol a de-weighted burst
+``top_power_hot_antenna_two``        2-layer build, no noise, antenna 3 whitened to 5e4 to 3e5 noise units: no power burst
+``top_power_hot_antenna_prod``       the same at production size on 20 PRBs, 5e4 to 1e6 noise units
+``top_power_high_snr_prod``          16 orthogonal columns at 46 dB per layer and antenna on PRBs 0 and 1: no power burst
+``top_power_burst_46db_prod``        the same with a burst 20 dB over the expected power on one PRB-symbol, counted once
+``top_power_irc_residual``           MMSE-IRC beside an interferer 50 dB over the noise, residual power the larger term: no burst
 ``top_c_timeouts``                    hung estimate, descriptor and health reads on manager C, then a clean slot
 ``top_order_refused_reports``         12 refused slots beside 24-report slots and a zero-fill, port order bounds
 ``top_order_completion_cycle``        short slots cycling past an aborted slot, completion order bound

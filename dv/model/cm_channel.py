@@ -192,8 +192,9 @@ class Estimate:
 class SlotConfig:
     def __init__(self, **kwargs):
         self.snr_db = 15.0  # per layer and antenna, before whitening
-        self.channel = "rayleigh"  # rayleigh, correlated, colocated, identical, equal_gain, constant
+        self.channel = "rayleigh"  # rayleigh, correlated, colocated, identical, equal_gain, constant, fixed
         self.constant = 1.0  # every entry of the constant channel
+        self.fixed = None  # [antennas, layers] channel of every PRB and update
         self.pairs = ((0, 1),)
         self.est_error = 0.0  # estimate error variance relative to the noise
         self.noise_var = 65536.0  # per complex sample at exponent zero
@@ -206,6 +207,7 @@ class SlotConfig:
         self.dead_antennas = ()  # zero estimate and no signal
         self.junk_antennas = ()  # estimate looks normal, samples carry noise 30 dB up
         self.burst = None  # (symbol, prb predicate, power over noise in dB)
+        self.sample_noise = True  # False leaves the data samples without noise
         self.degenerate = {}  # (update, prb) -> "zero"
         self.noise_code_override = {}  # (update, prb, antenna) -> code
         self.__dict__.update(kwargs)
@@ -230,6 +232,8 @@ def _channel(rng, cfg, antennas, layers):
         return equal_gain(rng, antennas, layers, cfg.pairs)
     if cfg.channel == "constant":
         return np.full((antennas, layers), complex(cfg.constant))
+    if cfg.channel == "fixed":
+        return np.array(cfg.fixed, complex)
     return rayleigh(rng, antennas, layers)
 
 
@@ -293,7 +297,8 @@ def synthesize(params, slot, result, cfg, rng, interference=None):
         for symbol in lay.data_symbols(cmd.sym_map):
             h = signal.h_true[(lay.update_of_symbol(slot, symbol), p)]
             y = grid[symbol, p] @ h.T
-            y += np.sqrt(noise / 2)[None, :] * (rng.standard_normal((12, na)) + 1j * rng.standard_normal((12, na)))
+            if cfg.sample_noise:
+                y += np.sqrt(noise / 2)[None, :] * (rng.standard_normal((12, na)) + 1j * rng.standard_normal((12, na)))
             if interference is not None:
                 y += interference.data(rng, lay.update_of_symbol(slot, symbol), p)
             if cfg.burst is not None:

@@ -22,6 +22,7 @@ import cm_scenarios_irc  # noqa: E402
 import cm_scenarios_limits  # noqa: E402
 import cm_scenarios_order  # noqa: E402
 import cm_scenarios_page  # noqa: E402
+import cm_scenarios_power  # noqa: E402
 import cm_scenarios_stress  # noqa: E402
 import cm_scenarios_two_layers  # noqa: E402
 import wpath_vectors  # noqa: E402
@@ -571,6 +572,7 @@ SCENARIOS.update(cm_irc_accuracy.SCENARIOS)
 SCENARIOS.update(cm_scenarios_limits.SCENARIOS)
 SCENARIOS.update(cm_scenarios_order.SCENARIOS)
 SCENARIOS.update(cm_scenarios_page.SCENARIOS)
+SCENARIOS.update(cm_scenarios_power.SCENARIOS)
 SCENARIOS.update(cm_scenarios_stress.SCENARIOS)
 SCENARIOS.update(cm_scenarios_two_layers.SCENARIOS)
 

@@ -6,6 +6,8 @@ import pytest
 
 import cm_int as ci
 import cm_irc as irc
+import cm_layout as lay
+import gen_case
 
 
 def exact_q16(pI, pQ, x):
@@ -151,3 +153,13 @@ def test_residual_power_does_not_saturate():
         assert p_res == pytest.approx(exact, rel=3e-4)
         assert p_res == ci.fl_value(p_res, 30)
 
+
+# SCENARIOS
+@pytest.mark.parametrize("name, count", [("power_hot_antenna_two", 12), ("power_irc_residual", 2)])
+def test_power_cases_expect_no_flag_at_the_port(name, count):
+    case = gen_case.generate(name, 1)
+    masked = [line.split() for line in case.text().splitlines() if line.startswith("E M ")]
+    flags_mask = lay.pack_words((lay.RF_POWER_BURST, 0, 0, 0xFFFFFFFF)).hex()
+    port_checks = [fields for fields in masked if fields[4] == flags_mask]
+    assert len(port_checks) == count
+    assert all(fields[3] == "00" * 16 for fields in port_checks)
