@@ -792,12 +792,12 @@ rule that unused layer fields are zero applies to bits [15:0] of the gain words 
 The smallest ``K_p`` and the dropped-column count are taken over the W sets that the
 allocation used, erased sets excluded, with ``K_p`` as computed from the descriptor (a
 PRB that fell back keeps its ``K_p`` here). The residual power of one set is
-``floor(256 x P_res / N_live)`` in UQ16.16 (``P_res`` in the UQ24.8 format of the
-numerics), zero when ``N_live`` is zero, saturated at ``2^32 - 1``. Its mean is taken over
-the allocation's unerased sets that read a residual without error, truncated, and is zero
-with no such set. Such a set counts also when all its virtual columns are zero after the
-scale, so that it is formed without any. With MMSE-IRC off every field in the table is
-zero.
+``floor(256 x P_res / N_live)`` in UQ16.16 (``P_res`` in units of ``2^-8`` noise units,
+as the MMSE-IRC numerics form it), zero when ``N_live`` is zero, saturated at
+``2^32 - 1``. Its mean is taken over the allocation's unerased sets that read a residual
+without error, truncated, and is zero with no such set. Such a set counts also when all
+its virtual columns are zero after the scale, so that it is formed without any. With
+MMSE-IRC off every field in the table is zero.
 
 The completion entry sets flag 0x08 [6] when any PRB of the slot fell back.
 

@@ -38,7 +38,8 @@ Formats at unit boundaries
        ``m 2^sexp`` in units of the antenna's noise standard deviation
    * - Expected power per PRB-symbol
      - ``cm_cond``
-     - UQ24.8 in noise units per RE
+     - 32-bit mantissa ``em`` and 6-bit exponent ``ee``, value ``em 2^(ee - 8)`` in noise
+       units per RE
    * - H~
      - ``cm_cond``
      - int16 I and Q, Q1.15, per antenna and layer; signed 8-bit column exponent

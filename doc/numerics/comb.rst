@@ -28,8 +28,8 @@ Inputs
      - ``sexp`` int8
      -
    * - Expected power per RE
-     - ``epow`` uint32
-     - ``epow 2^-8``
+     - ``em`` uint32 and ``ee`` uint6 (``cond_smp_epow`` bits [31:0] and [37:32])
+     - ``em 2^(ee - 8)``
    * - W coefficient
      - ``wI_ka``, ``wQ_ka`` int16
      - ``(wI_ka + j wQ_ka) 2^(wexp_k - 15)``
@@ -137,13 +137,16 @@ beat:
 .. code-block:: text
 
    R = sum over 12 REs and NA antennas of (sI_a^2 + sQ_a^2)
-   T = 12 * epow * bt
-   power burst  <=>  R * 2^(2 sexp + 20) > T
+   T = 12 * em * bt
+   power burst  <=>  R * 2^(2 sexp + 20) > T * 2^ee
 
 ``sI^2 + sQ^2 <= 2^31``, so ``R <= 12 NA 2^31 < 2^41`` (41 bits unsigned at ``NA`` =
-64) and ``T < 12 2^48 < 2^52``. The comparison is exact. The RTL evaluates it as
-``R > Tq`` with ``Tq = floor(T 2^-(2 sexp + 20))`` saturated to ``2^42 - 1``, which is
-the same test because ``R`` is an integer.
+64) and ``T < 12 2^48 < 2^52``. The comparison is exact for every ``sexp`` and ``ee``, so
+the flag is decided on the expected power as ``cm_cond`` gives it, which never
+saturates. The RTL evaluates it as ``R > Tq`` with
+``Tq = floor(T 2^-(2 sexp + 20 - ee))`` saturated to ``2^42 - 1``, which is the same test
+because ``R`` is an integer. The shift ``2 sexp + 20 - ee`` lies in [-100, 52]. With
+``ee = 0`` the rule is that of release 1.0.
 
 The flag is ``CM_FL_POWER_BURST`` in the symbol's side item on both outputs. It is
 computed for every symbol that is not erased, whether or not any layer of the symbol is

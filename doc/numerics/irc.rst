@@ -124,35 +124,38 @@ Residual power
 --------------
 
 For every used update with a residual record, ``cm_cond`` also forms the whitened
-residual power without the ``gamma`` scale, with the Q.8 rule of the layer columns:
+residual power without the ``gamma`` scale, with the entry energy of the layer columns
+(conditioning note, Whitened estimate):
 
 .. code-block:: text
 
-   vr_sa = sat(rnd(m_sa r_a, -(e_a + c_a + 8)))             Q.8, each part
-   Sres  = sum over s = 0..11 and live a of (vrI_sa^2 + vrQ_sa^2)     Q.16, < 2^41
-   P_res = min(rhu(Sres x 2731, 23), 2^32 - 1)             UQ24.8
+   wr_sa = w2 of the entry with p = m_sa r_a and x = e_a + c_a      Q.16, < 2^79
+   Sres  = sum over s = 0..11 and live a of wr_sa                  Q.16, < 12 NA 2^79
+   P_res = fl(rhu(Sres x 2731, 23), 30)                            UQ.8, < 2^78
 
-``2731 2^-23`` is ``1/3072 = (1/12) 2^-8`` within a relative ``1.2e-4``. ``P_res`` is zero
-for an update without a residual record (``K = 0``, fallback or erased PRB). Because
-``Sres`` stays below ``2^41``, ``P_res`` stays below ``2^30`` and its saturation never acts.
-The RTL builds no logic for it. A part that
-saturates at 32,767 (128 noise standard deviations, 42 dB) makes ``P_res`` low, which only
-lowers the expected power towards the base rule.
+``2731 2^-23`` is ``1/3072 = (1/12) 2^-8`` within a relative ``1.2e-4``. ``P_res`` is kept
+as a 30-bit mantissa and a 6-bit exponent (0 to 48) and is zero for an update without a
+residual record (``K = 0``, fallback or erased PRB). Nothing in it saturates, so
+interference on the DMRS raises the expected power at any level. Where every residual
+entry has ``L <= 7`` (parts below 128 noise standard deviations), ``Sres`` is below
+``2^41``, the exponent is zero and ``P_res`` is the release value.
 
 The expected power of data symbol ``l`` becomes
 
 .. code-block:: text
 
-   epow_l = min(2^32 - 1, sum over k in S_l of nq_k(u(l))
-                          + max(256 x N_live(u(l)), P_res(u(l))))
+   E_l          = sum over k in S_l of nq_k(u(l)) + max(256 x N_live(u(l)), P_res(u(l)))
+   (em_l, ee_l) = fl(E_l, 32)
 
-with ``N_live`` the popcount of ``live``. With ``P_res = 0`` this is the base rule bit for
-bit.
+with ``N_live`` the popcount of ``live`` and every term taken by its value. With
+``P_res = 0`` this is the base rule bit for bit.
 
 For the report, the residual power per live antenna of the set is
-``pa = min(floor(256 x P_res / N_live), 2^32 - 1)`` (UQ16.16), and zero when ``N_live``
-is zero or no residual was read. The RTL forms the exact quotient with a 64-entry
-table of ``ceil(2^46 / N)``, which gives the exact floor for every dividend below
+``pa = min(floor(256 x P_res / N_live), 2^32 - 1)`` (UQ16.16) with the value of
+``P_res``, and zero when ``N_live`` is zero or no residual was read. ``P_res`` has a
+nonzero exponent exactly when it is ``2^30`` or more, and then ``pa`` saturates because
+``N_live <= 64``. Otherwise the RTL forms the exact quotient of the mantissa with a
+64-entry table of ``ceil(2^46 / N)``, which gives the exact floor for every dividend below
 ``2^40``. ``pa`` of an update that the PRB does not use is zero.
 
 Widths of the virtual path
@@ -188,19 +191,25 @@ Widths of the virtual path
    * - ``dexp_v,g``
      - -4 to 36
      - 8 signed
-   * - ``qv_ga``, ``vr_sa``
+   * - ``qv_ga``
      - ``[-32767, 32767]``
      - 16 signed
-   * - ``vrI^2 + vrQ^2``
-     - ``<= 2 x 32767^2 < 2^31``
-     - 31 unsigned
+   * - ``wr_sa``
+     - ``< 2^79``
+     - 79 unsigned
    * - ``Sres``
-     - ``< 12 NA 2^31`` (``2^40.6`` at 64 antennas)
-     - 41 unsigned
+     - ``< 12 NA 2^79`` (``2^88.6`` at 64 antennas)
+     - 89 unsigned
    * - ``Sres x 2731``
-     - ``< 2^53``
-     - 53 unsigned
-   * - ``P_res``, ``pa``
+     - ``< 2^100.01``
+     - 101 unsigned
+   * - ``rhu(Sres x 2731, 23)``
+     - ``< 2^78``
+     - 78 unsigned
+   * - ``P_res``
+     - mantissa ``< 2^30``, exponent 0 to 48
+     - 30 and 6 unsigned
+   * - ``pa``
      - saturated at ``2^32 - 1``
      - 32 unsigned
 
