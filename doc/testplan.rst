@@ -100,6 +100,9 @@ Test                                  Checks
 ``tpd_unit_small``                    ``cm_tpd`` on 75 cases (53 lengths, edge inputs, aborts, resets) against NumPy
 ``tpd_unit_small_rand``               the same from a random start state
 ``tpd_unit_prod``                     ``cm_tpd`` at 16 layers, and the DFT-s-OFDM tail
+``cond_set_power_small``, ``_prod``   high whitened power (one layer with antenna 3 at 5e4 to 1e6 noise units,
+                                      every layer at 46 dB, full scale, DMRS interference at 50 dB): expected
+                                      power, ``P_res`` and ``pa`` bit-exact, each entry energy within its bound
 ``wpath_unit_small``                  W sets, scalars and tags of ``cm_gram``, ``cm_chol`` and ``cm_solve``, H~ ownership,
                                       direct factors with column shifts 9 and 10, layers on each side of the drop bound
                                       sets with and without virtual columns, reciprocal chosen by ``kv`` as in the model

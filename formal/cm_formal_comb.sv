@@ -29,7 +29,7 @@ module cm_formal_comb (
   input wire [1:0] cond_smp_kind;
   input wire [255:0] cond_smp_hdr;
   input wire [7:0] cond_smp_sexp;
-  input wire [31:0] cond_smp_epow;
+  input wire [CM_POW_W-1:0] cond_smp_epow;
   input wire sol_w_we;
   input wire [2:0] sol_w_ant;
   input wire sol_commit;

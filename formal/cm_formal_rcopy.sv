@@ -55,7 +55,7 @@ module cm_formal_rcopy (
   input wire [CM_KP_MAX*8-1:0] acc_vexp_flat;
   input wire acc_vlive;
   input wire pow_valid;
-  input wire [31:0] pow_pres;
+  input wire [CM_COND_PRES_W-1:0] pow_pres;
   input wire [31:0] pow_pa;
 
   // SLOT STATES, AS IN CM_COND

@@ -22,9 +22,11 @@ it in three stages that run at the same time on different slots:
   of its half still feeds the lanes, which no record layout reaches. The slot is complete
   when the last factor is written. With 8 antennas the lanes take one cycle per beat.
 * First pass (``cm_cond_p1``). The ``4 NL`` H beats are read back one per cycle through
-  ``NA/4`` lanes that form the whitened Q.8 value and the magnitude exponent of every
-  entry. Antenna energies, column norms and column maxima are accumulated, and at the end
-  the dead mask, the column exponents and the rounded norms are stored with the slot.
+  ``NA/4`` lanes that form the energy mantissas (the whitened Q.8 value where it does not
+  saturate) and the magnitude exponent of every entry. Antenna energies, column norms and
+  column maxima are accumulated, and at the end the dead mask, the column exponents and
+  the rounded norms, cut to a mantissa and an exponent by ``cm_cond_fl``, are stored with
+  the slot.
 * Second pass (``cm_cond_p2``). The H beats are read again and requantized to Q1.15 with
   the column exponents, one quarter per cycle straight into the H~ buffer. The set record
   goes to a two-entry FIFO towards ``cm_gram``. After the last used update of a PRB the
@@ -47,9 +49,9 @@ them to the residual path (``cm_cond_res``):
 
 * ``cm_cond_racc`` adds each beat into the group sums ``U`` of its group ``s mod K`` (a
   read-modify-write of one word per group and antenna quarter, which comes back at least
-  four beats later), forms the whitened residual power ``Sres`` with the Q.8 lanes of the
-  first pass, and takes the column exponents ``Dv`` from the final sums of the last ``K``
-  REs. From the same sums it flags the slot when some virtual entry will be nonzero.
+  four beats later), forms the whitened residual power ``Sres`` with the energy lanes of
+  the first pass, and takes the column exponents ``Dv`` from the final sums of the last
+  ``K`` REs. From the same sums it flags the slot when some virtual entry will be nonzero.
 * ``cm_cond_rpow`` turns ``Sres`` into ``P_res`` and ``pa``. The quotient by ``N_live``
   uses a table of ``ceil(2^46/N)`` built at elaboration.
 * ``cm_cond_vcol`` serves the second pass. It reads one group-sum word, scales it by
@@ -117,7 +119,7 @@ cycles after it with one (``make test TESTS=cond_set_prod``).
      - flops, 3 slots
      -
    * - PRB parameter FIFO
-     - flops, 4 x 4,353 bits
+     - flops, 4 x 4,553 bits
      - estimate path push, sample path pop
 
 H~ buffer
@@ -152,7 +154,10 @@ per cycle.
   leaves stage 5 the per-antenna shifts are registered, so the beats behind it use them
   and the beats ahead of it have already gone.
 * Stages 6 to 8 are the three ``cm_cond_scale`` stages of each lane (product, rounding
-  bias, shift and saturation). The expected power is summed alongside.
+  bias, shift and saturation). The expected power is summed alongside: stage 2 expands
+  the norms and ``P_res`` from mantissa and exponent, the adder tree brings their sum to
+  stage 6, where the noise term is added, and stage 8 cuts the sum to the 32-bit mantissa
+  and 6-bit exponent of ``cond_smp_epow``.
 
 A PRB's head enters stage 1 only when its parameter set is in the FIFO, and the set is
 popped when the PRB's last item moves on to stage 2.

@@ -24,7 +24,7 @@ module cm_cond_sva #(
     input wire [           1:0] cond_smp_kind,
     input wire [         255:0] cond_smp_hdr,
     input wire [           7:0] cond_smp_sexp,
-    input wire [          31:0] cond_smp_epow,
+    input wire [          37:0] cond_smp_epow,
     input wire [8*ANTENNAS-1:0] cond_smp_data,
     input wire                  cond_hset_valid,
     input wire                  cond_hset_ready,

@@ -380,9 +380,10 @@ module cm_comb #(
       ex_scal_q <= next_scal;
       ex_tp_q   <= layer_tp_q;
     end
-    ex_prod_q <= ex_epow_q * ctl_cfg_burst_thresh;
-    ex_k_q[1] <= {ex_sexp_q[CM_SEXP_W-1], ex_sexp_q, 1'b0} + CM_CB_POW_SHIFT[9:0];
-    ex_rhs_q  <= {1'b0, ex_prod_q, 3'b000} + {2'b00, ex_prod_q, 2'b00};
+    ex_prod_q <= ex_epow_q[CM_POW_MAN_W-1:0] * ctl_cfg_burst_thresh;
+    ex_k_q[1] <= {ex_sexp_q[CM_SEXP_W-1], ex_sexp_q, 1'b0} + CM_CB_POW_SHIFT[9:0]
+        - {{(10 - CM_POW_EXP_W) {1'b0}}, ex_epow_q[CM_POW_W-1:CM_POW_MAN_W]};
+    ex_rhs_q <= {1'b0, ex_prod_q, 3'b000} + {2'b00, ex_prod_q, 2'b00};
     ex_k_q[2] <= ex_k_q[1];
   end
 
@@ -414,7 +415,8 @@ module cm_comb #(
     end
   end
 
-  // Threshold in units of the mantissa power sum: floor(T 2^-k), saturated to 42 bits.
+  // Threshold in units of the mantissa power sum: floor(T 2^-k), saturated to 42 bits, with
+  // k = 2 sexp + 20 - ee.
   reg [CM_CB_TQ_W-1:0] ex_tq;
   reg [CM_CB_RHS_W+CM_CB_TQ_W-1:0] ex_wide;
   reg [9:0] ex_left;

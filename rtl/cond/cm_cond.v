@@ -69,7 +69,7 @@ module cm_cond #(
   localparam integer PF_DEPTH = CM_COND_PFIFO_DEPTH;
   localparam integer PF_CNT_W = $clog2(PF_DEPTH + 1);
   localparam integer SET_IRC_W = SET_W + CM_INFO_IRC_W - CM_INFO_W;
-  localparam integer PE_IRC_W = PE_W + 64;
+  localparam integer PE_IRC_W = PE_W + 2 * CM_COND_PRES_W;
   localparam integer RP_IRC_W = RP_W + 64;
 
   input wire clk;

@@ -61,7 +61,8 @@ module cm_cond_est #(
   localparam integer RES_A_W = 2 + $clog2(CM_RES_RE_BEATS);
   localparam integer GROUPS = CM_KP_MAX;
   localparam integer SET_IRC_W = SET_W + CM_INFO_IRC_W - CM_INFO_W;
-  localparam integer PE_IRC_W = PE_W + 64;
+  localparam integer PRES_W = CM_COND_PRES_W;
+  localparam integer PE_IRC_W = PE_W + 2 * PRES_W;
   localparam integer RP_IRC_W = RP_W + 64;
 
   input wire clk;
@@ -315,7 +316,7 @@ module cm_cond_est #(
   wire [GROUPS*8-1:0] acc_vexp_flat;
   wire acc_vlive;
   wire pow_valid;
-  wire [31:0] pow_pres;
+  wire [PRES_W-1:0] pow_pres;
   wire [31:0] pow_pa;
   wire vc_buf;
   wire [CM_GM_W-1:0] vc_gm;
@@ -384,7 +385,7 @@ module cm_cond_est #(
   wire [SLOTS*NL*NQ_W-1:0] res_nq_flat;
   wire [SLOTS*GROUPS*8-1:0] res_vexp_flat;
   wire [SLOTS-1:0] res_vlive;
-  wire [SLOTS*32-1:0] res_pres_flat;
+  wire [SLOTS*PRES_W-1:0] res_pres_flat;
   wire [SLOTS*32-1:0] res_pa_flat;
   wire [SLOTS-1:0] res_copy;
 

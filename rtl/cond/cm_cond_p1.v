@@ -76,9 +76,11 @@ module cm_cond_p1 #(
   localparam integer SM_W = CM_COND_SM_W;
   localparam integer C_W = CM_COND_C_W;
   localparam integer NQ_W = CM_COND_NQ_W;
-  localparam integer E_W = 36;  // antenna energy, Q.16, below 16 2^31
-  localparam integer N_W = 38;  // column norm, Q.16, below 64 2^31
-  localparam integer BS_W = 31 + $clog2(Q);  // norm of one beat
+  localparam integer PRES_W = CM_COND_PRES_W;
+  localparam integer W2_W = CM_COND_W2_W;
+  localparam integer E_W = 36;  // antenna energy, Q.16, terms clipped at 2^32 - 1
+  localparam integer N_W = W2_W + $clog2(NA);  // column norm, Q.16
+  localparam integer BS_W = W2_W + $clog2(Q);  // norm of one beat
   localparam integer TREE = $clog2(Q);
   localparam integer PIPE = 8 + TREE;  // stages from the read to the norm update
   localparam integer IRC_W = NA * 4 + 2 * CM_KP_W + 1 + CM_GM_W + CM_GEXP_W;
@@ -140,11 +142,11 @@ module cm_cond_p1 #(
   input wire [GROUPS*8-1:0] acc_vexp_flat;
   input wire acc_vlive;
   input wire pow_valid;
-  input wire [31:0] pow_pres;
+  input wire [PRES_W-1:0] pow_pres;
   input wire [31:0] pow_pa;
   output wire [SLOTS*GROUPS*8-1:0] res_vexp_flat;
   output wire [SLOTS-1:0] res_vlive;  // some virtual column of the slot is nonzero
-  output wire [SLOTS*32-1:0] res_pres_flat;
+  output wire [SLOTS*PRES_W-1:0] res_pres_flat;
   output wire [SLOTS*32-1:0] res_pa_flat;
   output wire [SLOTS-1:0] res_copy;  // group-sum copy of the slot
 
@@ -383,8 +385,8 @@ module cm_cond_p1 #(
   wire [1:0] rd_qtr = rd_j[1:0];
   wire rd_odd = rd_j[2];
 
-  wire [Q*31-1:0] lane_w2;
-  wire [Q*31-1:0] lane_w2_live;
+  wire [Q*32-1:0] lane_en;
+  wire [Q*W2_W-1:0] lane_w2_live;
   wire [Q*8-1:0] lane_l;
   wire [Q-1:0] lane_elig;
   wire [Q-1:0] lane_live;
@@ -422,12 +424,17 @@ module cm_cond_p1 #(
         end
       end
 
-      // STAGES 2 TO 4: WHITENED VALUE IN Q.8
+      // STAGES 2 TO 4: ENERGY MANTISSAS, Q.8 WHERE THEY FIT
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [31:0] v;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [31:0] e_pair;
+      wire [ 4:0] e_shift;
       wire [ 5:0] blen;
 
       cm_cond_scale #(
-          .LEFT_MAX(CM_COND_V_SHIFT)
+          .LEFT_MAX(CM_COND_V_SHIFT),
+          .ENERGY  (1)
       ) u_scale (
           .clk     (clk),
           .adv     (1'b1),
@@ -436,35 +443,43 @@ module cm_cond_p1 #(
           .in_n    (n_q),
           .in_keep (1'b1),
           .out_s   (v),
-          .out_blen(blen)
+          .out_blen(blen),
+          .out_e   (e_pair),
+          .out_f   (e_shift)
       );
 
       // STAGE 5: SQUARES AND MAGNITUDE EXPONENT
       reg [29:0] sq_i_q;
       reg [29:0] sq_q_q;
+      reg [4:0] f5_q;
       reg signed [7:0] l5_q;
       reg elig5_q;
 
       always @(posedge clk) begin
-        sq_i_q  <= $signed(v[15:0]) * $signed(v[15:0]);
-        sq_q_q  <= $signed(v[31:16]) * $signed(v[31:16]);
+        sq_i_q  <= $signed(e_pair[15:0]) * $signed(e_pair[15:0]);
+        sq_q_q  <= $signed(e_pair[31:16]) * $signed(e_pair[31:16]);
+        f5_q    <= e_shift;
         l5_q    <= $signed({2'b00, blen}) + x_q[4];
         elig5_q <= live_q[4] && (blen != 6'd0);
       end
 
       // STAGE 6: ENERGY
-      reg [30:0] w2_q;
+      wire [W2_W-1:0] sq_sum = {{(W2_W - 31) {1'b0}}, {1'b0, sq_i_q} + {1'b0, sq_q_q}};
+
+      reg [W2_W-1:0] w2_q;
       reg signed [7:0] l6_q;
       reg elig6_q;
 
       always @(posedge clk) begin
-        w2_q    <= {1'b0, sq_i_q} + {1'b0, sq_q_q};
+        w2_q    <= sq_sum << {f5_q, 1'b0};
         l6_q    <= l5_q;
         elig6_q <= elig5_q;
       end
 
-      assign lane_w2[g*31+:31] = w2_q;
-      assign lane_w2_live[g*31+:31] = live_q[6] ? w2_q : 31'd0;
+      // The dead test compares with a 32-bit threshold, so a clipped term decides the same
+      assign lane_en[g*32+:32] = (w2_q[W2_W-1:32] != {(W2_W - 32) {1'b0}}) ? 32'hFFFF_FFFF :
+          w2_q[31:0];
+      assign lane_w2_live[g*W2_W+:W2_W] = live_q[6] ? w2_q : {W2_W{1'b0}};
       assign lane_l[g*8+:8] = l6_q;
       assign lane_elig[g] = elig6_q;
       assign lane_live[g] = live_q[6];
@@ -491,7 +506,7 @@ module cm_cond_p1 #(
 
   cm_cond_sum #(
       .COUNT(Q),
-      .IN_W (31),
+      .IN_W (W2_W),
       .OUT_W(BS_W)
   ) u_norm (
       .clk     (clk),
@@ -525,7 +540,7 @@ module cm_cond_p1 #(
       if (pipe_v_q[6]) begin
         for (i = 0; i < Q; i = i + 1) begin
           if (act[k6]) begin
-            energy_q[qtr6*Q+i] <= energy_q[qtr6*Q+i] + {{(E_W - 31) {1'b0}}, lane_w2[i*31+:31]};
+            energy_q[qtr6*Q+i] <= energy_q[qtr6*Q+i] + {{(E_W - 32) {1'b0}}, lane_en[i*32+:32]};
           end
         end
         if (beat_any && (beat_max > colmax_q[k6])) begin
@@ -556,11 +571,24 @@ module cm_cond_p1 #(
     end
     for (g = 0; g < NL; g = g + 1) begin : g_col
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [N_W-1:0] rounded = norm_q[g] + {{(N_W - 8) {1'b0}}, 8'd128};
+      wire [N_W:0] rounded = {1'b0, norm_q[g]} + {{(N_W - 7) {1'b0}}, 8'd128};
       /* verilator lint_on UNUSEDSIGNAL */
+      wire [CM_COND_FL_MAN_W-1:0] nq_man;
+      wire [CM_COND_FL_EXP_W-1:0] nq_exp;
+
+      cm_cond_fl #(
+          .IN_W (N_W - 7),
+          .MAN_W(CM_COND_FL_MAN_W),
+          .EXP_W(CM_COND_FL_EXP_W)
+      ) u_nq (
+          .in_value(rounded[N_W:8]),
+          .out_man (nq_man),
+          .out_exp (nq_exp)
+      );
+
       assign fin_dexp[g*8+:8] = !act[g] ? 8'sd0 :
           (!colany_q[g] || (colmax_q[g] < dexp_min)) ? dexp_min : colmax_q[g];
-      assign fin_nq[g*NQ_W+:NQ_W] = act[g] ? rounded[8+:NQ_W] : {NQ_W{1'b0}};
+      assign fin_nq[g*NQ_W+:NQ_W] = act[g] ? {nq_exp, nq_man} : {NQ_W{1'b0}};
     end
   endgenerate
 
@@ -578,14 +606,14 @@ module cm_cond_p1 #(
 
   reg [GROUPS*8-1:0] res_vexp_q[0:SLOTS-1];
   reg [SLOTS-1:0] res_vlive_q;
-  reg [31:0] res_pres_q[0:SLOTS-1];
+  reg [PRES_W-1:0] res_pres_q[0:SLOTS-1];
   reg [31:0] res_pa_q[0:SLOTS-1];
 
   always @(posedge clk) begin
     if ((start && skip) || ((state_q == ST_DRAIN) && !with_res)) begin
       res_vexp_q[ptr_q]  <= {(GROUPS * 8) {1'b0}};
       res_vlive_q[ptr_q] <= 1'b0;
-      res_pres_q[ptr_q]  <= 32'd0;
+      res_pres_q[ptr_q]  <= {PRES_W{1'b0}};
       res_pa_q[ptr_q]    <= 32'd0;
     end
     if (pow_valid) begin
@@ -619,7 +647,7 @@ module cm_cond_p1 #(
       assign res_dead_flat[g*NA+:NA] = res_dead_q[g];
       assign res_nq_flat[g*NL*NQ_W+:NL*NQ_W] = res_nq_q[g];
       assign res_vexp_flat[g*GROUPS*8+:GROUPS*8] = res_vexp_q[g];
-      assign res_pres_flat[g*32+:32] = res_pres_q[g];
+      assign res_pres_flat[g*PRES_W+:PRES_W] = res_pres_q[g];
       assign res_pa_flat[g*32+:32] = res_pa_q[g];
     end
   endgenerate

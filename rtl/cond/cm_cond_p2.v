@@ -94,7 +94,8 @@ module cm_cond_p2 #(
   localparam integer GROUPS = CM_KP_MAX;
   localparam integer XINFO_W = CM_INFO_IRC_W - CM_INFO_W;  // set record fields of MMSE-IRC
   localparam integer SET_IRC_W = SET_W + XINFO_W;
-  localparam integer PE_IRC_W = PE_W + 64;  // with P_res of both updates
+  localparam integer PRES_W = CM_COND_PRES_W;
+  localparam integer PE_IRC_W = PE_W + 2 * PRES_W;  // with P_res of both updates
   localparam integer RP_IRC_W = RP_W + 64;  // with pa of both updates
 
   input wire clk;
@@ -148,7 +149,7 @@ module cm_cond_p2 #(
   input wire [SLOTS*IRC_W-1:0] irc_flat;
   input wire [SLOTS*GROUPS*8-1:0] res_vexp_flat;
   input wire [SLOTS-1:0] res_vlive;
-  input wire [SLOTS*32-1:0] res_pres_flat;
+  input wire [SLOTS*PRES_W-1:0] res_pres_flat;
   input wire [SLOTS*32-1:0] res_pa_flat;
   input wire [SLOTS-1:0] res_copy;
 
@@ -196,7 +197,7 @@ module cm_cond_p2 #(
   reg [IRC_W-1:0] irc;
   reg [GROUPS*8-1:0] vexp;
   reg vlive;
-  reg [31:0] slot_pres;
+  reg [PRES_W-1:0] slot_pres;
   reg [31:0] slot_pa;
   reg copy;
 
@@ -214,7 +215,7 @@ module cm_cond_p2 #(
         irc             = irc_flat[IRC_W+:IRC_W];
         vexp            = res_vexp_flat[GROUPS*8+:GROUPS*8];
         vlive           = res_vlive[1];
-        slot_pres       = res_pres_flat[32+:32];
+        slot_pres       = res_pres_flat[PRES_W+:PRES_W];
         slot_pa         = res_pa_flat[32+:32];
         copy            = res_copy[1];
       end
@@ -230,7 +231,7 @@ module cm_cond_p2 #(
         irc             = irc_flat[2*IRC_W+:IRC_W];
         vexp            = res_vexp_flat[2*GROUPS*8+:GROUPS*8];
         vlive           = res_vlive[2];
-        slot_pres       = res_pres_flat[64+:32];
+        slot_pres       = res_pres_flat[2*PRES_W+:PRES_W];
         slot_pa         = res_pa_flat[64+:32];
         copy            = res_copy[2];
       end
@@ -246,7 +247,7 @@ module cm_cond_p2 #(
         irc             = irc_flat[0+:IRC_W];
         vexp            = res_vexp_flat[0+:GROUPS*8];
         vlive           = res_vlive[0];
-        slot_pres       = res_pres_flat[0+:32];
+        slot_pres       = res_pres_flat[0+:PRES_W];
         slot_pa         = res_pa_flat[0+:32];
         copy            = res_copy[0];
       end
@@ -437,7 +438,9 @@ module cm_cond_p2 #(
 
       // STAGES 2 TO 4: Q1.15 MANTISSA
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [5:0] blen;
+      wire [ 5:0] blen;
+      wire [31:0] energy;
+      wire [ 4:0] energy_shift;
       /* verilator lint_on UNUSEDSIGNAL */
 
       cm_cond_scale #(
@@ -450,7 +453,9 @@ module cm_cond_p2 #(
           .in_n    (n_q),
           .in_keep (keep_q),
           .out_s   (lane_out[32*g+:32]),
-          .out_blen(blen)
+          .out_blen(blen),
+          .out_e   (energy),
+          .out_f   (energy_shift)
       );
     end
   endgenerate
@@ -534,7 +539,7 @@ module cm_cond_p2 #(
   reg [NL*NQ_W-1:0] asm_nq_q[0:1];
   reg [NA-1:0] asm_dead_q;
   reg [NA-1:0] asm_nfloor_q;
-  reg [31:0] asm_pres_q[0:1];
+  reg [PRES_W-1:0] asm_pres_q[0:1];
   reg [31:0] asm_pa0_q;
 
   wire [NA*16-1:0] next_factor0 = (!upd) ? slot_factor : asm_factor_q[0];
@@ -547,8 +552,8 @@ module cm_cond_p2 #(
   wire [NL*NQ_W-1:0] next_nq1 = upd ? slot_nq : asm_nq_q[1];
   wire [NA-1:0] next_dead = (uidx ? asm_dead_q : {NA{1'b0}}) | slot_dead;
   wire [NA-1:0] next_nfloor = (uidx ? asm_nfloor_q : {NA{1'b0}}) | slot_nfloor;
-  wire [31:0] next_pres0 = (!upd) ? slot_pres : asm_pres_q[0];
-  wire [31:0] next_pres1 = upd ? slot_pres : asm_pres_q[1];
+  wire [PRES_W-1:0] next_pres0 = (!upd) ? slot_pres : asm_pres_q[0];
+  wire [PRES_W-1:0] next_pres1 = upd ? slot_pres : asm_pres_q[1];
   // The report wants zero for an update that the PRB does not use
   wire [31:0] next_pa0 = (!upd) ? slot_pa : (uidx ? asm_pa0_q : 32'd0);
   wire [31:0] next_pa1 = upd ? slot_pa : 32'd0;

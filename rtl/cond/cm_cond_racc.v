@@ -43,9 +43,10 @@ module cm_cond_racc #(
   localparam integer GROUPS = 12;
   localparam integer U_W = 20;  // group sum per part
   localparam integer PV_W = 36;  // group sum times the scaled factor
-  localparam integer SRES_W = 41;  // residual power, Q.16
+  localparam integer W2_W = CM_COND_W2_W;
+  localparam integer SRES_W = W2_W + $clog2(12 * NA);  // residual power, Q.16
   localparam integer TREE = $clog2(Q);
-  localparam integer BS_W = 31 + TREE;  // power of one beat
+  localparam integer BS_W = W2_W + TREE;  // power of one beat
   localparam integer PIPE = 6 + TREE;  // beat in to the power update
   localparam integer KEEP_MIN = CM_COND_DEXP_MIN - CM_COND_Q_FRAC;
 
@@ -168,7 +169,7 @@ module cm_cond_racc #(
   wire [Q*8-1:0] lane_length;
   wire [Q-1:0] lane_elig;
   wire [Q-1:0] lane_keep;
-  wire [Q*31-1:0] lane_power;
+  wire [Q*W2_W-1:0] lane_power;
 
   generate
     for (g = 0; g < Q; g = g + 1) begin : g_lane
@@ -278,14 +279,17 @@ module cm_cond_racc #(
       assign lane_elig[g] = elig5_q;
       assign lane_keep[g] = keep5_q;
 
-      // STAGES 2 TO 4: WHITENED RESIDUAL IN Q.8
-      wire [31:0] v;
+      // STAGES 2 TO 4: ENERGY MANTISSAS OF THE WHITENED RESIDUAL
       /* verilator lint_off UNUSEDSIGNAL */
+      wire [31:0] v;
       wire [ 5:0] v_blen;
       /* verilator lint_on UNUSEDSIGNAL */
+      wire [31:0] e_pair;
+      wire [ 4:0] e_shift;
 
       cm_cond_scale #(
-          .LEFT_MAX(CM_COND_V_SHIFT)
+          .LEFT_MAX(CM_COND_V_SHIFT),
+          .ENERGY  (1)
       ) u_scale (
           .clk     (clk),
           .adv     (1'b1),
@@ -294,23 +298,29 @@ module cm_cond_racc #(
           .in_n    (n1_q),
           .in_keep (1'b1),
           .out_s   (v),
-          .out_blen(v_blen)
+          .out_blen(v_blen),
+          .out_e   (e_pair),
+          .out_f   (e_shift)
       );
 
       // STAGES 5 AND 6: SQUARES AND LIVE POWER
       reg [29:0] sq_i5_q;
       reg [29:0] sq_q5_q;
+      reg [4:0] f5_q;
       reg live5_q;
-      reg [30:0] power6_q;
+      reg [W2_W-1:0] power6_q;
+
+      wire [W2_W-1:0] sq_sum5 = {{(W2_W - 31) {1'b0}}, {1'b0, sq_i5_q} + {1'b0, sq_q5_q}};
 
       always @(posedge clk) begin
-        sq_i5_q  <= $signed(v[15:0]) * $signed(v[15:0]);
-        sq_q5_q  <= $signed(v[31:16]) * $signed(v[31:16]);
+        sq_i5_q  <= $signed(e_pair[15:0]) * $signed(e_pair[15:0]);
+        sq_q5_q  <= $signed(e_pair[31:16]) * $signed(e_pair[31:16]);
+        f5_q     <= e_shift;
         live5_q  <= live[{qtr4_q, lane}];
-        power6_q <= live5_q ? ({1'b0, sq_i5_q} + {1'b0, sq_q5_q}) : 31'd0;
+        power6_q <= live5_q ? (sq_sum5 << {f5_q, 1'b0}) : {W2_W{1'b0}};
       end
 
-      assign lane_power[g*31+:31] = power6_q;
+      assign lane_power[g*W2_W+:W2_W] = power6_q;
     end
   endgenerate
 
@@ -374,7 +384,7 @@ module cm_cond_racc #(
 
   cm_cond_sum #(
       .COUNT(Q),
-      .IN_W (31),
+      .IN_W (W2_W),
       .OUT_W(BS_W)
   ) u_power (
       .clk     (clk),

@@ -53,6 +53,7 @@ module cm_cond_res #(
   localparam integer GROUPS = 12;
   localparam integer U_W = 20;
   localparam integer SUM_W = Q * 2 * U_W;
+  localparam integer SRES_W = CM_COND_W2_W + $clog2(12 * NA);  // residual power, Q.16
 
   input wire clk;
   input wire rst_n;
@@ -74,7 +75,7 @@ module cm_cond_res #(
   output wire [GROUPS*8-1:0] acc_vexp_flat;
   output wire acc_vlive;
   output wire pow_valid;
-  output wire [31:0] pow_pres;
+  output wire [CM_COND_PRES_W-1:0] pow_pres;
   output wire [31:0] pow_pa;
 
   // VIRTUAL COLUMNS, SECOND PASS
@@ -103,7 +104,7 @@ module cm_cond_res #(
   wire acc_we;
   wire [5:0] acc_waddr;
   wire [SUM_W-1:0] acc_wdata;
-  wire [40:0] acc_sres;
+  wire [SRES_W-1:0] acc_sres;
 
   cm_cond_racc #(
       .ANTENNAS(ANTENNAS)
@@ -134,6 +135,7 @@ module cm_cond_res #(
   );
 
   cm_cond_rpow #(
+      .LAYERS  (LAYERS),
       .ANTENNAS(ANTENNAS)
   ) u_rpow (
       .clk      (clk),

@@ -1,5 +1,6 @@
 // Residual power of a set in noise units, and its share per live antenna for the report.
 module cm_cond_rpow #(
+    parameter integer LAYERS   = 16,
     parameter integer ANTENNAS = 64
 ) (
     clk,
@@ -14,10 +15,18 @@ module cm_cond_rpow #(
     out_pa
 );
 
+  // Shared constant files: most of their names are not used by this module.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cm_defs.vh"
+  `include "cm_cond.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   localparam integer NA = ANTENNAS;
   localparam integer N_W = $clog2(ANTENNAS + 1);
-  localparam integer SRES_W = 41;
+  localparam integer SRES_W = CM_COND_W2_W + $clog2(12 * NA);
   localparam integer PROD_W = SRES_W + 12;
+  localparam integer VAL_W = PROD_W - 23;  // P_res before its mantissa is cut
+  localparam integer PRES_W = CM_COND_PRES_W;
   localparam integer RECIP_W = 47;  // ceil(2^46 / N), 2^46 for N = 1
   localparam integer PIPE = 4;
   localparam [11:0] THIRD_OF_1024 = 12'd2731;  // 2731 2^-23 for 1/3072
@@ -32,7 +41,7 @@ module cm_cond_rpow #(
   input wire [NA-1:0] in_live;
 
   output wire out_valid;
-  output wire [31:0] out_pres;  // UQ24.8
+  output wire [PRES_W-1:0] out_pres;  // UQ.8, exponent above the mantissa
   output wire [31:0] out_pa;  // UQ16.16
 
   genvar g;
@@ -107,33 +116,54 @@ module cm_cond_rpow #(
   end
 
   // STAGE 2: P_RES AND RECIPROCAL
-  // Sres stays below 2^41, so P_res stays below 2^30 and its saturation never acts.
+  // From 2^30 up P_res has a nonzero exponent and pa saturates for every live count, so the
+  // quotient takes the low 32 bits only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PROD_W-1:0] prod_round = prod1_q + {{(PROD_W - 23) {1'b0}}, 1'b1, 22'd0};
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [VAL_W-1:0] pres_value = prod_round[PROD_W-1:23];
 
+  reg [VAL_W-1:0] value2_q;
   reg [31:0] pres2_q;
+  reg big2_q;
   reg [RECIP_W-1:0] recip2_q;
   reg keep2_q;
 
   always @(posedge clk) begin
-    pres2_q  <= {{(55 - PROD_W) {1'b0}}, prod_round[PROD_W-1:23]};
+    value2_q <= pres_value;
+    pres2_q  <= pres_value[31:0];
+    big2_q   <= pres_value[VAL_W-1:30] != {(VAL_W - 30) {1'b0}};
     recip2_q <= recip_table[count1_q];
     keep2_q  <= read1_q && (count1_q != {N_W{1'b0}});
   end
 
-  // STAGE 3: PARTIAL PRODUCTS OF 256 P_RES / N_LIVE
-  reg [31:0] pres3_q;
+  // STAGE 3: MANTISSA, AND PARTIAL PRODUCTS OF 256 P_RES / N_LIVE
+  wire [CM_COND_FL_MAN_W-1:0] pres_man;
+  wire [CM_COND_FL_EXP_W-1:0] pres_exp;
+
+  cm_cond_fl #(
+      .IN_W (VAL_W),
+      .MAN_W(CM_COND_FL_MAN_W),
+      .EXP_W(CM_COND_FL_EXP_W)
+  ) u_pres (
+      .in_value(value2_q),
+      .out_man (pres_man),
+      .out_exp (pres_exp)
+  );
+
+  reg [PRES_W-1:0] pres3_q;
   reg [47:0] part_lo3_q;
   reg [47:0] part_mid3_q;
   reg [46:0] part_hi3_q;
+  reg big3_q;
   reg keep3_q;
 
   always @(posedge clk) begin
-    pres3_q     <= pres2_q;
+    pres3_q     <= {pres_exp, pres_man};
     part_lo3_q  <= pres2_q * recip2_q[15:0];
     part_mid3_q <= pres2_q * recip2_q[31:16];
     part_hi3_q  <= pres2_q * recip2_q[46:32];
+    big3_q      <= big2_q;
     keep3_q     <= keep2_q;
   end
 
@@ -142,9 +172,9 @@ module cm_cond_rpow #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [80:0] quotient_full = {33'd0, part_lo3_q} + {17'd0, part_mid3_q, 16'd0} + {2'd0, part_hi3_q, 32'd0};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire pa_over = quotient_full[80:70] != 11'd0;
+  wire pa_over = big3_q || (quotient_full[80:70] != 11'd0);
 
-  reg [31:0] pres4_q;
+  reg [PRES_W-1:0] pres4_q;
   reg [31:0] pa4_q;
 
   always @(posedge clk) begin

@@ -1,15 +1,18 @@
 // Complex product m r requantized to int16 with round-half-up and symmetric saturation.
 module cm_cond_scale #(
-    parameter integer LEFT_MAX = 19  // largest left shift that can occur
+    parameter integer LEFT_MAX = 19,  // largest left shift that can occur
+    parameter integer ENERGY   = 0    // build the energy mantissas
 ) (
     input  wire        clk,
     input  wire        adv,
-    input  wire [31:0] in_m,     // I in the low half
-    input  wire [15:0] in_r,     // unsigned factor
-    input  wire [ 7:0] in_n,     // signed right shift, negative shifts left
-    input  wire        in_keep,  // clear forces a zero result
-    output wire [31:0] out_s,    // three cycles later
-    output wire [ 5:0] out_blen  // bit length of max(|pI|, |pQ|)
+    input  wire [31:0] in_m,      // I in the low half
+    input  wire [15:0] in_r,      // unsigned factor
+    input  wire [ 7:0] in_n,      // signed right shift, negative shifts left
+    input  wire        in_keep,   // clear forces a zero result
+    output wire [31:0] out_s,     // three cycles later
+    output wire [ 5:0] out_blen,  // bit length of max(|pI|, |pQ|)
+    output wire [31:0] out_e,     // energy mantissas, out_s where it does not saturate
+    output wire [ 4:0] out_f      // energy shift, 4^f
 );
 
   localparam integer WIDE_W = 34 + LEFT_MAX;
@@ -83,17 +86,63 @@ module cm_cond_scale #(
   wire signed [WIDE_W-1:0] shifted_i = right2_q ? (wide_i >>> shift2_q) : (wide_i <<< shift2_q);
   wire signed [WIDE_W-1:0] shifted_q = right2_q ? (wide_q >>> shift2_q) : (wide_q <<< shift2_q);
 
+  wire [31:0] s_next = zero2_q ? 32'd0 : {saturate(shifted_q), saturate(shifted_i)};
+
   reg [31:0] s_q;
   reg [5:0] blen_q;
 
   always @(posedge clk) begin
     if (adv) begin
-      s_q    <= zero2_q ? 32'd0 : {saturate(shifted_q), saturate(shifted_i)};
+      s_q    <= s_next;
       blen_q <= bit_length(mag_q_q);
     end
   end
 
   assign out_s    = s_q;
   assign out_blen = blen_q;
+
+  // ENERGY MANTISSAS
+  // Where the larger part reaches 2^15 before saturation, both magnitudes are cut to the 15
+  // bits below the leading one of the larger, and the shift f = blen - n - 15 restores them.
+  generate
+    if (ENERGY != 0) begin : g_energy
+      reg [30:0] mag_i2_q;
+      reg [30:0] mag_q2_q;
+      reg signed [8:0] n2_q;
+
+      always @(posedge clk) begin
+        if (adv) begin
+          mag_i2_q <= mag_i[30:0];
+          mag_q2_q <= mag_q[30:0];
+          n2_q     <= {n1_q[7], n1_q};
+        end
+      end
+
+      wire [5:0] blen = bit_length(mag_q_q);
+      wire signed [8:0] over = $signed({3'b000, blen}) - n2_q - 9'sd15;
+      wire wide = !zero2_q && (over > 9'sd0);
+      wire [4:0] lead = 5'd31 - blen[4:0];
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [30:0] top_i = mag_i2_q << lead;
+      wire [30:0] top_q = mag_q2_q << lead;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      reg [31:0] e_q;
+      reg [4:0] f_q;
+
+      always @(posedge clk) begin
+        if (adv) begin
+          e_q <= wide ? {1'b0, top_q[30:16], 1'b0, top_i[30:16]} : s_next;
+          f_q <= wide ? over[4:0] : 5'd0;
+        end
+      end
+
+      assign out_e = e_q;
+      assign out_f = f_q;
+    end else begin : g_plain
+      assign out_e = 32'd0;
+      assign out_f = 5'd0;
+    end
+  endgenerate
 
 endmodule

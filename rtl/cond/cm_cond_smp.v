@@ -41,7 +41,9 @@ module cm_cond_smp #(
   localparam integer DW = 8 * ANTENNAS;
   localparam integer C_W = CM_COND_C_W;
   localparam integer NQ_W = CM_COND_NQ_W;
-  localparam integer PE_W = CM_COND_PE_W + 64;  // with P_res of both updates
+  localparam integer PRES_W = CM_COND_PRES_W;
+  localparam integer VAL_W = CM_COND_FL_VAL_W;
+  localparam integer PE_W = CM_COND_PE_W + 2 * PRES_W;  // with P_res of both updates
   localparam integer PE_PRES0 = CM_COND_PE_W;
   localparam integer TAB_W = 2 * CM_BANK_W;
   localparam integer CNT_W = $clog2(CM_COND_PFIFO_DEPTH + 1);
@@ -49,6 +51,7 @@ module cm_cond_smp #(
   localparam integer GROUP = NA / GROUPS;
   localparam integer TREE = $clog2(NL);
   localparam integer ALIGN = 4 - TREE;  // norm sum reaches stage 6 with the exponent item
+  localparam integer SUM_W = VAL_W + TREE + 1;  // expected power before its mantissa is cut
   localparam integer OUT_W = 2 + CM_HDR_W + CM_SEXP_W + CM_POW_W + DW;
   localparam integer LIVE_W = ($clog2(NA + 1) > 5) ? $clog2(NA + 1) : 5;
 
@@ -228,7 +231,15 @@ module cm_cond_smp #(
   wire [NA*C_W-1:0] par_shift = s1_upd_q ? par_data[CM_COND_PE_C1+:NA*C_W] : par_data[CM_COND_PE_C0+:NA*C_W];
   wire [NA-1:0] par_live = s1_upd_q ? par_data[CM_COND_PE_L1+:NA] : par_data[CM_COND_PE_L0+:NA];
   wire [NL*NQ_W-1:0] par_nq = s1_upd_q ? par_data[CM_COND_PE_N1+:NL*NQ_W] : par_data[CM_COND_PE_N0+:NL*NQ_W];
-  wire [31:0] par_pres = par_data[PE_PRES0+s1_upd_q*32+:32];
+  wire [PRES_W-1:0] par_pres = par_data[PE_PRES0+s1_upd_q*PRES_W+:PRES_W];
+
+  // Norms and residual powers arrive as a mantissa and an exponent
+  function automatic [VAL_W-1:0] fl_value(input [NQ_W-1:0] fl);
+    begin
+      fl_value = {{(VAL_W - CM_COND_FL_MAN_W) {1'b0}}, fl[CM_COND_FL_MAN_W-1:0]} <<
+          fl[NQ_W-1:CM_COND_FL_MAN_W];
+    end
+  endfunction
 
   reg s2_valid_q;
   reg [1:0] s2_kind_q;
@@ -238,8 +249,8 @@ module cm_cond_smp #(
   reg [Q-1:0] s2_keep_q;
   reg [NA*C_W-1:0] s2_shift_q;
   reg [NA-1:0] s2_live_q;
-  reg [NL*NQ_W-1:0] s2_nq_q;
-  reg [31:0] pres_q[2:6];  // residual power of the symbol's update, stages 2 to 6
+  reg [NL*VAL_W-1:0] s2_nq_q;
+  reg [VAL_W-1:0] pres_q[2:6];  // residual power of the symbol's update, stages 2 to 6
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,24 +275,24 @@ module cm_cond_smp #(
       s2_keep_q   <= par_erase ? {Q{1'b0}} : par_live[s1_qtr_q*Q+:Q];
       s2_shift_q  <= par_shift;
       s2_live_q   <= par_erase ? {NA{1'b0}} : par_live;
-      pres_q[2]   <= par_erase ? 32'd0 : par_pres;
+      pres_q[2]   <= par_erase ? {VAL_W{1'b0}} : fl_value(par_pres);
       for (i = 3; i <= 6; i = i + 1) begin
         pres_q[i] <= pres_q[i-1];
       end
       for (i = 0; i < NL; i = i + 1) begin
-        s2_nq_q[i*NQ_W+:NQ_W] <= (s1_sel_q[i] && !par_erase && (s1_kind_q == CM_KIND_EXP)) ?
-            par_nq[i*NQ_W+:NQ_W] : {NQ_W{1'b0}};
+        s2_nq_q[i*VAL_W+:VAL_W] <= (s1_sel_q[i] && !par_erase && (s1_kind_q == CM_KIND_EXP)) ?
+            fl_value(par_nq[i*NQ_W+:NQ_W]) : {VAL_W{1'b0}};
       end
     end
   end
 
   // EXPECTED POWER OF THE SYMBOL'S LAYERS
-  wire [NQ_W+TREE-1:0] nq_sum;
+  wire [VAL_W+TREE-1:0] nq_sum;
 
   cm_cond_sum #(
       .COUNT(NL),
-      .IN_W (NQ_W),
-      .OUT_W(NQ_W + TREE)
+      .IN_W (VAL_W),
+      .OUT_W(VAL_W + TREE)
   ) u_nq_sum (
       .clk     (clk),
       .adv     (adv),
@@ -289,11 +300,11 @@ module cm_cond_smp #(
       .out_sum (nq_sum)
   );
 
-  wire [NQ_W+TREE-1:0] nq_aligned;
+  wire [VAL_W+TREE-1:0] nq_aligned;
 
   generate
     if (ALIGN > 0) begin : g_align
-      reg [NQ_W+TREE-1:0] delay_q[1:ALIGN];
+      reg [VAL_W+TREE-1:0] delay_q[1:ALIGN];
       always @(posedge clk) begin
         if (adv) begin
           delay_q[1] <= nq_sum;
@@ -491,6 +502,8 @@ module cm_cond_smp #(
       wire [ANT_W-1:0] ant_index = {s5_qtr_q, lane};
       /* verilator lint_off UNUSEDSIGNAL */
       wire [5:0] blen;
+      wire [31:0] energy;
+      wire [4:0] energy_shift;
       /* verilator lint_on UNUSEDSIGNAL */
 
       cm_cond_scale #(
@@ -503,7 +516,9 @@ module cm_cond_smp #(
           .in_n    (nsh_q[ant_index*8+:8]),
           .in_keep (s5_keep_q[g] && (s5_kind_q == CM_KIND_DATA)),
           .out_s   (lane_out[32*g+:32]),
-          .out_blen(blen)
+          .out_blen(blen),
+          .out_e   (energy),
+          .out_f   (energy_shift)
       );
     end
   endgenerate
@@ -513,16 +528,27 @@ module cm_cond_smp #(
   reg [1:0] side_kind_q[0:2];
   reg [CM_HDR_W-1:0] side_hdr_q[0:2];
   reg [7:0] side_sexp_q[0:2];
-  reg [CM_POW_W-1:0] side_epow_q[1:2];
+  reg [SUM_W-1:0] side_sum_q;
+  reg [CM_POW_W-1:0] side_epow_q;
   reg [LIVE_W-1:0] s6_count_q;
 
-  // Expected power, saturated to 32 bits. The noise term is the larger of the live count
-  // and the residual power, which is zero without a residual record.
-  wire [31:0] live_power = {{(24 - LIVE_W) {1'b0}}, s6_count_q, 8'd0};
-  wire [31:0] noise_term = (pres_q[6] > live_power) ? pres_q[6] : live_power;
-  wire [NQ_W+TREE+1:0] epow_wide = {2'b00, nq_aligned} + {{(NQ_W + TREE - 30) {1'b0}}, noise_term};
-  wire [CM_POW_W-1:0] epow_sat = (epow_wide[NQ_W+TREE+1:CM_POW_W] != 0) ? {CM_POW_W{1'b1}} :
-      epow_wide[CM_POW_W-1:0];
+  // Expected power. The noise term is the larger of the live count and the residual power,
+  // which is zero without a residual record.
+  wire [VAL_W-1:0] live_power = {{(VAL_W - LIVE_W - 8) {1'b0}}, s6_count_q, 8'd0};
+  wire [VAL_W-1:0] noise_term = (pres_q[6] > live_power) ? pres_q[6] : live_power;
+  wire [SUM_W-1:0] epow_sum = {1'b0, nq_aligned} + {{(TREE + 1) {1'b0}}, noise_term};
+  wire [CM_POW_MAN_W-1:0] epow_man;
+  wire [CM_POW_EXP_W-1:0] epow_exp;
+
+  cm_cond_fl #(
+      .IN_W (SUM_W),
+      .MAN_W(CM_POW_MAN_W),
+      .EXP_W(CM_POW_EXP_W)
+  ) u_epow (
+      .in_value(side_sum_q),
+      .out_man (epow_man),
+      .out_exp (epow_exp)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -543,11 +569,11 @@ module cm_cond_smp #(
       side_kind_q[1] <= side_kind_q[0];
       side_hdr_q[1]  <= side_hdr_q[0];
       side_sexp_q[1] <= side_sexp_q[0];
-      side_epow_q[1] <= epow_sat;
+      side_sum_q     <= epow_sum;
       side_kind_q[2] <= side_kind_q[1];
       side_hdr_q[2]  <= side_hdr_q[1];
       side_sexp_q[2] <= side_sexp_q[1];
-      side_epow_q[2] <= side_epow_q[1];
+      side_epow_q    <= {epow_exp, epow_man};
     end
   end
 
@@ -568,7 +594,7 @@ module cm_cond_smp #(
         side_kind_q[2],
         side_hdr_q[2],
         is_exp ? side_sexp_q[2] : 8'd0,
-        is_exp ? side_epow_q[2] : {CM_POW_W{1'b0}},
+        is_exp ? side_epow_q : {CM_POW_W{1'b0}},
         lane_out
       }),
       .out_valid(out_valid),

@@ -12,4 +12,4 @@ localparam integer CM_CB_RSH_MAX = 72;
 localparam integer CM_CB_Q_W = 18;  // doubled output before rounding
 localparam integer CM_CB_RHS_W = 52;  // 12 epow burst_thresh
 localparam integer CM_CB_TQ_W = 42;  // power threshold in sample units, saturated
-localparam integer CM_CB_POW_SHIFT = 20;  // k = 2 sexp + 20
+localparam integer CM_CB_POW_SHIFT = 20;  // k = 2 sexp + 20 - ee

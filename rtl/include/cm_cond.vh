@@ -5,7 +5,12 @@ localparam integer CM_COND_DEXP_MIN = -4;  // column exponent floor, keeps the l
 localparam integer CM_COND_SEXP_HEAD = 16;  // block exponent above the largest live antenna shift
 localparam integer CM_COND_V_SHIFT = 8;  // energy values in Q.8
 localparam integer CM_COND_Q_FRAC = 15;  // H~ mantissas in Q1.15
-localparam integer CM_COND_NQ_W = 30;  // rounded column norm, UQ.8
+localparam integer CM_COND_W2_W = 79;  // entry energy, Q.16
+localparam integer CM_COND_FL_MAN_W = 30;  // mantissa of a norm or residual power
+localparam integer CM_COND_FL_EXP_W = 6;  // and its exponent, above the mantissa
+localparam integer CM_COND_NQ_W = CM_COND_FL_MAN_W + CM_COND_FL_EXP_W;  // rounded column norm, UQ.8
+localparam integer CM_COND_PRES_W = CM_COND_FL_MAN_W + CM_COND_FL_EXP_W;  // residual power, UQ.8
+localparam integer CM_COND_FL_VAL_W = 78;  // value of either, below 2^78
 localparam integer CM_COND_C_W = 7;  // whitening shift c, signed
 
 // PIPELINE

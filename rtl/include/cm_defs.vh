@@ -91,7 +91,9 @@ localparam integer CM_UEXP_W = 6;  // unbias exponent, unsigned left shift
 localparam integer CM_LLRM_W = 16;  // LLR multiplier
 localparam integer CM_LLRS_W = 5;  // LLR right shift
 localparam integer CM_LLR_W = 8;
-localparam integer CM_POW_W = 32;  // power sums, Q24.8 noise units
+localparam integer CM_POW_MAN_W = 32;  // expected power mantissa, UQ.8 noise units
+localparam integer CM_POW_EXP_W = 6;  // its power-of-two exponent, above the mantissa
+localparam integer CM_POW_W = CM_POW_MAN_W + CM_POW_EXP_W;
 
 // PER-LAYER SCALARS OF A W SET, PACKED LSB FIRST
 localparam integer CM_SC_WEXP = 0;

@@ -44,7 +44,7 @@ module tb_cond;
   wire [GROUPS*8-1:0] acc_vexp_flat;
   wire acc_vlive;
   wire pow_valid;
-  wire [31:0] pow_pres;
+  wire [35:0] pow_pres;
   wire [31:0] pow_pa;
   logic vc_buf;
   logic [15:0] vc_gm;
@@ -200,7 +200,7 @@ module tb_cond;
                      cases[n].vlive));
     checks++;
     while (!pow_valid) @(posedge clk);
-    if (pow_pres != cases[n].pres[31:0])
+    if (pow_pres != cases[n].pres[35:0])
       fail($sformatf("case %0d: P_res %0d, model %0d", n, pow_pres, cases[n].pres));
     if (pow_pa != cases[n].pa[31:0])
       fail($sformatf("case %0d: pa %0d, model %0d", n, pow_pa, cases[n].pa));

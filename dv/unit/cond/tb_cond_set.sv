@@ -267,7 +267,8 @@ module tb_cond_set;
   endtask
 
   // One data symbol of zero samples. No allocation owns a layer in the empty table, so the
-  // expected power of the symbol is its noise term alone.
+  // expected power of the symbol is its noise term alone. With +power=1 allocation 0 owns
+  // every layer and has data on the symbol, so the power adds the norms of the layer mask.
   task automatic send_samples(input int n);
     int b;
     fet_smp_valid <= 1'b1;
@@ -287,7 +288,7 @@ module tb_cond_set;
 
   always @(posedge clk) begin
     if (rst_n && cond_smp_valid && (cond_smp_kind == CM_KIND_EXP)) begin
-      if (cond_smp_epow != cases[epow_seen].epow[31:0])
+      if (cond_smp_epow != cases[epow_seen].epow[CM_POW_W-1:0])
         fail($sformatf("case %0d: expected power %0d, model %0d", epow_seen, cond_smp_epow,
                        cases[epow_seen].epow));
       checks++;
@@ -348,8 +349,8 @@ module tb_cond_set;
 
   always @(posedge clk) begin
     if (rst_n && dut.par_push && dut.par_space) begin
-      if (dut.par_push_data[PE_W+:32] != cases[pres_seen].pres[31:0])
-        fail($sformatf("case %0d: P_res %0d, model %0d", pres_seen, dut.par_push_data[PE_W+:32],
+      if (dut.par_push_data[PE_W+:CM_COND_PRES_W] != cases[pres_seen].pres[CM_COND_PRES_W-1:0])
+        fail($sformatf("case %0d: P_res %0d, model %0d", pres_seen, dut.par_push_data[PE_W+:CM_COND_PRES_W],
                        cases[pres_seen].pres));
       if (dut.rpt_push_data[RP_W+:32] != cases[pres_seen].pa[31:0])
         fail($sformatf("case %0d: pa %0d, model %0d", pres_seen, dut.rpt_push_data[RP_W+:32],
@@ -363,6 +364,7 @@ module tb_cond_set;
   string root;
   string vec;
   int stream = 0;
+  int power = 0;
 
   initial begin
     int code, n;
@@ -385,12 +387,13 @@ module tb_cond_set;
     if (!$value$plusargs("root=%s", root)) root = "../..";
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("stream=%d", stream));
+    void'($value$plusargs("power=%d", power));
     vec = "cond_set_vectors.txt";
     code = $system($sformatf(
-        "python3 %s/dv/unit/cond/cond_vectors.py %s --antennas %0d --sets %0d --cases %0d --seed %0d%s",
+        "python3 %s/dv/unit/cond/cond_vectors.py %s --antennas %0d --sets %0d --cases %0d --seed %0d%s%s",
         root, vec, ANTENNAS, LAYERS, CASES, seed,
         (stream == 1) ? " --stream irc" : (stream == 2) ? " --stream base" :
-        (stream == 3) ? " --stream mixed" : ""));
+        (stream == 3) ? " --stream mixed" : "", power ? " --power" : ""));
     if (code != 0) begin
       $error("vector generation failed");
       $finish;
@@ -404,6 +407,8 @@ module tb_cond_set;
     cases = new[ncases];
     for (n = 0; n < ncases; n++) read_case(cases[n]);
     $fclose(fd);
+
+    if (power) ctl_tab[CM_SR_W+CM_AR_BITMAP_LO] = 1'b1;
 
     repeat (4) @(posedge clk);
     #0.1 rst_n = 1'b1;
