@@ -12,7 +12,10 @@ Missed targets
   the completion entry's B response, against the 190,000 of the requirements (Targets).
   Every LLR and report byte equals the integer model. The deprecoder's tail after the
   last store write adds to the combiner's time. With the allocation on PRBs 0 to 269
-  (``top_dfts_full_256_low_prod``) the same slot takes 189,727 cycles and passes.
+  (``top_dfts_full_256_low_prod``) the same slot takes 189,727 cycles and passes. Over
+  case seeds 1 to 5 (the ``C SEED`` record, which sets the testbench's latency and ready
+  draws) the slot took 191,520 to 191,597 cycles, and 189,595 to 189,727 on PRBs 0 to
+  269.
 * Abort bound at 4 layers by 8 antennas, composed from unbounded proofs: 1,495,186 cycles
   for the largest slot at the small size plus the wait for software, 66,624 more for
   CP-OFDM chunks in flight and 73,094 more for an open DFT-s-OFDM chunk. It still reads
