@@ -186,6 +186,7 @@ Test                                  Checks
 ``top_power_high_snr_prod``          16 orthogonal columns at 46 dB per layer and antenna on PRBs 0 and 1: no power burst
 ``top_power_burst_46db_prod``        the same with a burst 20 dB over the expected power on one PRB-symbol, counted once
 ``top_power_irc_residual``           MMSE-IRC beside an interferer 50 dB over the noise, residual power the larger term: no burst
+``top_power_full_range``             estimates and samples near full scale at exponent 15, noise code 1: no burst
 ``top_c_timeouts``                    hung estimate, descriptor and health reads on manager C, then a clean slot
 ``top_order_refused_reports``         12 refused slots beside 24-report slots and a zero-fill, port order bounds
 ``top_order_completion_cycle``        short slots cycling past an aborted slot, completion order bound

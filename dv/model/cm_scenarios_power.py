@@ -106,6 +106,32 @@ def scenario_power_hot_antenna_prod(case, rng):
     scenario_power_hot_antenna(case, rng, 20, 1e6)
 
 
+# TOP OF THE WHITENED RANGE
+def scenario_power_full_range(case, rng):
+    """Estimates and samples near full scale at exponent 15 with noise code 1 on every antenna.
+
+    One QPSK layer per PRB keeps the samples in range, and every whitened part is near
+    2^30 noise standard deviations, so the expected power sits near the top of its range.
+    No PRB-symbol may be flagged.
+    """
+    gen = _gen()
+    params = case.params
+    name = "power_full_range"
+    columns = orthogonal_columns(rng, params.antennas, params.layers)
+    power = (31_000.0 * 2 ** 15) ** 2
+    overrides = {(0, prb, a): 1 for prb in range(params.prbs) for a in range(params.antennas)}
+    cfg = chan.SlotConfig(snr_db=10 * math.log10(power), channel="fixed", fixed=columns, noise_var=1.0,
+                          noise_spread=1.0, sample_noise=False, noise_code_override=overrides)
+    allocs = [gen.alloc_at(0, prb, prb, 1, [prb % params.layers], lay.MOD_QPSK, gen.DATA13)
+              for prb in range(params.prbs)]
+    slot = lay.Slot(slot_id=0xE60, nupd=1, s0=2, allocs=allocs)
+    plan = gen.SlotPlan(slot, 0, cfg, check=power_counts(name, [0] * len(allocs)))
+    for alloc in allocs:
+        expect_power_fields(case, alloc, 0)
+    case.config("MAXCYCLES 200000")
+    gen.build(case, [plan], rng)
+
+
 # SIXTEEN LAYERS AT HIGH SNR
 def high_snr_slot(number=0):
     gen = _gen()
@@ -172,4 +198,5 @@ SCENARIOS = {
     "power_high_snr_prod": (scenario_power_high_snr_prod, lay.PRODUCTION),
     "power_burst_46db_prod": (scenario_power_burst_46db_prod, lay.PRODUCTION),
     "power_irc_residual": (scenario_power_irc_residual, lay.SMALL),
+    "power_full_range": (scenario_power_full_range, lay.SMALL),
 }

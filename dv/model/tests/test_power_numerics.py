@@ -155,7 +155,8 @@ def test_residual_power_does_not_saturate():
 
 
 # SCENARIOS
-@pytest.mark.parametrize("name, count", [("power_hot_antenna_two", 12), ("power_irc_residual", 2)])
+@pytest.mark.parametrize("name, count", [("power_hot_antenna_two", 12), ("power_irc_residual", 2),
+                                         ("power_full_range", 6)])
 def test_power_cases_expect_no_flag_at_the_port(name, count):
     case = gen_case.generate(name, 1)
     masked = [line.split() for line in case.text().splitlines() if line.startswith("E M ")]
