@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Generates the residual path vectors of the conditioning bench from the integer IRC model.
 
-The residual power, its report share and the expected power come from cond_power.py.
+The residual power, its report share and the expected power come from cond_power.py, and
+each must equal the integer model's.
 """
 import argparse
 import os
@@ -69,6 +70,8 @@ def make_case(rng, antennas, index):
     q, dexp = irc.cond_residual(res_re, res_im, res_exp, hset, groups, gm, gexp)
     p_res = cp.residual_power(res_re, res_im, res_exp, hset.r, hset.c, live)
     pa = cp.report_share(p_res, live, True)
+    assert irc.residual_power(res_re, res_im, res_exp, hset) == cp.fl_value(p_res)
+    assert irc.residual_power_report(cp.fl_value(p_res), hset, True) == pa
     p_res = cp.fl_pack(p_res, cp.MAN_W)
     return dict(groups=groups, gm=gm, gexp=gexp, r=r, c=c, live=live, res_exp=res_exp, res_re=res_re,
                 res_im=res_im, q=q, dexp=dexp, p_res=p_res, pa=pa, vlive=int(np.any(q)))
@@ -216,6 +219,8 @@ def make_set(rng, layers, antennas, index, stream=None, power=False):
         vq, vdexp = irc.cond_residual(res_re, res_im, res_exp, hset, kv, gm, gexp)
         p_res = cp.residual_power(res_re, res_im, res_exp, hset.r, hset.c, hset.live)
         pa = cp.report_share(p_res, hset.live, True)
+        assert irc.residual_power(res_re, res_im, res_exp, hset) == cp.fl_value(p_res)
+        assert irc.residual_power_report(cp.fl_value(p_res), hset, True) == pa
         # A set whose virtual columns are all zero after scale and alignment is the set of
         # MMSE-IRC off, with K_p, P_res and pa as computed
         if np.any(vq):
@@ -227,8 +232,10 @@ def make_set(rng, layers, antennas, index, stream=None, power=False):
     if not erased:
         live, nq = cp.set_power(est_re, est_im, est_exp, hset.r, hset.c, layer_mask, hc, dead_thresh)
         assert live == [bool(v) for v in hset.live]
+        assert [cp.fl_value(v) for v in nq] == [int(v) for v in hset.nq]
         with_data = [k for k in range(layers) if (layer_mask >> k) & 1] if power else []
         epow = cp.expected_power(nq, with_data, live, p_res)
+        assert ci.expected_power(hset, with_data, cp.fl_value(p_res)) == cp.fl_pack(epow, cp.POW_MAN_W)
     p_res, epow = cp.fl_pack(p_res, cp.MAN_W), cp.fl_pack(epow, cp.POW_MAN_W)
     return dict(layer_mask=layer_mask, kp=kp, kv=kv, fallback=int(fallback), erased=int(erased), gm=gm, gexp=gexp,
                 dead_thresh=dead_thresh, p_res=p_res, pa=pa, epow=epow, hc=hc, est_re=est_re, est_im=est_im,
