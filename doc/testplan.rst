@@ -24,7 +24,8 @@ Testbench
 ---------
 
 * The read subordinates interleave IDs out of order, keep each ID in order, leave gaps
-  in ``rvalid`` and raise ``arready`` on 75% of cycles. A hung burst never returns.
+  in ``rvalid`` and raise ``arready`` on 75% of cycles unless the case sets
+  ``C ARREADY``. A hung burst never returns.
 * The scoreboard requires each strobed byte to be written once per ``E W`` range that
   covers it, counted since the last reset, and reports a write outside every range.
 * ``cm_axi_sva`` and the unit checkers of ``dv/sva`` are bound into ``cm_top``. Their
@@ -109,6 +110,9 @@ Test                                  Checks
 ``tpd_unit_small``                    ``cm_tpd`` on 75 cases (53 lengths, edge inputs, aborts, resets) against NumPy
 ``tpd_unit_small_rand``               the same from a random start state
 ``tpd_unit_prod``                     ``cm_tpd`` at 16 layers, and the DFT-s-OFDM tail
+``cond_set_power_small``, ``_prod``   high whitened power (one layer with antenna 3 at 5e4 to 1e6 noise units,
+                                      every layer at 46 dB, full scale, DMRS interference at 50 dB): expected
+                                      power, ``P_res`` and ``pa`` bit-exact, each entry energy within its bound
 ``wpath_unit_small``                  W sets, scalars and tags of ``cm_gram``, ``cm_chol`` and ``cm_solve``, H~ ownership,
                                       direct factors with column shifts 9 and 10, layers on each side of the drop bound
                                       sets with and without virtual columns, reciprocal chosen by ``kv`` as in the model
@@ -150,6 +154,8 @@ Test                                  Checks
 ``top_fault_prod_short``              the fault scenario at production size on 32 PRBs
 ``top_tp_two_allocs``                 two transform-precoded allocations, store writes during a transform
 ``top_dfts_long_prod``                a 270-PRB transform-precoded allocation beside full MU-MIMO, 190,000 cycles
+``top_dfts_full_256_prod``            the same at 256QAM, 5 to 25 dB, ``arready`` and ``awready`` always high, 190,000 cycles
+``top_dfts_full_256_low_prod``        the same with the transform-precoded allocation on PRBs 0 to 269
 ``top_dfts_sizes_prod``               1-PRB and 270-PRB transform-precoded allocations beside MU-MIMO
 ``top_tp_read_error``                 an erased PRB and a burst inside a transform-precoded allocation
 ``top_dfts_colocated``                identical columns at 40 dB beside a transform-precoded layer
@@ -184,6 +190,12 @@ Test                                  Checks
 ``top_cov_abort_flags``               allocations not admitted in aborted slots, completion flags 0x31
 ``top_power_thresh_limits``           power threshold saturating and shifting to zero at extreme exponents
 ``top_power_thresh_zero``             ``BURST_THRESH`` 0, every PRB-symbol a de-weighted burst
+``top_power_hot_antenna_two``        2-layer build, no noise, antenna 3 whitened to 5e4 to 3e5 noise units: no power burst
+``top_power_hot_antenna_prod``       the same at production size on 20 PRBs, 5e4 to 1e6 noise units
+``top_power_high_snr_prod``          16 orthogonal columns at 46 dB per layer and antenna on PRBs 0 and 1: no power burst
+``top_power_burst_46db_prod``        the same with a burst 20 dB over the expected power on one PRB-symbol, counted once
+``top_power_irc_residual``           MMSE-IRC beside an interferer 50 dB over the noise, residual power the larger term: no burst
+``top_power_full_range``             estimates and samples near full scale at exponent 15, noise code 1: no burst
 ``top_c_timeouts``                    hung estimate, descriptor and health reads on manager C, then a clean slot
 ``top_order_refused_reports``         12 refused slots beside 24-report slots and a zero-fill, port order bounds
 ``top_order_completion_cycle``        short slots cycling past an aborted slot, completion order bound
