@@ -563,9 +563,13 @@ each of its layers.
 A report's fields, flags and reason code included, are taken when the block builds the
 report, before its first write burst is issued. A report whose slot is aborted after it
 was built, but before its first burst has been granted to the write port, is built
-again. The grant comes a few cycles before the burst is issued. The write-response count
-and flag 9 cover the responses that arrived before the last build; the completion entry
-counts them all. An allocation whose report address is not 64-byte aligned gets no report, and the
+again. A report whose first burst is issued more than three cycles after the cycle
+counter reaches the deadline is built after the abort, and one issued three cycles after
+it or earlier was built before. Two slots that are due for abort in the same cycle, such
+as two slots with equal deadlines that are both compared, are aborted one cycle apart,
+and for the later one the figure is four cycles. The write-response count and flag 9
+cover the responses that arrived before the last build; the completion entry counts them
+all. An allocation whose report address is not 64-byte aligned gets no report, and the
 completion entry's malformed flag covers it. The health mask is read for every slot that
 is not refused.
 
