@@ -145,8 +145,7 @@ beat:
 the flag is decided on the expected power as ``cm_cond`` gives it, which never
 saturates. The RTL evaluates it as ``R > Tq`` with
 ``Tq = floor(T 2^-(2 sexp + 20 - ee))`` saturated to ``2^42 - 1``, which is the same test
-because ``R`` is an integer. The shift ``2 sexp + 20 - ee`` lies in [-100, 52]. With
-``ee = 0`` the rule is that of release 1.0.
+because ``R`` is an integer. The shift ``2 sexp + 20 - ee`` lies in [-100, 52].
 
 The flag is ``CM_FL_POWER_BURST`` in the symbol's side item on both outputs. It is
 computed for every symbol that is not erased, whether or not any layer of the symbol is

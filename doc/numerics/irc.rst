@@ -138,7 +138,7 @@ as a 30-bit mantissa and a 6-bit exponent (0 to 48) and is zero for an update wi
 residual record (``K = 0``, fallback or erased PRB). Nothing in it saturates, so
 interference on the DMRS raises the expected power at any level. Where every residual
 entry has ``L <= 7`` (parts below 128 noise standard deviations), ``Sres`` is below
-``2^41``, the exponent is zero and ``P_res`` is the release value.
+``2^41`` and the exponent of ``P_res`` is zero.
 
 The expected power of data symbol ``l`` becomes
 
