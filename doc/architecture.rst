@@ -621,7 +621,7 @@ the pivot stages, within the Cholesky pass of the base.
        positions
    * - ``cm_chol``
      - works on positions, and a second Newton step gives the pivot stages a 24-bit
-       reciprocal on sets with virtual columns (the release reciprocal on the others)
+       reciprocal on sets with virtual columns (that of ``cm_recip`` on the others)
    * - ``cm_solve``
      - writes W rows and scalars through the position map, zero scalars for layers
        outside the mask, dropped virtual count on ``sol_rpt``

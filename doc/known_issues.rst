@@ -199,7 +199,7 @@ MMSE-IRC
 * MMSE-IRC counts white noise ``1 + gamma`` times, so its reported SINR is conservative
   by up to ``10 log10(1 + gamma)`` dB where noise dominates. The double model has the
   same property.
-* Finding I3 did not reproduce at the release word widths in the experiment (no guard
+* Finding I3 did not reproduce at the base word widths in the experiment (no guard
   rerun in 300 trials, 0.018 dB worst error), so the widths follow from finding I2.
 * The estimate ring has 20 beats to spare with MMSE-IRC (four 123-beat records in 512).
 * The MMSE-IRC accuracy sweeps (``make accuracy-irc``) have no dead or masked antennas, no

@@ -293,8 +293,8 @@ each used update.
 
 A set whose virtual columns are all zero reaches the W path with ``kv = 0`` (Virtual
 columns), and the W path computes every set with ``kv = 0`` in the base order with the
-release reciprocal. Its W rows, row exponents and scalars, and so its LLRs, are then those
-of MMSE-IRC off bit for bit, guard reruns included.
+reciprocal of ``cm_recip``. Its W rows, row exponents and scalars, and so its LLRs, are
+then those of MMSE-IRC off bit for bit, guard reruns included.
 
 Range and word widths
 ---------------------
@@ -320,8 +320,8 @@ SINR of a layer inherits the pivot errors of the later positions that cancel aga
   (its loading plus the noise that the earlier columns cannot explain), against a
   diagonal of about ``1 + gamma n_g N_live (1 + I) / 12``, with ``I`` the interference
   power per antenna. So ``rho_k <= (1 + I) N_live / (N_live - k)``, 37 dB for rank 4 at
-  30 dB (``I`` = 4,000), 64 live antennas and ``k = 15``. With the release reciprocal
-  (``eps = 2^-16.46``) the pivot error stays below 7%.
+  30 dB (``I`` = 4,000), 64 live antennas and ``k = 15``. With the reciprocal of
+  ``cm_recip`` (``eps = 2^-16.46``) the pivot error stays below 7%.
 * A virtual column that collapses onto the span of earlier positions, as when a residual
   equals a layer's channel, has an exact pivot equal to its loading, and ``rho_k`` is the
   column's whole energy over the loading, 37 to 52 dB with a 30 dB layer. Its pivot stays
@@ -337,7 +337,7 @@ keep their widths.
    :header-rows: 1
 
    * - Word
-     - Release
+     - Base
      - With MMSE-IRC
      - Reason
    * - Reciprocal of the pivot stages
@@ -365,8 +365,8 @@ keep their widths.
      - unchanged
      - the solve bounds hold for any pivot of at least ``2^-20``
 
-The pivot stages compute the wide reciprocal from the release cell's result ``y1`` (the
-``y`` of ``cm_recip``, steps 1 to 3, with the same normalized mantissa ``fn``):
+The pivot stages compute the wide reciprocal from ``y1``, the ``y`` of ``cm_recip``
+(steps 1 to 3), with the same normalized mantissa ``fn``:
 
 #. ``t2 = fn y1`` (below ``2^41``) and ``u2 = 2^41 - t2`` (positive, 41 bits).
 #. ``y = min(rhu(y1 u2, 34), 2^23)``, so ``1/x ~ y 2^-(23 + e)``.
@@ -374,13 +374,12 @@ The pivot stages compute the wide reciprocal from the release cell's result ``y1
 Over every 24-bit mantissa the relative error of ``y`` is at most ``1.2e-7`` (``2^-23``),
 and the bits of ``x`` below its top 24 add up to ``2^-23`` more.
 
-Only a set with virtual columns (``kv > 0`` in its set record) uses ``y``. Every other set
-uses ``y1 2^6`` in its place, which gives the release update
-``T = sat32(rhu(P y1_k, 17 + e_k))`` bit for bit with the shift ``23 + e_k``. We keep the
-release reciprocal there so that base sets, base results and every base test stay exactly
-as in release 1.0. A set whose virtual columns all vanish after the scale and alignment is
-sent with ``kv = 0`` (Virtual columns), so a set with zero residuals still equals
-MMSE-IRC off. ``cm_solve`` keeps the release cell for every set.
+Only a set with virtual columns (``kv > 0`` in its set record) uses ``y``. Every other
+set uses ``y1 2^6`` in its place, which gives the update
+``T = sat32(rhu(P y1_k, 17 + e_k))`` bit for bit with the shift ``23 + e_k``, so base
+sets and their tests follow the base numerics exactly. A set whose virtual columns all
+vanish after the scale and alignment is sent with ``kv = 0`` (Virtual columns), so a set
+with zero residuals equals MMSE-IRC off. ``cm_solve`` uses ``cm_recip`` for every set.
 
 The virtual loading clamp is the largest that the F22 format allows without touching
 the pivot clamp: ``dexp = 10`` gives ``load_k = 4``, which equals the clamp of 4 LSBs.
@@ -399,12 +398,12 @@ clamp equals its loading. Its pass-3 proof holds unchanged: it needs the diagona
 Pipeline cost
 ~~~~~~~~~~~~~
 
-Every stage stays within 2,500 ps if each product is registered before its sum, as in the
-release cells. The pivot stages fold the subtraction of each Newton step into the sum
-after the next product and take the pivot clamp into the normalization cycle, so both
-reciprocals are ready 7 cycles after the pivot enters a stage, as the release cell was
-(Cholesky and solve, Cholesky pipeline). The ``P y`` product keeps its count of partial
-products because 18 and 24 bits both take two chunks. A set without virtual columns takes
+Every stage stays within 2,500 ps if each product is registered before its sum, as in
+``cm_recip`` and ``cm_rsqrt``. The pivot stages fold the subtraction of each Newton step
+into the sum after the next product and take the pivot clamp into the normalization
+cycle, so both reciprocals are ready 7 cycles after the pivot enters a stage (Cholesky
+and solve, Cholesky pipeline). The ``P y`` product takes two chunks of partial products
+with an 18-bit and with a 24-bit ``y`` alike. A set without virtual columns takes
 ``y1 2^6`` from the same stage register, so every set sees the same delays.
 
 .. list-table::
@@ -450,7 +449,7 @@ channels, and ``gamma`` of 1 or, in 40% of trials, from 1/16 to 16.
 
    * - Case
      - Trials
-     - Release words
+     - Base words
      - IRC words
    * - IRC range, 16 layers, 64 antennas
      - 2,000 and 3,000
@@ -489,7 +488,7 @@ channels, and ``gamma`` of 1 or, in 40% of trials, from 1/16 to 16.
      - 0.23, 0.48 and 2.4 dB
 
 Each entry is the largest per-layer SINR difference over the layers of every trial.
-Where two trial counts are given, the first is for the release words. Up to the last
+Where two trial counts are given, the first is for the base words. Up to the last
 row, a wider ``A`` (F26 or F28) changed no figure by more than 0.001 dB, and a wider
 reciprocal square root changed none.
 

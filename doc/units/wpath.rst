@@ -20,9 +20,10 @@ reaches its interval with a pass latency of about two intervals.
 * Elements keep their position in the stream. Stage ``k`` captures column ``k`` as it
   passes, starts the pivot reciprocal on the pivot, and rewrites every element of a later
   column with ``a - P y 2^-(23+e)``. Earlier columns and column ``k`` pass unchanged.
-* Each pair carries a bit that says whether its set has virtual columns (``kv > 0``). The
-  stage latches it with the pivot and takes ``recip24`` for such a set and the release
-  reciprocal ``y1 2^6`` for any other (Cholesky numerics, Reciprocal cells).
+* Each pair carries a bit that says whether its set has virtual columns (``kv > 0``).
+  The stage latches it with the pivot and takes ``recip24`` for such a set and the
+  reciprocal ``y1 2^6`` of ``cm_recip`` for any other (Cholesky numerics, Reciprocal and
+  reciprocal-square-root cells).
 * The reciprocal is ready 7 cycles after the pivot enters a stage, and a trailing
   element needs it 4 cycles after it enters. When fewer than 3 pairs separate the pivot
   from the first trailing element, the stage delays the whole stream by the difference.
@@ -43,8 +44,8 @@ written:
   ``y1`` with the 17-bit halves of each band, and forms ``y = rhu(y1 2^41 - y1 t2, 34)``
   from them in one sum.
 
-Every product is still registered before the sum that follows it. The three cycles saved
-bring the pass latency back to that of release 1.0. ``python3
+Every product is registered before the sum that follows it, and the three cycles
+saved keep the reciprocal at the 7 cycles given above. ``python3
 dv/unit/wpath/check_recip_steps.py`` compares both results with the steps of the numerics
 over every 24-bit mantissa and exits nonzero on any difference.
 
