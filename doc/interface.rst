@@ -563,15 +563,15 @@ each of its layers.
 A report's fields, flags and reason code included, are taken when the block builds the
 report, before its first write burst is issued. A report whose slot is aborted after it
 was built, but before its first burst has been granted to the write port, is built
-again. A report whose first burst is issued more than three cycles after the cycle
-counter reaches the deadline is built after the abort, and one issued three cycles after
-it or earlier was built before. Two slots that are due for abort in the same cycle, such
-as two slots with equal deadlines that are both compared, are aborted one cycle apart,
-and for the later one the figure is four cycles. The write-response count and flag 9
-cover the responses that arrived before the last build; the completion entry counts them
-all. An allocation whose report address is not 64-byte aligned gets no report, and the
-completion entry's malformed flag covers it. The health mask is read for every slot that
-is not refused.
+again. A report whose first burst is issued more than three cycles after the cycle in
+which the cycle counter reaches the deadline is built after the abort, and one issued
+three cycles after that cycle or earlier was built before the abort. Two slots that are
+due for abort in the same cycle, such as two slots with equal deadlines that are both
+compared, are aborted one cycle apart, and for the later one the figure is four cycles.
+The write-response count and flag 9 cover the responses that arrived before the last
+build; the completion entry counts them all. An allocation whose report address is not
+64-byte aligned gets no report, and the completion entry's malformed flag covers it. The
+health mask is read for every slot that is not refused.
 
 For a transform-precoded allocation, 0x10 counts its PRB-symbols with data that the power
 check flagged, as for a CP-OFDM allocation. A burst on one data symbol that hits several
