@@ -10,7 +10,7 @@ localparam integer WR_CTX_ALL = 1 << WR_CTX_W;  // numbers a context index can t
 // QUEUES AND BURST CAPS
 localparam integer WR_OUTSTANDING = 32;  // bursts waiting for their B response
 localparam integer WR_WFIFO_DEPTH = 6;  // write beats behind the arbiter, kept under 4,096 bits
-localparam integer WR_TP_FIFO_DEPTH = 4;  // packed DFT-s-OFDM beats, kept under 4,096 bits
+localparam integer WR_TP_FIFO_DEPTH = 6;  // packed DFT-s-OFDM beats, kept under 4,096 bits
 localparam integer WR_TP_MAX_BEATS = 4;
 localparam integer WR_ZF_MAX_BEATS = 16;
 localparam integer WR_RPT_MAX_BEATS = 256;
