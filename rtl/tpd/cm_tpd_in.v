@@ -159,8 +159,11 @@ module cm_tpd_in #(
   wire store_held = engine_held || open_any || done_valid;
   wire conflict = store_held && (owner_bank != cur_bank_q) && !cur_abort;
 
+  // The next item can be taken in the cycle the held one leaves.
+  wire it_leave;
   wire is_head = (comb_t_kind == CM_KIND_HEAD);
-  assign comb_t_ready = alive_q && !ctl_clear && !it_valid_q && (is_head ? !side_busy : !conflict);
+  assign comb_t_ready = alive_q && !ctl_clear && (!it_valid_q || it_leave) &&
+      (is_head ? !side_busy : !conflict);
   wire accept = comb_t_valid && comb_t_ready;
 
   // LAYER STEP
@@ -228,6 +231,9 @@ module cm_tpd_in #(
       (!re_valid || re_ready);
   wire step_side = it_valid_q && it_side_q && !cur_abort && (|it_mask_q) && !re_valid;
   wire last_step = ~|(it_mask_q & ~({{(LAYERS - 1) {1'b0}}, 1'b1} << pick));
+  wire it_drop = it_valid_q && (cur_abort || !(|it_mask_q));
+
+  assign it_leave = it_drop || ((step_data || step_side) && last_step);
 
   wire [31:0] pick_data = it_data_q[32*pick+:32];
 
@@ -258,6 +264,18 @@ module cm_tpd_in #(
         re_valid <= 1'b0;
       end
 
+      // an item of an aborted bank or without layers leaves at once
+      if (it_drop) begin
+        it_valid_q <= 1'b0;
+        it_mask_q  <= {LAYERS{1'b0}};
+      end else if (step_data || step_side) begin
+        it_mask_q[pick] <= 1'b0;
+        if (last_step) begin
+          it_valid_q <= 1'b0;
+        end
+      end
+
+      // a new item overrides the leaving one
       if (accept && is_head) begin
         cur_bank_q  <= head_bank;
         cur_prb_q   <= comb_t_hdr[CM_HDR_PRB_LO+:CM_PRB_W];
@@ -273,17 +291,6 @@ module cm_tpd_in #(
         left_q     <= left_q - {{(COUNT_W - 1) {1'b0}}, 1'b1};
         it_sc_q    <= sc_q;
         sc_q       <= (comb_t_kind == CM_KIND_DATA) ? sc_q + 4'd1 : 4'd0;
-      end
-
-      // an item of an aborted bank or without layers leaves at once
-      if (it_valid_q && (cur_abort || !(|it_mask_q))) begin
-        it_valid_q <= 1'b0;
-        it_mask_q  <= {LAYERS{1'b0}};
-      end else if (step_data || step_side) begin
-        it_mask_q[pick] <= 1'b0;
-        if (last_step) begin
-          it_valid_q <= 1'b0;
-        end
       end
 
       if (step_data) begin
