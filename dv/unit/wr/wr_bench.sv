@@ -14,6 +14,7 @@ module wr_bench #(
   localparam integer NSLOT = 24;
   localparam integer MAXA = 24;
   localparam longint WATCHDOG = 4_000_000;
+  localparam real TP_RATE_MIN = 0.85;  // beats a cycle, at 90% wready
   localparam longint LLR_REGION = 64'h10_0000_0000 >> 4;
   localparam longint RPT_REGION = 64'h20_0000_0000 >> 4;
   localparam longint CQ_REGION = 64'h30_0000_0000 >> 4;
@@ -207,6 +208,7 @@ module wr_bench #(
   } alloc_kind_e;
 
   int n_slots = 0;
+  int tp_rate_slot = -1;  // slot whose DFT-s-OFDM write rate is checked
   int s_bank[NSLOT];
   int s_nalloc[NSLOT];
   int s_abort_at[NSLOT];
@@ -623,6 +625,11 @@ module wr_bench #(
       add_alloc(s, AK_ACTIVE, 0, 12, 4, 4, 5, 6, 7, 4, 0, all, 0);
       add_alloc(s, AK_ACTIVE, 3, 9, 1, 1, 0, 0, 0, 1, 1, half, 0);
       add_report_cases(all, one);
+      // A long DFT-s-OFDM chunk stream at 256QAM, one beat per item, whose write rate the
+      // deprecoder's tail budget assumes
+      s = new_slot("DFT-s-OFDM at 256QAM", -1, 0, 0, 0);
+      add_alloc(s, AK_ACTIVE, 0, 64, 1, 0, 0, 0, 0, 4, 1, all, 0);
+      tp_rate_slot = s;
     end
   endtask
 
@@ -641,6 +648,13 @@ module wr_bench #(
   int aw_accepted = 0;
   int w_bursts = 0;
   longint w_beats = 0;
+  // Beats of kept DFT-s-OFDM chunks at the port, and the cycles from the first to the last
+  // beat of each chunk, summed
+  longint tp_beats[NSLOT];
+  longint tp_span[NSLOT];
+  int tp_chunk[NSLOT];
+  longint tp_chunk_first[NSLOT];
+  longint tp_chunk_last[NSLOT];
   int err_pct = 0;
   bit b_wide = 0;
   longint stall_until = 0;
@@ -768,6 +782,22 @@ module wr_bench #(
           end
           h.beats++;
           w_beats++;
+          if (h.own >= 0 && h.own % 10 == 0 && h.own / 10000 < NSLOT) begin
+            int s, a;
+            s = h.own / 10000;
+            a = (h.own / 10) % 1000;
+            if (a < MAXA && a_tp[s][a] && a_kind[s][a] == AK_ACTIVE && s_abort_at[s] < 0) begin
+              int j;
+              j = (h.addr + (h.beats - 1) * BEAT - a_base[s][a]) / (12 * a_n[s][a] * qm_of(a_mod[s][a]));
+              if (tp_beats[s] == 0 || j != tp_chunk[s]) begin
+                if (tp_beats[s] != 0) tp_span[s] += tp_chunk_last[s] - tp_chunk_first[s] + 1;
+                tp_chunk[s] = j;
+                tp_chunk_first[s] = cycle;
+              end
+              tp_beats[s]++;
+              tp_chunk_last[s] = cycle;
+            end
+          end
           if (wlast != (h.beats == h.len)) begin
             $error("wlast %0b on beat %0d of %0d at %h", wlast, h.beats, h.len, h.addr);
             errors++;
@@ -1645,6 +1675,18 @@ module wr_bench #(
     end
     $display("zero-fill took %0d of %0d write beats while it had work (%0.2f)", zf_beats,
              zf_busy_beats, zf_busy_beats ? real'(zf_beats) / zf_busy_beats : 0.0);
+    if (tp_rate_slot >= 0) begin
+      automatic int t = tp_rate_slot;
+      automatic longint span = tp_span[t] + (tp_beats[t] != 0 ? tp_chunk_last[t] - tp_chunk_first[t] + 1 : 0);
+      automatic real tp_rate = span == 0 ? 0.0 : real'(tp_beats[t]) / span;
+      $display("MEASURE wr_tp_write_rate %0.3f (%0d DFT-s-OFDM beats at 256QAM in %0d cycles, first to last beat of each chunk)",
+               tp_rate, tp_beats[t], span);
+      if (tp_rate < TP_RATE_MIN) begin
+        $error("DFT-s-OFDM chunks written at %0.3f beats a cycle, less than %0.2f", tp_rate,
+               TP_RATE_MIN);
+        errors++;
+      end
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
