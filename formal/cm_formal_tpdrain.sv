@@ -174,7 +174,7 @@ module cm_formal_tpdrain (
   always @(*) begin
     if (!init_q && rst_n) begin
       assert (state <= 3'd3);
-      assert (fifo_beats <= 3'd4 && push_left <= 9'd4);
+      assert ({29'd0, fifo_beats} <= WR_TP_FIFO_DEPTH && push_left <= 9'd4);
       assert ({13'd0, fifo_beats} >= push_left[2:0] && push_left[8:3] == 6'd0);
       assert ({6'd0, u_tp.owed_q} == push_left);
       if (req_valid) assert ({13'd0, fifo_beats} >= {7'd0, req_len} + {7'd0, push_left});
