@@ -6,7 +6,7 @@ module tb_tpd;
   parameter integer LAYERS = 4;
   localparam integer MAXM = 3240;
   localparam integer WATCHDOG = 6000000;
-  localparam integer TAIL_BUDGET = 16000;
+  localparam integer TAIL_BUDGET = 11000;
   localparam integer FILLER_PRBS = 3;
   localparam integer PACE_DELAY = 1600;  // puts the erased allocation in the radix-3 passes
 
@@ -189,6 +189,8 @@ module tb_tpd;
   int pace_index;
   int pace_late = 0;
   longint pace_worst = 0;
+  longint in_items = 0;  // items taken in the case, and the cycle of the first
+  longint first_in_cycle = 0;
 
   task automatic put(input logic [1:0] kind);
     longint nominal;
@@ -204,6 +206,8 @@ module tb_tpd;
     @(posedge clk);
     while (!comb_t_ready) @(posedge clk);
     last_in_cycle = cycle;
+    if (in_items == 0) first_in_cycle = cycle;
+    in_items++;
     if (pace_on) begin
       if (cycle - nominal > pace_worst) pace_worst = cycle - nominal;
       if (cycle > pace_start + ((pace_index + 2) * 48) / 13) pace_late++;
@@ -599,6 +603,7 @@ module tb_tpd;
       while (tpd_bank_busy != 2'b00) @(posedge clk);
       write_bank(bank, alloc, layer, c % 256, mode == 4);
       random_ready = (n != 270 || nsym != 13);
+      in_items = 0;
       case (mode)
         1, 2, 3, 5: begin
           drive_case(bank, alloc, layer, c % 256, 0);
@@ -692,6 +697,17 @@ module tb_tpd;
             "MEASURE tpd_transform_cycles %0d (3240-point, 13 symbols, last store write to first head)",
             first_head_cycle - last_in_cycle);
         $display("MEASURE tpd_tail_budget %0d", TAIL_BUDGET);
+        $display("MEASURE tpd_input_cycles %0d for %0d items (3240-point, 13 symbols, offered back to back)",
+                 last_in_cycle - first_in_cycle + 1, in_items);
+        // One single-layer item a cycle, apart from the side items' own cycle and the wait
+        // of each PRB's head for the side pipeline
+        if (4 * (last_in_cycle - first_in_cycle + 1) > 5 * in_items)
+          fail($sformatf(
+               "case %0d: %0d items taken in %0d cycles, more than 5 cycles for 4 items",
+               c,
+               in_items,
+               last_in_cycle - first_in_cycle + 1
+               ));
         if (last_out_cycle - last_in_cycle > TAIL_BUDGET)
           fail($sformatf(
                "case %0d: tail %0d cycles, budget %0d",
@@ -699,7 +715,7 @@ module tb_tpd;
                last_out_cycle - last_in_cycle,
                TAIL_BUDGET
                ));
-        checks++;
+        checks += 2;
       end
       start = cycle;
       while (tpd_bank_busy[bank] && cycle - start < 100) @(posedge clk);
