@@ -407,10 +407,14 @@ Deprecoding
 A transform-precoded allocation can be transformed only when its last PRB has been
 combined, because every output sample of a data symbol depends on every subcarrier. When
 such an allocation holds the slot's last PRB, the deprecoder's work after the last store
-write adds to the combiner's time, so this tail sets the slot time. The full-load slot
-leaves about 11,000 cycles between the end of combining and the 190,000-cycle target, and
-we budget 16,000 cycles from the last store write to the last LLR write. The unit bench
-checks the budget up to the deprecoder's last output item.
+write adds to the combiner's time, so this tail sets the slot time. A full-load slot
+without one completes in about 178,300 cycles (``top_full_load``), which leaves about
+11,700 cycles to the 190,000-cycle target, and we budget 11,000 cycles from the last store
+write to the last LLR write. The passes of a 3,240-point allocation take about 4,600 of
+them. At 256QAM every output item of the readout is one write beat, 5,265 in all, so the
+budget holds only while the writer keeps at least 0.85 beats a cycle within a chunk with
+``wready`` high 90% of cycles. The unit bench checks the budget up to the deprecoder's
+last output item, and the writer's production bench checks the rate (``wr_unit_prod``).
 
 ``cm_tpd`` keeps one symbol memory per data symbol, eight banks each, and runs the 13
 transforms in lockstep, one butterfly issue per cycle on every lane. The tail of a
@@ -431,14 +435,12 @@ after the first issues two butterflies a cycle:
 
 This takes the passes of 3,240 points from 7,398 to 4,428 butterfly cycles, with the same
 arithmetic, so every output is bit-exact as before. The tail measured in the unit bench
-falls from 12,811 to 9,841 cycles (``make test``, ``tpd_unit_prod``), and the full-load
-slot whose 270-PRB allocation is transform-precoded completes in 189,353 cycles from its
-doorbell, against 192,275 before (``make test``, ``top_dfts_long_prod``). Two other ways
-were weighed by estimate only, not built. A readout of 16 REs a cycle would save about
-2,300 cycles in a 16QAM slot, because the write port then limits it, but it widens the
-chunk demapper and the writer's packer. Issuing the PRBs of transform-precoded
-allocations first helps only where other PRBs remain to be combined, three in the 270-PRB
-case, and changes the scheduler's PRB order.
+is 9,842 cycles (``make test``, ``tpd_unit_prod``), against 12,811 without the pairs.
+Two other ways were weighed by estimate only, not built. A readout of 16 REs a cycle
+would save about 2,300 cycles in a 16QAM slot, because the write port then limits it,
+but it widens the chunk demapper and the writer's packer. Issuing the PRBs of
+transform-precoded allocations first helps only where other PRBs remain to be combined,
+three in the 270-PRB case, and changes the scheduler's PRB order.
 
 The store is sized by the build. Validation admits transform-precoded allocations of up
 to 273 PRBs in total, each one layer wide, and no two share a layer on a PRB, so a build

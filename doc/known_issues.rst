@@ -7,15 +7,6 @@ Each entry is one missed target, sign-off step not run or weakness, with its rea
 Missed targets
 --------------
 
-* Full-load slot whose 270-PRB DFT-s-OFDM allocation is 256QAM and holds the last PRB
-  (``top_dfts_full_256_prod``, ``xfail``). It takes 191,597 cycles from the doorbell to
-  the completion entry's B response, against the 190,000 of the requirements (Targets).
-  Every LLR and report byte equals the integer model. The deprecoder's tail after the
-  last store write adds to the combiner's time. With the allocation on PRBs 0 to 269
-  (``top_dfts_full_256_low_prod``) the same slot takes 189,727 cycles and passes. Over
-  case seeds 1 to 5 (the ``C SEED`` record, which sets the testbench's latency and ready
-  draws) the slot took 191,520 to 191,597 cycles, and 189,595 to 189,727 on PRBs 0 to
-  269.
 * Abort bound at 4 layers by 8 antennas, composed from unbounded proofs: 1,495,186 cycles
   for the largest slot at the small size plus the wait for software, 66,624 more for
   CP-OFDM chunks in flight and 73,094 more for an open DFT-s-OFDM chunk. It still reads
@@ -97,7 +88,7 @@ Weaknesses found by reasoning or by probes
   the PRB's head with the same latency. At seeds 1 to 12 a last beat in the expiry cycle
   leaves the PRB clean and one a cycle later erases it.
 * In a paired radix-3 pass of the deprecoder only two of eight banks are free for a store
-  write. ``tpd_unit_prod`` measures a lag of at most 2 cycles and a tail of 6,627 cycles.
+  write. ``tpd_unit_prod`` measures a lag of at most 2 cycles and a tail of 6,630 cycles.
 * ``cov_tpd_abort`` places its deadlines from each slot's input start in its own run, so
   a change to the read path or the deprecoder's timing moves them (``make tpd-timing``).
 * Reports of aborts with PRBs in flight (reason 0 or 32) are checked only for a clear

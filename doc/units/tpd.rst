@@ -132,19 +132,22 @@ Horner's rule on the way.
    * - Figure
      - Cycles
    * - last store write to the first head (seven passes)
-     - 4,564
+     - 4,565
    * - last store write to last output item
-     - 9,841
+     - 9,842
    * - the same, with an erased 3-PRB allocation offered at the combiner's pace (13 items
        in 48 cycles) from 1,600 cycles after the last store write, which puts it in the
        paired radix-3 passes, from its own last store write
-     - 6,627
+     - 6,630
    * - largest lag of those items behind their offer (a lag of two offers would stall
        the combiner, about 7 cycles)
      - 2
+   * - input of the 45,900 items of the 3,240-point allocation offered back to back,
+       asserted at most 5 cycles for 4 items
+     - 50,216
    * - budget (last store write to last LLR write), asserted on both cases up to the
        last output item
-     - 16,000
+     - 11,000
 
 The seven passes take 4,428 butterfly cycles (810, 810 paired, four times 540 paired and
 648) and about 20 cycles of drain each. The readout is 13 chunks of 405 items.
@@ -158,6 +161,12 @@ allocation or a running one. ``tpd_bank_busy[b]`` is high while any of these bel
 bank ``b``, while an item of bank ``b`` is being stored or summed or is in the address
 stages, while the head of a PRB of bank ``b`` waits at the input, and in the cycle an
 allocation passes from the input to the queue.
+
+The input holds one item at a time. A data item gives one store write a cycle, one per
+layer, and the next item is taken in the cycle in which the held one gives its last
+write, so a transform-precoded item of one layer takes one cycle. An item that waited a
+cycle more would hold the combiner back on the last PRBs of an allocation, where its
+items come at the combiner's full rate.
 
 A store write takes its bank's write port in any cycle in which no butterfly output is
 written to that bank. A write that has waited two cycles gets an empty butterfly slot
@@ -265,4 +274,5 @@ not against one another, so a path that passes through more than one block witho
 register is not timed end to end. The store write acknowledge is one: ``in_ack`` is
 formed in ``cm_tpd_seq`` from the request of ``cm_tpd_addr`` and goes back through
 ``cm_tpd_addr``, as the write enables of the lanes and as ``re_ready``, into the lane
-stores and the item step of ``cm_tpd_in``. Only synthesis of the whole unit times it.
+stores, the item step of ``cm_tpd_in`` and its ``comb_t_ready``. Only synthesis of the
+whole unit times it, with the output budget on ``comb_t_ready``.

@@ -25,7 +25,7 @@ arbiter, so every source offers whole bursts and the arbiter never waits for dat
      - four chunk images in flops, each with its burst planner, offered as one write
        source
    * - ``cm_wr_tp``
-     - DFT-s-OFDM chunk packer with a four-beat FIFO
+     - DFT-s-OFDM chunk packer with a six-beat FIFO
    * - ``cm_wr_zf``
      - background zero-fill from the slot contexts
    * - ``cm_wr_rpt``
@@ -77,8 +77,13 @@ burst (at most four beats) is offered only when all its beats are in the FIFO, b
 the beats that the granted burst has not yet handed over (``owed_q``). The arbiter may
 grant the next burst in the cycle in which the previous one pushes its last beat, and that
 beat still counts in the FIFO then, so without ``owed_q`` a burst could be granted one
-beat short and take a stale beat. The next
-chunk's head is taken when the previous chunk has left the FIFO. The FIFO and the W FIFO
+beat short and take a stale beat. With six places the FIFO can hold the next
+four-beat burst while the last beats of the granted one are still owed, so at 256QAM,
+where every item is one beat, the bursts of a chunk reach the write port back to back.
+The writer's production bench measures 0.89 beats a cycle within a chunk with ``wready``
+high 90% of cycles (``make test``, ``wr_unit_prod``), and fails below the rate that the
+deprecoding tail assumes (architecture notes, Deprecoding). The next chunk's head is
+taken when the previous chunk has left the FIFO. The FIFO and the W FIFO
 are kept under 4,096 bits so that synthesis builds them from flops.
 
 Write port
@@ -117,7 +122,7 @@ Live LLR traffic at full load comes from one source at a time (CP-OFDM chunks, o
 DFT-s-OFDM chunks on a DFT-s-OFDM slot), so the rotation costs the live slot nothing
 there. A report or completion entry can wait behind up to seven bursts, as bounded
 above. ``make test TESTS="top_full_load top_dfts_long_prod top_back_to_back_prod_short"``
-measures 178,271, 189,353 and 126,445 cycles.
+measures 178,270, 188,046 and 126,444 cycles.
 
 Slot contexts and reports
 -------------------------

@@ -114,9 +114,9 @@ listed in [tools/README.rst](tools/README.rst).
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Full-load slot (16 layers, 64 antennas, 273 PRBs, 13 data symbols), doorbell to completion | 190,000 cycles | 178,270 cycles | `make test` (`top_full_load`) |
-| Full-load slot whose 270-PRB allocation is transform-precoded | 190,000 cycles | 189,352 cycles | `make test` (`top_dfts_long_prod`) |
-| The same slot at 256QAM, with the 270-PRB allocation on PRBs 3 to 272 | 190,000 cycles | 191,597 cycles (missed, listed in the known issues) | `make test` (`top_dfts_full_256_prod`) |
-| The same slot at 256QAM, with the 270-PRB allocation on PRBs 0 to 269 | 190,000 cycles | 189,727 cycles | `make test` (`top_dfts_full_256_low_prod`) |
+| Full-load slot whose 270-PRB allocation is transform-precoded | 190,000 cycles | 188,046 cycles | `make test` (`top_dfts_long_prod`) |
+| The same slot at 256QAM, with the 270-PRB allocation on PRBs 3 to 272 | 190,000 cycles | 188,458 cycles | `make test` (`top_dfts_full_256_prod`) |
+| The same slot at 256QAM, with the 270-PRB allocation on PRBs 0 to 269 | 190,000 cycles | 186,567 cycles | `make test` (`top_dfts_full_256_low_prod`) |
 | MMSE-IRC: full-load slot with IRC on (16 layers on every PRB, so `K_p` = 0) | 190,000 cycles | 178,270 cycles | `make test` (`top_irc_full_load_prod`) |
 | MMSE-IRC: 12 layers on every PRB, `K_max` = 4, two updates | 190,000 cycles | 178,246 cycles | `make test` (`top_irc_twelve_layers_prod`) |
 | Three back-to-back production slots of 64 PRBs | no missed deadline (190,000 cycles a slot, scaled to 64 PRBs: 133,627) | 126,444 cycles | `make test` (`top_back_to_back_prod_short`) |
@@ -125,7 +125,8 @@ listed in [tools/README.rst](tools/README.rst).
 | MMSE-IRC: W path interval per update with virtual columns, full size | 128 cycles | 85 cycles | `make test` (`wpath_unit_prod`) |
 | W latency, H~ to W committed, empty pipeline, full size | 640 cycles (architecture budget) | 592 cycles | `make test` (`wpath_unit_prod`) |
 | MMSE-IRC: W latency and Cholesky pass latency with virtual columns, full size | 640 and 224 cycles (architecture budgets) | 592 and 224 cycles, the same as without | `make test` (`wpath_unit_prod`) |
-| DFT-s-OFDM tail, 270 PRBs, 13 symbols, last store write to last output | 16,000 cycles (architecture budget) | 9,841 cycles, and 6,627 for a 3-PRB allocation stored during the transform, from its own last store write | `make test` (`tpd_unit_prod`) |
+| DFT-s-OFDM tail, 270 PRBs, 13 symbols, last store write to last output | 11,000 cycles (architecture budget) | 9,842 cycles, and 6,630 for a 3-PRB allocation stored during the transform, from its own last store write | `make test` (`tpd_unit_prod`) |
+| DFT-s-OFDM write rate at 256QAM within a chunk, `wready` high 90% of cycles | 0.85 beats a cycle (architecture budget) | 0.89 beats a cycle | `make test` (`wr_unit_prod`) |
 | Per-layer SINR against double-precision MMSE, 16 layers by 64 antennas, -5 to 30 dB, condition up to 30 dB | 0.3 dB | 0.072 dB worst over 4,161 channels (Rayleigh, correlated, co-located), no layer saturated | `make accuracy-sinr` (shorter version in `make test`) |
 | Uncoded BER against double-precision max-log where BER > 1e-3, pi/2-BPSK to 256QAM, 16 layers by 64 antennas | 5% | 1.32% ± 1.65% worst on Rayleigh channels, 0.95% ± 1.18% on correlated arrays, 36.2 million bits | `make accuracy-ber` (shorter version in `make test`) |
 | One accuracy slot through the RTL at full size, bit-exact | BER within 5% | bit-exact, BER within 0.36% ± 0.88% for all five modulations, SINR within 0.003 dB over 273 W sets | `make accuracy-slot` |
