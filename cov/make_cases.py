@@ -346,19 +346,19 @@ def case_tpd_timing(case, rng):
 # The doorbells are SPACING + 2 cycles apart and the first is at counter 33.
 FIRST_DOORBELL = 33
 DOORBELL_PERIOD = SPACING + 2
-INPUT_START = (2361, 2367, 2312, 2364, 2308, 2366, 2394, 2269, 2350, 2430)
-FIRST_PASS = 4000  # no transform starts before this many cycles into the input
+INPUT_START = (2360, 2337, 2248, 2362, 2421, 2339, 2388, 2271, 2393, 2336)
+FIRST_PASS = 3500  # no transform starts before this many cycles into the input
 ABORT_STATES = (
     (2139, "input, early PRBs stored"),
-    (3889, "input, last PRBs stored"),
-    (4053, "first pass of the first transform"),
-    (4095, "drain between passes"),
-    (4120, "after the last pass, before the readout"),
-    (4439, "readout of the first transform"),
-    (4730, "next transform picked, before its first pass"),
-    (4784, "second pass of the second transform"),
-    (5639, "readout of the third transform"),
-    (6424, "chunk head waiting in the last readout"),
+    (3400, "input, last PRBs stored"),
+    (3550, "first pass of the first transform"),
+    (3592, "drain between passes"),
+    (3618, "after the last pass, before the readout"),
+    (3900, "readout of the first transform"),
+    (4102, "next transform picked, before its first pass"),
+    (4148, "second pass of the second transform"),
+    (5000, "readout of the third transform"),
+    (5323, "chunk head waiting in the last readout"),
 )
 ABORT_IN_SLOT = tuple(offset for offset, _ in ABORT_STATES)
 ABORT_AT = tuple(FIRST_DOORBELL + number * DOORBELL_PERIOD + start + offset
@@ -424,8 +424,8 @@ def case_tpd_abort(case, rng):
 
 # A write port ready one cycle in ten keeps each chunk head of the readout waiting for
 # about as long as its chunk takes to leave. The deadline falls in the middle of a wait
-# of 141 cycles in the readout of the first transform (make tpd-timing).
-HEAD_ABORT_AT = FIRST_DOORBELL + 7446
+# of 115 cycles in the readout of the first transform (make tpd-timing).
+HEAD_ABORT_AT = FIRST_DOORBELL + 7192
 
 
 def case_tpd_head_abort(case, rng):

@@ -279,15 +279,15 @@ cycles with earlier reads, so after a timing change of the deprecoder the offset
 Slot  Deadline  State at the deadline (cycles after the slot's input start)
 ====  ========  ===========================================================
 0     2,139     input, early PRBs being stored
-1     3,889     input, last PRBs being stored
-2     4,053     first pass of the first transform
-3     4,095     drain between two passes
-4     4,120     after the last pass, before the readout
-5     4,439     readout of the first transform
-6     4,730     next transform picked, before its first pass
-7     4,784     second pass of the second transform
-8     5,639     readout of the third transform, a chunk head about to wait
-9     6,424     chunk head waiting in the readout of the last transform
+1     3,400     input, last PRBs being stored
+2     3,550     first pass of the first transform
+3     3,592     drain between two passes
+4     3,618     after the last pass, before the readout
+5     3,900     readout of the first transform
+6     4,102     next transform picked, before its first pass
+7     4,148     second pass of the second transform
+8     5,000     readout of the third transform, an item waiting
+9     5,323     chunk head waiting in the readout of the last transform
 ====  ========  ===========================================================
 
 Accuracy and robustness
