@@ -161,6 +161,8 @@ module cm_miter_wr_tp (
       assume (u_gold.u_beats.mem_q[1] == u_gate.u_beats.mem_q[1]);
       assume (u_gold.u_beats.mem_q[2] == u_gate.u_beats.mem_q[2]);
       assume (u_gold.u_beats.mem_q[3] == u_gate.u_beats.mem_q[3]);
+      assume (u_gold.u_beats.mem_q[4] == u_gate.u_beats.mem_q[4]);
+      assume (u_gold.u_beats.mem_q[5] == u_gate.u_beats.mem_q[5]);
     end
   end
 
@@ -208,6 +210,8 @@ module cm_miter_wr_tp (
       assert (u_gold.u_beats.mem_q[1] == u_gate.u_beats.mem_q[1]);
       assert (u_gold.u_beats.mem_q[2] == u_gate.u_beats.mem_q[2]);
       assert (u_gold.u_beats.mem_q[3] == u_gate.u_beats.mem_q[3]);
+      assert (u_gold.u_beats.mem_q[4] == u_gate.u_beats.mem_q[4]);
+      assert (u_gold.u_beats.mem_q[5] == u_gate.u_beats.mem_q[5]);
       assert ((u_gold.drop_q == u_gate.drop_q)
           || ((u_gold.state_q == ST_IDLE) && (u_gold.fill_q < BEAT)));
       assert ((u_gold.state_q == ST_DATA) && !u_gold.drop_q || (u_gold.fill_q < BEAT));
