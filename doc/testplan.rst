@@ -105,11 +105,12 @@ Test                                  Checks
 ``wr_unit_small_seed2``               the same at seed 2
 ``wr_unit_small_rand``                the same from a random start state
 ``wr_unit_prod``                      the same at production size, with a second abort during a zero-fill
+                                      and the DFT-s-OFDM write rate at 256QAM
 ``wr_unit_prod_rand``                 the same from a random start state
 ``wr_unit_allocs4``                   ``cm_wr`` at ``ALLOCS`` = 4
 ``tpd_unit_small``                    ``cm_tpd`` on 75 cases (53 lengths, edge inputs, aborts, resets) against NumPy
 ``tpd_unit_small_rand``               the same from a random start state
-``tpd_unit_prod``                     ``cm_tpd`` at 16 layers, and the DFT-s-OFDM tail
+``tpd_unit_prod``                     ``cm_tpd`` at 16 layers, the DFT-s-OFDM tail and the input rate
 ``cond_set_power_small``, ``_prod``   high whitened power (one layer with antenna 3 at 5e4 to 1e6 noise units,
                                       every layer at 46 dB, full scale, DMRS interference at 50 dB): expected
                                       power, ``P_res`` and ``pa`` bit-exact, each entry energy within its bound
