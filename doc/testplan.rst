@@ -105,11 +105,12 @@ Test                                  Checks
 ``wr_unit_small_seed2``               the same at seed 2
 ``wr_unit_small_rand``                the same from a random start state
 ``wr_unit_prod``                      the same at production size, with a second abort during a zero-fill
+                                      and the DFT-s-OFDM write rate at 256QAM
 ``wr_unit_prod_rand``                 the same from a random start state
 ``wr_unit_allocs4``                   ``cm_wr`` at ``ALLOCS`` = 4
 ``tpd_unit_small``                    ``cm_tpd`` on 75 cases (53 lengths, edge inputs, aborts, resets) against NumPy
 ``tpd_unit_small_rand``               the same from a random start state
-``tpd_unit_prod``                     ``cm_tpd`` at 16 layers, and the DFT-s-OFDM tail
+``tpd_unit_prod``                     ``cm_tpd`` at 16 layers, the DFT-s-OFDM tail and the input rate
 ``cond_set_power_small``, ``_prod``   high whitened power (one layer with antenna 3 at 5e4 to 1e6 noise units,
                                       every layer at 46 dB, full scale, DMRS interference at 50 dB): expected
                                       power, ``P_res`` and ``pa`` bit-exact, each entry energy within its bound
@@ -279,15 +280,15 @@ cycles with earlier reads, so after a timing change of the deprecoder the offset
 Slot  Deadline  State at the deadline (cycles after the slot's input start)
 ====  ========  ===========================================================
 0     2,139     input, early PRBs being stored
-1     3,889     input, last PRBs being stored
-2     4,053     first pass of the first transform
-3     4,095     drain between two passes
-4     4,120     after the last pass, before the readout
-5     4,439     readout of the first transform
-6     4,730     next transform picked, before its first pass
-7     4,784     second pass of the second transform
-8     5,639     readout of the third transform, a chunk head about to wait
-9     6,424     chunk head waiting in the readout of the last transform
+1     3,400     input, last PRBs being stored
+2     3,550     first pass of the first transform
+3     3,592     drain between two passes
+4     3,618     after the last pass, before the readout
+5     3,900     readout of the first transform
+6     4,102     next transform picked, before its first pass
+7     4,148     second pass of the second transform
+8     5,000     readout of the third transform, an item waiting
+9     5,323     chunk head waiting in the readout of the last transform
 ====  ========  ===========================================================
 
 Accuracy and robustness
