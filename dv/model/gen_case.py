@@ -25,6 +25,7 @@ import cm_scenarios_order  # noqa: E402
 import cm_scenarios_page  # noqa: E402
 import cm_scenarios_power  # noqa: E402
 import cm_scenarios_stress  # noqa: E402
+import cm_scenarios_tail  # noqa: E402
 import cm_scenarios_two_layers  # noqa: E402
 import wpath_vectors  # noqa: E402
 
@@ -348,7 +349,7 @@ def host_finish(case, slots, aborted=0):
     case.reg_read("IRQ_STATUS", 0, 1)
 
 
-def build(case, plans, rng, regs=None, aborted=0, serialize=False):
+def build(case, plans, rng, regs=None, aborted=0, serialize=False, ring_size=16, cq_size=16):
     cfg_regs = dict(DEFAULT_REGS)
     register_names = {"clip_thresh": "CLIP_THRESH", "dead_thresh": "DEAD_THRESH", "noise_floor": "NOISE_FLOOR",
                       "burst_thresh": "BURST_THRESH", "evm_thresh": "EVM_THRESH"}
@@ -362,7 +363,7 @@ def build(case, plans, rng, regs=None, aborted=0, serialize=False):
     wseq = 0
     for number, plan in enumerate(plans):
         wseq = write_slot(case, plan, rng, number, number, wseq, cfg_regs)
-    host_start(case, len(plans), regs=host_regs, serialize=serialize)
+    host_start(case, len(plans), ring_size=ring_size, cq_size=cq_size, regs=host_regs, serialize=serialize)
     host_finish(case, len(plans), aborted)
 
 
@@ -579,6 +580,7 @@ SCENARIOS.update(cm_scenarios_order.SCENARIOS)
 SCENARIOS.update(cm_scenarios_page.SCENARIOS)
 SCENARIOS.update(cm_scenarios_power.SCENARIOS)
 SCENARIOS.update(cm_scenarios_stress.SCENARIOS)
+SCENARIOS.update(cm_scenarios_tail.SCENARIOS)
 SCENARIOS.update(cm_scenarios_two_layers.SCENARIOS)
 
 # W path unit bench vectors instead of a top-level case
