@@ -157,6 +157,21 @@ Test                                  Checks
 ``top_dfts_full_256_prod``            the same at 256QAM, 5 to 25 dB, ``arready`` and ``awready`` always high, 190,000 cycles
 ``top_dfts_full_256_low_prod``        the same with the transform-precoded allocation on PRBs 0 to 269
 ``top_dfts_sizes_prod``               1-PRB and 270-PRB transform-precoded allocations beside MU-MIMO
+``top_tail_pi2bpsk_prod``             the slot of ``top_dfts_full_256_prod`` with its 270-PRB allocation at pi/2-BPSK. This
+                                      and the cases below are held to 190,000 cycles
+``top_tail_qpsk_prod``                the same at QPSK
+``top_tail_16qam_prod``               the same at 16QAM
+``top_tail_64qam_prod``               the same at 64QAM
+``top_tail_short_tp_prod``            the 256QAM slot with PRBs 0 to 2 of layer 0 as three 1-PRB transform-precoded
+                                      allocations
+``top_tail_short_tp_last_prod``       the same with the 270-PRB allocation on PRBs 0 to 269 and the 1-PRB ones after it
+``top_tail_dmrs0_prod``               the 256QAM slot with DMRS on symbol 0 (bitmap 0x3FFE) in every allocation
+``top_tail_dmrs13_prod``              the same with DMRS on symbol 13 (bitmap 0x1FFF)
+``top_tail_two_updates_prod``         the 256QAM slot with updates at symbols 2 and 11
+``top_tail_reports_prod``             24 allocations (the three 1-PRB ones, layers 1 to 15 in five PRB ranges), so 24
+                                      reports at the end, ring and completion queue of 256 entries
+``top_tail_combined_prod``            1-PRB allocations on PRBs 0 to 2, DMRS on symbol 13, two updates and 24 allocations
+                                      in one slot
 ``top_tp_read_error``                 an erased PRB and a burst inside a transform-precoded allocation
 ``top_dfts_colocated``                identical columns at 40 dB beside a transform-precoded layer
 ``top_allocs_fill``                   ``ALLOCS`` = 4, ``PARAM0``, ``PARAM1``, longer descriptors refused

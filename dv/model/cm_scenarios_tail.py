@@ -117,6 +117,12 @@ def scenario_tail_reports_prod(case, rng):
     build_tail(case, rng, "tail_reports_prod", slot, ring_size=256, cq_size=256)
 
 
+def scenario_tail_combined_prod(case, rng):
+    # the slowest settings of the cases above in one slot
+    slot = tail_slot(short_tp=True, group_parts=5, bitmap=_gen().bitmap_of(range(13)), nupd=2, s0=2, s1=11)
+    build_tail(case, rng, "tail_combined_prod", slot, ring_size=256, cq_size=256)
+
+
 SCENARIOS = {f"tail_{MOD_WORDS[mod]}_prod": (_modulation_case(mod), lay.PRODUCTION)
              for mod in (lay.MOD_PI2BPSK, lay.MOD_QPSK, lay.MOD_QAM16, lay.MOD_QAM64)}
 SCENARIOS.update({
@@ -126,4 +132,5 @@ SCENARIOS.update({
     "tail_dmrs13_prod": (scenario_tail_dmrs13_prod, lay.PRODUCTION),
     "tail_two_updates_prod": (scenario_tail_two_updates_prod, lay.PRODUCTION),
     "tail_reports_prod": (scenario_tail_reports_prod, lay.PRODUCTION),
+    "tail_combined_prod": (scenario_tail_combined_prod, lay.PRODUCTION),
 })

@@ -103,6 +103,15 @@ def test_reports_case_fills_the_table_and_the_queues(captured):
     assert options == {"ring_size": 256, "cq_size": 256}
 
 
+def test_combined_case_takes_every_setting(captured):
+    run("tail_combined_prod")
+    _, plans, options = captured[0]
+    slot = plans[0].slot
+    assert len(slot.allocs) == 24 and [a.tp for a in slot.allocs[:4]] == [True] * 4
+    assert slot.allocs[0].bitmap == 0x1FFF and slot.nupd == 2
+    assert options == {"ring_size": 256, "cq_size": 256}
+
+
 def test_build_writes_the_queue_sizes():
     case = gen_case.Case(lay.SMALL, 1)
     slot = lay.Slot(slot_id=0x1, allocs=[gen_case.alloc_at(0, 0, 0, 1, [0], lay.MOD_QPSK, gen_case.DATA13)])
