@@ -16,30 +16,6 @@ Missed targets
   case seeds 1 to 5 (the ``C SEED`` record, which sets the testbench's latency and ready
   draws) the slot took 191,520 to 191,597 cycles, and 189,595 to 189,727 on PRBs 0 to
   269.
-* Full-load slots that differ from the one above in one or more settings miss the same
-  target. Every LLR, report and completion byte of each equals the integer model, and the
-  cycles run from the doorbell to the completion entry's B response (``make test``).
-
-  ================================  ===================================================  =======
-  Test                              Setting                                              Cycles
-  ================================  ===================================================  =======
-  ``top_tail_64qam_prod``           270-PRB allocation at 64QAM                          190,483
-  ``top_tail_short_tp_prod``        PRBs 0 to 2 as three 1-PRB transform-precoded        191,600
-                                    allocations
-  ``top_tail_short_tp_last_prod``   270-PRB allocation on PRBs 0 to 269, three 1-PRB     190,237
-                                    transform-precoded allocations on PRBs 270 to 272
-  ``top_tail_dmrs0_prod``           DMRS on symbol 0                                     191,533
-  ``top_tail_dmrs13_prod``          DMRS on symbol 13                                    191,683
-  ``top_tail_two_updates_prod``     two updates, at symbols 2 and 11                     191,597
-  ``top_tail_reports_prod``         24 allocations, ring and completion queue of 256     191,609
-  ``top_tail_combined_prod``        1-PRB allocations on PRBs 0 to 2, DMRS on symbol     191,702
-                                    13, two updates and 24 allocations
-  ================================  ===================================================  =======
-
-  The 270-PRB allocation at pi/2-BPSK, QPSK and 16QAM meets the target (``top_tail_pi2bpsk_prod``
-  188,174, ``top_tail_qpsk_prod`` 188,203, ``top_tail_16qam_prod`` 189,250 cycles). With the
-  long allocation on PRBs 0 to 269 the three 1-PRB transforms after it add 510 cycles to
-  ``top_dfts_full_256_low_prod``, which is enough to miss.
 * Abort bound at 4 layers by 8 antennas, composed from unbounded proofs: 1,495,186 cycles
   for the largest slot at the small size plus the wait for software, 66,624 more for
   CP-OFDM chunks in flight and 73,094 more for an open DFT-s-OFDM chunk. It still reads
