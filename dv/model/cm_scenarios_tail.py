@@ -36,8 +36,8 @@ def tail_slot(long_mod=lay.MOD_QAM256, long_p0=3, short_tp=False, bitmap=None, n
               group_parts=1, slot_id=0xD80):
     """Full-load slot with layer 0 carrying a 270-PRB transform-precoded allocation.
 
-    Layer 0 keeps its other three PRBs as three 1-PRB allocations, transform-precoded with
-    short_tp and CP-OFDM otherwise. Layers 1 to 15 are 256QAM CP-OFDM in groups of at most
+    Layer 0 carries its other three PRBs as three 1-PRB transform-precoded allocations with
+    short_tp, else as one CP-OFDM allocation. Layers 1 to 15 are 256QAM CP-OFDM in groups of at most
     four, each group cut into group_parts PRB ranges. Every allocation has the same bitmap,
     so each PRB carries 16 layers on 13 data symbols.
     """
