@@ -887,9 +887,11 @@ Resets
 ``rst_n`` is the reset of the whole block and of its four AXI interfaces. While it is
 low, no ``valid`` or ``ready`` output is high. Every register returns to its reset value
 and all processing state is cleared. An access in the first cycle after ``rst_n`` rises
-is accepted normally: the reset is synchronized inside the block, so the ready
-outputs rise two cycles after ``rst_n`` and the access completes then. The interconnect
-and memory must be reset with it.
+is accepted normally. The block synchronizes the reset with two flops and passes it
+through one more flop in each unit. The register port's ready outputs therefore stay low
+until the third rising edge of ``clk`` at which ``rst_n`` is sampled high and can rise
+just after it, so such an access completes at the fourth edge. No other ``valid`` or
+``ready`` output rises earlier. The interconnect and memory must be reset with it.
 
 A soft reset (``CTRL.SOFT_RESET``) resets the block alone while the system runs.
 ``STATUS.READY`` drops, the block stops taking descriptors and issuing read or write
