@@ -3,7 +3,7 @@ module cm_chol #(
     parameter integer LAYERS = 16
 ) (
     clk,
-    rst_n,
+    rst_in_n,
     ctl_clear,
     sol_adv,
     gram_a_valid,
@@ -30,7 +30,7 @@ module cm_chol #(
   // verilator lint_on UNUSEDPARAM
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
   input wire ctl_clear;
   input wire sol_adv;
   input wire gram_a_valid;
@@ -48,6 +48,15 @@ module cm_chol #(
   output wire [LAYERS*CM_A_W-1:0] chol_l_load;
   output wire [LAYERS-1:0] chol_l_drop;
   output wire [LAYERS*2*CM_A_W-1:0] chol_l_data;
+
+  // RESET STAGE
+  wire rst_n;
+
+  cm_rst_stage u_rst_stage (
+      .clk     (clk),
+      .rst_in_n(rst_in_n),
+      .rst_n   (rst_n)
+  );
 
   localparam integer NL = LAYERS;
   localparam integer PTR_W = CH_ENT_W + 1;

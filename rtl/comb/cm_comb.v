@@ -5,7 +5,7 @@ module cm_comb #(
     parameter integer ALLOCS   = 24
 ) (
     clk,
-    rst_n,
+    rst_in_n,
     ctl_clear,
     ctl_tab,
     ctl_abort,
@@ -72,7 +72,7 @@ module cm_comb #(
   localparam [BEAT_CNT_W-1:0] LAST_BEAT = LAST_BEAT_INT[BEAT_CNT_W-1:0];
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
   input wire ctl_clear;
   input wire [2*CM_BANK_W-1:0] ctl_tab;
   input wire [1:0] ctl_abort;
@@ -113,6 +113,15 @@ module cm_comb #(
   output wire [LAYERS*CM_MU_W-1:0] comb_t_mu;
   output wire [LAYERS*CM_VAR_W-1:0] comb_t_var;
   output wire [7:0] comb_t_flags;
+
+  // RESET STAGE
+  wire rst_n;
+
+  cm_rst_stage u_rst_stage (
+      .clk     (clk),
+      .rst_in_n(rst_in_n),
+      .rst_n   (rst_n)
+  );
 
   integer k;
   integer a;

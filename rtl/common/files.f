@@ -1,4 +1,5 @@
 cm_rst_sync.v
+cm_rst_stage.v
 cm_fifo.v
 cm_skid.v
 cm_ram_1p.v

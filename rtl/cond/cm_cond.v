@@ -5,7 +5,7 @@ module cm_cond #(
     parameter integer ALLOCS   = 24
 ) (
     clk,
-    rst_n,
+    rst_in_n,
     ctl_clear,
     ctl_tab,
     ctl_abort,
@@ -73,7 +73,7 @@ module cm_cond #(
   localparam integer RP_IRC_W = RP_W + 64;
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
   input wire ctl_clear;
   input wire [TAB_W-1:0] ctl_tab;
   input wire [1:0] ctl_abort;
@@ -126,6 +126,15 @@ module cm_cond #(
   output wire [63:0] cond_rpt_dead;
   output wire [63:0] cond_rpt_nfloor;
   output wire [63:0] cond_rpt_pa;  // residual power of updates 1 and 0
+
+  // RESET STAGE
+  wire rst_n;
+
+  cm_rst_stage u_rst_stage (
+      .clk     (clk),
+      .rst_in_n(rst_in_n),
+      .rst_n   (rst_n)
+  );
 
   // No stream is taken while the unit is in reset
   reg run_q;

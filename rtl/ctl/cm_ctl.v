@@ -6,7 +6,7 @@ module cm_ctl #(
     parameter integer ALLOCS = 24
 ) (
     clk,
-    rst_n,
+    rst_in_n,
     s_axil_awaddr,
     s_axil_awprot,
     s_axil_awvalid,
@@ -86,7 +86,7 @@ module cm_ctl #(
   localparam integer BEAT_W = $clog2(DESC_BEATS + 1);
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
 
   // AXI4-LITE SUBORDINATE
   input wire [11:0] s_axil_awaddr;
@@ -164,6 +164,15 @@ module cm_ctl #(
   output wire [255:0] ctl_cqe_data;
   input wire wr_cqe_done;
   input wire wr_cqe_err;
+
+  // RESET STAGE
+  wire rst_n;
+
+  cm_rst_stage u_rst_stage (
+      .clk     (clk),
+      .rst_in_n(rst_in_n),
+      .rst_n   (rst_n)
+  );
 
   // REGISTERS
   wire cfg_enable;

@@ -4,7 +4,7 @@ module cm_demap #(
     parameter integer ALLOCS = 24
 ) (
     clk,
-    rst_n,
+    rst_in_n,
     ctl_clear,
     ctl_tab,
     ctl_cfg_evm_thresh,
@@ -37,7 +37,7 @@ module cm_demap #(
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
   input wire ctl_clear;
   input wire [2*CM_BANK_W-1:0] ctl_tab;
   input wire [15:0] ctl_cfg_evm_thresh;
@@ -60,6 +60,15 @@ module cm_demap #(
   output wire [LAYERS*8-1:0] dm_llr_sat;
   output wire [LAYERS*8-1:0] dm_llr_zero;
   output wire [7:0] dm_llr_flags;
+
+  // RESET STAGE
+  wire rst_n;
+
+  cm_rst_stage u_rst_stage (
+      .clk     (clk),
+      .rst_in_n(rst_in_n),
+      .rst_n   (rst_n)
+  );
 
   localparam integer RES = CM_SUBCARRIERS;
   localparam integer RE_W = 4;

@@ -1,7 +1,7 @@
 // Demapper of the DFT-s-OFDM chunk stream, eight REs per cycle.
 module cm_demap_tp (
     input  wire         clk,
-    input  wire         rst_n,
+    input  wire         rst_in_n,
     input  wire         ctl_clear,
     input  wire [ 15:0] ctl_cfg_evm_thresh,
     input  wire         tpd_x_valid,
@@ -24,6 +24,15 @@ module cm_demap_tp (
   `include "cm_defs.vh"
   `include "cm_demap.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  // RESET STAGE
+  wire rst_n;
+
+  cm_rst_stage u_rst_stage (
+      .clk     (clk),
+      .rst_in_n(rst_in_n),
+      .rst_n   (rst_n)
+  );
 
   localparam integer LANES = CM_TP_LANES;
   localparam integer DEPTH = CM_DM_GRID_LAT - 1 + CM_DM_LLR_LAT;

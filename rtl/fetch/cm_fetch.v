@@ -8,7 +8,7 @@ module cm_fetch #(
     parameter integer RING_TILE_DEPTH_MAX = 64  // deepest register file of the rings
 ) (
     input  wire clk,
-    input  wire rst_n,
+    input  wire rst_in_n,
     input  wire ctl_clear,
     input  wire ctl_quiesce,
     output wire fet_idle,
@@ -101,6 +101,15 @@ module cm_fetch #(
   `include "cm_tab.vh"
   `include "cm_fetch.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  // RESET STAGE
+  wire rst_n;
+
+  cm_rst_stage u_rst_stage (
+      .clk     (clk),
+      .rst_in_n(rst_in_n),
+      .rst_n   (rst_n)
+  );
 
   localparam integer DW = 8 * ANTENNAS;
   localparam integer CTX = CM_FET_CTX;

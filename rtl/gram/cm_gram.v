@@ -4,7 +4,7 @@ module cm_gram #(
     parameter integer ANTENNAS = 64
 ) (
     clk,
-    rst_n,
+    rst_in_n,
     ctl_clear,
     sol_adv,
     cond_hset_valid,
@@ -42,7 +42,7 @@ module cm_gram #(
   localparam integer VDEXP_MAX = 10;  // loading clamp of virtual positions, at least 2^-20
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
   input wire ctl_clear;
   input wire sol_adv;
 
@@ -66,6 +66,15 @@ module cm_gram #(
   output wire [NL*CM_DEXP_W-1:0] gram_a_dexp;
   output wire [NL*CM_A_W-1:0] gram_a_load;
   output wire [NL*2*CM_A_W-1:0] gram_a_data;
+
+  // RESET STAGE
+  wire rst_n;
+
+  cm_rst_stage u_rst_stage (
+      .clk     (clk),
+      .rst_in_n(rst_in_n),
+      .rst_n   (rst_n)
+  );
 
   genvar k;
   integer i;

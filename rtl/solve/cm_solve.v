@@ -4,7 +4,7 @@ module cm_solve #(
     parameter integer ANTENNAS = 64
 ) (
     clk,
-    rst_n,
+    rst_in_n,
     ctl_clear,
     ctl_tab,
     chol_l_valid,
@@ -54,7 +54,7 @@ module cm_solve #(
   localparam integer TAB_W = 2 * CM_BANK_W;
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
   input wire ctl_clear;
   input wire [TAB_W-1:0] ctl_tab;
   input wire chol_l_valid;
@@ -89,6 +89,15 @@ module cm_solve #(
   output wire [NL*CM_MU_W-1:0] sol_rpt_mu;
   output wire [NL-1:0] sol_rpt_drop;
   output wire [CM_VDROP_W-1:0] sol_rpt_vdrop;
+
+  // RESET STAGE
+  wire rst_n;
+
+  cm_rst_stage u_rst_stage (
+      .clk     (clk),
+      .rst_in_n(rst_in_n),
+      .rst_n   (rst_n)
+  );
 
   localparam integer S = SV_SLOTS;
   localparam integer RPT_W = CM_INFO_IRC_W + NL * (CM_SINR_W + CM_MU_W + 1) + CM_VDROP_W;

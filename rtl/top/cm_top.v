@@ -296,7 +296,7 @@ module cm_top #(
       .ALLOCS  (ALLOCS)
   ) u_ctl (
       .clk                 (clk),
-      .rst_n               (rst_sync_n),
+      .rst_in_n            (rst_sync_n),
       .s_axil_awaddr       (s_axil_awaddr),
       .s_axil_awprot       (s_axil_awprot),
       .s_axil_awvalid      (s_axil_awvalid),
@@ -369,7 +369,7 @@ module cm_top #(
       .TAB_W   (TAB_W)
   ) u_fetch (
       .clk                (clk),
-      .rst_n              (rst_sync_n),
+      .rst_in_n           (rst_sync_n),
       .ctl_clear          (ctl_clear),
       .ctl_quiesce        (ctl_quiesce),
       .fet_idle           (fet_idle),
@@ -446,7 +446,7 @@ module cm_top #(
       .ALLOCS  (ALLOCS)
   ) u_cond (
       .clk                (clk),
-      .rst_n              (rst_sync_n),
+      .rst_in_n           (rst_sync_n),
       .ctl_clear          (ctl_clear),
       .ctl_tab            (ctl_tab),
       .ctl_abort          (ctl_abort),
@@ -498,7 +498,7 @@ module cm_top #(
       .ANTENNAS(ANTENNAS)
   ) u_gram (
       .clk            (clk),
-      .rst_n          (rst_sync_n),
+      .rst_in_n       (rst_sync_n),
       .ctl_clear      (ctl_clear),
       .sol_adv        (sol_adv),
       .cond_hset_valid(cond_hset_valid),
@@ -522,7 +522,7 @@ module cm_top #(
       .LAYERS(LAYERS)
   ) u_chol (
       .clk         (clk),
-      .rst_n       (rst_sync_n),
+      .rst_in_n    (rst_sync_n),
       .ctl_clear   (ctl_clear),
       .sol_adv     (sol_adv),
       .gram_a_valid(gram_a_valid),
@@ -547,7 +547,7 @@ module cm_top #(
       .ANTENNAS(ANTENNAS)
   ) u_solve (
       .clk               (clk),
-      .rst_n             (rst_sync_n),
+      .rst_in_n          (rst_sync_n),
       .ctl_clear         (ctl_clear),
       .ctl_tab           (ctl_tab),
       .chol_l_valid      (chol_l_valid),
@@ -590,7 +590,7 @@ module cm_top #(
       .ALLOCS  (ALLOCS)
   ) u_comb (
       .clk                 (clk),
-      .rst_n               (rst_sync_n),
+      .rst_in_n            (rst_sync_n),
       .ctl_clear           (ctl_clear),
       .ctl_tab             (ctl_tab),
       .ctl_abort           (ctl_abort),
@@ -666,7 +666,7 @@ module cm_top #(
       .ALLOCS(ALLOCS)
   ) u_demap (
       .clk               (clk),
-      .rst_n             (rst_sync_n),
+      .rst_in_n          (rst_sync_n),
       .ctl_clear         (ctl_clear),
       .ctl_tab           (ctl_tab),
       .ctl_cfg_evm_thresh(ctl_cfg_evm_thresh),
@@ -693,7 +693,7 @@ module cm_top #(
 
   cm_demap_tp u_demap_tp (
       .clk               (clk),
-      .rst_n             (rst_sync_n),
+      .rst_in_n          (rst_sync_n),
       .ctl_clear         (ctl_clear),
       .ctl_cfg_evm_thresh(ctl_cfg_evm_thresh),
       .tpd_x_valid       (tpd_x_valid),

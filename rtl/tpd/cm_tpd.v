@@ -104,7 +104,7 @@ module cm_tpd #(
       .ALLOCS(ALLOCS)
   ) u_in (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_in_n     (rst_n),
       .ctl_clear    (ctl_clear),
       .ctl_tab      (ctl_tab),
       .ctl_abort    (ctl_abort),
@@ -153,7 +153,7 @@ module cm_tpd #(
       .PRBS(PRBS)
   ) u_addr (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_in_n (rst_n),
       .ctl_clear(ctl_clear),
       .re_valid (re_valid),
       .re_ready (re_ready),
@@ -201,7 +201,7 @@ module cm_tpd #(
       .ALLOCS(ALLOCS)
   ) u_seq (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_in_n    (rst_n),
       .ctl_clear   (ctl_clear),
       .ctl_tab     (ctl_tab),
       .ctl_abort   (ctl_abort),
@@ -251,7 +251,7 @@ module cm_tpd #(
           .ROWS(ROWS)
       ) u_lane (
           .clk     (clk),
-          .rst_n   (rst_n),
+          .rst_in_n(rst_n),
           .radix   (radix),
           .shift   (shift),
           .rd_en   (rd_en),
@@ -273,7 +273,7 @@ module cm_tpd #(
   // OUTPUT
   cm_tpd_out u_out (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_in_n   (rst_n),
       .ctl_clear  (ctl_clear),
       .ro_valid   (ro_valid),
       .ro_head    (ro_head),

@@ -3,7 +3,7 @@ module cm_tpd_addr #(
     parameter integer PRBS = 273
 ) (
     clk,
-    rst_n,
+    rst_in_n,
     ctl_clear,
     re_valid,
     re_ready,
@@ -40,7 +40,7 @@ module cm_tpd_addr #(
   localparam integer PRODUCT_W = AW + 14;
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
   input wire ctl_clear;
   input wire re_valid;
   output wire re_ready;
@@ -59,6 +59,15 @@ module cm_tpd_addr #(
   output reg [2*ZW-1:0] in_data;
   input wire in_ack;
   output wire [1:0] busy;
+
+  // RESET STAGE
+  wire rst_n;
+
+  cm_rst_stage u_rst_stage (
+      .clk     (clk),
+      .rst_in_n(rst_in_n),
+      .rst_n   (rst_n)
+  );
 
   wire advance = !in_req || in_ack;
 

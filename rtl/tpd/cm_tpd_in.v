@@ -4,7 +4,7 @@ module cm_tpd_in #(
     parameter integer ALLOCS = 24
 ) (
     clk,
-    rst_n,
+    rst_in_n,
     ctl_clear,
     ctl_tab,
     ctl_abort,
@@ -62,7 +62,7 @@ module cm_tpd_in #(
   localparam integer FLAG_SPAN = 512;  // reach of the 9-bit flag index
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
   input wire ctl_clear;
   input wire [2*CM_BANK_W-1:0] ctl_tab;
   input wire [1:0] ctl_abort;
@@ -95,6 +95,15 @@ module cm_tpd_in #(
   output wire [NALLOC*2*CM_TPD_SQ_W-1:0] sum_sq;
   output wire [NALLOC*NJ-1:0] sym_burst;
   output wire [NALLOC*NJ-1:0] sym_erased;
+
+  // RESET STAGE
+  wire rst_n;
+
+  cm_rst_stage u_rst_stage (
+      .clk     (clk),
+      .rst_in_n(rst_in_n),
+      .rst_n   (rst_n)
+  );
 
   // LIVENESS
   // Ready stays low in reset and in the clear cycle.

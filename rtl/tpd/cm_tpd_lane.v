@@ -3,7 +3,7 @@ module cm_tpd_lane #(
     parameter integer ROWS = 512
 ) (
     clk,
-    rst_n,
+    rst_in_n,
     radix,
     shift,
     rd_en,
@@ -40,7 +40,7 @@ module cm_tpd_lane #(
   localparam integer XW = UW + TW;  // twiddle products
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
   input wire [1:0] radix;
   input wire [1:0] shift;
   input wire [NB-1:0] rd_en;
@@ -60,6 +60,15 @@ module cm_tpd_lane #(
   input wire [RW-1:0] in_row;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [2*ZW-1:0] in_data;
+
+  // RESET STAGE
+  wire rst_n;
+
+  cm_rst_stage u_rst_stage (
+      .clk     (clk),
+      .rst_in_n(rst_in_n),
+      .rst_n   (rst_n)
+  );
 
   // PASS CONTROLS
   // The radix and the scaling shift hold for a whole pass, and a pass starts with the

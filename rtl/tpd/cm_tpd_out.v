@@ -1,7 +1,7 @@
 // Deprecoder output: puts eight transformed REs in time order and scales them by the chunk factor.
 module cm_tpd_out (
     clk,
-    rst_n,
+    rst_in_n,
     ctl_clear,
     ro_valid,
     ro_head,
@@ -38,7 +38,7 @@ module cm_tpd_out (
   localparam integer OUT_LIMIT = DEPTH - 5;
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
   input wire ctl_clear;
   input wire ro_valid;
   input wire ro_head;
@@ -57,6 +57,15 @@ module cm_tpd_out (
   output wire [1:0] tpd_x_kind;
   output wire [CM_CHK_W-1:0] tpd_x_chk;
   output wire [LANES*32-1:0] tpd_x_data;
+
+  // RESET STAGE
+  wire rst_n;
+
+  cm_rst_stage u_rst_stage (
+      .clk     (clk),
+      .rst_in_n(rst_in_n),
+      .rst_n   (rst_n)
+  );
 
   // TOKENS
   // Stage 1 meets the read data of the lanes, stage 2 selects the lane and puts the banks in

@@ -4,7 +4,7 @@ module cm_tpd_seq #(
     parameter integer ALLOCS = 24
 ) (
     clk,
-    rst_n,
+    rst_in_n,
     ctl_clear,
     ctl_tab,
     ctl_abort,
@@ -85,7 +85,7 @@ module cm_tpd_seq #(
   localparam [3:0] S_FINISH = 4'd12;
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
   input wire ctl_clear;
   input wire [2*CM_BANK_W-1:0] ctl_tab;
   input wire [1:0] ctl_abort;
@@ -123,6 +123,15 @@ module cm_tpd_seq #(
   output wire [CM_CHK_W-1:0] ro_chk;
   input wire out_room;
   input wire out_idle;
+
+  // RESET STAGE
+  wire rst_n;
+
+  cm_rst_stage u_rst_stage (
+      .clk     (clk),
+      .rst_in_n(rst_in_n),
+      .rst_n   (rst_n)
+  );
 
   // STATE
   reg [3:0] st_q;

@@ -185,7 +185,7 @@ module cm_wr #(
       .LAYERS(LAYERS)
   ) u_stage (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_in_n    (rst_n),
       .ctl_clear   (ctl_clear),
       .dm_llr_valid(dm_llr_valid),
       .dm_llr_ready(dm_llr_ready),
@@ -324,7 +324,7 @@ module cm_wr #(
       .ALLOCS  (ALLOCS)
   ) u_tp (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_in_n      (rst_n),
       .ctl_clear     (ctl_clear),
       .ctl_tab       (ctl_tab),
       .ctl_abort     (ctl_abort),
@@ -365,7 +365,7 @@ module cm_wr #(
       .ALLOCS  (ALLOCS)
   ) u_zf (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_in_n     (rst_n),
       .ctl_clear    (ctl_clear),
       .ctx_ar       (ctx_ar),
       .ctx_ndone    (ctx_ndone),
@@ -396,7 +396,7 @@ module cm_wr #(
       .ALLOCS  (ALLOCS)
   ) u_rpt (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_in_n      (rst_n),
       .ctl_clear     (ctl_clear),
       .ctx_ar        (ctx_ar),
       .ctx_acc       (ctx_acc),
@@ -431,7 +431,7 @@ module cm_wr #(
       .ANTENNAS(ANTENNAS)
   ) u_cqe (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_in_n     (rst_n),
       .ctl_clear    (ctl_clear),
       .ctl_cqe_valid(ctl_cqe_valid),
       .ctl_cqe_ready(ctl_cqe_ready),
@@ -460,7 +460,7 @@ module cm_wr #(
       .ALLOCS(ALLOCS)
   ) u_ctx (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_in_n       (rst_n),
       .ctl_clear      (ctl_clear),
       .tab_recs       ({ctl_tab[CM_BANK_W+:CTX_TAB_W], ctl_tab[0+:CTX_TAB_W]}),
       .ctl_abort      (ctl_abort),
@@ -554,7 +554,7 @@ module cm_wr #(
       .ANTENNAS(ANTENNAS)
   ) u_axi (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_in_n       (rst_n),
       .ctl_clear      (ctl_clear),
       .ctl_quiesce    (ctl_quiesce),
       .src_req_valid  (src_req_valid),
