@@ -1,6 +1,7 @@
 -f ${CM_ROOT}/rtl/cm_top.f
 +incdir+${CM_ROOT}/dv/tb
 ${CM_ROOT}/dv/sva/cm_axi_sva.sv
+${CM_ROOT}/dv/sva/cm_reset_sva.sv
 ${CM_ROOT}/dv/sva/cm_ctl_sva.sv
 ${CM_ROOT}/dv/sva/cm_fetch_sva.sv
 ${CM_ROOT}/dv/sva/cm_cond_sva.sv
