@@ -76,7 +76,7 @@ module tb_cond_set;
       .ANTENNAS(ANTENNAS)
   ) dut (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_in_n           (rst_n),
       .ctl_clear          (1'b0),
       .ctl_tab            (ctl_tab),
       .ctl_abort          (2'b00),

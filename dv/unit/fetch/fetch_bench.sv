@@ -31,6 +31,14 @@ module fetch_bench #(
     rst_n = 1'b1;
     #0.5 rst_n = 1'b0;
   end
+
+  // A random start can leave the unit's reset stage low, so its registers would see no
+  // falling edge before the first clock edge. The stage is pulsed once to give them one.
+  initial begin
+    force dut.u_rst_stage.stage_q = 1'b1;
+    #0.1 force dut.u_rst_stage.stage_q = 1'b0;
+    #0.1 release dut.u_rst_stage.stage_q;
+  end
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -93,7 +101,7 @@ module fetch_bench #(
       .RING_TILE_DEPTH_MAX(RING_TILE_DEPTH_MAX)
   ) dut (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_in_n           (rst_n),
       .ctl_clear          (ctl_clear),
       .ctl_quiesce        (ctl_quiesce),
       .fet_idle           (fet_idle),

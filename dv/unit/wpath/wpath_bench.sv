@@ -21,6 +21,23 @@ module wpath_bench #(
   logic clk = 1'b0;
   always #1 clk = ~clk;
   logic   rst_n = 1'b0;
+
+  // Reset is low from time zero, so the units' reset stages start unknown and their
+  // registers would see no falling edge before the first clock edge. Each stage is
+  // pulsed once to give them one.
+  initial begin
+    force u_gram.u_rst_stage.stage_q = 1'b1;
+    force u_chol.u_rst_stage.stage_q = 1'b1;
+    force u_solve.u_rst_stage.stage_q = 1'b1;
+    #0.1;
+    force u_gram.u_rst_stage.stage_q = 1'b0;
+    force u_chol.u_rst_stage.stage_q = 1'b0;
+    force u_solve.u_rst_stage.stage_q = 1'b0;
+    #0.1;
+    release u_gram.u_rst_stage.stage_q;
+    release u_chol.u_rst_stage.stage_q;
+    release u_solve.u_rst_stage.stage_q;
+  end
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
   integer                        errors = 0;
@@ -91,7 +108,7 @@ module wpath_bench #(
       .ANTENNAS(ANTENNAS)
   ) u_gram (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_in_n       (rst_n),
       .ctl_clear      (ctl_clear),
       .sol_adv        (sol_adv),
       .cond_hset_valid(cond_hset_valid),
@@ -115,7 +132,7 @@ module wpath_bench #(
       .LAYERS(LAYERS)
   ) u_chol (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_in_n    (rst_n),
       .ctl_clear   (ctl_clear),
       .sol_adv     (sol_adv),
       .gram_a_valid(gram_a_valid),
@@ -143,7 +160,7 @@ module wpath_bench #(
       .ANTENNAS(ANTENNAS)
   ) u_solve (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_in_n          (rst_n),
       .ctl_clear         (ctl_clear),
       .ctl_tab           (ctl_tab),
       .chol_l_valid      (direct ? drive_valid : chol_l_valid),
