@@ -13,8 +13,8 @@ prove: smtbmc yices
 frame: abc pdr
 
 [script]
-prove: read_slang -I . cm_ram_2p.v cm_recip.v cm_rsqrt.v cm_chol_mul.v cm_chol_dot.v cm_chol_stage.v cm_chol_collect.v cm_chol_entry.v cm_chol_factor.v cm_chol.v cm_formal_chol.sv --top cm_formal_chol
-frame: read_slang -I . cm_fifo.v cm_gram_cell.v cm_gram.v cm_formal_chol_frame.sv --top cm_formal_chol_frame
+prove: read_slang -I . cm_rst_stage.v cm_ram_2p.v cm_recip.v cm_rsqrt.v cm_chol_mul.v cm_chol_dot.v cm_chol_stage.v cm_chol_collect.v cm_chol_entry.v cm_chol_factor.v cm_chol.v cm_formal_chol.sv --top cm_formal_chol
+frame: read_slang -I . cm_rst_stage.v cm_fifo.v cm_gram_cell.v cm_gram.v cm_formal_chol_frame.sv --top cm_formal_chol_frame
 prove: prep -top cm_formal_chol
 frame: prep -top cm_formal_chol_frame
 prove: cutpoint w:u_chol.fail_now
@@ -23,6 +23,7 @@ memory_map
 opt_clean
 
 [files]
+../rtl/common/cm_rst_stage.v
 ../rtl/include/cm_defs.vh
 ../rtl/include/cm_chol.vh
 ../rtl/include/cm_seed_tab.vh

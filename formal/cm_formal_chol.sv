@@ -1,6 +1,6 @@
 module cm_formal_chol (
     clk,
-    rst_n,
+    rst_in_n,
     ctl_clear,
     sol_adv,
     gram_a_valid,
@@ -20,7 +20,8 @@ module cm_formal_chol (
   localparam [3:0] LAST_ITEM = LAYERS;
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
+  wire rst_n = u_chol.rst_n;  // the unit's staged reset
   input wire ctl_clear;
   input wire sol_adv;
   input wire gram_a_valid;
@@ -42,7 +43,7 @@ module cm_formal_chol (
       .LAYERS(LAYERS)
   ) u_chol (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_in_n    (rst_in_n),
       .ctl_clear   (ctl_clear),
       .sol_adv     (sol_adv),
       .gram_a_valid(gram_a_valid),
@@ -70,8 +71,8 @@ module cm_formal_chol (
   end
 
   always @(*) begin
-    if (init_q) assume (!rst_n);
-    else assume (rst_n);
+    if (init_q) assume (!rst_in_n);
+    else assume (rst_in_n);
   end
 
   // INPUT FRAMES

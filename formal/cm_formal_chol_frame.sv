@@ -1,6 +1,6 @@
 module cm_formal_chol_frame (
     clk,
-    rst_n,
+    rst_in_n,
     ctl_clear,
     sol_adv,
     cond_hset_valid,
@@ -18,7 +18,8 @@ module cm_formal_chol_frame (
   localparam [3:0] LAST_ITEM = LAYERS;
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
+  wire rst_n = u_gram.rst_n;  // the unit's staged reset
   input wire ctl_clear;
   input wire sol_adv;
   input wire cond_hset_valid;
@@ -36,7 +37,7 @@ module cm_formal_chol_frame (
       .ANTENNAS(ANTENNAS)
   ) u_gram (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_in_n       (rst_in_n),
       .ctl_clear      (ctl_clear),
       .sol_adv        (sol_adv),
       .cond_hset_valid(cond_hset_valid),
@@ -64,8 +65,8 @@ module cm_formal_chol_frame (
   end
 
   always @(*) begin
-    if (init_q) assume (!rst_n);
-    else assume (rst_n);
+    if (init_q) assume (!rst_in_n);
+    else assume (rst_in_n);
   end
 
   // ITEMS OF THE FRAME

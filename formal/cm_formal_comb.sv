@@ -1,6 +1,6 @@
 module cm_formal_comb (
     clk,
-    rst_n,
+    rst_in_n,
     ctl_clear,
     ctl_tab,
     ctl_abort,
@@ -21,7 +21,8 @@ module cm_formal_comb (
   `include "cm_tab.vh"
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
+  wire rst_n = u_comb.rst_n;  // the unit's staged reset
   input wire ctl_clear;
   input wire [2*CM_BANK_W-1:0] ctl_tab;
   input wire [1:0] ctl_abort;
@@ -85,7 +86,7 @@ module cm_formal_comb (
       .ANTENNAS(ANTENNAS)
   ) u_comb (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_in_n            (rst_in_n),
       .ctl_clear           (ctl_clear),
       .ctl_tab             (ctl_tab),
       .ctl_abort           (ctl_abort),
@@ -136,8 +137,8 @@ module cm_formal_comb (
   end
 
   always @(*) begin
-    if (init_q) assume (!rst_n);
-    else assume (rst_n);
+    if (init_q) assume (!rst_in_n);
+    else assume (rst_in_n);
   end
 
   // FRAMING OF THE SAMPLE STREAM

@@ -1,6 +1,6 @@
 module cm_formal_dtp (
     clk,
-    rst_n,
+    rst_in_n,
     tpd_x_valid,
     tpd_x_kind,
     tpd_x_nprb,
@@ -10,7 +10,8 @@ module cm_formal_dtp (
   `include "cm_defs.vh"
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
+  wire rst_n = u_dtp.rst_n;  // the unit's staged reset
   input wire tpd_x_valid;
   input wire [1:0] tpd_x_kind;
   input wire [8:0] tpd_x_nprb;
@@ -32,7 +33,7 @@ module cm_formal_dtp (
 
   cm_demap_tp u_dtp (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_in_n          (rst_in_n),
       .ctl_clear         (1'b0),
       .ctl_cfg_evm_thresh(16'd0),
       .tpd_x_valid       (tpd_x_valid),
@@ -56,14 +57,14 @@ module cm_formal_dtp (
 
   always @(posedge clk) begin
     init_q <= 1'b0;
-    run_q  <= !init_q;
+    run_q  <= rst_n;
   end
 
   // ENVIRONMENT
   // The readout sends heads and data items only, of chunks of 1 to 6 PRBs.
   always @(*) begin
-    if (init_q) assume (!rst_n);
-    else assume (rst_n);
+    if (init_q) assume (!rst_in_n);
+    else assume (rst_in_n);
     if (tpd_x_valid) assume (tpd_x_kind == CM_KIND_HEAD || tpd_x_kind == CM_KIND_DATA);
     if (tpd_x_valid && tpd_x_kind == CM_KIND_HEAD) assume (tpd_x_nprb != 9'd0 && tpd_x_nprb <= 9'd6);
   end

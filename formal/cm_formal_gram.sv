@@ -1,6 +1,6 @@
 module cm_formal_gram (
     clk,
-    rst_n,
+    rst_in_n,
     ctl_clear,
     sol_adv,
     cond_hset_valid,
@@ -16,7 +16,8 @@ module cm_formal_gram (
   `include "cm_defs.vh"
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
+  wire rst_n = u_gram.rst_n;  // the unit's staged reset
   input wire ctl_clear;
   input wire sol_adv;
   input wire cond_hset_valid;
@@ -38,7 +39,7 @@ module cm_formal_gram (
       .ANTENNAS(ANTENNAS)
   ) u_gram (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_in_n       (rst_in_n),
       .ctl_clear      (ctl_clear),
       .sol_adv        (sol_adv),
       .cond_hset_valid(cond_hset_valid),
@@ -66,8 +67,8 @@ module cm_formal_gram (
   end
 
   always @(*) begin
-    if (init_q) assume (!rst_n);
-    else assume (rst_n);
+    if (init_q) assume (!rst_in_n);
+    else assume (rst_in_n);
   end
 
   // ENTRIES HELD BY THE GRAM ARRAY

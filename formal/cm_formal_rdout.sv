@@ -1,6 +1,6 @@
 module cm_formal_rdout (
     clk,
-    rst_n,
+    rst_in_n,
     ctl_tab,
     ctl_abort,
     done_valid,
@@ -29,7 +29,8 @@ module cm_formal_rdout (
   localparam integer ZW = CM_TPD_Z_W;
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
+  wire rst_n = u_seq.rst_n;  // the unit's staged reset
   input wire [2*CM_BANK_W-1:0] ctl_tab;
   input wire [1:0] ctl_abort;
   input wire done_valid;
@@ -67,7 +68,7 @@ module cm_formal_rdout (
       .ALLOCS(ALLOCS)
   ) u_seq (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_in_n    (rst_in_n),
       .ctl_clear   (1'b0),
       .ctl_tab     (ctl_tab),
       .ctl_abort   (ctl_abort),
@@ -109,7 +110,7 @@ module cm_formal_rdout (
 
   cm_tpd_out u_out (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_in_n   (rst_in_n),
       .ctl_clear  (1'b0),
       .ro_valid   (ro_valid),
       .ro_head    (ro_head),
@@ -157,8 +158,8 @@ module cm_formal_rdout (
   end
 
   always @(*) begin
-    if (init_q) assume (!rst_n);
-    else assume (rst_n);
+    if (init_q) assume (!rst_in_n);
+    else assume (rst_in_n);
     if (!init_q && state != S_IDLE) begin
       assume (nprb != 9'd0 && nprb <= PRBS);
       if (state_q != S_IDLE) assume (nprb == nprb_q);

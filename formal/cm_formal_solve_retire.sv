@@ -1,6 +1,6 @@
 module cm_formal_solve_retire (
     clk,
-    rst_n,
+    rst_in_n,
     ctl_clear,
     ctl_tab,
     chol_l_valid,
@@ -24,7 +24,8 @@ module cm_formal_solve_retire (
   localparam [SV_PTR_W-1:0] SLOTS = SV_SLOTS;
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
+  wire rst_n = u_solve.rst_n;  // the unit's staged reset
   input wire ctl_clear;
   input wire [2*CM_BANK_W-1:0] ctl_tab;
   input wire chol_l_valid;
@@ -56,7 +57,7 @@ module cm_formal_solve_retire (
       .ANTENNAS(ANTENNAS)
   ) u_solve (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_in_n          (rst_in_n),
       .ctl_clear         (ctl_clear),
       .ctl_tab           (ctl_tab),
       .chol_l_valid      (chol_l_valid),
@@ -101,8 +102,8 @@ module cm_formal_solve_retire (
   end
 
   always @(*) begin
-    if (init_q) assume (!rst_n);
-    else assume (rst_n);
+    if (init_q) assume (!rst_in_n);
+    else assume (rst_in_n);
     assume (!comb_release || in_use != 16'd0);
   end
 

@@ -1,6 +1,6 @@
 module cm_formal_solve_vmap (
     clk,
-    rst_n,
+    rst_in_n,
     ctl_clear,
     ctl_tab,
     chol_l_valid,
@@ -24,7 +24,8 @@ module cm_formal_solve_vmap (
   localparam integer S = SV_SLOTS;
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
+  wire rst_n = u_solve.rst_n;  // the unit's staged reset
   input wire ctl_clear;
   input wire [2*CM_BANK_W-1:0] ctl_tab;
   input wire chol_l_valid;
@@ -57,7 +58,7 @@ module cm_formal_solve_vmap (
       .ANTENNAS(ANTENNAS)
   ) u_solve (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_in_n          (rst_in_n),
       .ctl_clear         (ctl_clear),
       .ctl_tab           (ctl_tab),
       .chol_l_valid      (chol_l_valid),
@@ -102,8 +103,8 @@ module cm_formal_solve_vmap (
   end
 
   always @(*) begin
-    if (init_q) assume (!rst_n);
-    else assume (rst_n);
+    if (init_q) assume (!rst_in_n);
+    else assume (rst_in_n);
     assume (!comb_release || in_use != 16'd0);
   end
 

@@ -1,6 +1,6 @@
 module cm_formal_zfwait (
     clk,
-    rst_n,
+    rst_in_n,
     ctl_clear,
     ctl_quiesce,
     src_req_valid,
@@ -23,7 +23,8 @@ module cm_formal_zfwait (
   `include "cm_wr.vh"
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
+  wire rst_n = u_axi.rst_n;  // the unit's staged reset
   input wire ctl_clear;
   input wire ctl_quiesce;
   input wire [WR_SRCS-1:0] src_req_valid;
@@ -46,7 +47,7 @@ module cm_formal_zfwait (
       .ANTENNAS(ANTENNAS)
   ) u_axi (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_in_n       (rst_in_n),
       .ctl_clear      (ctl_clear),
       .ctl_quiesce    (ctl_quiesce),
       .src_req_valid  (src_req_valid),
@@ -91,8 +92,8 @@ module cm_formal_zfwait (
   end
 
   always @(*) begin
-    if (init_q) assume (!rst_n);
-    else assume (rst_n);
+    if (init_q) assume (!rst_in_n);
+    else assume (rst_in_n);
   end
 
   // SOURCES

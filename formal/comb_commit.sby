@@ -13,14 +13,15 @@ cover: depth 10
 smtbmc yices
 
 [script]
-prove: read_slang -I . cm_skid.v cm_comb_wbuf.v cm_comb_mac.v cm_comb_scale.v cm_comb.v cm_formal_comb.sv --top cm_formal_comb
-cover: read_slang -I . -D COVER cm_skid.v cm_comb_wbuf.v cm_comb_mac.v cm_comb_scale.v cm_comb.v cm_formal_comb.sv --top cm_formal_comb
+prove: read_slang -I . cm_rst_stage.v cm_skid.v cm_comb_wbuf.v cm_comb_mac.v cm_comb_scale.v cm_comb.v cm_formal_comb.sv --top cm_formal_comb
+cover: read_slang -I . cm_rst_stage.v -D COVER cm_skid.v cm_comb_wbuf.v cm_comb_mac.v cm_comb_scale.v cm_comb.v cm_formal_comb.sv --top cm_formal_comb
 prep -top cm_formal_comb
 cutpoint cm_comb_mac cm_comb_scale
 flatten
 opt_clean
 
 [files]
+../rtl/common/cm_rst_stage.v
 ../rtl/include/cm_defs.vh
 ../rtl/include/cm_tab.vh
 ../rtl/include/cm_comb.vh

@@ -16,9 +16,9 @@ cover: depth 70
 smtbmc yices
 
 [script]
-prove: read_slang -I . cm_fifo.v cm_recip.v cm_chol_mul.v cm_chol_dot.v cm_solve_stage.v cm_solve_scalar_gain.v cm_solve_scalar_ratio.v cm_solve_scalar_llr.v cm_solve_scalar.v cm_solve_store.v cm_solve_source.v cm_solve_inverse.v cm_solve.v cm_formal_solve_retire.sv --top cm_formal_solve_retire
-cover: read_slang -D COVER -I . cm_fifo.v cm_recip.v cm_chol_mul.v cm_chol_dot.v cm_solve_stage.v cm_solve_scalar_gain.v cm_solve_scalar_ratio.v cm_solve_scalar_llr.v cm_solve_scalar.v cm_solve_store.v cm_solve_source.v cm_solve_inverse.v cm_solve.v cm_formal_solve_retire.sv --top cm_formal_solve_retire
-frame: read_slang -I . cm_solve_store.v cm_formal_solve_frame.sv --top cm_formal_solve_frame
+prove: read_slang -I . cm_rst_stage.v cm_fifo.v cm_recip.v cm_chol_mul.v cm_chol_dot.v cm_solve_stage.v cm_solve_scalar_gain.v cm_solve_scalar_ratio.v cm_solve_scalar_llr.v cm_solve_scalar.v cm_solve_store.v cm_solve_source.v cm_solve_inverse.v cm_solve.v cm_formal_solve_retire.sv --top cm_formal_solve_retire
+cover: read_slang -D COVER -I . cm_rst_stage.v cm_fifo.v cm_recip.v cm_chol_mul.v cm_chol_dot.v cm_solve_stage.v cm_solve_scalar_gain.v cm_solve_scalar_ratio.v cm_solve_scalar_llr.v cm_solve_scalar.v cm_solve_store.v cm_solve_source.v cm_solve_inverse.v cm_solve.v cm_formal_solve_retire.sv --top cm_formal_solve_retire
+frame: read_slang -I . cm_rst_stage.v cm_solve_store.v cm_formal_solve_frame.sv --top cm_formal_solve_frame
 prove: prep -top cm_formal_solve_retire
 cover: prep -top cm_formal_solve_retire
 frame: prep -top cm_formal_solve_frame
@@ -26,6 +26,7 @@ flatten
 opt_clean
 
 [files]
+../rtl/common/cm_rst_stage.v
 ../rtl/include/cm_defs.vh
 ../rtl/include/cm_tab.vh
 ../rtl/include/cm_solve.vh

@@ -10,12 +10,13 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -I . cm_fifo.v cm_recip.v cm_chol_mul.v cm_chol_dot.v cm_solve_stage.v cm_solve_scalar_gain.v cm_solve_scalar_ratio.v cm_solve_scalar_llr.v cm_solve_scalar.v cm_solve_store.v cm_solve_source.v cm_solve_inverse.v cm_solve.v cm_formal_solve_vmap.sv --top cm_formal_solve_vmap
+read_slang -I . cm_rst_stage.v cm_fifo.v cm_recip.v cm_chol_mul.v cm_chol_dot.v cm_solve_stage.v cm_solve_scalar_gain.v cm_solve_scalar_ratio.v cm_solve_scalar_llr.v cm_solve_scalar.v cm_solve_store.v cm_solve_source.v cm_solve_inverse.v cm_solve.v cm_formal_solve_vmap.sv --top cm_formal_solve_vmap
 prep -top cm_formal_solve_vmap
 flatten
 opt_clean
 
 [files]
+../rtl/common/cm_rst_stage.v
 ../rtl/include/cm_defs.vh
 ../rtl/include/cm_tab.vh
 ../rtl/include/cm_solve.vh
