@@ -17,6 +17,15 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
 # RESET
-# Recovery and removal at the asynchronous reset pins are left out until placement has
-# buffered the reset nets. The clock tree step lifts this exception again.
-set_false_path -to [all_registers -async_pins]
+# The block's reset stage is timed from rst_in_n throughout. Recovery and removal at the
+# pins of the tree that the stage drives are left out until placement has buffered it,
+# and the clock tree step lifts this exception again (pnr/time_resets.tcl).
+set reset_tree {}
+foreach pin [all_registers -async_pins] {
+  if {![string match *u_rst_stage* [get_full_name $pin]]} {
+    lappend reset_tree $pin
+  }
+}
+if {[llength $reset_tree] > 0} {
+  set_false_path -to $reset_tree
+}

@@ -17,9 +17,15 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
 # RESET
-# The reset tree is not buffered before placement, so recovery and removal at the
-# asynchronous reset pins are left out until the layout has built it. Set
-# TIME_RESET_PINS to 1 in the environment from placement on.
-if {![info exists ::env(TIME_RESET_PINS)] || $::env(TIME_RESET_PINS) != 1} {
-  set_false_path -to [all_registers -async_pins]
+# The reset trees are not buffered before placement, so recovery and removal at the
+# pins that a reset stage or the top's synchronizer drives are left out. The stage flop
+# of each block is timed from its rst_in_n, which the synchronizer drives at the top.
+set reset_tree {}
+foreach pin [all_registers -async_pins] {
+  if {![string match *u_rst_stage* [get_full_name $pin]]} {
+    lappend reset_tree $pin
+  }
+}
+if {[llength $reset_tree] > 0} {
+  set_false_path -to $reset_tree
 }

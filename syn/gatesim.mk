@@ -242,8 +242,9 @@ gatesim-equiv-modules: gatesim-snapshot-check synth-libs
 # Where the checker gives no answer, Yosys and ABC prove the netlist that
 # gatesim-equiv-units kept for the unit, against the RTL of the same snapshot, with the
 # macros compared at their pins. Both designs start with every register at 0 and hold
-# rst_n low for two cycles, and the claim starts after that. An output bit counts only
-# where the RTL gives it a known value (syn/gatesim.rst).
+# the unit's reset port (rst_in_n, or rst_n on cm_tpd and cm_wr) low for two cycles, and
+# the claim starts after that. An output bit counts only where the RTL gives it a known
+# value (syn/gatesim.rst).
 GATE_DSEC_UNITS ?= cm_demap cm_demap_tp cm_solve cm_wr cm_tpd
 GATE_DSEC_WALL_S ?= 1800
 GATE_DSEC_RSS_GB ?= 6
@@ -260,7 +261,10 @@ gatesim-dsec-units: gatesim-snapshot-check synth-libs
 	        grep -q "parameter integer $${p%%=*}\b" $$(grep -l "^module $$unit\b" -r $(GATE_SOURCE)/rtl) \
 	        && echo $$p; done)" \
 	      DSEC_BOXES="$(SYN_MACROS)" DSEC_BOX_LIBS="$(SYN_MACRO_LIBS)" \
-	      DSEC_CELL_LIBS="$(SYN_CELL_LIBS)" DSEC_RESET=rst_n \
+	      DSEC_CELL_LIBS="$(SYN_CELL_LIBS)" \
+	      DSEC_RESET=$$(awk -v unit=$$unit '$$1 == "module" && $$2 ~ "^" unit "( |$$)" { inside = 1 } \
+	        inside && /^\);/ { exit } inside' $$(grep -l "^module $$unit\b" -r $(GATE_SOURCE)/rtl) \
+	        | grep -qw rst_in_n && echo rst_in_n || echo rst_n) \
 	      DSEC_WALL_S=$(GATE_DSEC_WALL_S) DSEC_RSS_GB=$(GATE_DSEC_RSS_GB) \
 	      $(GATE_SOURCE)/syn/gate_dsec.sh $$out/dsec $$unit $$out/$$unit.v \
 	      || verdict="not proved, exit $$?"; \
