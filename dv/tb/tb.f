@@ -1,3 +1,4 @@
++define+TB_RTL_RESET
 -f ${CM_ROOT}/rtl/cm_top.f
 +incdir+${CM_ROOT}/dv/tb
 ${CM_ROOT}/dv/sva/cm_axi_sva.sv

@@ -79,6 +79,17 @@ module tb_top #(
       .*
   );
 
+`ifdef TB_RTL_RESET
+  // A random start can leave the synchronizer low and a block's reset stage high, so the
+  // falling rst_n gives that stage no edge. The synchronized reset is pulsed once before
+  // rst_n falls and released while rst_n is still low. The netlist has no such net.
+  initial begin
+    force u_dut.rst_sync_n = 1'b1;
+    #0.25 force u_dut.rst_sync_n = 1'b0;
+    #1.25 release u_dut.rst_sync_n;
+  end
+`endif
+
   // MEMORY MODEL
   longint unsigned beats_a, beats_b, beats_c, beats_w;
   int unsigned outstanding_a, outstanding_b, outstanding_c;
