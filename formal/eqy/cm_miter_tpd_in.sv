@@ -1,6 +1,6 @@
 module cm_miter_tpd_in (
     clk,
-    rst_n,
+    rst_in_n,
     ctl_clear,
     ctl_tab,
     ctl_abort,
@@ -28,7 +28,8 @@ module cm_miter_tpd_in (
   localparam integer FLAGS = ALLOCS * CM_TPD_LANES;
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
+  wire rst_n = u_gold.rst_n;  // the unit's staged reset
   input wire ctl_clear;
   input wire [2*CM_BANK_W-1:0] ctl_tab;
   input wire [1:0] ctl_abort;
@@ -87,7 +88,7 @@ module cm_miter_tpd_in (
       .ALLOCS(ALLOCS)
   ) u_gold (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_in_n     (rst_in_n),
       .ctl_clear    (ctl_clear),
       .ctl_tab      (ctl_tab),
       .ctl_abort    (ctl_abort),
@@ -127,7 +128,7 @@ module cm_miter_tpd_in (
       .ALLOCS(ALLOCS)
   ) u_gate (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_in_n     (rst_in_n),
       .ctl_clear    (ctl_clear),
       .ctl_tab      (ctl_tab),
       .ctl_abort    (ctl_abort),
@@ -170,7 +171,7 @@ module cm_miter_tpd_in (
   end
 
   always @(*) begin
-    if (init_q) assume (!rst_n);
+    if (init_q) assume (!rst_in_n);
   end
 
   // FLAGS STARTED SINCE RESET
