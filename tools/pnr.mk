@@ -13,8 +13,12 @@ PNR_LAYOUT_ARGS = OPENROAD_EXE=$(PNR_ROUTER)
 # the unit's eq folder and takes its inputs from eq/in. The reset is named, because the
 # RTL defines its state only from reset. An x of the reference (a read past the end of an
 # array, which the findings of the reference list) may take any value, as the synthesis
-# was free to choose one. A module without rst_n, such as a pipeline of data registers
-# alone, is compared with its registers free.
+# was free to choose one. A module without rst_in_n, such as a pipeline of data registers
+# alone, is compared with its registers free. The control rule is off where the reset is
+# named, because the block's reset stage drives the clear pins and the checker finds it no
+# partner: the platform's only flop with a clear stores the complement of its data, and
+# no synthesis option changes that. The layout report checks instead that every clear pin
+# is driven from the stage flop through buffers and inverters alone.
 PNR_CHECK_JOB = printf '%s\n' \
   "input_paths:" \
   "  - ['in/ref.v', 'in/ref.v.boxes']" \
@@ -25,8 +29,8 @@ PNR_CHECK_JOB = printf '%s\n' \
   "mode: replace" \
   "golden_x: $$(grep -qE '^(x|undriven|full_case|parallel_case) ' in/ref.v.found \
     && echo dont_care || echo free)" \
-  "$$(awk '/^module / { print; exit }' in/ref.v | grep -qw rst_n \
-    && printf 'reset: {rst_n: 0}\nreset_cycles: 2')" \
+  "$$(awk '/^module / { print; exit }' in/ref.v | grep -qw rst_in_n \
+    && printf 'reset: {rst_in_n: 0}\nreset_cycles: 2\ncontrol_rule: off')" \
   "coarse_cells: true" \
   "clock: ['clk']" \
   "hints: ['in/stages']" \
