@@ -9,8 +9,13 @@ symbols are demapped to 8-bit max-log LLRs and written in codeword order. Single
 DFT-s-OFDM allocations pass through an IDFT store before demapping.
 
 There is one clock and one active-low asynchronous reset, synchronized on deassertion by
-``cm_rst_sync``. Layer, antenna, PRB and allocation counts are parameters of ``cm_top``,
-so the small formal build is the same RTL.
+``cm_rst_sync``. Every block that is laid out on its own (each unit, and each module of
+``cm_tpd`` and ``cm_wr``) passes the synchronized reset through one more flop,
+``cm_rst_stage``, whose output is the block's internal ``rst_n``. The stage clears at once
+and releases on the next clock edge, so every block leaves reset on the same edge, three
+edges after ``rst_n`` is sampled high, and each layout times the release from its own
+flop. Layer, antenna, PRB and allocation counts are parameters of ``cm_top``, so the small
+formal build is the same RTL.
 
 Units
 -----
@@ -66,7 +71,8 @@ Units
      - layer demapping into codeword order, write manager, reports, zero-fill,
        completion entries
 
-Shared leaf modules (FIFOs, skid buffers, RAM wrappers and reset synchronizer) are in
+Shared leaf modules (FIFOs, skid buffers, RAM wrappers, reset synchronizer and reset
+stage) are in
 ``rtl/common`` and the shared constants in ``rtl/include``.
 
 Budgets
@@ -271,11 +277,15 @@ buffer.
 Unit boundaries
 ---------------
 
-Every unit has ``clk``, ``rst_n`` (synchronized) and ``ctl_clear``, a one-cycle pulse
+Every unit has ``clk``, the synchronized reset and ``ctl_clear``, a one-cycle pulse
 from ``cm_ctl`` at the end of a soft reset that returns all processing state to its reset
 value. Units that read the tables take ``ctl_tab`` and ``ctl_abort[1:0]`` (level, per
 bank, set at the deadline until the bank is released). Signals are named after the
 unit that drives them.
+
+A unit takes the synchronized reset on ``rst_in_n`` and resets itself from its own stage.
+``cm_tpd`` and ``cm_wr`` take it on ``rst_n`` and pass it unchanged to the ``rst_in_n`` of
+each of their blocks.
 
 .. list-table:: Control, fetch and write
    :header-rows: 1

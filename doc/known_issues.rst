@@ -38,6 +38,14 @@ Missed targets
 Sign-off steps not yet run
 --------------------------
 
+* The reset stages of ``cm_wr_cqe`` and ``cm_gram`` are the only ones laid out, timed and
+  proved so far (``make pnr-cm_wr_cqe``, ``make pnr-cm_gram``), and the rows of the other
+  blocks in ``pnr/README.rst`` predate the stage. ``cm_demap_tp`` is not laid out at all,
+  so its release is timed only by synthesis, from its port.
+* The net from the synchronizer's flop in ``cm_top`` to the stage flops of the 35 blocks
+  is timed only against the 500 ps input budget of each block, because no layout holds
+  the whole design.
+
 * Paths that cross the modules of ``cm_tpd`` or ``cm_wr`` are timed only by synthesis of
   the whole unit, because both are laid out module by module (``pnr/README.rst``).
 * Whole-design synthesis runs at 4 layers, 8 antennas and 6 PRBs only, because at full
@@ -60,6 +68,12 @@ Sign-off steps not yet run
 
 Weaknesses found by reasoning or by probes
 ------------------------------------------
+
+* The layout's equivalence proof runs without the checker's rule against pulses on clear
+  pins, because the platform's only flop with a clear stores the complement of its data,
+  so the checker finds no partner for a block's reset stage. The layout report's check
+  that every clear pin is driven from the stage flop through buffers and inverters alone
+  takes its place (``pnr/README.rst``, Constraints).
 
 * SINR is UQ20.12 and saturates at 60.2 dB. Half an LSB is 0.3 dB at about -27.7 dB, so
   a layer there can miss the accuracy bound by rounding alone, and no test places one.
@@ -117,7 +131,8 @@ Weaknesses found by reasoning or by probes
 * ``a_done_gap`` met no wait in ``top_abort_partial``, ``top_abort_random_seed3`` or
   ``top_abort_random_hang``, so no test shows that it fires.
 * ``rtl/top/cm_top.v`` has 739 lines of logic, past the 600-line guide, because it holds
-  the wiring of every unit (no ``assign`` or ``always``). ``cm_comb.v`` is at 600.
+  the wiring of every unit (no ``assign`` or ``always``). ``cm_comb.v`` is at 606, six
+  lines over the guide with its reset stage.
 * Column shifts above 8 in the solve scalars never occur through ``cm_gram``, whose
   loading is at least 2^8. Only the direct factors of ``wpath_unit_small`` and
   ``wpath_unit_prod`` reach them, and the coverage build leaves the unit benches out, so
@@ -174,8 +189,10 @@ Weaknesses found by reasoning or by probes
   stamps of a completion entry and ``LAST_DURATION`` are not compared with the cycles
   they name, and ``STATUS.ZFILL`` is read only while an abort is in progress.
 * The reset checks of ``cm_axi_sva`` and the unit checkers skip the first clock edge of a
-  run, because a two-state random start can hold the synchronized reset with no edge to
-  clear the registers (seeds 3 and 12 of ``cm_top``).
+  run, and those of ``cm_reset_sva`` the first two, because a two-state random start can
+  hold the synchronized reset or a block's reset stage low with no edge to clear the
+  registers (seeds 3 and 12 of ``cm_top``). The fetch and W-path benches pulse their
+  units' reset stages at time zero for the same reason.
 * The abort bound of ``cm_slot_sva`` rests on architecture budgets (W latency, 128-cycle
   interval, writer rate), not on interface promises, and is loose (the largest count is
   0.37 of it).

@@ -31,6 +31,12 @@ Testbench
 * ``cm_axi_sva`` and the unit checkers of ``dv/sva`` are bound into ``cm_top``. Their
   reset checks start at the second clock edge, because a random two-state start can hold
   the synchronized reset with no edge to reset the registers behind it.
+* ``cm_reset_sva`` is bound into ``cm_top`` and checks from the third clock edge that the
+  internal reset of each of the 35 laid-out blocks equals the synchronizer's output
+  delayed by one edge (``reset_same_edge``), that no valid or ready output is high while
+  any block is in reset (``reset_ports_quiet``), and that the register port's ready
+  outputs stay low until the third edge at which ``rst_n`` is sampled high
+  (``reset_register_port``).
 * ``E HITS port address n`` requires exactly ``n`` read bursts to hit the read fault at
   that address, and every read fault prints ``MEASURE fault_hits``.
 * ``TEST PASSED`` needs ``H END``, no watchdog, every ``E`` record met, no write burst
