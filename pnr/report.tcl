@@ -75,11 +75,11 @@ proc reset_source {iterm} {
     }
     set inst [$driver getInst]
     set master [[$inst getMaster] getName]
-    if {[string match *u_rst_stage* [$inst getName]]} {
-      return stage
-    }
     if {[string match TIE* $master]} {
       return tie
+    }
+    if {[[$inst getMaster] isSequential] && [string match *u_rst_stage* [$inst getName]]} {
+      return stage
     }
     if {![regexp {^(BUF|HB|INV|CKINV)} $master]} {
       return "cell $master ([$inst getName])"
