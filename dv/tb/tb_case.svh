@@ -224,7 +224,7 @@ class tb_case;
             record.count = c;  // expected value of the read
             record.mask = d;
           end
-          "WAIT_CQ", "WAIT_TAIL", "DELAY": begin
+          "WAIT_CQ", "WAIT_TAIL", "DELAY", "SOFT_RESET_RING": begin
             if (words.size() != 3 || !decimal(words[2], a)) return 0;
             record.count = a;
           end

@@ -42,6 +42,7 @@ module tb_host (
   int unsigned cq_seen;
 
   longint unsigned last_read_cycle;
+  longint unsigned last_write_cycle;  // the later of the AW and W handshakes
   tb_random random;
 
   // Reset falls just after time zero so the asynchronous resets see an edge after the
@@ -104,6 +105,7 @@ module tb_host (
           doorbell_cycle = cycle;
         end
       end
+      if (address_done && data_done) last_write_cycle = cycle;
     end
     repeat (random.range(0, 2)) @(posedge clk);
     bready <= 1'b1;
@@ -267,6 +269,48 @@ module tb_host (
     completion_seen = 0;
   endtask
 
+  // The end of the soft reset is polled with a STATUS read and a RING_HEAD write that the
+  // block takes in the same cycle. The write of the first pair that reads READY set comes
+  // after the reset is done and must count, so the doorbell follows the reset's end by at
+  // most one poll.
+  task automatic soft_reset_ring(input int unsigned head);
+    logic [31:0] status;
+    logic [31:0] ctrl;
+    longint unsigned read_cycle, write_cycle;
+    int unsigned polls = 0;
+    report_traffic("soft_reset");
+    axil_write(CM_REG_CTRL, (ctrl_shadow & 32'h1) | 32'h2, 4'hF);
+    ctrl_shadow = ctrl_shadow & 32'h1;
+    do begin
+      fork
+        begin
+          axil_read(CM_REG_STATUS, status);
+          read_cycle = last_read_cycle;
+        end
+        begin
+          axil_write(CM_REG_RING_HEAD, head, 4'hF);
+          write_cycle = last_write_cycle;
+        end
+      join
+      polls++;
+      if (read_cycle != write_cycle)
+        tb_error($sformatf("soft reset poll: STATUS read taken at cycle %0d, RING_HEAD write at %0d",
+                           read_cycle, write_cycle));
+    end while (status[0] !== 1'b1);
+    scoreboard.forget_writes();
+    cq_seen = 0;
+    completion_seen = 0;
+    doorbell_seen = 1;
+    doorbell_cycle = write_cycle;
+    $display("MEASURE soft_reset_ring_polls %0d, doorbell at cycle %0d", polls, write_cycle);
+
+    check_read(CM_REG_CTRL, ctrl_shadow, 32'h3, "doorbell at the end of a soft reset");
+    check_read(CM_REG_RING_HEAD, head, 32'hFFFF, "doorbell at the end of a soft reset");
+    check_read(CM_REG_CQ_HEAD, 0, 32'hFFFF, "doorbell at the end of a soft reset");
+    check_read(CM_REG_CQ_TAIL, 0, 32'hFFFF, "doorbell at the end of a soft reset");
+    check_read(CM_REG_SLOTS_DONE, 0, 32'hFFFF_FFFF, "doorbell at the end of a soft reset");
+  endtask
+
   // DUT counter against the testbench's own, over two reads of CYCLE_LO
   task automatic check_cycle_counter();
     logic [31:0] first, second, high;
@@ -306,6 +350,7 @@ module tb_host (
         "H WAIT_TAIL": wait_tail(record.count);
         "H DELAY": repeat (record.count) @(posedge clk);
         "H SOFT_RESET": soft_reset();
+        "H SOFT_RESET_RING": soft_reset_ring(record.count);
         "H HARD_RESET": hard_reset();
         "H CYCLE": check_cycle_counter();
         "H END": begin

@@ -196,6 +196,9 @@ module tb_top #(
       .*
   );
 
+  // RESET CHECKS AT THE PORTS
+  cm_port_reset_sva u_port_reset_sva (.*);
+
   // HOST
   logic host_start = 1'b0;
   logic host_done;
@@ -310,6 +313,7 @@ module tb_top #(
     if (writes_in_flight != 0)
       tb_error($sformatf("%0d write bursts still in flight at the end", writes_in_flight));
     u_slot_sva.final_check();
+    u_port_reset_sva.final_check();
     $display("SUMMARY %0d errors, %0d bytes outside every range, %0d bytes written too often",
              error_count, scoreboard.outside_bytes, scoreboard.repeated_bytes);
     if (error_count == 0) begin
