@@ -25,7 +25,11 @@ module cm_slot_sva #(
     // a refused slot's entry reaches the write arbiter some cycles after its descriptor's
     // last beat. Both widen the windows seen at the ports.
     parameter integer REPORT_SLACK = 1,
-    parameter integer ENTRY_OFFER_CYCLES = 16
+    parameter integer ENTRY_OFFER_CYCLES = 16,
+
+    // Cycles from the deadline to a report's first burst up to which the report was built
+    // before the abort
+    parameter integer REPORT_ABORT_CYCLES = 3
 ) (
     input wire clk,
     input wire rst_n,
@@ -106,6 +110,9 @@ module cm_slot_sva #(
     int unsigned report_alloc[$];  // allocation index of each report
     int unsigned report_reason[$];  // malformed reason code, zero for every other class
     longint unsigned report_issue[$];  // AW cycle of each report's first burst
+    bit [7:0] report_flags[$];  // flags [7:0] as the report's first burst wrote them
+    bit report_flags_seen[$];
+    longint unsigned close_cycle;  // completion entry's last beat
     bit [63:0] expect_lines[longint unsigned];  // bytes the slot must write, per 64-byte line
     bit [63:0] seen_lines[longint unsigned];
     int unsigned expect_extra[longint unsigned];  // further allocations covering a byte
@@ -186,6 +193,7 @@ module cm_slot_sva #(
   bit report_unquiet;
   bit write_stray;
   bit malformed_report_wrong;
+  bit report_deadline_wrong;
 
   // order bound logs
   longint unsigned grant_cycle[$];  // AW handshakes, entries marked
@@ -221,6 +229,12 @@ module cm_slot_sva #(
   longint unsigned reports_quiet_checked;  // reports checked against every LLR write of their slot
   longint unsigned stray_bytes;
   longint unsigned malformed_reports_checked;
+  longint unsigned deadline_reports_built_before;  // issued at most REPORT_ABORT_CYCLES after
+  longint unsigned deadline_reports_built_after;
+  longint unsigned deadline_reports_either;  // on the cycle that a shared abort cycle leaves open
+  longint unsigned deadline_reports_unchecked;  // counter not read or slot not yet compared
+  longint signed deadline_lag_low;
+  longint signed deadline_lag_high;
 
   // write address presentation
   bit aw_waiting;
@@ -318,6 +332,8 @@ module cm_slot_sva #(
           slot.report_alloc.push_back(i);
           slot.report_reason.push_back(reason);
           slot.report_issue.push_back(0);
+          slot.report_flags.push_back(8'h00);
+          slot.report_flags_seen.push_back(1'b0);
           slot.alloc_open.push_back(0);
           slot.alloc_last_response.push_back(0);
           add_range(slot, report, REPORT_BYTES);
@@ -722,6 +738,82 @@ module cm_slot_sva #(
              first_address(remaining, key), count_bits(remaining)));
   endfunction
 
+  // Flag byte of each report as its own write carries it, before any later write can reach
+  // the same address
+  function automatic void note_report_flags(longint unsigned address,
+                                            logic [8*ANTENNAS-1:0] data,
+                                            logic [ANTENNAS-1:0] strobe);
+    foreach (open_slots[s]) begin
+      foreach (open_slots[s].reports[r]) begin
+        longint unsigned flags = open_slots[s].reports[r] + 4;
+        if (open_slots[s].report_flags_seen[r] || flags < address || flags >= address + BEAT_BYTES)
+          continue;
+        if (strobe[flags-address] !== 1'b1) continue;
+        open_slots[s].report_flags[r] = data[(flags-address)*8+:8];
+        open_slots[s].report_flags_seen[r] = 1'b1;
+        return;
+      end
+    end
+  endfunction
+
+  // The abort cycle is the cycle in which the block's counter, as the CYCLE_LO reads show
+  // it, equals the deadline. A report issued more than REPORT_ABORT_CYCLES after it is built
+  // after the abort and has the aborted flag. One issued earlier was built before and has
+  // it clear. The rule holds from the cycles in which the slot is compared, which have
+  // begun once an LLR address of the slot was issued. A slot due in the same cycle as
+  // another can be aborted one cycle later, so the next cycle is left open then.
+  // Malformed allocations are skipped, because their reports never have the flag.
+  function automatic void check_report_deadline(slot_track slot);
+    longint signed due;
+    int unsigned open_cycles = 0;
+    if (slot.deadline == 0 || slot.refused) return;
+    if (!counter_known || slot.llr_address_cycles.size() == 0) begin
+      deadline_reports_unchecked += slot.reports.size();
+      return;
+    end
+    due = longint'(slot.deadline) + counter_offset;
+    if (due < longint'(slot.llr_address_cycles[0])) begin
+      deadline_reports_unchecked += slot.reports.size();
+      return;
+    end
+    foreach (open_slots[s])
+    if (open_slots[s] != slot && !open_slots[s].refused && open_slots[s].deadline != 0
+        && longint'(open_slots[s].deadline) + counter_offset <= due)
+      open_cycles = 1;
+    foreach (closed_slots[s])
+    if (!closed_slots[s].refused && closed_slots[s].deadline != 0
+        && longint'(closed_slots[s].deadline) + counter_offset <= due
+        && longint'(closed_slots[s].close_cycle) >= due)
+      open_cycles = 1;
+    foreach (slot.reports[r]) begin
+      longint signed lag;
+      bit aborted;
+      if (slot.report_reason[r] != 0 || !slot.report_flags_seen[r]) continue;
+      lag = longint'(slot.report_issue[r]) - due;
+      aborted = slot.report_flags[r][0];
+      if (deadline_reports_built_before + deadline_reports_built_after + deadline_reports_either == 0
+          || lag < deadline_lag_low)
+        deadline_lag_low = lag;
+      if (deadline_reports_built_before + deadline_reports_built_after + deadline_reports_either == 0
+          || lag > deadline_lag_high)
+        deadline_lag_high = lag;
+      $display("MEASURE report_deadline ring %0d allocation %0d: issued %0d cycles after the deadline, aborted flag %0d",
+                 slot.ring_index, slot.report_alloc[r], lag, aborted);
+      if (lag > REPORT_ABORT_CYCLES && lag <= REPORT_ABORT_CYCLES + open_cycles) begin
+        deadline_reports_either++;
+        continue;
+      end
+      if (lag <= REPORT_ABORT_CYCLES) deadline_reports_built_before++;
+      else deadline_reports_built_after++;
+      if (aborted == (lag > REPORT_ABORT_CYCLES)) continue;
+      report_deadline_wrong = 1;
+      tb_error($sformatf(
+               "slot of ring index %0d: report %010h of allocation %0d issued at cycle %0d, %0d cycles after the counter reached the deadline %0d, aborted flag %0d",
+               slot.ring_index, slot.reports[r], slot.report_alloc[r], slot.report_issue[r], lag,
+               slot.deadline, aborted));
+    end
+  endfunction
+
   function automatic void take_beat(burst_track burst, logic [8*ANTENNAS-1:0] data,
                                     logic [ANTENNAS-1:0] strobe);
     longint unsigned address = burst.address - (burst.address % BEAT_BYTES)
@@ -730,6 +822,7 @@ module cm_slot_sva #(
     int unsigned offset = int'(address & 63);
     bit [63:0] incoming = '0;
     for (int unsigned i = 0; i < BEAT_BYTES; i++) incoming[offset+i] = strobe[i] === 1'b1;
+    note_report_flags(address, data, strobe);
     // The entry is found by its strobes, because a beat-aligned address with strobes on
     // the upper half of the beat is a legal way to write it.
     if (burst.entry) begin
@@ -847,6 +940,8 @@ module cm_slot_sva #(
                          slot.ring_index, status, slot.refused));
     end
     foreach (slot.reports[r]) if (slot.report_reason[r] != 0) check_malformed_report(slot, r);
+    slot.close_cycle = cycle;
+    check_report_deadline(slot);
     if (slot.aborted) begin
       aborts_checked++;
       foreach (slot.reports[r])
@@ -900,6 +995,7 @@ module cm_slot_sva #(
     report_unquiet = 0;
     write_stray = 0;
     malformed_report_wrong = 0;
+    report_deadline_wrong = 0;
     completion_overtaken = 0;
     report_overtaken = 0;
     report_unanswered = 0;
@@ -1066,6 +1162,10 @@ module cm_slot_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !malformed_report_wrong)
   else $error("malformed allocation's report with other flags, reason or counts");
 
+  report_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n) !report_deadline_wrong)
+  else $error("report's aborted flag against its first burst's distance from the deadline");
+
   completion_order :
   assert property (@(posedge clk) disable iff (!rst_n) !completion_overtaken)
   else $error("completion order: entry passed by more entries of later-completing slots than the bound");
@@ -1102,6 +1202,14 @@ module cm_slot_sva #(
     $display("MEASURE slot_check_stray_bytes %0d", stray_bytes);
     $display("MEASURE order_entry_checks %0d, most passing %0d grants of %0d", entry_checks,
              entry_grant_peak, WRITE_PASS_LIMIT);
+    $display("MEASURE report_deadline_checks %0d built before, %0d after, %0d open, %0d unchecked, lags %0d to %0d",
+             deadline_reports_built_before, deadline_reports_built_after, deadline_reports_either,
+             deadline_reports_unchecked, deadline_lag_low, deadline_lag_high);
+    if (test_case.have_deadline_reports
+        && deadline_reports_built_before + deadline_reports_built_after < test_case.deadline_reports)
+      tb_error($sformatf("E DEADLINE_REPORTS: %0d reports checked against the deadline, expected %0d or more",
+                         deadline_reports_built_before + deadline_reports_built_after,
+                         test_case.deadline_reports));
   endfunction
 
 endmodule

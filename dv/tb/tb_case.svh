@@ -22,6 +22,8 @@ class tb_case;
   tb_record hits[$];  // E HITS
   longint unsigned cycle_limit;
   bit have_cycle_limit;
+  longint unsigned deadline_reports;  // reports that must meet the deadline rule
+  bit have_deadline_reports;
 
   int unsigned errors;
   local int unsigned line_number;
@@ -272,6 +274,11 @@ class tb_case;
             if (words.size() != 3 || !decimal(words[2], a)) return 0;
             cycle_limit = a;
             have_cycle_limit = 1;
+          end
+          "DEADLINE_REPORTS": begin
+            if (words.size() != 3 || !decimal(words[2], a)) return 0;
+            deadline_reports = a;
+            have_deadline_reports = 1;
           end
           "HITS": begin
             if (words.size() != 5 || !(words[2] inside {"a", "b", "c"}) || !hex(words[3], a)
