@@ -17,7 +17,9 @@ import cm_layout as lay  # noqa: E402
 import cm_scenarios_extra  # noqa: E402
 import cm_scenarios_report  # noqa: E402
 import cm_scenarios_review  # noqa: E402
+import cm_scenarios_deadline  # noqa: E402
 import cm_scenarios_prod  # noqa: E402
+import cm_scenarios_reset  # noqa: E402
 import cm_scenarios_guard  # noqa: E402
 import cm_scenarios_irc  # noqa: E402
 import cm_scenarios_limits  # noqa: E402
@@ -570,7 +572,9 @@ SCENARIOS = {
 SCENARIOS.update(cm_scenarios_extra.SCENARIOS)
 SCENARIOS.update(cm_scenarios_report.SCENARIOS)
 SCENARIOS.update(cm_scenarios_review.SCENARIOS)
+SCENARIOS.update(cm_scenarios_deadline.SCENARIOS)
 SCENARIOS.update(cm_scenarios_prod.SCENARIOS)
+SCENARIOS.update(cm_scenarios_reset.SCENARIOS)
 SCENARIOS.update(cm_scenarios_guard.SCENARIOS)
 SCENARIOS.update(cm_scenarios_irc.SCENARIOS)
 SCENARIOS.update(cm_irc_accuracy.SCENARIOS)

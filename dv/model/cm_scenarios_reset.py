@@ -1,0 +1,64 @@
+import cm_channel as chan
+import cm_layout as lay
+import cm_scenarios_extra as extra
+
+
+def _gen():
+    # imported on use, because gen_case imports this module to fill its scenario table
+    import gen_case
+    return gen_case
+
+
+def _reset_run(case, rng, slot, resets, config):
+    """One slot rung, reset at each (delay, command) of resets and rung again, then run clean.
+
+    The expectations are those of one clean run, so a beat of an abandoned run that lands
+    after a reset shows as a wrong or repeated byte. A hard reset needs the registers set
+    again, and H SOFT_RESET_RING rings the doorbell itself as the reset ends.
+    """
+    gen = _gen()
+    for text in config:
+        case.config(text)
+    gen.write_slot(case, gen.SlotPlan(slot, 0, chan.SlotConfig(snr_db=22.0)), rng, 0, 0, 0, extra.slot_regs())
+    case.reg_read("ID", lay.ID_VALUE)
+    extra._program(case)
+    case.reg_write("RING_HEAD", 1)
+    for delay, command in resets:
+        case.host.append(f"H DELAY {delay}")
+        if command == "hard":
+            case.host.append("H HARD_RESET")
+            extra._program(case)
+            case.reg_write("RING_HEAD", 1)
+        else:
+            case.host.append("H SOFT_RESET_RING 1")
+    gen.host_finish(case, 1)
+
+
+# SOFT RESET ENDING WITH A DOORBELL
+def scenario_soft_reset_ring(case, rng):
+    # Soft resets in the first reads and with LLR bursts in flight, each ending with a
+    # doorbell polled together with STATUS, then a hard reset with bursts in flight.
+    gen = _gen()
+    slot = lay.Slot(slot_id=0xA50, nupd=2, s0=2, s1=11, allocs=[
+        gen.alloc_at(0, 0, 0, 6, [0, 1], lay.MOD_QAM256, gen.DATA13),
+        gen.alloc_at(0, 1, 0, 6, [2, 3], lay.MOD_QAM16, gen.DATA13)])
+    _reset_run(case, rng, slot, ((600, "soft"), (4000, "soft"), (4000, "hard")),
+               ("LAT 300 400", "WREADY 30", "MAXCYCLES 600000"))
+
+
+# THE SAME AT PRODUCTION SIZE
+def scenario_resets_mid_prod(case, rng):
+    # A soft reset ending with a doorbell and then a hard reset, each with sample reads and
+    # LLR bursts in flight, on a production slot of 16 PRBs.
+    gen = _gen()
+    slot = lay.Slot(slot_id=0xA51, nupd=1, s0=2, allocs=[
+        gen.alloc_at(0, 0, 0, 16, [0, 1, 2, 3], lay.MOD_QAM64, gen.DATA13),
+        gen.alloc_at(0, 1, 4, 12, [4, 5, 6, 7], lay.MOD_QPSK, gen.DATA13)])
+    _reset_run(case, rng, slot, ((6000, "soft"), (6000, "hard")),
+               ("LAT 300 400", "WREADY 30", "MAXCYCLES 800000"))
+
+
+SCENARIOS = {
+    "soft_reset_ring": (scenario_soft_reset_ring, lay.SMALL),
+    "resets_mid_prod": (scenario_resets_mid_prod, lay.PRODUCTION),
+}
