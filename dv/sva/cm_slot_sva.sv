@@ -235,6 +235,7 @@ module cm_slot_sva #(
   longint unsigned deadline_reports_unchecked;  // counter not read or slot not yet compared
   longint signed deadline_lag_low;
   longint signed deadline_lag_high;
+  bit deadline_lag_seen[longint];  // lags of the reports checked against the rule
 
   // write address presentation
   bit aw_waiting;
@@ -626,6 +627,8 @@ module cm_slot_sva #(
       if (slot.report_seen[r] || key != slot.reports[r] >> 6) continue;
       slot.report_seen[r] = 1'b1;
       slot.report_issue[r] = burst.valid_cycle;
+      if (slot.deadline == 0 && counter_known)
+        report_issue_counter[slot.report_alloc[r]] = longint'(burst.valid_cycle) - counter_offset;
       if (slot.report_llr_length[r] != 0) begin
         check_report_quiet(slot, r, burst);
         check_report_wait(slot, r, burst);
@@ -799,6 +802,7 @@ module cm_slot_sva #(
         deadline_lag_high = lag;
       $display("MEASURE report_deadline ring %0d allocation %0d: issued %0d cycles after the deadline, aborted flag %0d",
                  slot.ring_index, slot.report_alloc[r], lag, aborted);
+      deadline_lag_seen[lag] = 1'b1;
       if (lag > REPORT_ABORT_CYCLES && lag <= REPORT_ABORT_CYCLES + open_cycles) begin
         deadline_reports_either++;
         continue;
@@ -1205,6 +1209,10 @@ module cm_slot_sva #(
     $display("MEASURE report_deadline_checks %0d built before, %0d after, %0d open, %0d unchecked, lags %0d to %0d",
              deadline_reports_built_before, deadline_reports_built_after, deadline_reports_either,
              deadline_reports_unchecked, deadline_lag_low, deadline_lag_high);
+    if (test_case.have_deadline_lags)
+      for (longint signed lag = test_case.deadline_lag_low; lag <= test_case.deadline_lag_high; lag++)
+      if (!deadline_lag_seen.exists(lag))
+        tb_error($sformatf("E DEADLINE_LAGS: no report checked %0d cycles after its deadline", lag));
     if (test_case.have_deadline_reports
         && deadline_reports_built_before + deadline_reports_built_after < test_case.deadline_reports)
       tb_error($sformatf("E DEADLINE_REPORTS: %0d reports checked against the deadline, expected %0d or more",

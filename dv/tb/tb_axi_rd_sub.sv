@@ -77,6 +77,7 @@ module tb_axi_rd_sub #(
       rlast <= 1'b0;
       outstanding <= 0;
       reads_in_flight[PORT] = 0;
+      if (test_case != null && test_case.reseed_at_reset) random = null;
     end else begin
       if (random == null) random = new(test_case.seed * 8 + longint'(PORT.getc(0)));
       if (arvalid && arready) accept();

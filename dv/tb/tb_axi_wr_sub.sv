@@ -114,6 +114,7 @@ module tb_axi_wr_sub #(
       bvalid <= 1'b0;
       in_flight <= 0;
       write_beats_sent = 0;
+      if (test_case != null && test_case.reseed_at_reset) random = null;
     end else begin
       if (random == null) random = new(test_case.seed * 8 + 5);
       if (awvalid && awready) accept_address();

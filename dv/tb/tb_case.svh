@@ -13,6 +13,7 @@ class tb_case;
   int unsigned b_latency_max = 40;
   longint unsigned seed = 1;
   longint unsigned max_cycles = 2_000_000;
+  bit reseed_at_reset;  // memory models and host restart their random streams at a hard reset
 
   tb_record host[$];
   tb_record faults[$];  // SLVERR, DECERR, HANG, WSLVERR
@@ -24,6 +25,9 @@ class tb_case;
   bit have_cycle_limit;
   longint unsigned deadline_reports;  // reports that must meet the deadline rule
   bit have_deadline_reports;
+  longint signed deadline_lag_low;  // every lag in this range must be seen once at least
+  longint signed deadline_lag_high;
+  bit have_deadline_lags;
 
   int unsigned errors;
   local int unsigned line_number;
@@ -78,6 +82,15 @@ class tb_case;
       if (character < "0" || character > "9") return 0;
       value = value * 10 + longint'(character - "0");
     end
+    return 1;
+  endfunction
+
+  local function bit signed_decimal(string word, output longint signed value);
+    longint unsigned magnitude;
+    bit negative = word.len() > 1 && word.getc(0) == "-";
+    value = 0;
+    if (!decimal(negative ? word.substr(1, word.len() - 1) : word, magnitude)) return 0;
+    value = negative ? -longint'(magnitude) : longint'(magnitude);
     return 1;
   endfunction
 
@@ -145,6 +158,10 @@ class tb_case;
           "SEED": begin
             if (words.size() != 3 || !decimal(words[2], a)) return 0;
             seed = a;
+          end
+          "RESEED": begin
+            if (words.size() != 3 || !decimal(words[2], a) || a > 1) return 0;
+            reseed_at_reset = a != 0;
           end
           "MAXCYCLES": begin
             if (words.size() != 3 || !decimal(words[2], a)) return 0;
@@ -226,6 +243,15 @@ class tb_case;
             record.count = c;  // expected value of the read
             record.mask = d;
           end
+          "SET_DEADLINE": begin
+            longint signed lag;
+            if (words.size() != 5 || !hex(words[2], a) || !decimal(words[3], b)
+                || !signed_decimal(words[4], lag))
+              return 0;
+            record.address = a;
+            record.count = b;  // allocation index
+            record.value = longint'(lag);
+          end
           "WAIT_CQ", "WAIT_TAIL", "DELAY", "SOFT_RESET_RING": begin
             if (words.size() != 3 || !decimal(words[2], a)) return 0;
             record.count = a;
@@ -274,6 +300,15 @@ class tb_case;
             if (words.size() != 3 || !decimal(words[2], a)) return 0;
             cycle_limit = a;
             have_cycle_limit = 1;
+          end
+          "DEADLINE_LAGS": begin
+            longint signed low, high;
+            if (words.size() != 4 || !signed_decimal(words[2], low) || !signed_decimal(words[3], high)
+                || low > high)
+              return 0;
+            deadline_lag_low = low;
+            deadline_lag_high = high;
+            have_deadline_lags = 1;
           end
           "DEADLINE_REPORTS": begin
             if (words.size() != 3 || !decimal(words[2], a)) return 0;

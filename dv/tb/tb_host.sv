@@ -241,6 +241,7 @@ module tb_host (
     scoreboard.forget_writes();
     reset_shadows();
     repeat (RESET_CYCLES - 1) @(posedge clk);
+    if (test_case.reseed_at_reset) random = new(test_case.seed * 8 + 7);
     rst_n <= 1'b1;
     first_access();
   endtask
@@ -311,6 +312,24 @@ module tb_host (
     check_read(CM_REG_SLOTS_DONE, 0, 32'hFFFF_FFFF, "doorbell at the end of a soft reset");
   endtask
 
+  // Deadline of a descriptor in memory, `lag` cycles before the block counter at which a
+  // slot without a deadline issued the first burst of the allocation's report
+  function automatic void set_deadline(longint unsigned address, int unsigned alloc,
+                                       longint signed lag);
+    byte unsigned bytes[$];
+    longint unsigned deadline;
+    if (!report_issue_counter.exists(alloc)) begin
+      tb_error($sformatf("H SET_DEADLINE: no report of allocation %0d seen in a slot without a deadline",
+                         alloc));
+      return;
+    end
+    deadline = report_issue_counter[alloc] - longint'(lag);
+    for (int i = 0; i < 8; i++) bytes.push_back(byte'(deadline >> (8 * i)));
+    memory.write_block(address, bytes);
+    $display("MEASURE set_deadline %0d, %0d cycles before the report of allocation %0d at %0d",
+             deadline, lag, alloc, report_issue_counter[alloc]);
+  endfunction
+
   // DUT counter against the testbench's own, over two reads of CYCLE_LO
   task automatic check_cycle_counter();
     logic [31:0] first, second, high;
@@ -351,6 +370,7 @@ module tb_host (
         "H DELAY": repeat (record.count) @(posedge clk);
         "H SOFT_RESET": soft_reset();
         "H SOFT_RESET_RING": soft_reset_ring(record.count);
+        "H SET_DEADLINE": set_deadline(record.address, record.count, longint'(record.value));
         "H HARD_RESET": hard_reset();
         "H CYCLE": check_cycle_counter();
         "H END": begin

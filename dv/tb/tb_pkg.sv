@@ -33,6 +33,10 @@ package tb_pkg;
   longint unsigned completion_cycle;  // B response of the last completion entry taken
   longint unsigned completion_detect_cycle;
 
+  // Block counter at the first burst of each allocation's report, from the last slot
+  // without a deadline
+  longint unsigned report_issue_counter[int unsigned];
+
   // TRAFFIC IN FLIGHT, FOR THE RESET COVER POINTS
   int unsigned reads_in_flight[string];
   int unsigned write_beats_sent;  // beats of the write burst in progress
