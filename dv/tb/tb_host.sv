@@ -270,33 +270,56 @@ module tb_host (
     completion_seen = 0;
   endtask
 
+  // A STATUS read and a register write presented together, which the block must take in
+  // the same cycle
+  task automatic status_and_write(input logic [11:0] offset, input logic [31:0] data,
+                                  output logic [31:0] status, output longint unsigned when);
+    longint unsigned read_cycle;
+    fork
+      begin
+        axil_read(CM_REG_STATUS, status);
+        read_cycle = last_read_cycle;
+      end
+      begin
+        axil_write(offset, data, 4'hF);
+        when = last_write_cycle;
+      end
+    join
+    if (read_cycle != when)
+      tb_error($sformatf("STATUS read taken at cycle %0d, write of %03h at %0d", read_cycle, offset,
+                         when));
+  endtask
+
   // The end of the soft reset is polled with a STATUS read and a RING_HEAD write that the
   // block takes in the same cycle. The write of the first pair that reads READY set comes
   // after the reset is done and must count, so the doorbell follows the reset's end by at
   // most one poll.
   task automatic soft_reset_ring(input int unsigned head);
     logic [31:0] status;
-    logic [31:0] ctrl;
-    longint unsigned read_cycle, write_cycle;
+    longint unsigned write_cycle;
     int unsigned polls = 0;
+    logic [15:0] probe = 16'(cq_seen + 7);
     report_traffic("soft_reset");
     axil_write(CM_REG_CTRL, (ctrl_shadow & 32'h1) | 32'h2, 4'hF);
     ctrl_shadow = ctrl_shadow & 32'h1;
+
+    // A CQ_HEAD write taken while STATUS reads READY low is ignored, and CQ_HEAD keeps its
+    // value until the reset clears it.
+    status_and_write(CM_REG_CQ_HEAD, {16'h0, probe}, status, write_cycle);
+    if (status[0] === 1'b0) begin
+      logic [31:0] value;
+      axil_read(CM_REG_CQ_HEAD, value);
+      if (value[15:0] != cq_seen[15:0] && value[15:0] != 16'h0)
+        tb_error($sformatf("CQ_HEAD read %0d after a write of %0d during the soft reset, expected %0d or 0",
+                           value[15:0], probe, cq_seen[15:0]));
+    end else begin
+      axil_write(CM_REG_CQ_HEAD, 32'h0, 4'hF);
+      $display("MEASURE soft_reset_ring_probe unchecked, reset done before the first poll");
+    end
+
     do begin
-      fork
-        begin
-          axil_read(CM_REG_STATUS, status);
-          read_cycle = last_read_cycle;
-        end
-        begin
-          axil_write(CM_REG_RING_HEAD, head, 4'hF);
-          write_cycle = last_write_cycle;
-        end
-      join
+      status_and_write(CM_REG_RING_HEAD, head, status, write_cycle);
       polls++;
-      if (read_cycle != write_cycle)
-        tb_error($sformatf("soft reset poll: STATUS read taken at cycle %0d, RING_HEAD write at %0d",
-                           read_cycle, write_cycle));
     end while (status[0] !== 1'b1);
     scoreboard.forget_writes();
     cq_seen = 0;
