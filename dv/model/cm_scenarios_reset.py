@@ -47,18 +47,34 @@ def scenario_soft_reset_ring(case, rng):
 
 
 # THE SAME AT PRODUCTION SIZE
-def scenario_resets_mid_prod(case, rng):
-    # A soft reset ending with a doorbell and then a hard reset, each with sample reads and
-    # LLR bursts in flight, on a production slot of 16 PRBs.
+def prod_slot():
     gen = _gen()
-    slot = lay.Slot(slot_id=0xA51, nupd=1, s0=2, allocs=[
+    return lay.Slot(slot_id=0xA51, nupd=1, s0=2, allocs=[
         gen.alloc_at(0, 0, 0, 16, [0, 1, 2, 3], lay.MOD_QAM64, gen.DATA13),
         gen.alloc_at(0, 1, 4, 12, [4, 5, 6, 7], lay.MOD_QPSK, gen.DATA13)])
-    _reset_run(case, rng, slot, ((6000, "soft"), (6000, "hard")),
+
+
+def scenario_hard_reset_mid_prod(case, rng):
+    # Hard resets of a 16-PRB production slot in its first reads and with sample reads and
+    # LLR bursts in flight.
+    _reset_run(case, rng, prod_slot(), ((600, "hard"), (9000, "hard")),
                ("LAT 300 400", "WREADY 30", "MAXCYCLES 800000"))
+
+
+def scenario_soft_reset_ring_prod(case, rng, delay=9000):
+    # The same slot soft-reset with sample reads and LLR bursts in flight, the reset ending
+    # with the doorbell.
+    _reset_run(case, rng, prod_slot(), ((delay, "soft"),), ("LAT 300 400", "WREADY 30", "MAXCYCLES 800000"))
+
+
+def scenario_soft_reset_early_prod(case, rng):
+    # The soft reset earlier, while PRB commands wait for the datapath
+    scenario_soft_reset_ring_prod(case, rng, delay=6000)
 
 
 SCENARIOS = {
     "soft_reset_ring": (scenario_soft_reset_ring, lay.SMALL),
-    "resets_mid_prod": (scenario_resets_mid_prod, lay.PRODUCTION),
+    "hard_reset_mid_prod": (scenario_hard_reset_mid_prod, lay.PRODUCTION),
+    "soft_reset_ring_prod": (scenario_soft_reset_ring_prod, lay.PRODUCTION),
+    "soft_reset_early_prod": (scenario_soft_reset_early_prod, lay.PRODUCTION),
 }

@@ -10,8 +10,9 @@ def host_lines(name):
     return [line for line in gen_case.generate(name, 1).text().splitlines() if line.startswith("H ")]
 
 
-@pytest.mark.parametrize("name", ["soft_reset_ring", "resets_mid_prod", "report_deadline_far",
-                                  deadline.sweep_name(0, 0), deadline.sweep_name(2, 5)])
+@pytest.mark.parametrize("name", ["soft_reset_ring", "hard_reset_mid_prod", "soft_reset_ring_prod",
+                                  "soft_reset_early_prod"] + [deadline.sweep_name(target)
+                                                                          for target in deadline.TARGETS])
 def test_reset_and_deadline_expectations_are_consistent(name):
     case = gen_case.generate(name, 1)
     check_consistent(case)
@@ -32,29 +33,43 @@ def test_soft_reset_ring_resets_in_order_then_runs_clean():
     assert host.index("H WAIT_CQ 1") > hard
 
 
-def test_resets_mid_prod_is_production_size():
-    assert gen_case.SCENARIOS["resets_mid_prod"][1] == lay.PRODUCTION
-    host = host_lines("resets_mid_prod")
-    assert host.index("H SOFT_RESET_RING 1") < host.index("H HARD_RESET")
+@pytest.mark.parametrize("name,reset", [("hard_reset_mid_prod", "H HARD_RESET"),
+                                         ("soft_reset_ring_prod", "H SOFT_RESET_RING 1"),
+                                         ("soft_reset_early_prod", "H SOFT_RESET_RING 1")])
+def test_production_resets_come_after_the_doorbell(name, reset):
+    assert gen_case.SCENARIOS[name][1] == lay.PRODUCTION
+    host = host_lines(name)
+    assert host.index("H W 02c 1") < host.index(reset)
+    assert host[host.index(reset) - 1].startswith("H DELAY ")
 
 
 def test_sweep_steps_one_cycle_across_the_rule():
-    for report in deadline.REPORT_ISSUE:
-        lags = sorted(deadline.SWEEP)
-        assert lags == list(range(lags[0], lags[-1] + 1))
-        assert lags[0] < 0 and lags[-1] > deadline.REPORT_ABORT_CYCLES + 1
-        deadlines = [deadline.sweep_deadline(report, lag) for lag in lags]
-        assert all(b == a - 1 for a, b in zip(deadlines, deadlines[1:]))
+    lags = list(deadline.SWEEP)
+    assert lags == list(range(lags[0], lags[-1] + 1))
+    assert lags[0] < 0 and lags[-1] > deadline.REPORT_ABORT_CYCLES + 1
 
 
-@pytest.mark.parametrize("report,lag", [(0, -2), (0, 3), (2, 4)])
-def test_sweep_case_carries_its_deadline_and_counter_read(report, lag):
-    case = gen_case.generate(deadline.sweep_name(report, lag), 1)
+@pytest.mark.parametrize("target", deadline.TARGETS)
+def test_sweep_runs_once_free_then_once_per_lag(target):
+    case = gen_case.generate(deadline.sweep_name(target), 1)
     text = case.text()
-    desc = next(line for line in text.splitlines() if line.startswith(f"M {gen_case.RING_BASE:x} "))
-    slot = lay.decode_descriptor(bytes.fromhex(desc.split()[2]), case.params)
-    assert slot.deadline == deadline.REPORT_ISSUE[report] - lag
     host = [line for line in text.splitlines() if line.startswith("H ")]
-    assert host.index("H CYCLE") < host.index("H W 02c 1")
-    assert f"E DEADLINE_REPORTS {len(deadline.deadline_slot(0).allocs)}" in text
-    assert "H R 084 1 ffffffff" in text
+    entry = lay.ring_entry_address(gen_case.RING_BASE, 0, 16, lay.DESC_BYTES)
+    sets = [line for line in host if line.startswith("H SET_DEADLINE ")]
+    assert sets == [f"H SET_DEADLINE {entry + 8:x} {target} {lag}" for lag in deadline.SWEEP]
+    assert host.count("H HARD_RESET") == len(deadline.SWEEP)
+    # the descriptor in memory has no deadline, so the first run is not aborted
+    desc = next(line for line in text.splitlines() if line.startswith(f"M {entry:x} "))
+    assert lay.decode_descriptor(bytes.fromhex(desc.split()[2]), case.params).deadline == 0
+    runs = [run.strip().splitlines() for run in "\n".join(host).split("H HARD_RESET")]
+    assert "H R 084 0 ffffffff" in runs[0]
+    first = runs[0][:runs[0].index("H W 02c 1") + 1]
+    for lines in runs[1:]:
+        # every run repeats the first one's program up to the doorbell, with the deadline set before it
+        program = [line for line in lines if not line.startswith("H SET_DEADLINE")]
+        assert program[:len(first)] == first
+        assert lines.index(next(line for line in lines if line.startswith("H SET_DEADLINE"))) < lines.index("H W 02c 1")
+        assert "H R 084 1 ffffffff" in lines
+    assert "C RESEED 1" in text
+    assert f"E DEADLINE_LAGS {deadline.SWEEP[0]} {deadline.REPORT_ABORT_CYCLES}" in text
+    assert f"E DEADLINE_REPORTS {3 * len(deadline.SWEEP)}" in text
