@@ -35,6 +35,8 @@ Testbench
   that address, and every read fault prints ``MEASURE fault_hits``.
 * ``TEST PASSED`` needs ``H END``, no watchdog, every ``E`` record met, no write burst
   open and no failed assertion.
+* ``C RESEED 1`` restarts the random streams of the memory models and the host at every
+  hard reset, so a slot rung again after one repeats the earlier run cycle for cycle.
 
 By default reads take 150 to 400 cycles, ``wready`` is high on 90% and ``awready`` on
 70% of cycles, and B responses take 2 to 40 cycles. Every test, and every hard and soft
@@ -74,6 +76,49 @@ cycles for the two W sets of a PRB, 49 items of a PRB-symbol and 6 cycles a zero
 beat. ``R`` and ``B`` are the upper ``C LAT`` (plus ``RD_TIMEOUT`` on a hang) and
 ``C BLAT`` limits, ``P`` the slot's PRBs, and ``F`` is ``ceil(L / beat) + 1`` per
 allocation with LLRs plus the report and entry beats.
+
+Reset checks at the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cm_port_reset_sva`` in ``tb_top`` numbers the edges that sample ``rst_n`` high after it
+rises, from 1. Every valid and ready output of the five ports must be low at edges 1 to 3
+(``release_quiet``), and the register read and write that the host presents from edge 1
+must be taken at edge 4 exactly (``release_first_access``). Every release must have such
+an access. While ``rst_n`` is low, ``reset_quiet`` of ``cm_axi_sva`` holds the outputs
+low.
+
+A soft reset is followed from its ``CTRL.SOFT_RESET`` write. Once a ``STATUS`` read taken
+after that write shows ``READY`` low, no manager may issue a read or write address until
+a later ``STATUS`` read shows ``READY`` set (``soft_reset_quiet``). By that read every
+read burst must have had its last beat and every write burst its B response, with no
+address waiting (``soft_reset_drained``). A reset that ends before the first ``STATUS``
+read is counted and leaves nothing to check.
+
+``H SOFT_RESET_RING n`` starts a soft reset and writes ``CQ_HEAD`` together with a
+``STATUS`` read. When that read shows ``READY`` low, ``CQ_HEAD`` must read its old value or
+zero. It then polls with a ``STATUS`` read and a ``RING_HEAD`` write of ``n``. The write of
+the first pair that reads ``READY`` set is the doorbell, so it comes at most one poll after
+the end of the reset, and ``RING_HEAD`` must read ``n`` after it. The read and the write
+of each pair must be taken in the same cycle.
+
+Reports near the deadline
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cm_slot_sva`` checks each report's aborted flag against the cycles from the deadline to
+the report's first burst (``report_deadline``). The abort cycle is the one in which the
+block's counter equals the deadline. The counter in a cycle is the value that a
+``CYCLE_LO`` read taken in that cycle returns, because a read returns the register as it
+is when the read arrives. A report whose first burst is issued more than three cycles
+after the abort cycle must have the flag, and one issued at most three cycles after it
+must have it clear. The check needs a ``CYCLE_LO`` read since the last hard reset and a
+deadline that falls after the slot's first LLR address, so that the slot is compared. When
+another slot can be due in the same cycle, the fourth cycle is left open. Malformed
+allocations are skipped.
+
+``E DEADLINE_REPORTS n`` requires ``n`` reports to be checked this way, and
+``E DEADLINE_LAGS a b`` a report at every lag from ``a`` to ``b``. ``H SET_DEADLINE
+address alloc lag`` writes a descriptor deadline ``lag`` cycles before the counter at which
+the last slot without a deadline issued the report of allocation ``alloc``.
 
 Tests
 -----
@@ -237,6 +282,15 @@ Test                                  Checks
 ``top_abort_malformed_mid``           the same slot with its deadline passing after validation, before any report
 ``top_abort_malformed_mid_rotated``   the same in the second order
 ``top_abort_malformed_between``       the same with the deadline passing between the malformed reports
+``top_soft_reset_ring``               soft resets in the first reads and with LLR bursts in flight, each ended by
+                                      ``H SOFT_RESET_RING``, then a hard reset with a write burst half sent
+``top_hard_reset_mid_prod``           hard resets of a 16-PRB slot at production size in the first reads and with
+                                      21 reads open and a write burst half sent
+``top_soft_reset_ring_prod``          ``H SOFT_RESET_RING`` on the same slot with 21 reads open
+``top_soft_reset_early_prod``         the same 3,000 cycles earlier, while PRB commands wait (known issue)
+``top_report_deadline_sweep_0``       deadline from 2 cycles after to 7 cycles before the first burst of the first
+                                      report, one cycle apart, ten runs after hard resets, lags -2 to 3 all seen
+``top_report_deadline_sweep_2``       the same for the last report of the slot
 ``top_irc_accuracy_prod``             the MMSE-IRC benefit slot on 273 PRBs (``make accuracy-irc-slot``)
 ``cond_set_stream_mixed_small``       a set with residuals then two erased records, no first-pass restart
 ``top_ten_slots``                     ten 273-PRB slots with deadlines (``make ten-slots``)
