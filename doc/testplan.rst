@@ -117,8 +117,9 @@ allocations are skipped.
 
 ``E DEADLINE_REPORTS n`` requires ``n`` reports to be checked this way, and
 ``E DEADLINE_LAGS a b`` a report at every lag from ``a`` to ``b``. ``H SET_DEADLINE
-address alloc lag`` writes a descriptor deadline ``lag`` cycles before the counter at which
-the last slot without a deadline issued the report of allocation ``alloc``.
+address ring alloc lag`` writes a descriptor deadline ``lag`` cycles before the counter at
+which the last slot of ring index ``ring`` without a deadline issued the report of
+allocation ``alloc``.
 
 Tests
 -----
@@ -291,6 +292,7 @@ Test                                  Checks
 ``top_report_deadline_sweep_0``       deadline from 2 cycles after to 7 cycles before the first burst of the first
                                       report, one cycle apart, ten runs after hard resets, lags -2 to 3 all seen
 ``top_report_deadline_sweep_2``       the same for the last report of the slot
+``top_report_deadline_two_slots``     the same with the deadline on a second slot too, both due in the same cycle
 ``top_irc_accuracy_prod``             the MMSE-IRC benefit slot on 273 PRBs (``make accuracy-irc-slot``)
 ``cond_set_stream_mixed_small``       a set with residuals then two erased records, no first-pass restart
 ``top_ten_slots``                     ten 273-PRB slots with deadlines (``make ten-slots``)

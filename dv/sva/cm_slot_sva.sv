@@ -628,7 +628,8 @@ module cm_slot_sva #(
       slot.report_seen[r] = 1'b1;
       slot.report_issue[r] = burst.valid_cycle;
       if (slot.deadline == 0 && counter_known)
-        report_issue_counter[slot.report_alloc[r]] = longint'(burst.valid_cycle) - counter_offset;
+        report_issue_counter[{slot.ring_index[15:0], slot.report_alloc[r][7:0]}] =
+            longint'(burst.valid_cycle) - counter_offset;
       if (slot.report_llr_length[r] != 0) begin
         check_report_quiet(slot, r, burst);
         check_report_wait(slot, r, burst);

@@ -245,11 +245,12 @@ class tb_case;
           end
           "SET_DEADLINE": begin
             longint signed lag;
-            if (words.size() != 5 || !hex(words[2], a) || !decimal(words[3], b)
-                || !signed_decimal(words[4], lag))
+            if (words.size() != 6 || !hex(words[2], a) || !decimal(words[3], b)
+                || !decimal(words[4], c) || !signed_decimal(words[5], lag))
               return 0;
             record.address = a;
-            record.count = b;  // allocation index
+            record.mask = b;  // ring index
+            record.count = c;  // allocation index
             record.value = longint'(lag);
           end
           "WAIT_CQ", "WAIT_TAIL", "DELAY", "SOFT_RESET_RING": begin

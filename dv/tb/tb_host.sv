@@ -336,21 +336,24 @@ module tb_host (
   endtask
 
   // Deadline of a descriptor in memory, `lag` cycles before the block counter at which a
-  // slot without a deadline issued the first burst of the allocation's report
-  function automatic void set_deadline(longint unsigned address, int unsigned alloc,
-                                       longint signed lag);
+  // slot without a deadline issued the first burst of the report of allocation `alloc` of
+  // ring index `ring`
+  function automatic void set_deadline(longint unsigned address, int unsigned ring,
+                                       int unsigned alloc, longint signed lag);
     byte unsigned bytes[$];
     longint unsigned deadline;
-    if (!report_issue_counter.exists(alloc)) begin
-      tb_error($sformatf("H SET_DEADLINE: no report of allocation %0d seen in a slot without a deadline",
-                         alloc));
+    bit [23:0] key = {ring[15:0], alloc[7:0]};
+    if (!report_issue_counter.exists(key)) begin
+      tb_error($sformatf(
+               "H SET_DEADLINE: no report of allocation %0d of ring index %0d seen in a slot without a deadline",
+               alloc, ring));
       return;
     end
-    deadline = report_issue_counter[alloc] - longint'(lag);
+    deadline = report_issue_counter[key] - longint'(lag);
     for (int i = 0; i < 8; i++) bytes.push_back(byte'(deadline >> (8 * i)));
     memory.write_block(address, bytes);
-    $display("MEASURE set_deadline %0d, %0d cycles before the report of allocation %0d at %0d",
-             deadline, lag, alloc, report_issue_counter[alloc]);
+    $display("MEASURE set_deadline %0d, %0d cycles before the report of allocation %0d of ring index %0d at %0d",
+             deadline, lag, alloc, ring, report_issue_counter[key]);
   endfunction
 
   // DUT counter against the testbench's own, over two reads of CYCLE_LO
@@ -393,7 +396,8 @@ module tb_host (
         "H DELAY": repeat (record.count) @(posedge clk);
         "H SOFT_RESET": soft_reset();
         "H SOFT_RESET_RING": soft_reset_ring(record.count);
-        "H SET_DEADLINE": set_deadline(record.address, record.count, longint'(record.value));
+        "H SET_DEADLINE":
+        set_deadline(record.address, record.mask, record.count, longint'(record.value));
         "H HARD_RESET": hard_reset();
         "H CYCLE": check_cycle_counter();
         "H END": begin

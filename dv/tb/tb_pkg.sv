@@ -34,8 +34,8 @@ package tb_pkg;
   longint unsigned completion_detect_cycle;
 
   // Block counter at the first burst of each allocation's report, from the last slot
-  // without a deadline
-  longint unsigned report_issue_counter[int unsigned];
+  // without a deadline, by ring index [15:0] and allocation index [7:0]
+  longint unsigned report_issue_counter[bit [23:0]];
 
   // TRAFFIC IN FLIGHT, FOR THE RESET COVER POINTS
   int unsigned reads_in_flight[string];

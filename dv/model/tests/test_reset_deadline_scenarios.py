@@ -11,7 +11,7 @@ def host_lines(name):
 
 
 @pytest.mark.parametrize("name", ["soft_reset_ring", "hard_reset_mid_prod", "soft_reset_ring_prod",
-                                  "soft_reset_early_prod"] + [deadline.sweep_name(target)
+                                  "soft_reset_early_prod", "report_deadline_two_slots"] + [deadline.sweep_name(target)
                                                                           for target in deadline.TARGETS])
 def test_reset_and_deadline_expectations_are_consistent(name):
     case = gen_case.generate(name, 1)
@@ -56,7 +56,7 @@ def test_sweep_runs_once_free_then_once_per_lag(target):
     host = [line for line in text.splitlines() if line.startswith("H ")]
     entry = lay.ring_entry_address(gen_case.RING_BASE, 0, 16, lay.DESC_BYTES)
     sets = [line for line in host if line.startswith("H SET_DEADLINE ")]
-    assert sets == [f"H SET_DEADLINE {entry + 8:x} {target} {lag}" for lag in deadline.SWEEP]
+    assert sets == [f"H SET_DEADLINE {entry + 8:x} 0 {target} {lag}" for lag in deadline.SWEEP]
     assert host.count("H HARD_RESET") == len(deadline.SWEEP)
     # the descriptor in memory has no deadline, so the first run is not aborted
     desc = next(line for line in text.splitlines() if line.startswith(f"M {entry:x} "))
@@ -73,3 +73,13 @@ def test_sweep_runs_once_free_then_once_per_lag(target):
     assert "C RESEED 1" in text
     assert f"E DEADLINE_LAGS {deadline.SWEEP[0]} {deadline.REPORT_ABORT_CYCLES}" in text
     assert f"E DEADLINE_REPORTS {3 * len(deadline.SWEEP)}" in text
+
+
+def test_two_slot_sweep_gives_both_slots_the_same_deadline():
+    host = host_lines("report_deadline_two_slots")
+    entries = [lay.ring_entry_address(gen_case.RING_BASE, ring, 16, lay.DESC_BYTES) for ring in range(2)]
+    sets = [line for line in host if line.startswith("H SET_DEADLINE ")]
+    target = deadline.TARGETS[-1]
+    assert sets == [f"H SET_DEADLINE {entry + 8:x} 0 {target} {lag}" for lag in deadline.SWEEP for entry in entries]
+    assert host.count("H W 02c 2") == len(deadline.SWEEP) + 1
+    assert host.count("H R 084 2 ffffffff") == len(deadline.SWEEP)
