@@ -102,6 +102,8 @@ module cm_port_reset_sva #(
   logic [35:0] write_data[$];
   logic [11:0] read_address[$];
   longint unsigned read_cycle[$];
+  int unsigned read_open[$];  // bursts and waiting addresses when each read was taken
+  string read_open_text[$];
   bit soft_requested;  // CTRL.SOFT_RESET written, no STATUS read since has shown READY low
   bit soft_active;  // a STATUS read after the request has shown READY low
   longint unsigned soft_request_cycle;  // the request's W handshake
@@ -125,56 +127,63 @@ module cm_port_reset_sva #(
   endfunction
 
   // An address is issued in the first cycle it is presented, which after a handshake can
-  // be the very next cycle.
+  // be the very next cycle. Issues are judged when a STATUS read shows where the reset
+  // stood, so a doorbell taken with the read that ends the reset can start a slot at once.
   function automatic void note_issue(int unsigned port, logic valid, string name);
     if (valid !== 1'b1 || address_held[port]) return;
     if (!soft_requested && !soft_active) return;
     issue_cycles.push_back(cycle);
     issue_ports.push_back(name);
-    if (soft_active) begin
+  endfunction
+
+  // Addresses issued after the reset was seen at READY low and before `limit`
+  function automatic void check_issues(longint unsigned limit, string seen);
+    while (issue_cycles.size() != 0 && issue_cycles[0] < limit) begin
+      longint unsigned when = issue_cycles.pop_front();
+      string port = issue_ports.pop_front();
+      if (when <= soft_in_cycle) continue;
       soft_issue = 1;
       tb_error($sformatf(
-               "soft reset: %s address issued at cycle %0d, after STATUS.READY read low at cycle %0d and before the reset was seen done",
-               name, cycle, soft_in_cycle));
+               "soft reset: %s address issued at cycle %0d, after STATUS.READY read low at cycle %0d and %s",
+               port, when, soft_in_cycle, seen));
     end
   endfunction
 
-  // STATUS read accepted at cycle `when`, with READY as given. A read accepted with the
-  // request or before it shows the state before the request. A reset of an idle block can
-  // end before the first read after it, which then leaves nothing to check.
-  function automatic void status_seen(longint unsigned when, logic ready);
+  // STATUS read accepted at cycle `when`, with READY as given, and what was open then. A
+  // read accepted with the request or before it shows the state before the request. A
+  // reset of an idle block can end before the first read after it, which then leaves
+  // nothing to check.
+  function automatic void status_seen(longint unsigned when, logic ready, int unsigned open,
+                                      string open_text);
     if (!soft_active && (!soft_requested || when <= soft_request_cycle)) return;
     if (ready === 1'b1 && !soft_active) begin
       soft_requested = 0;
       soft_resets_unseen++;
-      return;
-    end
-    if (ready === 1'b0 && !soft_active) begin
-      soft_active = 1;
-      soft_in_cycle = when;
-      foreach (issue_cycles[i]) begin
-        if (issue_cycles[i] <= when) continue;
-        soft_issue = 1;
-        tb_error($sformatf(
-                 "soft reset: %s address issued at cycle %0d, after STATUS.READY read low at cycle %0d",
-                 issue_ports[i], issue_cycles[i], when));
-      end
       issue_cycles.delete();
       issue_ports.delete();
       return;
     end
-    if (ready !== 1'b1 || !soft_active) return;
+    if (ready === 1'b0) begin
+      if (!soft_active) begin
+        soft_active = 1;
+        soft_in_cycle = when;
+      end
+      check_issues(when + 1, $sformatf("READY low again at cycle %0d", when));
+      return;
+    end
+    if (ready !== 1'b1) return;
 
-    // done: every outstanding R and B beat taken, every address taken
-    if (open_reads[0] + open_reads[1] + open_reads[2] + open_writes != 0 || address_held != 0) begin
+    // done: no address since, every outstanding R and B beat taken, every address taken
+    check_issues(when, $sformatf("before READY read set at cycle %0d", when));
+    if (open != 0) begin
       soft_open = 1;
-      tb_error($sformatf(
-               "soft reset: done at cycle %0d with read bursts A %0d, B %0d, C %0d and %0d write bursts open, addresses waiting %04b",
-               when, open_reads[0], open_reads[1], open_reads[2], open_writes, address_held));
+      tb_error($sformatf("soft reset: READY read set at cycle %0d with %s", when, open_text));
     end
     soft_resets_checked++;
     soft_active = 0;
     soft_requested = 0;
+    issue_cycles.delete();
+    issue_ports.delete();
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -191,6 +200,8 @@ module cm_port_reset_sva #(
       write_data.delete();
       read_address.delete();
       read_cycle.delete();
+      read_open.delete();
+      read_open_text.delete();
       soft_requested = 0;
       soft_active = 0;
       issue_cycles.delete();
@@ -235,30 +246,6 @@ module cm_port_reset_sva #(
         $display("MEASURE reset_release_first_edges%s", text);
       end
 
-      // register port: soft reset requests and STATUS reads
-      if (s_axil_awvalid === 1'b1 && s_axil_awready === 1'b1) write_address.push_back(s_axil_awaddr);
-      if (s_axil_wvalid === 1'b1 && s_axil_wready === 1'b1)
-        write_data.push_back({s_axil_wstrb, s_axil_wdata});
-      while (write_address.size() != 0 && write_data.size() != 0) begin
-        automatic logic [11:0] offset = write_address.pop_front();
-        automatic logic [35:0] word = write_data.pop_front();
-        if (offset == REG_CTRL && word[32] && word[1] && !soft_active) begin
-          soft_requested = 1;
-          soft_request_cycle = cycle;
-          issue_cycles.delete();
-          issue_ports.delete();
-        end
-      end
-      if (s_axil_rvalid === 1'b1 && s_axil_rready === 1'b1 && read_address.size() != 0) begin
-        automatic logic [11:0] offset = read_address.pop_front();
-        automatic longint unsigned when = read_cycle.pop_front();
-        if (offset == REG_STATUS) status_seen(when, s_axil_rdata[0]);
-      end
-      if (s_axil_arvalid === 1'b1 && s_axil_arready === 1'b1) begin
-        read_address.push_back(s_axil_araddr);
-        read_cycle.push_back(cycle);
-      end
-
       // manager traffic
       note_issue(0, m_axi_a_arvalid, "read manager A");
       note_issue(1, m_axi_b_arvalid, "read manager B");
@@ -281,6 +268,38 @@ module cm_port_reset_sva #(
         open_reads[2]--;
       if (m_axi_w_awvalid === 1'b1 && m_axi_w_awready === 1'b1) open_writes++;
       if (m_axi_w_bvalid === 1'b1 && m_axi_w_bready === 1'b1) open_writes--;
+
+      // register port, with what is open after this edge's handshakes
+      if (s_axil_awvalid === 1'b1 && s_axil_awready === 1'b1) write_address.push_back(s_axil_awaddr);
+      if (s_axil_wvalid === 1'b1 && s_axil_wready === 1'b1)
+        write_data.push_back({s_axil_wstrb, s_axil_wdata});
+      while (write_address.size() != 0 && write_data.size() != 0) begin
+        automatic logic [11:0] offset = write_address.pop_front();
+        automatic logic [35:0] word = write_data.pop_front();
+        if (offset == REG_CTRL && word[32] && word[1] && !soft_active) begin
+          soft_requested = 1;
+          soft_request_cycle = cycle;
+          issue_cycles.delete();
+          issue_ports.delete();
+        end
+      end
+      if (s_axil_rvalid === 1'b1 && s_axil_rready === 1'b1 && read_address.size() != 0) begin
+        automatic logic [11:0] offset = read_address.pop_front();
+        automatic longint unsigned when = read_cycle.pop_front();
+        automatic int unsigned open = read_open.pop_front();
+        automatic string open_text = read_open_text.pop_front();
+        if (offset == REG_STATUS) status_seen(when, s_axil_rdata[0], open, open_text);
+      end
+      if (s_axil_arvalid === 1'b1 && s_axil_arready === 1'b1) begin
+        read_address.push_back(s_axil_araddr);
+        read_cycle.push_back(cycle);
+        read_open.push_back(open_reads[0] + open_reads[1] + open_reads[2] + open_writes
+                            + address_held[0] + address_held[1] + address_held[2] + address_held[3]);
+        read_open_text.push_back($sformatf(
+                                 "read bursts A %0d, B %0d, C %0d and %0d write bursts open, addresses waiting %04b",
+                                 open_reads[0], open_reads[1], open_reads[2], open_writes,
+                                 address_held));
+      end
       if (soft_active) soft_issues_checked++;
     end
   end
