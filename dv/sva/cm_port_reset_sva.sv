@@ -105,8 +105,8 @@ module cm_port_reset_sva #(
   int unsigned read_open[$];  // bursts and waiting addresses when each read was taken
   string read_open_text[$];
   bit soft_requested;  // CTRL.SOFT_RESET written, no STATUS read since has shown READY low
-  bit soft_active;  // a STATUS read after the request has shown READY low
   longint unsigned soft_request_cycle;  // the request's W handshake
+  bit soft_active;  // a STATUS read after the request has shown READY low
   longint unsigned soft_in_cycle;  // AR of that read
   longint unsigned issue_cycles[$];  // manager addresses issued since the request
   string issue_ports[$];
