@@ -253,7 +253,7 @@ class tb_case;
             record.count = c;  // allocation index
             record.value = longint'(lag);
           end
-          "WAIT_CQ", "WAIT_TAIL", "DELAY", "SOFT_RESET_RING": begin
+          "WAIT_CQ", "WAIT_TAIL", "DELAY", "SOFT_RESET_RING", "SOFT_RESET_HELD": begin
             if (words.size() != 3 || !decimal(words[2], a)) return 0;
             record.count = a;
           end

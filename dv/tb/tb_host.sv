@@ -335,6 +335,26 @@ module tb_host (
     check_read(CM_REG_SLOTS_DONE, 0, 32'hFFFF_FFFF, "doorbell at the end of a soft reset");
   endtask
 
+  // A soft reset that a read which never returns must hold for `cycles`, with the block
+  // out of reach of doorbells. Only a hard reset ends it.
+  task automatic soft_reset_held(input int unsigned cycles);
+    logic [31:0] status;
+    longint unsigned stop;
+    int unsigned polls = 0;
+    report_traffic("soft_reset");
+    axil_write(CM_REG_CTRL, (ctrl_shadow & 32'h1) | 32'h2, 4'hF);
+    stop = cycle + cycles;
+    while (cycle < stop) begin
+      axil_read(CM_REG_STATUS, status);
+      polls++;
+      if (status[0] !== 1'b0)
+        tb_error($sformatf("STATUS %08h at cycle %0d, a read that never returns must hold the soft reset",
+                           status, last_read_cycle));
+    end
+    check_read(CM_REG_CTRL, 32'h2, 32'h2, "soft reset held by a read that never returns");
+    $display("MEASURE soft_reset_held_polls %0d over %0d cycles", polls, cycles);
+  endtask
+
   // Deadline of a descriptor in memory, `lag` cycles before the block counter at which a
   // slot without a deadline issued the first burst of the report of allocation `alloc` of
   // ring index `ring`
@@ -396,6 +416,7 @@ module tb_host (
         "H DELAY": repeat (record.count) @(posedge clk);
         "H SOFT_RESET": soft_reset();
         "H SOFT_RESET_RING": soft_reset_ring(record.count);
+        "H SOFT_RESET_HELD": soft_reset_held(record.count);
         "H SET_DEADLINE":
         set_deadline(record.address, record.mask, record.count, longint'(record.value));
         "H HARD_RESET": hard_reset();
