@@ -99,7 +99,9 @@ read is counted and leaves nothing to check.
 zero. It then polls with a ``STATUS`` read and a ``RING_HEAD`` write of ``n``. The write of
 the first pair that reads ``READY`` set is the doorbell, so it comes at most one poll after
 the end of the reset, and ``RING_HEAD`` must read ``n`` after it. The read and the write
-of each pair must be taken in the same cycle.
+of each pair must be taken in the same cycle. ``H SOFT_RESET_HELD n`` starts a soft reset
+that a read which never returns must hold, and requires ``STATUS`` to read ``READY`` low
+for ``n`` cycles.
 
 Reports near the deadline
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -285,6 +287,8 @@ Test                                  Checks
 ``top_abort_malformed_between``       the same with the deadline passing between the malformed reports
 ``top_soft_reset_ring``               soft resets in the first reads and with LLR bursts in flight, each ended by
                                       ``H SOFT_RESET_RING``, then a hard reset with a write burst half sent
+``top_soft_reset_hang``               a soft reset held for 5,000 cycles by two sample reads that never return, with
+                                      the read timeout off, ended by a hard reset, then a clean slot
 ``top_hard_reset_mid_prod``           hard resets of a 16-PRB slot at production size in the first reads and with
                                       21 reads open and a write burst half sent
 ``top_soft_reset_ring_prod``          ``H SOFT_RESET_RING`` on the same slot with 21 reads open

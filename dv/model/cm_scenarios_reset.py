@@ -1,6 +1,7 @@
 import cm_channel as chan
 import cm_layout as lay
 import cm_scenarios_extra as extra
+import cm_scenarios_stress as stress
 
 
 def _gen():
@@ -46,6 +47,45 @@ def scenario_soft_reset_ring(case, rng):
                ("LAT 300 400", "WREADY 30", "MAXCYCLES 600000"))
 
 
+# SOFT RESET HELD BY A READ THAT NEVER RETURNS
+def scenario_soft_reset_hang(case, rng):
+    # A slot whose first sample bursts never return, with the read timeout off, is
+    # soft-reset while they are open. STATUS must read READY low for 5,000 cycles, and only
+    # the hard reset after them ends the soft reset. The hung slot reads its inputs from
+    # its own area and its descriptor from a second ring, so the clean slot that runs
+    # after the hard reset meets no hang. Its outputs lie in the clean slot's ranges.
+    gen = _gen()
+    params = case.params
+    hung = lay.Slot(slot_id=0xA52, nupd=1, s0=2, allocs=[
+        gen.alloc_at(0, 0, 0, 6, [0, 1], lay.MOD_QAM256, gen.DATA13)])
+    hung.sample_base = gen.slot_area(3) + gen.SAMPLE_OFFSET
+    hung.exponent_base = gen.slot_area(3) + gen.EXPONENT_OFFSET
+    hung.estimate_base = gen.slot_area(3) + gen.ESTIMATE_OFFSET
+    hung.health_address = gen.HEALTH_BASE + 8 * 3
+    case.mem(lay.ring_entry_address(stress.RING_BASE_MOVED, 0, 16, lay.DESC_BYTES), lay.encode_descriptor(hung, params))
+    case.mem(hung.health_address, bytes(8))
+    for manager, symbol in (("a", 0), ("b", 1)):
+        address = lay.sample_address(params, hung.sample_base, symbol, 0, 6, 0)
+        case.fault(f"HANG {manager} {address:x}")
+        case.hits(manager, address, 1)
+    clean = lay.Slot(slot_id=0xA53, nupd=1, s0=2, allocs=[
+        gen.alloc_at(0, 0, 0, 6, [0, 1], lay.MOD_QAM256, gen.DATA13)])
+    case.config("MAXCYCLES 400000")
+    gen.write_slot(case, gen.SlotPlan(clean, 0, chan.SlotConfig(snr_db=22.0)), rng, 0, 0, 0, extra.slot_regs())
+
+    case.reg_read("ID", lay.ID_VALUE)
+    extra._program(case)
+    case.reg_write("RD_TIMEOUT", 0)
+    case.reg_write("RING_BASE_LO", stress.RING_BASE_MOVED & 0xFFFFFFFF)
+    case.reg_write("RING_HEAD", 1)
+    case.host.append("H DELAY 2000")
+    case.host.append("H SOFT_RESET_HELD 5000")
+    case.host.append("H HARD_RESET")
+    extra._program(case)
+    case.reg_write("RING_HEAD", 1)
+    gen.host_finish(case, 1)
+
+
 # THE SAME AT PRODUCTION SIZE
 def prod_slot():
     gen = _gen()
@@ -73,6 +113,7 @@ def scenario_soft_reset_early_prod(case, rng):
 
 
 SCENARIOS = {
+    "soft_reset_hang": (scenario_soft_reset_hang, lay.SMALL),
     "soft_reset_ring": (scenario_soft_reset_ring, lay.SMALL),
     "hard_reset_mid_prod": (scenario_hard_reset_mid_prod, lay.PRODUCTION),
     "soft_reset_ring_prod": (scenario_soft_reset_ring_prod, lay.PRODUCTION),

@@ -10,7 +10,7 @@ def host_lines(name):
     return [line for line in gen_case.generate(name, 1).text().splitlines() if line.startswith("H ")]
 
 
-@pytest.mark.parametrize("name", ["soft_reset_ring", "hard_reset_mid_prod", "soft_reset_ring_prod",
+@pytest.mark.parametrize("name", ["soft_reset_ring", "soft_reset_hang", "hard_reset_mid_prod", "soft_reset_ring_prod",
                                   "soft_reset_early_prod", "report_deadline_two_slots"] + [deadline.sweep_name(target)
                                                                           for target in deadline.TARGETS])
 def test_reset_and_deadline_expectations_are_consistent(name):
@@ -83,3 +83,17 @@ def test_two_slot_sweep_gives_both_slots_the_same_deadline():
     assert sets == [f"H SET_DEADLINE {entry + 8:x} 0 {target} {lag}" for lag in deadline.SWEEP for entry in entries]
     assert host.count("H W 02c 2") == len(deadline.SWEEP) + 1
     assert host.count("H R 084 2 ffffffff") == len(deadline.SWEEP)
+
+
+def test_soft_reset_hang_holds_then_hard_resets_with_the_timeout_off():
+    text = gen_case.generate("soft_reset_hang", 1).text()
+    host = [line for line in text.splitlines() if line.startswith("H ")]
+    held = host.index("H SOFT_RESET_HELD 5000")
+    assert host.index("H W 070 0") < host.index("H W 02c 1") < held
+    assert host[held + 1] == "H HARD_RESET"
+    hangs = [line.split() for line in text.splitlines() if line.startswith("F HANG ")]
+    assert sorted(fields[2] for fields in hangs) == ["a", "b"]
+    for fields in hangs:
+        assert f"E HITS {fields[2]} {fields[3]} 1" in text
+        # the clean slot's samples lie elsewhere
+        assert int(fields[3], 16) >= gen_case.slot_area(3)
