@@ -42,6 +42,7 @@ module tb_host (
   int unsigned cq_seen;
 
   longint unsigned last_read_cycle;
+  longint unsigned last_write_cycle;  // the later of the AW and W handshakes
   tb_random random;
 
   // Reset falls just after time zero so the asynchronous resets see an edge after the
@@ -104,6 +105,7 @@ module tb_host (
           doorbell_cycle = cycle;
         end
       end
+      if (address_done && data_done) last_write_cycle = cycle;
     end
     repeat (random.range(0, 2)) @(posedge clk);
     bready <= 1'b1;
@@ -239,6 +241,7 @@ module tb_host (
     scoreboard.forget_writes();
     reset_shadows();
     repeat (RESET_CYCLES - 1) @(posedge clk);
+    if (test_case.reseed_at_reset) random = new(test_case.seed * 8 + 7);
     rst_n <= 1'b1;
     first_access();
   endtask
@@ -266,6 +269,112 @@ module tb_host (
     doorbell_seen = 0;
     completion_seen = 0;
   endtask
+
+  // A STATUS read and a register write presented together, which the block must take in
+  // the same cycle
+  task automatic status_and_write(input logic [11:0] offset, input logic [31:0] data,
+                                  output logic [31:0] status, output longint unsigned when);
+    longint unsigned read_cycle;
+    fork
+      begin
+        axil_read(CM_REG_STATUS, status);
+        read_cycle = last_read_cycle;
+      end
+      begin
+        axil_write(offset, data, 4'hF);
+        when = last_write_cycle;
+      end
+    join
+    if (read_cycle != when)
+      tb_error($sformatf("STATUS read taken at cycle %0d, write of %03h at %0d", read_cycle, offset,
+                         when));
+  endtask
+
+  // The end of the soft reset is polled with a STATUS read and a RING_HEAD write that the
+  // block takes in the same cycle. The write of the first pair that reads READY set comes
+  // after the reset is done and must count, so the doorbell follows the reset's end by at
+  // most one poll.
+  task automatic soft_reset_ring(input int unsigned head);
+    logic [31:0] status;
+    longint unsigned write_cycle;
+    int unsigned polls = 0;
+    logic [15:0] probe = 16'(cq_seen + 7);
+    report_traffic("soft_reset");
+    axil_write(CM_REG_CTRL, (ctrl_shadow & 32'h1) | 32'h2, 4'hF);
+    ctrl_shadow = ctrl_shadow & 32'h1;
+
+    // A CQ_HEAD write taken while STATUS reads READY low is ignored, and CQ_HEAD keeps its
+    // value until the reset clears it.
+    status_and_write(CM_REG_CQ_HEAD, {16'h0, probe}, status, write_cycle);
+    if (status[0] === 1'b0) begin
+      logic [31:0] value;
+      axil_read(CM_REG_CQ_HEAD, value);
+      if (value[15:0] != cq_seen[15:0] && value[15:0] != 16'h0)
+        tb_error($sformatf("CQ_HEAD read %0d after a write of %0d during the soft reset, expected %0d or 0",
+                           value[15:0], probe, cq_seen[15:0]));
+    end else begin
+      axil_write(CM_REG_CQ_HEAD, 32'h0, 4'hF);
+      $display("MEASURE soft_reset_ring_probe unchecked, reset done before the first poll");
+    end
+
+    do begin
+      status_and_write(CM_REG_RING_HEAD, head, status, write_cycle);
+      polls++;
+    end while (status[0] !== 1'b1);
+    scoreboard.forget_writes();
+    cq_seen = 0;
+    completion_seen = 0;
+    doorbell_seen = 1;
+    doorbell_cycle = write_cycle;
+    $display("MEASURE soft_reset_ring_polls %0d, doorbell at cycle %0d", polls, write_cycle);
+
+    check_read(CM_REG_CTRL, ctrl_shadow, 32'h3, "doorbell at the end of a soft reset");
+    check_read(CM_REG_RING_HEAD, head, 32'hFFFF, "doorbell at the end of a soft reset");
+    check_read(CM_REG_CQ_HEAD, 0, 32'hFFFF, "doorbell at the end of a soft reset");
+    check_read(CM_REG_CQ_TAIL, 0, 32'hFFFF, "doorbell at the end of a soft reset");
+    check_read(CM_REG_SLOTS_DONE, 0, 32'hFFFF_FFFF, "doorbell at the end of a soft reset");
+  endtask
+
+  // A soft reset that a read which never returns must hold for `cycles`, with the block
+  // out of reach of doorbells. Only a hard reset ends it.
+  task automatic soft_reset_held(input int unsigned cycles);
+    logic [31:0] status;
+    longint unsigned stop;
+    int unsigned polls = 0;
+    report_traffic("soft_reset");
+    axil_write(CM_REG_CTRL, (ctrl_shadow & 32'h1) | 32'h2, 4'hF);
+    stop = cycle + cycles;
+    while (cycle < stop) begin
+      axil_read(CM_REG_STATUS, status);
+      polls++;
+      if (status[0] !== 1'b0)
+        tb_error($sformatf("STATUS %08h at cycle %0d, a read that never returns must hold the soft reset",
+                           status, last_read_cycle));
+    end
+    check_read(CM_REG_CTRL, 32'h2, 32'h2, "soft reset held by a read that never returns");
+    $display("MEASURE soft_reset_held_polls %0d over %0d cycles", polls, cycles);
+  endtask
+
+  // Deadline of a descriptor in memory, `lag` cycles before the block counter at which a
+  // slot without a deadline issued the first burst of the report of allocation `alloc` of
+  // ring index `ring`
+  function automatic void set_deadline(longint unsigned address, int unsigned ring,
+                                       int unsigned alloc, longint signed lag);
+    byte unsigned bytes[$];
+    longint unsigned deadline;
+    bit [23:0] key = {ring[15:0], alloc[7:0]};
+    if (!report_issue_counter.exists(key)) begin
+      tb_error($sformatf(
+               "H SET_DEADLINE: no report of allocation %0d of ring index %0d seen in a slot without a deadline",
+               alloc, ring));
+      return;
+    end
+    deadline = report_issue_counter[key] - longint'(lag);
+    for (int i = 0; i < 8; i++) bytes.push_back(byte'(deadline >> (8 * i)));
+    memory.write_block(address, bytes);
+    $display("MEASURE set_deadline %0d, %0d cycles before the report of allocation %0d of ring index %0d at %0d",
+             deadline, lag, alloc, ring, report_issue_counter[key]);
+  endfunction
 
   // DUT counter against the testbench's own, over two reads of CYCLE_LO
   task automatic check_cycle_counter();
@@ -306,6 +415,10 @@ module tb_host (
         "H WAIT_TAIL": wait_tail(record.count);
         "H DELAY": repeat (record.count) @(posedge clk);
         "H SOFT_RESET": soft_reset();
+        "H SOFT_RESET_RING": soft_reset_ring(record.count);
+        "H SOFT_RESET_HELD": soft_reset_held(record.count);
+        "H SET_DEADLINE":
+        set_deadline(record.address, record.mask, record.count, longint'(record.value));
         "H HARD_RESET": hard_reset();
         "H CYCLE": check_cycle_counter();
         "H END": begin
