@@ -187,9 +187,11 @@ module cm_ctl_sva #(
       (s_axil_rvalid && !s_axil_rready) |-> !s_axil_arready);
 
   // DESCRIPTOR READS
+  // The hold checks name ctl_clear in the antecedent. In disable iff it is read at its
+  // current value, which excuses the cycle before the clear and not the clear cycle.
   a_drd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
-      (ctl_drd_valid && !ctl_drd_ready) |=>
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctl_drd_valid && !ctl_drd_ready && !ctl_clear) |=>
       (ctl_drd_valid && $stable(
       ctl_drd_addr
   ) && $stable(
@@ -200,10 +202,11 @@ module cm_ctl_sva #(
       ctl_drd_valid |-> (ctl_drd_bytes != 11'd0) && (ctl_drd_bytes <= 11'd1024));
 
   // PRB COMMANDS
-  // A command may be withdrawn without a handshake only when its bank is aborted.
+  // A command may be withdrawn without a handshake only when its bank is aborted, or
+  // after the clear cycle, whose offer both ends drop.
   a_cmd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
-      (ctl_cmd_valid && !ctl_cmd_ready) |=>
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctl_cmd_valid && !ctl_cmd_ready && !ctl_clear) |=>
       ((ctl_cmd_valid && $stable(
       ctl_cmd_hdr
   )) || ctl_abort[$past(
@@ -244,8 +247,8 @@ module cm_ctl_sva #(
 
   // SLOT START
   a_slot_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
-      (ctl_slot_valid && !ctl_slot_ready) |=>
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctl_slot_valid && !ctl_slot_ready && !ctl_clear) |=>
       (ctl_slot_valid && $stable(
       ctl_slot_bank
   ) && $stable(
@@ -286,14 +289,14 @@ module cm_ctl_sva #(
       state1 == CM_BANK_LIVE || state1 == CM_BANK_DRAIN
   ));
   a_release_after_abort0 :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
-      (ctl_abort[0] ##1 !ctl_abort[0]) |->
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctl_abort[0] && !ctl_clear ##1 !ctl_abort[0]) |->
       $past(
       release_ok[0]
   ));
   a_release_after_abort1 :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
-      (ctl_abort[1] ##1 !ctl_abort[1]) |->
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctl_abort[1] && !ctl_clear ##1 !ctl_abort[1]) |->
       $past(
       release_ok[1]
   ));
@@ -323,8 +326,8 @@ module cm_ctl_sva #(
 
   // COMPLETION ENTRIES
   a_cqe_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_clear)
-      (ctl_cqe_valid && !ctl_cqe_ready) |=>
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctl_cqe_valid && !ctl_cqe_ready && !ctl_clear) |=>
       (ctl_cqe_valid && $stable(
       ctl_cqe_addr
   ) && $stable(
