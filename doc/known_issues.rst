@@ -35,14 +35,6 @@ Missed targets
   proof is of the current RTL (``syn/gatesim.rst``). ``cm_demap``, ``cm_demap_tp`` and
   ``cm_solve`` are now proved whole.
 
-* Soft reset at production size while PRB commands wait for the datapath
-  (``top_soft_reset_early_prod``, ``xfail``). The soft reset comes 6,000 cycles after the
-  doorbell of a 16-PRB slot, with 21 sample reads open. In the cycle before the
-  ``STATUS`` read that first shows ``READY`` set, ``a_cmd_hold`` of ``cm_ctl_sva`` fails,
-  because a PRB command is withdrawn without its handshake and without an abort of its
-  bank. Every port check passes, and the slot runs clean after the doorbell. The same
-  reset 3,000 cycles later (``top_soft_reset_ring_prod``) passes.
-
 Sign-off steps not yet run
 --------------------------
 

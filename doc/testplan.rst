@@ -298,7 +298,7 @@ Test                                  Checks
 ``top_hard_reset_mid_prod``           hard resets of a 16-PRB slot at production size in the first reads and with
                                       21 reads open and a write burst half sent
 ``top_soft_reset_ring_prod``          ``H SOFT_RESET_RING`` on the same slot with 21 reads open
-``top_soft_reset_early_prod``         the same 3,000 cycles earlier, while PRB commands wait (known issue)
+``top_soft_reset_early_prod``         the same 3,000 cycles earlier, a PRB command waiting through the clear cycle
 ``top_report_deadline_sweep_0``       deadline from 2 cycles after to 7 cycles before the first burst of the first
                                       report, one cycle apart, ten runs after hard resets, lags -2 to 3 all seen
 ``top_report_deadline_sweep_2``       the same for the last report of the slot
