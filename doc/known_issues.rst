@@ -128,6 +128,11 @@ Weaknesses found by reasoning or by probes
   full-load PRBs), because a PRB's estimate head waits for its sample reads.
 * A soft reset waits for every outstanding read, as AXI requires of a manager, so a
   subordinate that never answers can be cleared only by ``rst_n``.
+* The ready outputs of the control unit's handshakes (``ctl_cmd_ready``,
+  ``ctl_drd_ready``, ``ctl_slot_ready``, ``ctl_cqe_ready`` and ``wr_done_ready``) are not
+  held low in the cycle of ``ctl_clear``, as the stream rules of the architecture ask.
+  Both ends of each give the clear priority over a transfer, so a transfer in that cycle
+  is dropped by both, and no checker looks at these ready outputs in that cycle.
 * ``a_done_gap`` met no wait in ``top_abort_partial``, ``top_abort_random_seed3`` or
   ``top_abort_random_hang``, so no test shows that it fires.
 * ``rtl/top/cm_top.v`` has 739 lines of logic, past the 600-line guide, because it holds
