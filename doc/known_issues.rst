@@ -29,19 +29,23 @@ Missed targets
 Sign-off steps not yet run
 --------------------------
 
-* The reset stages of ``cm_wr_cqe`` and ``cm_gram`` are the only ones laid out, timed and
-  proved so far (``make pnr-cm_wr_cqe``, ``make pnr-cm_gram``), and the rows of the other
-  blocks in ``pnr/README.rst`` predate the stage. ``cm_demap_tp`` is not laid out at all,
-  so its release is timed only by synthesis, from its port.
+* Layout of the current RTL. Only ``cm_gram`` and ``cm_wr_cqe`` were laid out with their
+  reset stages (``make pnr-cm_gram``, ``make pnr-cm_wr_cqe``). The other twenty rows of
+  ``pnr/README.rst`` predate the reset stage of every block, and those of ``cm_cond``,
+  ``cm_comb``, ``cm_tpd_in`` and the ``cm_wr`` blocks also predate the mends of the report
+  order and address, the expected power and the DFT-s-OFDM rate. ``cm_demap_tp`` is not
+  laid out at all, so its release is timed only by synthesis, from its port.
+* Synthesis of the current RTL at full size. The rows of ``syn/README.rst`` are of the
+  commits they name, before the reset stages, except where they say otherwise.
 * The net from the synchronizer's flop in ``cm_top`` to the stage flops of the 35 blocks
   is timed only against the 500 ps input budget of each block, because no layout holds
   the whole design.
-
 * Paths that cross the modules of ``cm_tpd`` or ``cm_wr`` are timed only by synthesis of
   the whole unit, because both are laid out module by module (``pnr/README.rst``).
 * Whole-design synthesis runs at 4 layers, 8 antennas and 6 PRBs only, because at full
-  size it does not fit in 24 GB. Paths between units at full size are timed only against
-  the port budgets (``syn/README.rst``).
+  size it does not fit in 24 GB. Paths between units at full size are not bounded,
+  because every unit is synthesized with 500 ps of input and output delay on every port,
+  so each side of a border may use 2,000 ps (``syn/README.rst``).
 * Gate-level equivalence of the whole design (``make gatesim-equiv``) gives no answer,
   because the proof's 8 GB ran out within a minute. It was not run on the current
   netlist, nor with a named reset or by Yosys and ABC.
@@ -65,7 +69,6 @@ Weaknesses found by reasoning or by probes
   so the checker finds no partner for a block's reset stage. The layout report's check
   that every clear pin is driven from the stage flop through buffers and inverters alone
   takes its place (``pnr/README.rst``, Constraints).
-
 * SINR is UQ20.12 and saturates at 60.2 dB. Half an LSB is 0.3 dB at about -27.7 dB, so
   a layer there can miss the accuracy bound by rounding alone, and no test places one.
 * The accuracy sweeps (``make accuracy``) use perfect channel estimates, so they bound the

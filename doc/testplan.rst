@@ -260,12 +260,12 @@ Test                                  Checks
 ``top_cov_abort_flags``               allocations not admitted in aborted slots, completion flags 0x31
 ``top_power_thresh_limits``           power threshold saturating and shifting to zero at extreme exponents
 ``top_power_thresh_zero``             ``BURST_THRESH`` 0, every PRB-symbol a de-weighted burst
-``top_power_hot_antenna_two``        2-layer build, no noise, antenna 3 whitened to 5e4 to 3e5 noise units: no power burst
-``top_power_hot_antenna_prod``       the same at production size on 20 PRBs, 5e4 to 1e6 noise units
-``top_power_high_snr_prod``          16 orthogonal columns at 46 dB per layer and antenna on PRBs 0 and 1: no power burst
-``top_power_burst_46db_prod``        the same with a burst 20 dB over the expected power on one PRB-symbol, counted once
-``top_power_irc_residual``           MMSE-IRC beside an interferer 50 dB over the noise, residual power the larger term: no burst
-``top_power_full_range``             estimates and samples near full scale at exponent 15, noise code 1: no burst
+``top_power_hot_antenna_two``         2-layer build, no noise, antenna 3 whitened to 5e4 to 3e5 noise units: no power burst
+``top_power_hot_antenna_prod``        the same at production size on 20 PRBs, 5e4 to 1e6 noise units
+``top_power_high_snr_prod``           16 orthogonal columns at 46 dB per layer and antenna on PRBs 0 and 1: no power burst
+``top_power_burst_46db_prod``         the same with a burst 20 dB over the expected power on one PRB-symbol, counted once
+``top_power_irc_residual``            MMSE-IRC beside an interferer 50 dB over the noise, residual power the larger term: no burst
+``top_power_full_range``              estimates and samples near full scale at exponent 15, noise code 1: no burst
 ``top_c_timeouts``                    hung estimate, descriptor and health reads on manager C, then a clean slot
 ``top_order_refused_reports``         12 refused slots beside 24-report slots and a zero-fill, port order bounds
 ``top_order_completion_cycle``        short slots cycling past an aborted slot, completion order bound
@@ -407,29 +407,29 @@ Results
 Every LLR and report byte of the full-size runs equals the integer model, and the power
 check caught all 69 bursts of ``make robustness``.
 
-==================================================  ===================================================  ===============================================
-Figure (target)                                     Measured                                             Target that measured it
-==================================================  ===================================================  ===============================================
-SINR gap to 25 dB, 3,640 channels (0.3 dB)          0.035 dB (25 dB, co-located)                         ``make accuracy-sinr``
-SINR gap at 30 dB, 521 channels (0.3 dB)            0.072 dB (Rayleigh), no layer at 60.2 dB             ``make accuracy-sinr``
-Channels judged, at 27 to 30 dB (10 per SNR)        4,161, and 308 (at least 33 per SNR)                 ``make accuracy-sinr``
-BER, Rayleigh, 34 points, 19.2 million bits (5%)    1.32% +-1.65% (pi/2-BPSK at 1.04e-3)                 ``make accuracy-ber``
-BER, correlated, 23 points, 17.0 million bits (5%)  0.95% +-1.18% (256QAM at 1.23e-3)                    ``make accuracy-ber``
-Accuracy slot, SINR and BER (0.3 dB, 5%)            0.003 dB, 0.36% +-0.88% (QPSK), 178,592 cycles       ``make accuracy-slot``
-Fault scenario, 273 PRBs (10%)                      1.62% +-0.87% (64QAM), bursts 3.19% +-1.00% at 0.35  ``make robustness``
-Fault scenario, 32 PRBs (10%)                       1.17% +-0.88% (256QAM), bursts 2.84% +-2.57%         ``make test`` (``top_fault_prod_short``)
-Ten full-load slots (1,900,000 cycles)              1,750,743 cycles, no abort                           ``make ten-slots``
-Three 64-PRB slots (133,627 cycles)                 126,444 cycles, no abort                             ``make test`` (``top_back_to_back_prod_short``)
-SINR gap, identical columns (0.3 dB)                0.147 dB, guard not fired                            ``make test`` (``top_identical_columns``)
-Guard slots, doorbell to completion                 4,288 and 4,469 cycles                               ``make test`` (``top_guard_*_prod``)
-Largest abort progress of 23 aborted slots          10,335 of a bound of 27,932 cycles                   ``make test`` (``top_abort_random``)
-Reports begun before their LLR responses            0 of 409                                             ``make test``
-Zero-fill waits armed to their end                  441 of 448, 453 of 455                               ``make test`` (``top_cov_zf_wait*``)
-MMSE-IRC SINR, 7,376 judged trials (0.3 dB)        0.073 dB (30 dB, Rayleigh, 10 layers, ``K_max`` 12)  ``make accuracy-irc-sinr``
+==================================================  ====================================================  ===============================================
+Figure (target)                                     Measured                                              Target that measured it
+==================================================  ====================================================  ===============================================
+SINR gap to 25 dB, 3,640 channels (0.3 dB)          0.035 dB (25 dB, co-located)                          ``make accuracy-sinr``
+SINR gap at 30 dB, 521 channels (0.3 dB)            0.072 dB (Rayleigh), no layer at 60.2 dB              ``make accuracy-sinr``
+Channels judged, at 27 to 30 dB (10 per SNR)        4,161, and 308 (at least 33 per SNR)                  ``make accuracy-sinr``
+BER, Rayleigh, 34 points, 19.2 million bits (5%)    1.32% +-1.65% (pi/2-BPSK at 1.04e-3)                  ``make accuracy-ber``
+BER, correlated, 23 points, 17.0 million bits (5%)  0.95% +-1.18% (256QAM at 1.23e-3)                     ``make accuracy-ber``
+Accuracy slot, SINR and BER (0.3 dB, 5%)            0.003 dB, 0.36% +-0.88% (QPSK), 178,592 cycles        ``make accuracy-slot``
+Fault scenario, 273 PRBs (10%)                      1.62% +-0.87% (64QAM), bursts 3.19% +-1.00% at 0.35   ``make robustness``
+Fault scenario, 32 PRBs (10%)                       1.17% +-0.88% (256QAM), bursts 2.84% +-2.57%          ``make test`` (``top_fault_prod_short``)
+Ten full-load slots (1,900,000 cycles)              1,750,743 cycles, no abort                            ``make ten-slots``
+Three 64-PRB slots (133,627 cycles)                 126,444 cycles, no abort                              ``make test`` (``top_back_to_back_prod_short``)
+SINR gap, identical columns (0.3 dB)                0.147 dB, guard not fired                             ``make test`` (``top_identical_columns``)
+Guard slots, doorbell to completion                 4,288 and 4,469 cycles                                ``make test`` (``top_guard_*_prod``)
+Largest abort progress of 23 aborted slots          10,335 of a bound of 27,932 cycles                    ``make test`` (``top_abort_random``)
+Reports begun before their LLR responses            0 of 409                                              ``make test``
+Zero-fill waits armed to their end                  441 of 448, 453 of 455                                ``make test`` (``top_cov_zf_wait*``)
+MMSE-IRC SINR, 7,376 judged trials (0.3 dB)         0.073 dB (30 dB, Rayleigh, 10 layers, ``K_max`` 12)   ``make accuracy-irc-sinr``
 MMSE-IRC BER, 184 points, 75.0 million bits (5%)    1.87% +-1.60% (Rayleigh), 1.18% +-1.52% (correlated)  ``make accuracy-irc-ber``
-MMSE-IRC benefit, 25 judged points (5%)             0.52% +-0.32%, IRC below MMSE at all 30 points       ``make accuracy-irc-benefit``
-MMSE-IRC slot, SINR and BER (0.3 dB, 5%)            0.007 dB, 0.55% +-0.61%, 178,406 cycles              ``make accuracy-irc-slot``
-==================================================  ===================================================  ===============================================
+MMSE-IRC benefit, 25 judged points (5%)             0.52% +-0.32%, IRC below MMSE at all 30 points        ``make accuracy-irc-benefit``
+MMSE-IRC slot, SINR and BER (0.3 dB, 5%)            0.007 dB, 0.55% +-0.61%, 178,406 cycles               ``make accuracy-irc-slot``
+==================================================  ====================================================  ===============================================
 
 Formal proofs
 -------------

@@ -53,13 +53,21 @@ This is release 1.0 with the fixes of its design review: round-robin write arbit
 and completion order with stated bounds, reports that wait for their sums by count, gain-0
 layers flagged as dropped, every array index in range by construction, and a DFT-s-OFDM
 writer hazard that a proof found. Every feature above is in the RTL and tested at the top
-level. Every block was laid out again after the fixes with every net routed, no DRC
-violation, no negative slack at either corner and its routed netlist proved equal to its
-RTL (`make pnr`, 22 of 22 blocks, [pnr/README.rst](pnr/README.rst) names the commits), and
-the known-issues list holds no data corruption or hang. The targets that are still missed
-(facts read from the RTL in the composed abort bound and one link of the exactly-once
-writes in the formal proofs, and whole-unit equivalence of two synthesized units) and every
-other open item are listed in [doc/known_issues.rst](doc/known_issues.rst).
+level, and the known-issues list holds no data corruption or hang.
+
+Since the release layout, these faults have been mended in the RTL, each with tests that
+fail before the mend: a report's first burst waits for the write responses of its slot
+until it is granted, a report address that is not 64-byte aligned gets no report, the
+expected power of the burst check no longer saturates at high SNR, a full-load slot whose
+270-PRB DFT-s-OFDM allocation is 256QAM and holds the last PRB meets the slot target, and
+the reports of malformed allocations in an aborted slot carry no aborted flag. Every
+laid-out block now leaves reset through a stage flop of its own, so that its layout times
+the release. Only `cm_gram` and `cm_wr_cqe` have been laid out again since. The other
+layout rows and the full-size synthesis rows are of earlier commits, and paths between
+units at full size are not yet bounded by port budgets. These, the targets that are still
+missed (facts read from the RTL in the composed abort bound and one link of the
+exactly-once writes in the formal proofs, and whole-unit equivalence of two synthesized
+units) and every other open item are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 MMSE-IRC, the first item of later work, is in the RTL and tested at the top level with
 the rest. A PRB with no virtual column is computed exactly as in release 1.0, so every
@@ -117,6 +125,7 @@ listed in [tools/README.rst](tools/README.rst).
 | Full-load slot whose 270-PRB allocation is transform-precoded | 190,000 cycles | 188,046 cycles | `make test` (`top_dfts_long_prod`) |
 | The same slot at 256QAM, with the 270-PRB allocation on PRBs 3 to 272 | 190,000 cycles | 188,458 cycles | `make test` (`top_dfts_full_256_prod`) |
 | The same slot at 256QAM, with the 270-PRB allocation on PRBs 0 to 269 | 190,000 cycles | 186,567 cycles | `make test` (`top_dfts_full_256_low_prod`) |
+| The slowest full-load slot found with a 270-PRB DFT-s-OFDM allocation at the top of the band (three 1-PRB transform-precoded allocations below it, DMRS on symbol 13, two updates, 24 allocations; eleven such cases in all) | 190,000 cycles | 188,596 cycles | `make test` (`top_tail_combined_prod`) |
 | MMSE-IRC: full-load slot with IRC on (16 layers on every PRB, so `K_p` = 0) | 190,000 cycles | 178,270 cycles | `make test` (`top_irc_full_load_prod`) |
 | MMSE-IRC: 12 layers on every PRB, `K_max` = 4, two updates | 190,000 cycles | 178,246 cycles | `make test` (`top_irc_twelve_layers_prod`) |
 | Three back-to-back production slots of 64 PRBs | no missed deadline (190,000 cycles a slot, scaled to 64 PRBs: 133,627) | 126,444 cycles | `make test` (`top_back_to_back_prod_short`) |
@@ -141,9 +150,9 @@ listed in [tools/README.rst](tools/README.rst).
 | Formal proof at 4 layers by 8 antennas: deadline abort to completion entry within a bound | proved bound | 1,495,186 cycles for the largest slot at this size plus the wait for software, 66,624 more for CP-OFDM chunks in flight and 73,094 more for an open DFT-s-OFDM chunk, composed from unbounded proofs; the scheduler model, the one open DFT-s-OFDM chunk, the shared chunk length and some writer wiring are read from the RTL, not proved (missed) | `make formal` |
 | Write-port, completion and report order at 4 layers by 8 antennas | a bound that the specification states | a waiting burst passed by at most 7 grants, a complete slot's entry by at most 2 entries, a ready report by at most 3 x ALLOCS - 1 reports: proved unbounded, and checked at the ports in every top-level test | `make formal` (`rr_share`, `done_wait`, `rpt_order`, `ctx_order`), `make test` |
 | Deliberate faults killed or proved equivalent | 30 drawn and 10 on the MMSE-IRC lines, at most 2 waived | 32 killed, 7 proved equivalent, 1 waived (M07, whose fault the reworked noise path of `cm_cond_rx` masks, reason in `dv/mutants/waived.tsv`) | `make mutants` |
-| Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every unit at reduced sizes: eight whole, `cm_tpd` in 5 modules and `cm_wr` in 9, least setup slack 17.7 ps and hold slack 8.1 ps, 22 of 22 rows passing. The fourteen blocks that MMSE-IRC changed or whose table port it widened were laid out again on its RTL | `make pnr` |
-| Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | every unit meets, the closest with 4 ps to spare (`cm_tpd`). The seven units that MMSE-IRC changed meet on its RTL, the closest `cm_gram` (+5 ps) and `cm_solve` (+16 ps) | `make synth` |
-| Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +6 ps with MMSE-IRC | `make gatesim-synth` (the same run as `make synth-top`) |
+| Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every unit at reduced sizes: eight whole, `cm_tpd` in 5 modules and `cm_wr` in 9, least setup slack 17.7 ps and hold slack 8.1 ps, 22 of 22 rows passing on the MMSE-IRC RTL. Of the current RTL only `cm_gram` and `cm_wr_cqe` are laid out (pass, with their reset stages); the other rows predate it (listed in the known issues) | `make pnr` |
+| Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | every unit meets, the closest with 4 ps to spare (`cm_tpd`). The seven units that MMSE-IRC changed meet on its RTL, the closest `cm_gram` (+5 ps) and `cm_solve` (+16 ps). The rows are of earlier commits and use 500 ps port delays, which do not bound paths between units (listed in the known issues) | `make synth` |
+| Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +4 ps with the reset stages | `make gatesim-synth` (the same run as `make synth-top`) |
 | Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | nine cases pass in the same cycles as RTL (each byte written once, the six generated cases equal to the model), no unknown control output at 116,394 edges, on the MMSE-IRC netlist | `make gatesim-test`, `make gatesim-xcheck` |
 | Synthesized units equal to their RTL, small size | every unit | 9 of 11 proved whole (`cm_demap`, `cm_demap_tp` and `cm_solve` with `rst_n` named), `cm_tpd` and `cm_wr` only module by module after no answer in 1,800 s with 9 GB (missed) | `make gatesim-equiv-units`, `make gatesim-equiv-modules` |
 
