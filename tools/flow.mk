@@ -9,4 +9,6 @@ SYNTH_LINT = gatesyn --run-record $(1) lint --rules chip --no-latches
 # wider than the array that it writes (SV-254)
 SYNTH_LINT_INDEX_CODES ?= SV-276 SV-254
 SYNTH ?= gatesyn
-SYNTH_RUN ?= gatesyn $(CM_ROOT)/tools/synth.tcl
+# The run record makes a constraint that fails end the run with a nonzero code, where it
+# would otherwise be only a warning. The record goes into the run's SYNTH_OUT.
+SYNTH_RUN ?= sh -c 'exec gatesyn --run-record "$$SYNTH_OUT/synth.run.json" $(CM_ROOT)/tools/synth.tcl'

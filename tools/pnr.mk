@@ -3,10 +3,14 @@ PNR_CHECKER ?= eqcheck
 PNR_CHECK_WALL ?= 1800
 PNR_CHECK_THREADS ?= 3
 
-# Synthesis of one unit from the flow's variables, with the stages that guide the checker
-PNR_SYNTH_ARGS = YOSYS_EXE=gatesyn RUN_YOSYS_ARGS="--orfs" SYNTH_GATESYN_STAGES=$(1)/stages \
+# Synthesis of one unit from the flow's variables, with the stages that guide the checker.
+# gatesyn lets a constraint file read only below its own folder and DESIGN_HOME, so
+# DESIGN_HOME opens the budget table in syn/ to pnr/cm_unit.sdc. The run record turns a
+# constraint that fails into a failed step.
+PNR_GATESYN_ARGS = YOSYS_EXE=gatesyn DESIGN_HOME=$(CM_ROOT) RUN_RECORD=1
+PNR_SYNTH_ARGS = $(PNR_GATESYN_ARGS) RUN_YOSYS_ARGS="--orfs" SYNTH_GATESYN_STAGES=$(1)/stages \
   run-yosys
-PNR_REFERENCE_ARGS = YOSYS_EXE=gatesyn RUN_YOSYS_ARGS="--orfs -ref $(1)" run-yosys
+PNR_REFERENCE_ARGS = $(PNR_GATESYN_ARGS) RUN_YOSYS_ARGS="--orfs -ref $(1)" run-yosys
 PNR_LAYOUT_ARGS = OPENROAD_EXE=$(PNR_ROUTER)
 
 # Job of the checker, printed by the shell: $(1) unit, $(2) libraries. The checker runs in
