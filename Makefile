@@ -26,7 +26,7 @@ $(BUILD):
 
 all: lint test elab
 
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format synth-budgets
 
 lint-verilator: | $(BUILD)
 	verilator --lint-only -Wall -f $(TOP_F) --top-module cm_top

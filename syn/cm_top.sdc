@@ -1,18 +1,13 @@
-# CLOCK AND BUDGETS (ps, fF)
+# CLOCK (ps, fF)
 set clock_period 2500
-set input_max 500
-set input_min 50
-set output_max 500
-set output_min 0
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # PORTS
+# The delays of every port come from syn/budgets.tsv (syn/README.rst, Constraints).
+source [file join $::env(CM_ROOT) syn budgets.sdc]
+set_port_budgets [file join $::env(CM_ROOT) syn budgets.tsv] clk clk
 set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk]]
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
@@ -21,5 +16,8 @@ set_load 2.0 [all_outputs]
 # asynchronous reset pins are left out until the layout has built it. Set
 # TIME_RESET_PINS to 1 in the environment from placement on.
 if {![info exists ::env(TIME_RESET_PINS)] || $::env(TIME_RESET_PINS) != 1} {
-  set_false_path -to [all_registers -async_pins]
+  set reset_pins [all_registers -async_pins]
+  if {[llength $reset_pins] > 0} {
+    set_false_path -to $reset_pins
+  }
 }

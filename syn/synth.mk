@@ -42,7 +42,14 @@ SYN_ENV = SYNTH_FILE_LIST=rtl/cm_top.f \
 SYN_ESTIMATE = sed -n -e 's/.*FLOW-040.* met with \([0-9.]*\) ps.*/\1/p' \
   -e 's/.*FLOW-040.* missed by \([0-9.]*\) ps.*/-\1/p'
 
-.PHONY: synth synth-libs synth-top
+.PHONY: synth synth-libs synth-top synth-budgets
+
+# Port budgets against the borders between laid-out blocks (syn/README.rst, Constraints)
+synth-budgets:
+	python3 syn/check_budgets.py --table syn/budgets.tsv --sdc syn/cm_top.sdc \
+	  --sdc pnr/cm_unit.sdc --files rtl/cm_top.f --top cm_top --units "$(SYN_UNITS)" \
+	  $(foreach unit,$(SYN_UNITS),$(if $(strip $(PNR_BLOCKS_$(unit))), \
+	    --split "$(unit)=$(strip $(PNR_BLOCKS_$(unit)))"))
 
 synth-libs:
 	@for lib in $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS); do \
