@@ -122,6 +122,14 @@ puts "=== WORST PATHS"
 report_checks -path_count 5 -format end
 report_checks
 
+# Ports: the latest paths into every output and out of every data input, which the budget
+# table of the block must leave room for
+set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk]]
+puts "=== OUTPUT PATHS"
+report_checks -path_count 40 -format end -to [all_outputs]
+puts "=== INPUT PATHS"
+report_checks -path_count 40 -format end -from $data_inputs
+
 # Per unit: cells, area, registers and macros of each kept unit, and the worst setup
 # slack at the data pins of its registers and macros. These slacks take ideal clocks and
 # wires by fan-out before any repair; the closing note of the run gives the estimate.
