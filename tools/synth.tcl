@@ -115,20 +115,14 @@ puts "=== MEMORIES"
 report_memories
 puts "=== CELLS"
 report_cell_usage
+# Four paths of each kind (register or port to register or port), so that the paths
+# at the ports, which the budget table bounds, show beside the internal ones
 puts "=== ESTIMATE"
-report_estimate
+report_estimate -path_count 4
 
 puts "=== WORST PATHS"
 report_checks -path_count 5 -format end
 report_checks
-
-# Ports: the latest paths into every output and out of every data input, which the budget
-# table of the block must leave room for
-set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk]]
-puts "=== OUTPUT PATHS"
-report_checks -path_count 40 -format end -to [all_outputs]
-puts "=== INPUT PATHS"
-report_checks -path_count 40 -format end -from $data_inputs
 
 # Per unit: cells, area, registers and macros of each kept unit, and the worst setup
 # slack at the data pins of its registers and macros. These slacks take ideal clocks and
