@@ -493,6 +493,9 @@ def check(design, rows, period):
                                     f"what output min {mine.min_ps} guarantees")
                 if worst is None or min(setup, hold) < worst[0]:
                     worst = (min(setup, hold), name)
+    for port, direction in design.module(design.top).ports.items():
+        if port != "clk":
+            budget(rows, design.top, port, "in" if direction == "input" else "out")
     for row in rows:
         if not row.used:
             failures.append(f"budget table line {row.line}: {row.block} {row.port} "
