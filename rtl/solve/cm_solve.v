@@ -586,12 +586,16 @@ module cm_solve #(
   end
 
   // W WRITES AND COMMIT
+  // The free-set test is registered, so the advance of the W path comes from flops and the
+  // release count from the combiner ends in a register. A release is seen one cycle late,
+  // which only holds a commit back.
   reg [CM_SEQ_W-1:0] commit_q;
-  wire [CM_SEQ_W-1:0] in_use = commit_q - comb_release_count;
-  wire set_free = in_use < 2;
+  reg set_free_q;
+  wire [CM_SEQ_W-1:0] commit_next = clear ? {CM_SEQ_W{1'b0}} : commit_q + commit;
+  wire [CM_SEQ_W-1:0] in_use_next = commit_next - comb_release_count;
   wire rpt_in_ready;
 
-  assign adv = !(o1_valid && !set_free) && !(o1_last && !rpt_in_ready);
+  assign adv = !(o1_valid && !set_free_q) && !(o1_last && !rpt_in_ready);
 
   assign commit = adv && o1_last;
   reg [NL*CM_SINR_W-1:0] rpt_sinr;
@@ -608,11 +612,11 @@ module cm_solve #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      commit_q <= {CM_SEQ_W{1'b0}};
-    end else if (clear) begin
-      commit_q <= {CM_SEQ_W{1'b0}};
-    end else if (commit) begin
-      commit_q <= commit_q + 1'b1;
+      commit_q   <= {CM_SEQ_W{1'b0}};
+      set_free_q <= 1'b1;
+    end else begin
+      commit_q   <= commit_next;
+      set_free_q <= in_use_next < 2;
     end
   end
 
