@@ -362,14 +362,23 @@ module cm_gram #(
     end
   endgenerate
 
-  wire [IDX_W-1:0] out_data_row = out_row_q[IDX_W-1:0] - 1'b1;
+  // The row leaves the unit from a register of its own, with the wide row select ahead of
+  // it. It follows out_row_q: zeros for the head, then row r - 1 while out_row_q is r.
+  reg [NL*2*CM_A_W-1:0] out_data_q;
+
+  always @(posedge clk) begin
+    if (out_load) begin
+      out_data_q <= {(NL * 2 * CM_A_W) {1'b0}};
+    end else if (out_take && !out_last) begin
+      out_data_q <= out_rows[out_row_q[IDX_W-1:0]];
+    end
+  end
 
   assign gram_a_valid = out_valid_q;
-  assign gram_a_kind = (out_row_q == {ROW_W{1'b0}}) ? CM_KIND_HEAD : CM_KIND_DATA;
-  assign gram_a_info = out_set_q[0+:CM_INFO_IRC_W];
-  assign gram_a_dexp = out_set_q[CM_INFO_IRC_W+:NL*CM_DEXP_W];
-  assign gram_a_load = out_set_q[CM_INFO_IRC_W+NL*CM_DEXP_W+:NL*CM_A_W];
-  assign gram_a_data  = (out_row_q == {ROW_W{1'b0}}) ? {(NL * 2 * CM_A_W) {1'b0}} :
-                                                       out_rows[out_data_row];
+  assign gram_a_kind  = (out_row_q == {ROW_W{1'b0}}) ? CM_KIND_HEAD : CM_KIND_DATA;
+  assign gram_a_info  = out_set_q[0+:CM_INFO_IRC_W];
+  assign gram_a_dexp  = out_set_q[CM_INFO_IRC_W+:NL*CM_DEXP_W];
+  assign gram_a_load  = out_set_q[CM_INFO_IRC_W+NL*CM_DEXP_W+:NL*CM_A_W];
+  assign gram_a_data  = out_data_q;
 
 endmodule
