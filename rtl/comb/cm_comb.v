@@ -360,6 +360,17 @@ module cm_comb #(
   reg signed [9:0] ex_k_q[1:2];
   reg [CM_CB_RHS_W-1:0] ex_rhs_q;
 
+  // The threshold is a register setting. Its copy here keeps the product off the port.
+  reg [15:0] burst_thresh_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_thresh_q <= 16'd0;
+    end else begin
+      burst_thresh_q <= ctl_cfg_burst_thresh;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ex_valid_q <= 3'd0;
@@ -380,7 +391,7 @@ module cm_comb #(
       ex_scal_q <= next_scal;
       ex_tp_q   <= layer_tp_q;
     end
-    ex_prod_q <= ex_epow_q[CM_POW_MAN_W-1:0] * ctl_cfg_burst_thresh;
+    ex_prod_q <= ex_epow_q[CM_POW_MAN_W-1:0] * burst_thresh_q;
     ex_k_q[1] <= {ex_sexp_q[CM_SEXP_W-1], ex_sexp_q, 1'b0} + CM_CB_POW_SHIFT[9:0]
         - {{(10 - CM_POW_EXP_W) {1'b0}}, ex_epow_q[CM_POW_W-1:CM_POW_MAN_W]};
     ex_rhs_q <= {1'b0, ex_prod_q, 3'b000} + {2'b00, ex_prod_q, 2'b00};
