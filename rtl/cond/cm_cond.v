@@ -146,6 +146,22 @@ module cm_cond #(
   assign fet_est_ready = est_ready && run_q;
   assign fet_smp_ready = smp_ready && run_q;
 
+  // REGISTER SETTINGS
+  // Both thresholds are copied into registers here, so that the estimate path starts from
+  // flops and not from the ports.
+  reg [31:0] dead_thresh_q;
+  reg [15:0] noise_floor_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dead_thresh_q <= 32'd0;
+      noise_floor_q <= 16'd0;
+    end else begin
+      dead_thresh_q <= ctl_cfg_dead_thresh;
+      noise_floor_q <= ctl_cfg_noise_floor;
+    end
+  end
+
   // ESTIMATE PATH
   wire [7:0] hset_busy;
   wire hset_alloc;
@@ -175,8 +191,8 @@ module cm_cond #(
       .clear            (ctl_clear),
       .ctl_tab          (ctl_tab),
       .ctl_abort        (ctl_abort),
-      .floor_code       (ctl_cfg_noise_floor),
-      .dead_thresh      (ctl_cfg_dead_thresh),
+      .floor_code       (noise_floor_q),
+      .dead_thresh      (dead_thresh_q),
       .est_valid        (est_valid),
       .est_ready        (est_ready),
       .est_kind         (fet_est_kind),
