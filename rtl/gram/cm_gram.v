@@ -205,7 +205,7 @@ module cm_gram #(
   // Stage 0 is the read, 1 the row register, 2 the products and 3 the pair sums, which
   // the accumulators take at the end of stage 3.
   reg [3:1] stage_valid_q;
-  reg [3:1] stage_first_q;
+  reg [2:1] stage_first_q;
   reg [3:1] stage_last_q;
   reg [NL-1:0] rd_mask_q;
   reg rd_valid_q;
@@ -239,8 +239,23 @@ module cm_gram #(
       rd_mask_q     <= feed_mask_q;
       rd_first_q    <= feed_ant_q == {ANT_W{1'b0}};
       rd_last_q     <= feed_last;
-      stage_first_q <= {stage_first_q[2:1], rd_first_q};
+      stage_first_q <= {stage_first_q[1], rd_first_q};
       stage_last_q  <= {stage_last_q[2:1], rd_last_q};
+    end
+  end
+
+  // Start of a set at the accumulators, with a copy for each row of cells. A single select
+  // would need a buffer tree over the whole array ahead of every accumulator adder.
+  (* dont_touch = "true" *)
+  reg [NL-1:0] acc_first_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_first_q <= {NL{1'b0}};
+    end else if (ctl_clear) begin
+      acc_first_q <= {NL{1'b0}};
+    end else if (arr_adv) begin
+      acc_first_q <= {NL{stage_valid_q[2] && stage_first_q[2]}};
     end
   end
 
@@ -291,7 +306,7 @@ module cm_gram #(
             .a_q  (row_q[k*32+16+:16]),
             .b_i  (row_q[j*32+:16]),
             .b_q  (row_q[j*32+16+:16]),
-            .first(stage_valid_q[3] && stage_first_q[3]),
+            .first(acc_first_q[k]),
             .init (init),
             .acc_i(acc_i[CELL*ACC_W+:ACC_W]),
             .acc_q(acc_q[CELL*ACC_W+:ACC_W])
