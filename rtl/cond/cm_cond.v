@@ -250,7 +250,6 @@ module cm_cond #(
 
   // SET RECORDS TO THE GRAM ARRAY
   wire [SET_IRC_W-1:0] set_out;
-  wire [RP_IRC_W-1:0] rpt_out;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] set_count;  // for the checker
   wire [1:0] rpt_count;
@@ -298,6 +297,10 @@ module cm_cond #(
   );
 
   // ANTENNA FLAG REPORTS
+  wire rpt_fifo_valid;
+  wire rpt_fifo_ready;
+  wire [RP_IRC_W-1:0] rpt_fifo_data;
+  wire [RP_IRC_W-1:0] rpt_out;
 
   cm_fifo #(
       .WIDTH(RP_IRC_W),
@@ -309,10 +312,26 @@ module cm_cond #(
       .in_valid (rpt_push),
       .in_ready (rpt_space),
       .in_data  (rpt_push_data),
+      .out_valid(rpt_fifo_valid),
+      .out_ready(rpt_fifo_ready),
+      .out_data (rpt_fifo_data),
+      .count    (rpt_count)
+  );
+
+  // The reports leave through a skid register, so that the writer takes them from flops
+  // and not from the FIFO's read multiplexer.
+  cm_skid #(
+      .WIDTH(RP_IRC_W)
+  ) u_rpt_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctl_clear),
+      .in_valid (rpt_fifo_valid),
+      .in_ready (rpt_fifo_ready),
+      .in_data  (rpt_fifo_data),
       .out_valid(cond_rpt_valid),
       .out_ready(cond_rpt_ready),
-      .out_data (rpt_out),
-      .count    (rpt_count)
+      .out_data (rpt_out)
   );
 
   assign cond_rpt_hdr    = rpt_out[0+:CM_HDR_W];
