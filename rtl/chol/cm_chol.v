@@ -513,6 +513,30 @@ module cm_chol #(
   assign chol_l_dexp  = out_dexp;
   assign chol_l_load  = out_load;
   assign chol_l_drop  = out_drop;
-  assign chol_l_data  = ((emit_idx == {ROW_W{1'b0}}) || out_erase) ? {NL * 64{1'b0}} : row_data;
+
+  // Zero select of the output row, (emit_idx == 0) || out_erase, held in a register with a
+  // copy for each layer's entries, so that the gating after the buffer's read register
+  // needs no buffer tree.
+  (* dont_touch = "true" *)
+  reg [NL-1:0] out_zero_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_zero_q <= {NL{1'b1}};
+    end else if (clear) begin
+      out_zero_q <= {NL{1'b1}};
+    end else if (pipe_en && wr_last && accept) begin
+      out_zero_q <= {NL{1'b1}};
+    end else if (out_fire) begin
+      out_zero_q <= {NL{out_erase}};
+    end
+  end
+
+  genvar layer;
+  generate
+    for (layer = 0; layer < NL; layer = layer + 1) begin : g_out_zero
+      assign chol_l_data[layer*64+:64] = out_zero_q[layer] ? 64'd0 : row_data[layer*64+:64];
+    end
+  endgenerate
 
 endmodule
