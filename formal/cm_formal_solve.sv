@@ -139,6 +139,13 @@ module cm_formal_solve (
     if (rst_n && !init_q) begin
       assert (!u_solve.o1_last || u_solve.o1_valid);
       assert (!u_solve.o1_w || u_solve.o1_valid);
+      // The port copy of the advance equals the advance, and the registered free-set test
+      // holds with the release count, which has only grown since it was taken.
+      assert (u_solve.port_o1_valid_q == u_solve.o1_valid);
+      assert (u_solve.port_o1_last_q == u_solve.o1_last);
+      assert (u_solve.port_set_free_q == u_solve.set_free_q);
+      assert (u_solve.port_rpt_spare_q == u_solve.rpt_spare_valid_q);
+      if (!ctl_clear) assert (!u_solve.set_free_q || in_use < 16'd2);
     end
   end
 

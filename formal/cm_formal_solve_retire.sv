@@ -185,6 +185,11 @@ module cm_formal_solve_retire (
       assert (fill - freed_q <= used);
       assert (fill - start <= fill - freed_q);
       assert (!u_solve.o1_last || u_solve.o1_valid);
+      // The port copy of the advance equals the advance.
+      assert (u_solve.port_o1_valid_q == u_solve.o1_valid);
+      assert (u_solve.port_o1_last_q == u_solve.o1_last);
+      assert (u_solve.port_set_free_q == u_solve.set_free_q);
+      assert (u_solve.port_rpt_spare_q == u_solve.rpt_spare_valid_q);
     end
   end
 

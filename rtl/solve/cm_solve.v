@@ -107,6 +107,7 @@ module cm_solve #(
 
   // ENABLE
   wire adv;
+  wire port_adv;
   wire clear = ctl_clear;
   wire commit;
 
@@ -135,7 +136,7 @@ module cm_solve #(
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (clear),
-      .adv         (adv),
+      .adv         (port_adv),
       .ctl_tab     (ctl_tab),
       .chol_l_valid(chol_l_valid),
       .chol_l_ready(chol_l_ready),
@@ -177,6 +178,7 @@ module cm_solve #(
       .rst_n            (rst_n),
       .clear            (clear),
       .adv              (adv),
+      .port_adv         (port_adv),
       .fill_ptr         (fill_ptr),
       .slot_info        (slot_info),
       .slot_erase       (slot_erase),
@@ -431,19 +433,31 @@ module cm_solve #(
     end
   end
 
+  // Kept copies of o1_valid and o1_last for the port copy of the advance
+  (* dont_touch = "true" *)
+  reg port_o1_valid_q;
+  (* dont_touch = "true" *)
+  reg port_o1_last_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      o1_valid <= 1'b0;
-      o1_w     <= 1'b0;
-      o1_last  <= 1'b0;
+      o1_valid        <= 1'b0;
+      o1_w            <= 1'b0;
+      o1_last         <= 1'b0;
+      port_o1_valid_q <= 1'b0;
+      port_o1_last_q  <= 1'b0;
     end else if (clear) begin
-      o1_valid <= 1'b0;
-      o1_w     <= 1'b0;
-      o1_last  <= 1'b0;
+      o1_valid        <= 1'b0;
+      o1_w            <= 1'b0;
+      o1_last         <= 1'b0;
+      port_o1_valid_q <= 1'b0;
+      port_o1_last_q  <= 1'b0;
     end else if (adv) begin
-      o1_valid <= o0_ant || (o0_valid && o0_tag[SV_T_LAST]);
-      o1_w     <= o0_ant;
-      o1_last  <= o0_valid && o0_tag[SV_T_LAST];
+      o1_valid        <= o0_ant || (o0_valid && o0_tag[SV_T_LAST]);
+      o1_w            <= o0_ant;
+      o1_last         <= o0_valid && o0_tag[SV_T_LAST];
+      port_o1_valid_q <= o0_ant || (o0_valid && o0_tag[SV_T_LAST]);
+      port_o1_last_q  <= o0_valid && o0_tag[SV_T_LAST];
     end
   end
 
@@ -591,6 +605,8 @@ module cm_solve #(
   // which only holds a commit back.
   reg [CM_SEQ_W-1:0] commit_q;
   reg set_free_q;
+  (* dont_touch = "true" *)
+  reg port_set_free_q;
   wire [CM_SEQ_W-1:0] commit_next = clear ? {CM_SEQ_W{1'b0}} : commit_q + commit;
   wire [CM_SEQ_W-1:0] in_use_next = commit_next - comb_release_count;
   wire rpt_in_ready;
@@ -612,20 +628,22 @@ module cm_solve #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      commit_q   <= {CM_SEQ_W{1'b0}};
-      set_free_q <= 1'b1;
+      commit_q        <= {CM_SEQ_W{1'b0}};
+      set_free_q      <= 1'b1;
+      port_set_free_q <= 1'b1;
     end else begin
-      commit_q   <= commit_next;
-      set_free_q <= in_use_next < 2;
+      commit_q        <= commit_next;
+      set_free_q      <= in_use_next < 2;
+      port_set_free_q <= in_use_next < 2;
     end
   end
 
-  assign sol_adv = adv;
-  assign sol_w_we = adv && o1_w;
+  assign sol_adv = port_adv;
+  assign sol_w_we = port_adv && o1_w;
   assign sol_w_set = commit_q[0];
   assign sol_w_ant = o1_ant;
   assign sol_w_data = o1_data;
-  assign sol_w_sc_we = commit;
+  assign sol_w_sc_we = port_adv && port_o1_last_q;
   assign sol_w_sc_set = commit_q[0];
   assign sol_w_sc_tag = o1_info[CM_INFO_TAG_LO+:CM_TAG_W];
   assign sol_w_sc_data = sc_data_q;
@@ -637,6 +655,8 @@ module cm_solve #(
   reg rpt_valid_q;
   reg [RPT_W-1:0] rpt_out;
   reg rpt_spare_valid_q;
+  (* dont_touch = "true" *)
+  reg port_rpt_spare_q;
   reg [RPT_W-1:0] rpt_spare_q;
   wire [RPT_W-1:0] rpt_in = {o1_vdrop, rpt_drop, rpt_mu, rpt_sinr, o1_info};
   wire rpt_out_free = !rpt_valid_q || sol_rpt_ready;
@@ -647,16 +667,25 @@ module cm_solve #(
     if (!rst_n) begin
       rpt_valid_q       <= 1'b0;
       rpt_spare_valid_q <= 1'b0;
+      port_rpt_spare_q  <= 1'b0;
     end else if (clear) begin
       rpt_valid_q       <= 1'b0;
       rpt_spare_valid_q <= 1'b0;
+      port_rpt_spare_q  <= 1'b0;
     end else if (rpt_out_free) begin
       rpt_valid_q       <= rpt_spare_valid_q || commit;
       rpt_spare_valid_q <= 1'b0;
+      port_rpt_spare_q  <= 1'b0;
     end else if (commit) begin
       rpt_spare_valid_q <= 1'b1;
+      port_rpt_spare_q  <= 1'b1;
     end
   end
+
+  // PORT COPY OF THE ADVANCE
+  // The advance enables the whole unit. The ports take the same value from kept copies of
+  // its registers, so that they do not wait behind that buffer tree.
+  assign port_adv = !(port_o1_valid_q && !port_set_free_q) && !(port_o1_last_q && port_rpt_spare_q);
 
   always @(posedge clk) begin
     if (rpt_out_free) begin

@@ -7,6 +7,7 @@ module cm_solve_source #(
     rst_n,
     clear,
     adv,
+    port_adv,
     fill_ptr,
     slot_info,
     slot_erase,
@@ -42,6 +43,7 @@ module cm_solve_source #(
   input wire rst_n;
   input wire clear;
   input wire adv;
+  input wire port_adv;  // equal to adv, for the ports
   input wire [SV_PTR_W-1:0] fill_ptr;
   // Only the H~ entry index of each record is read here.
   // verilator lint_off UNUSEDSIGNAL
@@ -126,10 +128,10 @@ module cm_solve_source #(
   wire [2:0] src_hidx = record_hidx[src_slot];
   wire [2:0] d1_hidx = record_hidx[d1_slot];
 
-  assign sol_hrd_en = adv ? (src_busy && src_is_ant) : d1_is_ant;
-  assign sol_hrd_set = adv ? src_hidx : d1_hidx;
-  assign sol_hrd_ant = adv ? src_ant[ANT_W-1:0] : d1_col[ANT_W-1:0];
-  assign sol_hset_free = adv && d1_valid && d1_tag[SV_T_LAST];
+  assign sol_hrd_en = port_adv ? (src_busy && src_is_ant) : d1_is_ant;
+  assign sol_hrd_set = port_adv ? src_hidx : d1_hidx;
+  assign sol_hrd_ant = port_adv ? src_ant[ANT_W-1:0] : d1_col[ANT_W-1:0];
+  assign sol_hset_free = port_adv && d1_valid && d1_tag[SV_T_LAST];
   assign sol_hset_free_idx = d1_hidx;
   assign col_next_slot = d1_slot;
 
