@@ -262,13 +262,37 @@ module cm_solve_store #(
     end
   endgenerate
 
+  // The loadings and exponents of a head are registered, and the values formed from them
+  // are written one cycle after the head. The stages read a slot's head values only once
+  // its rows have arrived, so the shifts and compares of the loading stay off the port.
+  reg head_we_q;
+  reg [SV_SLOT_W-1:0] head_slot_q;
+  reg [NL*CM_A_W-1:0] head_load_q;
+  reg [NL*CM_DEXP_W-1:0] head_dexp_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_we_q <= 1'b0;
+    end else begin
+      head_we_q <= rx_head && !clear;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rx_head) begin
+      head_slot_q <= rx_slot;
+      head_load_q <= chol_l_load;
+      head_dexp_q <= chol_l_dexp;
+    end
+  end
+
   always @(*) begin
     for (k = 0; k < NL; k = k + 1) begin
-      rx_shift[SV_SHIFT_W*k+:SV_SHIFT_W] = unit_shift(chol_l_load[CM_A_W*k+:CM_A_W]);
+      rx_shift[SV_SHIFT_W*k+:SV_SHIFT_W] = unit_shift(head_load_q[CM_A_W*k+:CM_A_W]);
       rx_kappa[SV_KAPPA_W*k+:SV_KAPPA_W] =
-          kappa_of(chol_l_load[CM_A_W*k+:CM_A_W], rx_shift[SV_SHIFT_W*k+:SV_SHIFT_W]);
+          kappa_of(head_load_q[CM_A_W*k+:CM_A_W], rx_shift[SV_SHIFT_W*k+:SV_SHIFT_W]);
       rx_lambda[SV_LAMBDA_W*k+:SV_LAMBDA_W] =
-          lambda_of(chol_l_load[CM_A_W*k+:CM_A_W], chol_l_dexp[CM_DEXP_W*k+:CM_DEXP_W]);
+          lambda_of(head_load_q[CM_A_W*k+:CM_A_W], head_dexp_q[CM_DEXP_W*k+:CM_DEXP_W]);
       rx_omega[SV_LAMBDA_W*k+:SV_LAMBDA_W] = (rx_lambda[SV_LAMBDA_W*k+:SV_LAMBDA_W] > 32'd65536) ?
           rx_lambda[SV_LAMBDA_W*k+:SV_LAMBDA_W] - 32'd65536 : 32'd0;
       rx_layer = rx_irc ? chol_l_info[CM_INFO_CMAP_LO+4*k+:SV_IDX_W] : k[SV_IDX_W-1:0];
@@ -287,6 +311,7 @@ module cm_solve_store #(
   generate
     for (gs = 0; gs < S; gs = gs + 1) begin : g_slot
       wire head_we = rx_head && (rx_slot == gs);
+      wire load_we = head_we_q && (head_slot_q == gs);
       reg [CM_INFO_IRC_W-1:0] info_q;
       reg [NL*CM_DEXP_W-1:0] dexp_q;
       reg [NL-1:0] drop_q;
@@ -301,15 +326,17 @@ module cm_solve_store #(
       reg [NL-1:0] virtual_q;
 
       always @(posedge clk) begin
+        if (load_we) begin
+          shift_q  <= rx_shift;
+          kappa_q  <= rx_kappa;
+          lambda_q <= rx_lambda;
+          omega_q  <= rx_omega;
+        end
         if (head_we) begin
           info_q   <= chol_l_info;
           dexp_q   <= chol_l_dexp;
           drop_q   <= chol_l_drop;
           erase_q  <= rx_tag[CM_TAG_ERASE];
-          shift_q  <= rx_shift;
-          kappa_q  <= rx_kappa;
-          lambda_q <= rx_lambda;
-          omega_q  <= rx_omega;
           mod_q    <= rx_mod;
           place_q  <= rx_place;
           outside_q <= rx_outside;
