@@ -88,6 +88,8 @@ module cm_tpd_sva (
   assert property (in_ack |-> !wr_en[in_bank]);
   ack_only_on_request :
   assert property (in_ack |-> in_req);
+  ack_when_bank_free :
+  assert property (in_req && !wr_en[in_bank] |-> in_ack);
   transform_or_readout :
   assert property (!(issue_valid && readout_valid));
 
@@ -163,7 +165,7 @@ bind cm_tpd cm_tpd_sva u_cm_tpd_sva (
     .tpd_x_data    (tpd_x_data),
     .tpd_bank_busy (tpd_bank_busy),
     .in_req        (in_req),
-    .in_ack        (in_ack),
+    .in_ack        (u_addr.in_ack),
     .in_bank       (in_bank),
     .in_row        (in_row),
     .in_lane       (u_addr.in_lane),

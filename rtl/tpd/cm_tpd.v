@@ -145,33 +145,33 @@ module cm_tpd #(
   wire [BW-1:0] in_bank;
   wire [CM_TPD_ROW_W-1:0] in_row;
   wire [2*ZW-1:0] in_data;
-  wire in_ack;
+  wire [NB-1:0] wr_en_next;
   wire store_fence;
   wire store_fenced;
 
   cm_tpd_addr #(
       .PRBS(PRBS)
   ) u_addr (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .ctl_clear(ctl_clear),
-      .re_valid (re_valid),
-      .re_ready (re_ready),
-      .re_tab   (re_tab),
-      .re_lane  (re_lane),
-      .re_addr  (re_addr),
-      .re_nprb  (re_nprb),
-      .re_off   (re_off),
-      .re_data  (re_data),
-      .fence    (store_fence),
-      .fenced   (store_fenced),
-      .in_req   (in_req),
-      .in_we    (in_we),
-      .in_bank  (in_bank),
-      .in_row   (in_row),
-      .in_data  (in_data),
-      .in_ack   (in_ack),
-      .busy     (store_busy)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ctl_clear (ctl_clear),
+      .re_valid  (re_valid),
+      .re_ready  (re_ready),
+      .re_tab    (re_tab),
+      .re_lane   (re_lane),
+      .re_addr   (re_addr),
+      .re_nprb   (re_nprb),
+      .re_off    (re_off),
+      .re_data   (re_data),
+      .fence     (store_fence),
+      .fenced    (store_fenced),
+      .in_req    (in_req),
+      .in_we     (in_we),
+      .in_bank   (in_bank),
+      .in_row    (in_row),
+      .in_data   (in_data),
+      .wr_en_next(wr_en_next),
+      .busy      (store_busy)
   );
 
   // SEQUENCER
@@ -218,7 +218,6 @@ module cm_tpd #(
       .store_fenced(store_fenced),
       .in_req      (in_req),
       .in_bank     (in_bank),
-      .in_ack      (in_ack),
       .radix       (radix),
       .shift       (shift),
       .rd_en       (rd_en),
@@ -226,6 +225,7 @@ module cm_tpd #(
       .leg_bank    (leg_bank),
       .tw          (tw),
       .wr_en       (wr_en),
+      .wr_en_next  (wr_en_next),
       .wr_row      (wr_row),
       .wr_leg      (wr_leg),
       .ro_valid    (ro_valid),

@@ -20,7 +20,7 @@ module cm_tpd_addr #(
     in_bank,
     in_row,
     in_data,
-    in_ack,
+    wr_en_next,
     busy
 );
 
@@ -57,10 +57,13 @@ module cm_tpd_addr #(
   output reg [CM_TPD_BANK_W-1:0] in_bank;
   output reg [RW-1:0] in_row;
   output reg [2*ZW-1:0] in_data;
-  input wire in_ack;
+  input wire [CM_TPD_BANKS-1:0] wr_en_next;
   output wire [1:0] busy;
 
-  wire advance = !in_req || in_ack;
+  // The pipeline moves unless the store write waits for its bank. The stall is registered
+  // from the sequencer's next write enables, so ready leaves a register.
+  reg  advance;
+  wire in_ack = in_req && advance;
 
   assign re_ready = advance;
 
@@ -258,6 +261,7 @@ module cm_tpd_addr #(
   wire [UW-1:0] group_u = h_q[STAGES-1];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [RW-1:0] row = wrapped ? row_lo_q[STAGES-1] : row_hi_q[STAGES-1] + group_u[UW-1:1];
+  wire [CM_TPD_BANK_W-1:0] bank = {b_q[STAGES-1] ^ flip_q[STAGES-1], bank_low};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,9 +278,23 @@ module cm_tpd_addr #(
   always @(posedge clk) begin
     if (advance) begin
       in_lane <= lane_q[STAGES-1];
-      in_bank <= {b_q[STAGES-1] ^ flip_q[STAGES-1], bank_low};
+      in_bank <= bank;
       in_row  <= row;
       in_data <= data_q[STAGES-1];
+    end
+  end
+
+  // STALL OF THE NEXT CYCLE
+  wire next_req = advance ? v_q[STAGES-1] : in_req;
+  wire [CM_TPD_BANK_W-1:0] next_bank = advance ? bank : in_bank;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      advance <= 1'b1;
+    end else if (ctl_clear) begin
+      advance <= 1'b1;
+    end else begin
+      advance <= !next_req || !wr_en_next[next_bank];
     end
   end
 

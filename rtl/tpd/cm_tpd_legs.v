@@ -27,6 +27,7 @@ module cm_tpd_legs #(
     leg_bank,
     tw,
     wr_en,
+    wr_en_next,
     wr_row,
     wr_leg,
     idle
@@ -72,6 +73,7 @@ module cm_tpd_legs #(
   output wire [NL*BW-1:0] leg_bank;
   output wire [NT*2*TW-1:0] tw;
   output reg [NB-1:0] wr_en;
+  output reg [NB-1:0] wr_en_next;  // write enables of the next cycle, unless cleared
   output reg [NB*RW-1:0] wr_row;
   output reg [NB*3-1:0] wr_leg;
   output wire idle;
@@ -267,6 +269,17 @@ module cm_tpd_legs #(
   reg [NL*RW-1:0] tok_row[1:TD];
   integer ti;
 
+  always @* begin
+    for (bi = 0; bi < NB; bi = bi + 1) begin
+      wr_en_next[bi] = 1'b0;
+      for (li = 0; li < NL; li = li + 1) begin
+        if (tok_valid[TD] && (li < {29'd0, legs}) && (tok_bank[TD][li*BW+:BW] == bi[BW-1:0])) begin
+          wr_en_next[bi] = 1'b1;
+        end
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tok_valid <= {TD{1'b0}};
@@ -276,14 +289,7 @@ module cm_tpd_legs #(
       wr_en     <= {NB{1'b0}};
     end else begin
       tok_valid <= {tok_valid[TD-1:1], iss_valid};
-      for (bi = 0; bi < NB; bi = bi + 1) begin
-        wr_en[bi] <= 1'b0;
-        for (li = 0; li < NL; li = li + 1) begin
-          if (tok_valid[TD] && (li < {29'd0, legs}) && (tok_bank[TD][li*BW+:BW] == bi[BW-1:0])) begin
-            wr_en[bi] <= 1'b1;
-          end
-        end
-      end
+      wr_en     <= wr_en_next;
     end
   end
 

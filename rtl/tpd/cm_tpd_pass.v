@@ -27,6 +27,7 @@ module cm_tpd_pass #(
     leg_bank,
     tw,
     wr_en,
+    wr_en_next,
     wr_row,
     wr_leg,
     idle
@@ -76,6 +77,7 @@ module cm_tpd_pass #(
   output wire [NL*BW-1:0] leg_bank;
   output wire [NT*2*TW-1:0] tw;
   output wire [NB-1:0] wr_en;
+  output wire [NB-1:0] wr_en_next;
   output wire [NB*RW-1:0] wr_row;
   output wire [NB*3-1:0] wr_leg;
   output wire idle;
@@ -274,6 +276,7 @@ module cm_tpd_pass #(
       .leg_bank  (leg_bank),
       .tw        (tw),
       .wr_en     (wr_en),
+      .wr_en_next(wr_en_next),
       .wr_row    (wr_row),
       .wr_leg    (wr_leg),
       .idle      (idle)

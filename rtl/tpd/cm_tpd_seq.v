@@ -21,7 +21,6 @@ module cm_tpd_seq #(
     store_fenced,
     in_req,
     in_bank,
-    in_ack,
     radix,
     shift,
     rd_en,
@@ -29,6 +28,7 @@ module cm_tpd_seq #(
     leg_bank,
     tw,
     wr_en,
+    wr_en_next,
     wr_row,
     wr_leg,
     ro_valid,
@@ -102,7 +102,6 @@ module cm_tpd_seq #(
   input wire store_fenced;
   input wire in_req;
   input wire [BW-1:0] in_bank;
-  output wire in_ack;
   output wire [1:0] radix;
   output wire [1:0] shift;
   output wire [NB-1:0] rd_en;
@@ -110,6 +109,7 @@ module cm_tpd_seq #(
   output wire [NL*BW-1:0] leg_bank;
   output wire [NT*2*TW-1:0] tw;
   output wire [NB-1:0] wr_en;
+  output wire [NB-1:0] wr_en_next;
   output wire [NB*RW-1:0] wr_row;
   output wire [NB*3-1:0] wr_leg;
   output wire ro_valid;
@@ -306,6 +306,8 @@ module cm_tpd_seq #(
 
   // A store write that has waited two cycles for its bank gets a butterfly slot left empty,
   // which reaches the write stage with the same timing as the missing butterfly would have.
+  // The store address block forms the same acknowledge from wr_en_next for itself.
+  wire in_ack = in_req && !wr_en[in_bank];
   wire take_bubble = in_req && !in_ack && stall_q[1] && !bubble_q;
   wire issue = (st_q == S_PASS) && !eng_abort && !take_bubble;
 
@@ -327,39 +329,38 @@ module cm_tpd_seq #(
   cm_tpd_pass #(
       .PRBS(PRBS)
   ) u_pass (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .ctl_clear(ctl_clear),
-      .init     (st_q == S_PASS_INIT),
-      .steps    (st_q == S_PASS_STEPS),
-      .issue    (issue),
-      .pass_q   (pass_q),
-      .pass_word(pass_word),
-      .plan_m   (plan_m),
-      .codes    (codes),
-      .used     (used),
-      .flip     (flip_q),
-      .wrap     (wrap_q),
-      .last_u   (last_u_q),
-      .row_lo   (row_lo_q),
-      .row_hi   (row_hi_q),
-      .radix    (radix),
-      .shift    (shift),
-      .pass_end (pass_end),
-      .iss_valid(iss_valid),
-      .iss_en   (iss_en),
-      .iss_row  (iss_row),
-      .leg_bank (leg_bank),
-      .tw       (tw),
-      .wr_en    (wr_en),
-      .wr_row   (wr_row),
-      .wr_leg   (wr_leg),
-      .idle     (tokens_idle)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ctl_clear (ctl_clear),
+      .init      (st_q == S_PASS_INIT),
+      .steps     (st_q == S_PASS_STEPS),
+      .issue     (issue),
+      .pass_q    (pass_q),
+      .pass_word (pass_word),
+      .plan_m    (plan_m),
+      .codes     (codes),
+      .used      (used),
+      .flip      (flip_q),
+      .wrap      (wrap_q),
+      .last_u    (last_u_q),
+      .row_lo    (row_lo_q),
+      .row_hi    (row_hi_q),
+      .radix     (radix),
+      .shift     (shift),
+      .pass_end  (pass_end),
+      .iss_valid (iss_valid),
+      .iss_en    (iss_en),
+      .iss_row   (iss_row),
+      .leg_bank  (leg_bank),
+      .tw        (tw),
+      .wr_en     (wr_en),
+      .wr_en_next(wr_en_next),
+      .wr_row    (wr_row),
+      .wr_leg    (wr_leg),
+      .idle      (tokens_idle)
   );
 
   // STORE WRITES OF THE INPUT
-  assign in_ack = in_req && !wr_en[in_bank];
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stall_q <= 2'b00;
