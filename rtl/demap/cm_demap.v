@@ -295,7 +295,18 @@ module cm_demap #(
   reg [CM_DM_SUM_W-1:0] dist_sum_q[0:LAYERS-1];
   reg [PROD_W-1:0] dist_prod_q[0:LAYERS-1];
 
-  wire [19:0] evm_res = {ctl_cfg_evm_thresh, 3'b000} + {1'b0, ctl_cfg_evm_thresh, 2'b00};
+  // The threshold is scaled to the 12 REs of a PRB and registered on entry, so that the
+  // shifts and compares below start from a register.
+  reg [19:0] evm_res;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evm_res <= 20'd0;
+    end else begin
+      evm_res <= {ctl_cfg_evm_thresh, 3'b000} + {1'b0, ctl_cfg_evm_thresh, 2'b00};
+    end
+  end
+
   wire [LAYERS-1:0] check_lvalid = half_lvalid_q[check_half];
   wire [LAYERS-1:0] check_drop = half_drop_q[check_half];
   wire check_erased = half_flags_q[check_half][CM_FL_ERASED];

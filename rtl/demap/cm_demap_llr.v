@@ -68,7 +68,10 @@ module cm_demap_llr (
   reg [3:0] qm_s4;
   reg [3:0] qm_s5;
   reg [15:0] mult_s1;
-  reg [15:0] mult_s2;
+  // Each instance keeps its own copy, because synthesis would otherwise merge the equal
+  // copies of all lanes with the caller's pipeline into one register that drives every
+  // requantization product.
+  (* keep *) reg [15:0] mult_s2;
   reg [SHIFT_W-1:0] shift_s1;
   reg [SHIFT_W-1:0] shift_s2;
   reg [SHIFT_W-1:0] shift_s3;

@@ -235,6 +235,17 @@ module cm_demap_tp (
   end
 
   // DISTANCE CHECK, TWO STAGES BEHIND THE SIDE TOKEN
+  // The threshold register is copied on entry, so that its product starts from a register.
+  reg [15:0] evm_thresh_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evm_thresh_q <= 16'd0;
+    end else begin
+      evm_thresh_q <= ctl_cfg_evm_thresh;
+    end
+  end
+
   reg [CMP_W-1:0] dist_prod_q;
   reg [RHS_W-1:0] dist_rhs_q;
   reg [4:0] dist_shift_q;
@@ -247,7 +258,7 @@ module cm_demap_tp (
   always @(posedge clk) begin
     if (advance) begin
       dist_prod_q  <= {{(CMP_W - CM_DM_TSUM_W) {1'b0}}, dist_sum_q} * {{(CMP_W - 16) {1'b0}}, mid_chk[CM_CHK_LLRM_LO+:16]};
-      dist_rhs_q <= {16'd0, mid_res} * {13'd0, ctl_cfg_evm_thresh};
+      dist_rhs_q <= {16'd0, mid_res} * {13'd0, evm_thresh_q};
       dist_shift_q <= mid_chk[CM_CHK_LLRS_LO+:5];
       dist_live_q <= !mid_erased;
       dist_flag_q <= dist_live_q && (dist_prod_q > rhs_shifted);
