@@ -115,8 +115,10 @@ puts "=== MEMORIES"
 report_memories
 puts "=== CELLS"
 report_cell_usage
+# Four paths of each kind (register or port to register or port), so that the paths
+# at the ports, which the budget table bounds, show beside the internal ones
 puts "=== ESTIMATE"
-report_estimate
+report_estimate -path_count 4
 
 puts "=== WORST PATHS"
 report_checks -path_count 5 -format end
