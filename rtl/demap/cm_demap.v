@@ -342,18 +342,21 @@ module cm_demap #(
     end
   end
 
-  // The product is formed from two byte halves of the multiplier, summed a stage later.
-  reg [CM_DM_SUM_W+7:0] dist_low_q [0:LAYERS-1];
-  reg [CM_DM_SUM_W+7:0] dist_high_q[0:LAYERS-1];
+  // The product is formed from the four nibbles of the multiplier and summed a stage
+  // later, so that each partial product fits a cycle at full size.
+  reg [CM_DM_SUM_W+3:0] dist_part_q[0:LAYERS-1][0:3];
 
   always @(posedge clk) begin
     for (k = 0; k < LAYERS; k = k + 1) begin
       if (grid_side) begin
-        dist_low_q[k]  <= {8'd0, dist_sum_q[k]} * {{CM_DM_SUM_W{1'b0}}, side_mult_q[16*k+:8]};
-        dist_high_q[k] <= {8'd0, dist_sum_q[k]} * {{CM_DM_SUM_W{1'b0}}, side_mult_q[16*k+8+:8]};
+        for (a = 0; a < 4; a = a + 1) begin
+          dist_part_q[k][a] <= {4'd0, dist_sum_q[k]} *
+              {{CM_DM_SUM_W{1'b0}}, side_mult_q[16*k+4*a+:4]};
+        end
       end
       if (sum_side) begin
-        dist_prod_q[k] <= {dist_high_q[k], 8'd0} + {8'd0, dist_low_q[k]};
+        dist_prod_q[k] <= {dist_part_q[k][3], 12'd0} + {4'd0, dist_part_q[k][2], 8'd0}
+            + {8'd0, dist_part_q[k][1], 4'd0} + {12'd0, dist_part_q[k][0]};
       end
     end
     if (check_side) begin
