@@ -236,17 +236,18 @@ from an integer model of the scalar steps.
    * - chunk heads, LLR scale, flags, framing, bank busy, abort, clear, reset, bank
        handoff, store writes during a transform
      - pass, checker quiet
-   * - synthesis of ``cm_tpd`` at full size, slow corner, 2,500 ps, layout estimate
-     - 558,916 cells (63,318 registers, 832 register-file macros of 190,798 um2), met
-       with 3 ps to spare, latest path from a lane's twiddle register into its twiddle
+   * - synthesis of ``cm_tpd`` at full size, slow corner, 2,500 ps, layout estimate,
+       border budgets
+     - 564,511 cells (63,253 registers, 832 register-file macros of 190,798 um2), met
+       with 39 ps to spare, latest path from a lane's data register into its twiddle
        products
    * - the same at the small size (4 layers, 6 PRBs, 24 allocations)
-     - 514,378 cells (60,719 registers, 208 register-file macros), met with 1 ps to
-       spare, latest path from a lane's twiddle register into its twiddle products
+     - 517,551 cells (60,893 registers, 208 register-file macros), met with 3 ps to
+       spare, latest path from a lane's data register into its twiddle products
 
 The paired passes leave the arithmetic unchanged, so the errors are those of the earlier
 lanes and every output is bit-exact against the integer model. The synthesis figures come
-from ``make synth`` with ``cm_tpd`` as the only unit (``SYN_MEMORY_MAX_BITS=36864``).
+from ``make synth`` with ``cm_tpd`` as the only unit, on ``9e4b249``.
 Each lane keeps its own copy of the twiddle registers (1,872 flops more, 576 fewer in the
 sequencer), so a twiddle register drives the multipliers of one lane, where it drove 26
 across the 13 lanes. The copies are marked to be kept: without that, synthesis merged
@@ -276,3 +277,21 @@ formed in ``cm_tpd_seq`` from the request of ``cm_tpd_addr`` and goes back throu
 ``cm_tpd_addr``, as the write enables of the lanes and as ``re_ready``, into the lane
 stores, the item step of ``cm_tpd_in`` and its ``comb_t_ready``. Only synthesis of the
 whole unit times it, with the output budget on ``comb_t_ready``.
+Each block is timed against its rows of the border budgets (``syn/budgets.tsv``, see
+``syn/README.rst``), so a path that crosses several blocks fits in one period when every
+border on it keeps to the pairing rule. Three kinds of path pass through a block without
+a register, and their rows leave room for them:
+
+* ``cm_tpd_seq`` forms ``engine_busy`` and ``store_fence`` from ``owner_bank`` of
+  ``cm_tpd_in``.
+* ``cm_tpd_in`` forms ``tpd_bank_busy`` from ``engine_busy``, the offered head and the
+  store's busy flags, and ``comb_t_ready`` from ``engine_held``, the clear and the
+  offered kind.
+* ``cm_tpd_out`` drives ``tpd_x_kind``, ``tpd_x_chk`` and ``tpd_x_data`` through the read
+  select of its queue.
+
+The store write acknowledge stays inside ``cm_tpd_addr``. The sequencer gives the write
+enables of its next cycle (``wr_en_next``), and the address block registers its stall from
+them, so ``re_ready`` and the lane write enables leave registers. The sequencer forms the
+same acknowledge from ``wr_en`` for its butterfly bubble, and the testbench checks that
+the two agree.

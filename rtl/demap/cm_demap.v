@@ -304,7 +304,18 @@ module cm_demap #(
   reg [CM_DM_SUM_W-1:0] dist_sum_q[0:LAYERS-1];
   reg [PROD_W-1:0] dist_prod_q[0:LAYERS-1];
 
-  wire [19:0] evm_res = {ctl_cfg_evm_thresh, 3'b000} + {1'b0, ctl_cfg_evm_thresh, 2'b00};
+  // The threshold is scaled to the 12 REs of a PRB and registered on entry, so that the
+  // shifts and compares below start from a register.
+  reg [19:0] evm_res;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evm_res <= 20'd0;
+    end else begin
+      evm_res <= {ctl_cfg_evm_thresh, 3'b000} + {1'b0, ctl_cfg_evm_thresh, 2'b00};
+    end
+  end
+
   wire [LAYERS-1:0] check_lvalid = half_lvalid_q[check_half];
   wire [LAYERS-1:0] check_drop = half_drop_q[check_half];
   wire check_erased = half_flags_q[check_half][CM_FL_ERASED];
@@ -340,18 +351,21 @@ module cm_demap #(
     end
   end
 
-  // The product is formed from two byte halves of the multiplier, summed a stage later.
-  reg [CM_DM_SUM_W+7:0] dist_low_q [0:LAYERS-1];
-  reg [CM_DM_SUM_W+7:0] dist_high_q[0:LAYERS-1];
+  // The product is formed from the four nibbles of the multiplier and summed a stage
+  // later, so that each partial product fits a cycle at full size.
+  reg [CM_DM_SUM_W+3:0] dist_part_q[0:LAYERS-1][0:3];
 
   always @(posedge clk) begin
     for (k = 0; k < LAYERS; k = k + 1) begin
       if (grid_side) begin
-        dist_low_q[k]  <= {8'd0, dist_sum_q[k]} * {{CM_DM_SUM_W{1'b0}}, side_mult_q[16*k+:8]};
-        dist_high_q[k] <= {8'd0, dist_sum_q[k]} * {{CM_DM_SUM_W{1'b0}}, side_mult_q[16*k+8+:8]};
+        for (a = 0; a < 4; a = a + 1) begin
+          dist_part_q[k][a] <= {4'd0, dist_sum_q[k]} *
+              {{CM_DM_SUM_W{1'b0}}, side_mult_q[16*k+4*a+:4]};
+        end
       end
       if (sum_side) begin
-        dist_prod_q[k] <= {dist_high_q[k], 8'd0} + {8'd0, dist_low_q[k]};
+        dist_prod_q[k] <= {dist_part_q[k][3], 12'd0} + {4'd0, dist_part_q[k][2], 8'd0}
+            + {8'd0, dist_part_q[k][1], 4'd0} + {12'd0, dist_part_q[k][0]};
       end
     end
     if (check_side) begin
