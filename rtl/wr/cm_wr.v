@@ -319,6 +319,38 @@ module cm_wr #(
       .busy              (chunk_busy)
   );
 
+  // DFT-S-OFDM INPUT SLICE
+  // The stream from the deprecoding demapper lands in flops and its ready comes from a
+  // count, so neither side of that border has logic in front of the other. Two entries
+  // keep one item a cycle.
+  localparam integer DT_W = 2 + CM_CHK_W + CM_TP_LANES * 64 + 16 + 16 + 8;
+
+  wire dt_valid;
+  wire dt_ready;
+  wire [1:0] dt_kind;
+  wire [CM_CHK_W-1:0] dt_chk;
+  wire [CM_TP_LANES*64-1:0] dt_data;
+  wire [15:0] dt_sat;
+  wire [15:0] dt_zero;
+  wire [7:0] dt_flags;
+  wire [1:0] dt_count;
+
+  cm_fifo #(
+      .WIDTH(DT_W),
+      .DEPTH(2)
+  ) u_dt_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctl_clear),
+      .in_valid (dt_llr_valid),
+      .in_ready (dt_llr_ready),
+      .in_data  ({dt_llr_kind, dt_llr_chk, dt_llr_data, dt_llr_sat, dt_llr_zero, dt_llr_flags}),
+      .out_valid(dt_valid),
+      .out_ready(dt_ready),
+      .out_data ({dt_kind, dt_chk, dt_data, dt_sat, dt_zero, dt_flags}),
+      .count    (dt_count)
+  );
+
   cm_wr_tp #(
       .ANTENNAS(ANTENNAS),
       .ALLOCS  (ALLOCS)
@@ -330,14 +362,14 @@ module cm_wr #(
       .ctl_abort     (ctl_abort),
       .bank_ctx_valid(bank_ctx_valid),
       .bank_ctx      (bank_ctx),
-      .dt_llr_valid  (dt_llr_valid),
-      .dt_llr_ready  (dt_llr_ready),
-      .dt_llr_kind   (dt_llr_kind),
-      .dt_llr_chk    (dt_llr_chk),
-      .dt_llr_data   (dt_llr_data),
-      .dt_llr_sat    (dt_llr_sat),
-      .dt_llr_zero   (dt_llr_zero),
-      .dt_llr_flags  (dt_llr_flags),
+      .dt_llr_valid  (dt_valid),
+      .dt_llr_ready  (dt_ready),
+      .dt_llr_kind   (dt_kind),
+      .dt_llr_chk    (dt_chk),
+      .dt_llr_data   (dt_data),
+      .dt_llr_sat    (dt_sat),
+      .dt_llr_zero   (dt_zero),
+      .dt_llr_flags  (dt_flags),
       .ev_head_valid (ev_tph_valid),
       .ev_head_ctx   (ev_tph_ctx),
       .ev_head_alloc (ev_tph_alloc),
@@ -594,6 +626,6 @@ module cm_wr #(
   assign wr_idle = axi_idle;
 
   // The layer-valid mask and the PRB count follow from the table bank.
-  wire unused = ^{dm_llr_lvalid, grant_last, ctx_busy, chunk_busy, tp_busy, PRBS[0]};
+  wire unused = ^{dm_llr_lvalid, grant_last, ctx_busy, chunk_busy, tp_busy, dt_count, PRBS[0]};
 
 endmodule
