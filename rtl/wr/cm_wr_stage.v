@@ -53,7 +53,9 @@ module cm_wr_stage #(
   wire                 is_side = (dm_llr_kind == CM_KIND_EXP);
   wire                 buf_free = !full_q[wr_buf_q];
 
-  assign dm_llr_ready = run_q && (is_head || buf_free);
+  // A head waits for a free buffer like any other item, so that the ready depends on flops
+  // alone and never on the item offered.
+  assign dm_llr_ready = run_q && buf_free;
 
   wire take = dm_llr_valid && dm_llr_ready;
   wire take_data = take && is_data;

@@ -115,7 +115,9 @@ module cm_wr_sum #(
   // RECORD INTAKE
   // One record at a time: its allocations are walked one per cycle. Intake waits for the
   // walk and the update stage to empty and yields to a report read, and sol and cond
-  // records take turns when both wait.
+  // records take turns when both wait. Only the stream whose turn it is sees ready, so that
+  // neither ready depends on the other stream's valid. The turn passes to the other stream
+  // when that one waits and the holder has nothing, also while a walk is running.
   reg [ALLOCS-1:0] walk_q;
   reg [WR_CTX_W-1:0] walk_ctx_q;
   reg walk_sol_q;
@@ -123,8 +125,8 @@ module cm_wr_sum #(
   reg upd_valid_q;
 
   wire intake_free = run_q && (walk_q == {ALLOCS{1'b0}}) && !upd_valid_q && !rd_req;
-  assign sol_rpt_ready  = intake_free && !(cond_turn_q && cond_rpt_valid);
-  assign cond_rpt_ready = intake_free && !(!cond_turn_q && sol_rpt_valid);
+  assign sol_rpt_ready  = intake_free && !cond_turn_q;
+  assign cond_rpt_ready = intake_free && cond_turn_q;
   wire sol_take = sol_rpt_valid && sol_rpt_ready;
   wire cond_take = cond_rpt_valid && cond_rpt_ready;
 
@@ -207,19 +209,29 @@ module cm_wr_sum #(
       walk_q <= {ALLOCS{1'b0}};
       walk_ctx_q <= {WR_CTX_W{1'b0}};
       walk_sol_q <= 1'b0;
-      cond_turn_q <= 1'b0;
     end else if (ctl_clear) begin
       walk_q <= {ALLOCS{1'b0}};
       walk_ctx_q <= {WR_CTX_W{1'b0}};
       walk_sol_q <= 1'b0;
-      cond_turn_q <= 1'b0;
     end else if (sol_take || cond_take) begin
       walk_q <= take_mask;
       walk_ctx_q <= take_ctx;
       walk_sol_q <= sol_take;
-      cond_turn_q <= sol_take;
     end else if (issue) begin
       walk_q[pick] <= 1'b0;
+    end
+  end
+
+  // TURN
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cond_turn_q <= 1'b0;
+    end else if (ctl_clear) begin
+      cond_turn_q <= 1'b0;
+    end else if (cond_turn_q) begin
+      cond_turn_q <= !(sol_rpt_valid && (cond_take || !cond_rpt_valid));
+    end else begin
+      cond_turn_q <= cond_rpt_valid && (sol_take || !sol_rpt_valid);
     end
   end
 
