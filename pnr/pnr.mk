@@ -33,20 +33,9 @@ PNR_SIZE_cm_chol ?= LAYERS=2
 PNR_SIZE_cm_cond ?= LAYERS=2 ANTENNAS=8 ALLOCS=4
 PNR_SIZE_cm_solve ?= LAYERS=2 ANTENNAS=8
 PNR_SIZE_cm_fetch ?= LAYERS=4 ANTENNAS=8 PRBS=6
+# cm_wr is laid out whole at 4 allocations, the least count that is tested, so that its
+# modules have no borders of their own.
 PNR_SIZE_cm_wr ?= LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=4
-# cm_wr is laid out block by block at 4 allocations, the least count that is tested.
-# cm_wr and cm_wr_chunk hold only the wiring between these blocks.
-PNR_BLOCKS_cm_wr = cm_wr_ctx cm_wr_sched cm_wr_img cm_wr_stage cm_wr_rpt cm_wr_tp \
-  cm_wr_axi cm_wr_zf cm_wr_cqe
-PNR_SIZE_cm_wr_ctx ?= LAYERS=4 ALLOCS=4
-PNR_SIZE_cm_wr_sched ?= LAYERS=4 ANTENNAS=8 ALLOCS=4
-PNR_SIZE_cm_wr_img ?= ANTENNAS=8
-PNR_SIZE_cm_wr_stage ?= LAYERS=4
-PNR_SIZE_cm_wr_rpt ?= ANTENNAS=8 ALLOCS=4
-PNR_SIZE_cm_wr_tp ?= ANTENNAS=8 ALLOCS=4
-PNR_SIZE_cm_wr_axi ?= ANTENNAS=8
-PNR_SIZE_cm_wr_zf ?= ANTENNAS=8 ALLOCS=4
-PNR_SIZE_cm_wr_cqe ?= ANTENNAS=8
 PNR_SIZE_cm_tpd ?= LAYERS=4 PRBS=6 ALLOCS=24
 # cm_tpd is laid out block by block at the small size. Its top is wiring only, and the 13
 # lanes are one layout, whose 128 rows are the least a bank is built of.
