@@ -63,6 +63,14 @@ module cm_formal_stage (
     init_q <= 1'b0;
   end
 
+  // First cycle after reset, in which the stage is not yet ready
+  reg started_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) started_q <= 1'b0;
+    else started_q <= 1'b1;
+  end
+
   // READER
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rd_buf_q <= 1'b0;
@@ -140,9 +148,11 @@ module cm_formal_stage (
   // The reader sees a job exactly while one is staged and not released, and it sees the
   // oldest such job, so each staged job is presented once and in staging order. A job
   // is staged only into a free buffer, with the PRB and bank of the last head and the
-  // symbol of its side item.
+  // symbol of its side item. The ready flop is high exactly while the stage runs and the
+  // buffer to be written is free.
   always @(*) begin
     if (rst_n && !init_q && !ctl_clear) begin
+      assert (dm_llr_ready == (started_q && held != 3'd2));
       assert (rd_full == (held != 3'd0));
       if (rd_full) assert (rd_job == ref_q[released_q[0]]);
       if (staged) begin

@@ -34,7 +34,7 @@ module cm_wr_stage #(
 
   // Staging is kept in flops as one vector: all 12 subcarriers of a buffer are read at once.
   reg  [24*ITEM_W-1:0] stg_q;
-  reg  [    JOB_W-1:0] job_q                                   [0:1];
+  reg  [    JOB_W-1:0] job_q                                        [0:1];
   reg  [          1:0] full_q;
   reg                  wr_buf_q;
   reg  [          3:0] item_q;
@@ -46,20 +46,23 @@ module cm_wr_stage #(
   reg                  hdr_erase_q;
   reg                  hdr_last_q;
   reg  [          7:0] hdr_slot_q;
-  reg                  run_q;
+  reg                  ready_q;  // the buffer to be written is free
 
   wire                 is_head = (dm_llr_kind == CM_KIND_HEAD);
   wire                 is_data = (dm_llr_kind == CM_KIND_DATA);
   wire                 is_side = (dm_llr_kind == CM_KIND_EXP);
-  wire                 buf_free = !full_q[wr_buf_q];
 
-  // A head waits for a free buffer like any other item, so that the ready depends on flops
-  // alone and never on the item offered.
-  assign dm_llr_ready = run_q && buf_free;
+  // The ready is a flop of its own, loaded from the next buffer state, so that the port is
+  // driven by a flop alone. A head waits for a free buffer like any other item.
+  assign dm_llr_ready = ready_q;
 
   wire take = dm_llr_valid && dm_llr_ready;
   wire take_data = take && is_data;
   wire take_side = take && is_side;
+
+  wire wr_buf_next = wr_buf_q ^ take_side;
+  wire [1:0] full_next = (full_q | ({1'b0, take_side} << wr_buf_q))
+      & ~({1'b0, rd_release} << rd_buf);
 
   // LAST SYMBOL OF THE PRB
   wire [13:0] above_mask = ~((14'd2 << dm_llr_sym) - 14'd1);
@@ -82,7 +85,7 @@ module cm_wr_stage #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_q <= 1'b0;
+      ready_q <= 1'b0;
       full_q <= 2'b00;
       wr_buf_q <= 1'b0;
       item_q <= 4'd0;
@@ -95,7 +98,7 @@ module cm_wr_stage #(
       hdr_last_q <= 1'b0;
       hdr_slot_q <= 8'd0;
     end else if (ctl_clear) begin
-      run_q <= 1'b1;
+      ready_q <= 1'b1;
       full_q <= 2'b00;
       wr_buf_q <= 1'b0;
       item_q <= 4'd0;
@@ -108,7 +111,7 @@ module cm_wr_stage #(
       hdr_last_q <= 1'b0;
       hdr_slot_q <= 8'd0;
     end else begin
-      run_q <= 1'b1;
+      ready_q <= !full_next[wr_buf_next];
       if (take && is_head) begin
         hdr_bank_q <= dm_llr_hdr[CM_HDR_BANK];
         hdr_prb_q <= dm_llr_hdr[CM_HDR_PRB_LO+:9];
