@@ -44,6 +44,7 @@ module cm_wr_sva #(
     input logic dt_llr_valid,
     input logic dt_llr_ready,
     input logic [1:0] dt_llr_kind,
+    input logic dt_slice_ready,
     // internal events of the chunk scheduler and zero-fill engine
     input logic ev_chunk_valid,
     input logic [1:0] ev_chunk_ctx,
@@ -235,6 +236,9 @@ module cm_wr_sva #(
   assert property (dm_llr_valid |-> dm_llr_kind != 2'd3);
   a_dt_kind :
   assert property (dt_llr_valid |-> dt_llr_kind != 2'd3);
+  // The ready flop of the DFT-s-OFDM input slice equals the slice's own not-full state.
+  a_dt_ready_flop :
+  assert property (dt_llr_ready == dt_slice_ready);
 
   // RETIRE, ABORT AND COMPLETION PULSES
   a_ack_needs_abort :
@@ -325,6 +329,9 @@ module cm_wr_sva #(
   assert property (sum_update ##1 sum_update |-> sum_entry != $past(sum_entry));
   a_sum_read_bound :
   assert property (sum_rd_req |-> ##[0:ALLOCS+2] sum_rd_grant);
+  // Only the stream that holds the turn sees ready.
+  a_rpt_ready_one :
+  assert property (!(sol_rpt_ready && cond_rpt_ready));
   a_sol_hold :
   assert property (sol_rpt_valid && !sol_rpt_ready |=> sol_rpt_valid);
   a_cond_hold :
@@ -584,6 +591,7 @@ bind cm_wr cm_wr_sva #(
     .dt_llr_valid    (dt_llr_valid),
     .dt_llr_ready    (dt_llr_ready),
     .dt_llr_kind     (dt_llr_kind),
+    .dt_slice_ready  (u_dt_slice.in_ready),
     .ev_chunk_valid  (ev_chunk_valid),
     .ev_chunk_ctx    (ev_chunk_ctx),
     .ev_chunk_alloc  (ev_chunk_alloc),

@@ -320,9 +320,9 @@ module cm_wr #(
   );
 
   // DFT-S-OFDM INPUT SLICE
-  // The stream from the deprecoding demapper lands in flops and its ready comes from a
-  // count, so neither side of that border has logic in front of the other. Two entries
-  // keep one item a cycle.
+  // The stream from the deprecoding demapper lands in flops, and its ready is a flop that
+  // follows the slice's count, so neither side of that border has logic in front of the
+  // other. Two entries keep one item a cycle.
   localparam integer DT_W = 2 + CM_CHK_W + CM_TP_LANES * 64 + 16 + 16 + 8;
 
   wire dt_valid;
@@ -334,6 +334,23 @@ module cm_wr #(
   wire [15:0] dt_zero;
   wire [7:0] dt_flags;
   wire [1:0] dt_count;
+  wire dt_slice_ready;
+  reg dt_ready_q;  // the slice has room
+
+  wire dt_push = dt_llr_valid && dt_llr_ready;
+  wire dt_pop = dt_valid && dt_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_ready_q <= 1'b1;
+    end else if (ctl_clear) begin
+      dt_ready_q <= 1'b1;
+    end else begin
+      dt_ready_q <= !(((dt_count == 2'd2) || ((dt_count == 2'd1) && dt_push)) && !dt_pop);
+    end
+  end
+
+  assign dt_llr_ready = dt_ready_q;
 
   cm_fifo #(
       .WIDTH(DT_W),
@@ -343,7 +360,7 @@ module cm_wr #(
       .rst_n    (rst_n),
       .clear    (ctl_clear),
       .in_valid (dt_llr_valid),
-      .in_ready (dt_llr_ready),
+      .in_ready (dt_slice_ready),
       .in_data  ({dt_llr_kind, dt_llr_chk, dt_llr_data, dt_llr_sat, dt_llr_zero, dt_llr_flags}),
       .out_valid(dt_valid),
       .out_ready(dt_ready),
@@ -626,6 +643,6 @@ module cm_wr #(
   assign wr_idle = axi_idle;
 
   // The layer-valid mask and the PRB count follow from the table bank.
-  wire unused = ^{dm_llr_lvalid, grant_last, ctx_busy, chunk_busy, tp_busy, dt_count, PRBS[0]};
+  wire unused = ^{dm_llr_lvalid, grant_last, ctx_busy, chunk_busy, tp_busy, dt_slice_ready, PRBS[0]};
 
 endmodule
