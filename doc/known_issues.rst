@@ -8,13 +8,13 @@ Missed targets
 --------------
 
 * Full-load slot whose 270-PRB DFT-s-OFDM allocation is 256QAM and holds the last PRB
-  (``top_dfts_full_256_prod``, ``xfail``). It takes 191,597 cycles from the doorbell to
+  (``top_dfts_full_256_prod``, ``xfail``). It takes 191,240 cycles from the doorbell to
   the completion entry's B response, against the 190,000 of the requirements (Targets).
   Every LLR and report byte equals the integer model. The deprecoder's tail after the
   last store write adds to the combiner's time. With the allocation on PRBs 0 to 269
-  (``top_dfts_full_256_low_prod``) the same slot takes 189,727 cycles and passes. Over
+  (``top_dfts_full_256_low_prod``) the same slot takes 189,304 cycles and passes. Over
   case seeds 1 to 5 (the ``C SEED`` record, which sets the testbench's latency and ready
-  draws) the slot took 191,520 to 191,597 cycles, and 189,595 to 189,727 on PRBs 0 to
+  draws) the slot took 191,107 to 191,240 cycles, and 189,217 to 189,304 on PRBs 0 to
   269.
 * Abort bound at 4 layers by 8 antennas, composed from unbounded proofs: 1,495,186 cycles
   for the largest slot at the small size plus the wait for software, 66,624 more for
@@ -185,8 +185,8 @@ Weaknesses found by reasoning or by probes
   ``cm_tpd`` at full size (``doc/units/ram.rst``).
 * A module whose flops share a clock tree with register-file macros and take port inputs
   directly can miss hold, because the tree gives the flops about 450 ps of latency
-  against a 50 ps minimum input delay. ``cm_wr_ctx`` with eleven macros missed by 326 ps
-  at WC, and at 4 allocations its sums sit in flops and it meets.
+  against a 20 ps minimum input delay. The writer's contexts with eleven macros missed by
+  326 ps at WC, and at 4 allocations their sums sit in flops and ``cm_wr`` meets whole.
 * ``zf_push`` took 789 s in ``make formal`` on a loaded machine (3.3 to 5 minutes alone),
   so its limit was raised from 900 s to 1,800 s.
 

@@ -69,8 +69,12 @@ planner. The planner splits at 4 KB and sets strobes on the first and last beat 
 The next slot's bursts are offered as soon as the previous slot's last burst has been
 granted, so single-beat chunks go out back to back. The staging buffer is released when
 the job's last chunk has its image, and the PRB is retired after its last symbol's job.
+``dm_llr_ready`` is high while the buffer that the next symbol fills is free, also for a
+head, and it comes from a flop of its own.
 
-DFT-s-OFDM chunks arrive whole on ``dt_llr``. The head is looked up in the table, the
+DFT-s-OFDM chunks arrive whole on ``dt_llr``, through a two-entry input queue in flops
+(``u_dt_slice``), so that ``dt_llr_ready`` comes from the queue's count and the side
+counts reach the report counters from a flop. The head is looked up in the table, the
 address ``base + j 12 N Qm`` is formed in two cycles, and the items are compacted to
 ``8 Qm`` bytes and appended to a window that emits one beat per cycle into the FIFO. A
 burst (at most four beats) is offered only when all its beats are in the FIFO, beyond
@@ -117,7 +121,7 @@ Live LLR traffic at full load comes from one source at a time (CP-OFDM chunks, o
 DFT-s-OFDM chunks on a DFT-s-OFDM slot), so the rotation costs the live slot nothing
 there. A report or completion entry can wait behind up to seven bursts, as bounded
 above. ``make test TESTS="top_full_load top_dfts_long_prod top_back_to_back_prod_short"``
-measures 178,271, 189,353 and 126,445 cycles.
+measures 178,270, 189,362 and 126,444 cycles.
 
 Slot contexts and reports
 -------------------------
@@ -162,6 +166,9 @@ stage are empty, and a walk visits distinct allocations, so a read never meets a
 the same word and the stage needs no forwarding. A bit per word marks it as not written
 since its slot started, and such a word reads as zero. The bit is taken with the read, so
 its select stays off the path into the RAM's write data. Sol and cond records take turns.
+Only the stream that holds the turn sees ready, and the turn passes to the other stream
+when that one waits and the holder has nothing, so neither ready depends on the other
+stream's valid.
 The OR of the dropped-layer flags of each context is kept in a flop for the completion
 flags.
 
@@ -485,13 +492,13 @@ arbiter the unit bench trips ``a_rr_once`` and ``a_rr_bound`` at both sizes.
      - 31.8
      - 25.1
 
-Synthesis at the slow corner with the 2,500 ps clock and 500 ps port delays
-(``make synth SYN_UNITS=cm_wr SYN_THREADS=3 SYN_PARAMS=...``, see ``syn/README.rst``)
-gives the figures below. The small sizes were measured on commit ee69130, which has the
-registered chunk counts and the registered fresh flag of the sums RAM but not the two
-later changes (the narrower table input of the contexts and the split sums RAM). The full
-size was measured on commit aef1d92, with the MMSE-IRC fields. Slack is the tool's layout
-estimate.
+Synthesis at the slow corner with the 2,500 ps clock (``make synth SYN_UNITS=cm_wr
+SYN_PARAMS=...``, see ``syn/README.rst``) gives the figures below. The full size was
+measured on commit abce495 under the port budgets of ``syn/budgets.tsv``. The small sizes
+were measured on commit ee69130 with 500 ps port delays, which has the registered chunk
+counts and the registered fresh flag of the sums RAM but not the later changes (the
+narrower table input of the contexts, the split sums RAM, the DFT-s-OFDM input slice and
+the registered readies). Slack is the tool's layout estimate.
 
 .. list-table::
    :header-rows: 1
@@ -501,9 +508,9 @@ estimate.
      - Registers
      - Slack (ps)
    * - 16 layers, 64 antennas, 273 PRBs, 24 allocations
-     - 490,872
-     - 94,465
-     - +25
+     - 494,530
+     - 95,586
+     - +13
    * - 4 layers, 8 antennas, 6 PRBs, 24 allocations
      - 346,933
      - 64,894
@@ -519,10 +526,12 @@ the latest path ran from the staging buffer select of the chunk scheduler throug
 staged side item into a per-allocation counter, with no time to spare at the small size.
 That path is gone. At both small sizes the latest path runs from the update stage of the
 sums RAM into its write data, through a 42-bit SINR sum that synthesis builds as a
-ripple-carry chain because it still meets the clock. At full size on aef1d92 the latest
-path by the layout estimate runs from the registered chunk counts into a per-allocation
-counter, and with ideal clocks the sums-RAM update path is the worst. The two sums RAMs
-are 39 register-file macros of 32 words by 46 bits there.
+ripple-carry chain because it still meets the clock. At full size the latest path by the
+layout estimate runs from the walk register of the sums intake to ``sol_rpt_ready``
+against its output budget, and the latest internal paths run into a per-allocation
+counter from the registered chunk counts and from the DFT-s-OFDM input slice, each with
+about 50 ps to spare. The two sums RAMs are 39 register-file macros of 32 words by 46
+bits there.
 
 The contexts are still the largest block. Each of the ``3 x ALLOCS`` allocations keeps
 its table record (the fields that are read, about 190 bits), 205 bits of counters and
@@ -535,31 +544,15 @@ registers. The staging buffers (24,576 bits at production) and the four chunk im
 Layout
 ------
 
-At 161,650 cells for 4 allocations the unit is far too large to lay out whole, so each
-block is laid out on its own by ``make pnr-<block>``, with the flow configuration and
-constraint file shared by every unit, at 4 layers, 8 antennas and 4 allocations, the
-least size that is linted and tested. ``cm_wr`` and ``cm_wr_chunk`` only connect blocks
-and have no cells of their own. The block list and sizes are ``PNR_BLOCKS_cm_wr`` and
-``PNR_SIZE_<block>`` in the layout make fragment (``pnr/pnr.mk``).
+We lay out the unit whole at 4 layers, 8 antennas, 6 PRBs and 4 allocations, the least
+size that is linted and tested (``PNR_SIZE_cm_wr`` in ``pnr/pnr.mk``). Its modules then
+have no borders of their own, so a path such as the DFT-s-OFDM side counts into a report
+counter is timed in one piece, and only the unit's ports carry budgets
+(``syn/budgets.tsv``). The figures are in the layout notes (``pnr/README.rst``,
+Results).
 
-Every block is timed with 500 ps of each cycle at each port. A path that crosses blocks,
-such as the scheduler's side item into a counter of the contexts, is therefore checked in
-each block against its share only, and as a whole only by the unit's synthesis.
-
-The figures of each block, from the run of ``make pnr`` over every unit, are in the
-layout notes (``pnr/README.rst``, Results). Two blocks are past the 40,000 cells that a
-layout is meant to take: the image slots (12,544 bits of chunk images) and the contexts.
-Both met every check.
-
-The first layout of the contexts (commit ee69130) routed with no DRC violation and met
-setup, but missed hold by 326.1 ps at WC and 179.0 ps at BC on the paths from ``ctl_tab``
-into the table copies. The report sums were then one RAM of 12 words of 478 bits, past
-the memory limit, so they were eleven register-file macros. Clock tree synthesis balanced
-the flops against the macros' clock pins and gave them 440 to 495 ps of latency, while an
-input may change 50 ps after the clock edge, and hold repair stopped at its limit of
-13,275 buffers. The sums RAM is now split in two, each under the limit at 4 allocations,
-and the contexts take only the table records that they read (9,939 pins instead of
-18,419). The flops then see about 256 ps of latency and hold repair clears every path. At
-24 allocations the two RAMs are 39 macros (``make synth``), so a layout there would meet
-the same problem. It comes from the port budget, which ignores the clock latency inside
-the block, and not from the logic.
+At 4 allocations the two sums RAMs are built from flops. At 24 allocations they are 39
+register-file macros, whose clock pins pull the clock tree's latency at every flop to
+440 to 495 ps. When the sums were macros at the layout size, hold at the ports of the
+contexts missed by up to 326 ps and hold repair could not close it, so a layout at 24
+allocations needs input minimum delays that allow for that latency.

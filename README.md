@@ -114,9 +114,9 @@ listed in [tools/README.rst](tools/README.rst).
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Full-load slot (16 layers, 64 antennas, 273 PRBs, 13 data symbols), doorbell to completion | 190,000 cycles | 178,270 cycles | `make test` (`top_full_load`) |
-| Full-load slot whose 270-PRB allocation is transform-precoded | 190,000 cycles | 189,352 cycles | `make test` (`top_dfts_long_prod`) |
-| The same slot at 256QAM, with the 270-PRB allocation on PRBs 3 to 272 | 190,000 cycles | 191,597 cycles (missed, listed in the known issues) | `make test` (`top_dfts_full_256_prod`) |
-| The same slot at 256QAM, with the 270-PRB allocation on PRBs 0 to 269 | 190,000 cycles | 189,727 cycles | `make test` (`top_dfts_full_256_low_prod`) |
+| Full-load slot whose 270-PRB allocation is transform-precoded | 190,000 cycles | 189,362 cycles | `make test` (`top_dfts_long_prod`) |
+| The same slot at 256QAM, with the 270-PRB allocation on PRBs 3 to 272 | 190,000 cycles | 191,240 cycles (missed, listed in the known issues) | `make test` (`top_dfts_full_256_prod`) |
+| The same slot at 256QAM, with the 270-PRB allocation on PRBs 0 to 269 | 190,000 cycles | 189,304 cycles | `make test` (`top_dfts_full_256_low_prod`) |
 | MMSE-IRC: full-load slot with IRC on (16 layers on every PRB, so `K_p` = 0) | 190,000 cycles | 178,270 cycles | `make test` (`top_irc_full_load_prod`) |
 | MMSE-IRC: 12 layers on every PRB, `K_max` = 4, two updates | 190,000 cycles | 178,246 cycles | `make test` (`top_irc_twelve_layers_prod`) |
 | Three back-to-back production slots of 64 PRBs | no missed deadline (190,000 cycles a slot, scaled to 64 PRBs: 133,627) | 126,444 cycles | `make test` (`top_back_to_back_prod_short`) |
@@ -140,7 +140,7 @@ listed in [tools/README.rst](tools/README.rst).
 | Formal proof at 4 layers by 8 antennas: deadline abort to completion entry within a bound | proved bound | 1,495,186 cycles for the largest slot at this size plus the wait for software, 66,624 more for CP-OFDM chunks in flight and 73,094 more for an open DFT-s-OFDM chunk, composed from unbounded proofs; the scheduler model, the one open DFT-s-OFDM chunk, the shared chunk length and some writer wiring are read from the RTL, not proved (missed) | `make formal` |
 | Write-port, completion and report order at 4 layers by 8 antennas | a bound that the specification states | a waiting burst passed by at most 7 grants, a complete slot's entry by at most 2 entries, a ready report by at most 3 x ALLOCS - 1 reports: proved unbounded, and checked at the ports in every top-level test | `make formal` (`rr_share`, `done_wait`, `rpt_order`, `ctx_order`), `make test` |
 | Deliberate faults killed or proved equivalent | 30 drawn and 10 on the MMSE-IRC lines, at most 2 waived | 32 killed, 7 proved equivalent, 1 waived (M07, whose fault the reworked noise path of `cm_cond_rx` masks, reason in `dv/mutants/waived.tsv`) | `make mutants` |
-| Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every unit at reduced sizes: eight whole, `cm_tpd` in 5 modules and `cm_wr` in 9, least setup slack 17.7 ps and hold slack 8.1 ps, 22 of 22 rows passing. The fourteen blocks that MMSE-IRC changed or whose table port it widened were laid out again on its RTL | `make pnr` |
+| Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every unit at reduced sizes: nine whole and `cm_tpd` in 5 modules, least setup slack 35.7 ps and hold slack 7.3 ps (both `cm_wr`, laid out whole under the port budgets), 14 of 14 rows passing. `cm_wr` was laid out under the port budgets of `syn/budgets.tsv`, and the other rows predate them | `make pnr` |
 | Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | every unit meets, the closest with 4 ps to spare (`cm_tpd`). The seven units that MMSE-IRC changed meet on its RTL, the closest `cm_gram` (+5 ps) and `cm_solve` (+16 ps) | `make synth` |
 | Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +6 ps with MMSE-IRC | `make gatesim-synth` (the same run as `make synth-top`) |
 | Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | nine cases pass in the same cycles as RTL (each byte written once, the six generated cases equal to the model), no unknown control output at 116,394 edges, on the MMSE-IRC netlist | `make gatesim-test`, `make gatesim-xcheck` |
