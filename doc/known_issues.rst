@@ -201,8 +201,8 @@ Weaknesses found by reasoning or by probes
   ``cm_tpd`` at full size (``doc/units/ram.rst``).
 * A module whose flops share a clock tree with register-file macros and take port inputs
   directly can miss hold, because the tree gives the flops about 450 ps of latency
-  against a 50 ps minimum input delay. ``cm_wr_ctx`` with eleven macros missed by 326 ps
-  at WC, and at 4 allocations its sums sit in flops and it meets.
+  against a 20 ps minimum input delay. The writer's contexts with eleven macros missed by
+  326 ps at WC, and at 4 allocations their sums sit in flops and ``cm_wr`` meets whole.
 * ``zf_push`` took 789 s in ``make formal`` on a loaded machine (3.3 to 5 minutes alone),
   so its limit was raised from 900 s to 1,800 s.
 

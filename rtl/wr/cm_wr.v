@@ -319,6 +319,55 @@ module cm_wr #(
       .busy              (chunk_busy)
   );
 
+  // DFT-S-OFDM INPUT SLICE
+  // The stream from the deprecoding demapper lands in flops, and its ready is a flop that
+  // follows the slice's count, so neither side of that border has logic in front of the
+  // other. Two entries keep one item a cycle.
+  localparam integer DT_W = 2 + CM_CHK_W + CM_TP_LANES * 64 + 16 + 16 + 8;
+
+  wire dt_valid;
+  wire dt_ready;
+  wire [1:0] dt_kind;
+  wire [CM_CHK_W-1:0] dt_chk;
+  wire [CM_TP_LANES*64-1:0] dt_data;
+  wire [15:0] dt_sat;
+  wire [15:0] dt_zero;
+  wire [7:0] dt_flags;
+  wire [1:0] dt_count;
+  wire dt_slice_ready;
+  reg dt_ready_q;  // the slice has room
+
+  wire dt_push = dt_llr_valid && dt_llr_ready;
+  wire dt_pop = dt_valid && dt_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_ready_q <= 1'b1;
+    end else if (ctl_clear) begin
+      dt_ready_q <= 1'b1;
+    end else begin
+      dt_ready_q <= !(((dt_count == 2'd2) || ((dt_count == 2'd1) && dt_push)) && !dt_pop);
+    end
+  end
+
+  assign dt_llr_ready = dt_ready_q;
+
+  cm_fifo #(
+      .WIDTH(DT_W),
+      .DEPTH(2)
+  ) u_dt_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctl_clear),
+      .in_valid (dt_llr_valid),
+      .in_ready (dt_slice_ready),
+      .in_data  ({dt_llr_kind, dt_llr_chk, dt_llr_data, dt_llr_sat, dt_llr_zero, dt_llr_flags}),
+      .out_valid(dt_valid),
+      .out_ready(dt_ready),
+      .out_data ({dt_kind, dt_chk, dt_data, dt_sat, dt_zero, dt_flags}),
+      .count    (dt_count)
+  );
+
   cm_wr_tp #(
       .ANTENNAS(ANTENNAS),
       .ALLOCS  (ALLOCS)
@@ -330,14 +379,14 @@ module cm_wr #(
       .ctl_abort     (ctl_abort),
       .bank_ctx_valid(bank_ctx_valid),
       .bank_ctx      (bank_ctx),
-      .dt_llr_valid  (dt_llr_valid),
-      .dt_llr_ready  (dt_llr_ready),
-      .dt_llr_kind   (dt_llr_kind),
-      .dt_llr_chk    (dt_llr_chk),
-      .dt_llr_data   (dt_llr_data),
-      .dt_llr_sat    (dt_llr_sat),
-      .dt_llr_zero   (dt_llr_zero),
-      .dt_llr_flags  (dt_llr_flags),
+      .dt_llr_valid  (dt_valid),
+      .dt_llr_ready  (dt_ready),
+      .dt_llr_kind   (dt_kind),
+      .dt_llr_chk    (dt_chk),
+      .dt_llr_data   (dt_data),
+      .dt_llr_sat    (dt_sat),
+      .dt_llr_zero   (dt_zero),
+      .dt_llr_flags  (dt_flags),
       .ev_head_valid (ev_tph_valid),
       .ev_head_ctx   (ev_tph_ctx),
       .ev_head_alloc (ev_tph_alloc),
@@ -594,6 +643,6 @@ module cm_wr #(
   assign wr_idle = axi_idle;
 
   // The layer-valid mask and the PRB count follow from the table bank.
-  wire unused = ^{dm_llr_lvalid, grant_last, ctx_busy, chunk_busy, tp_busy, PRBS[0]};
+  wire unused = ^{dm_llr_lvalid, grant_last, ctx_busy, chunk_busy, tp_busy, dt_slice_ready, PRBS[0]};
 
 endmodule
