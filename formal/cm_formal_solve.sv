@@ -145,6 +145,7 @@ module cm_formal_solve (
       assert (u_solve.port_o1_last_q == u_solve.o1_last);
       assert (u_solve.port_set_free_q == u_solve.set_free_q);
       assert (u_solve.port_rpt_spare_q == u_solve.rpt_spare_valid_q);
+      assert (u_solve.port_rpt_valid_q == u_solve.rpt_valid_q);
       if (!ctl_clear) assert (!u_solve.set_free_q || in_use < 16'd2);
     end
   end

@@ -242,6 +242,7 @@ module cm_formal_solve_vmap (
     end else if (rst_n) begin
       assert (o1_ok);
       assert (!u_solve.rpt_valid_q || out_ok);
+      assert (u_solve.port_rpt_valid_q == u_solve.rpt_valid_q);
       assert (!u_solve.rpt_spare_valid_q || spare_ok);
       assert (u_solve.o0_vdrop == count_of(o0_flags & o0_map[NL*SV_IDX_W+NL+:NL]));
     end

@@ -657,6 +657,8 @@ module cm_solve #(
   reg rpt_spare_valid_q;
   (* dont_touch = "true" *)
   reg port_rpt_spare_q;
+  (* dont_touch = "true" *)
+  reg port_rpt_valid_q;  // drives sol_rpt_valid alone, apart from the output enables
   reg [RPT_W-1:0] rpt_spare_q;
   wire [RPT_W-1:0] rpt_in = {o1_vdrop, rpt_drop, rpt_mu, rpt_sinr, o1_info};
   wire rpt_out_free = !rpt_valid_q || sol_rpt_ready;
@@ -666,14 +668,17 @@ module cm_solve #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rpt_valid_q       <= 1'b0;
+      port_rpt_valid_q  <= 1'b0;
       rpt_spare_valid_q <= 1'b0;
       port_rpt_spare_q  <= 1'b0;
     end else if (clear) begin
       rpt_valid_q       <= 1'b0;
+      port_rpt_valid_q  <= 1'b0;
       rpt_spare_valid_q <= 1'b0;
       port_rpt_spare_q  <= 1'b0;
     end else if (rpt_out_free) begin
       rpt_valid_q       <= rpt_spare_valid_q || commit;
+      port_rpt_valid_q  <= rpt_spare_valid_q || commit;
       rpt_spare_valid_q <= 1'b0;
       port_rpt_spare_q  <= 1'b0;
     end else if (commit) begin
@@ -696,7 +701,7 @@ module cm_solve #(
     end
   end
 
-  assign sol_rpt_valid = rpt_valid_q;
+  assign sol_rpt_valid = port_rpt_valid_q;
   assign sol_rpt_info = rpt_out[CM_INFO_IRC_W-1:0];
   assign sol_rpt_sinr = rpt_out[CM_INFO_IRC_W+:NL*CM_SINR_W];
   assign sol_rpt_mu = rpt_out[CM_INFO_IRC_W+NL*CM_SINR_W+:NL*CM_MU_W];
