@@ -244,18 +244,18 @@ module cm_gram #(
     end
   end
 
-  // Start of a set at the accumulators, with a copy for each row of cells. A single select
-  // would need a buffer tree over the whole array ahead of every accumulator adder.
+  // Start of a set at the accumulators, with a copy for each cell. A single select would
+  // need a buffer tree over the whole array ahead of every accumulator adder.
   (* dont_touch = "true" *)
-  reg [NL-1:0] acc_first_q;
+  reg [CELLS-1:0] acc_first_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_first_q <= {NL{1'b0}};
+      acc_first_q <= {CELLS{1'b0}};
     end else if (ctl_clear) begin
-      acc_first_q <= {NL{1'b0}};
+      acc_first_q <= {CELLS{1'b0}};
     end else if (arr_adv) begin
-      acc_first_q <= {NL{stage_valid_q[2] && stage_first_q[2]}};
+      acc_first_q <= {CELLS{stage_valid_q[2] && stage_first_q[2]}};
     end
   end
 
@@ -306,7 +306,7 @@ module cm_gram #(
             .a_q  (row_q[k*32+16+:16]),
             .b_i  (row_q[j*32+:16]),
             .b_q  (row_q[j*32+16+:16]),
-            .first(acc_first_q[k]),
+            .first(acc_first_q[CELL]),
             .init (init),
             .acc_i(acc_i[CELL*ACC_W+:ACC_W]),
             .acc_q(acc_q[CELL*ACC_W+:ACC_W])
