@@ -92,6 +92,7 @@ module cm_formal_solve_hbuf (
       .rst_n            (rst_n),
       .clear            (clear),
       .adv              (adv),
+      .port_adv         (adv),
       .fill_ptr         (fill_ptr),
       .slot_info        (slot_info),
       .slot_erase       (slot_erase),
