@@ -29,23 +29,23 @@ Missed targets
 Sign-off steps not yet run
 --------------------------
 
-* Layout of the current RTL. Only ``cm_gram`` and ``cm_wr_cqe`` were laid out with their
-  reset stages (``make pnr-cm_gram``, ``make pnr-cm_wr_cqe``). The other twenty rows of
-  ``pnr/README.rst`` predate the reset stage of every block, and those of ``cm_cond``,
-  ``cm_comb``, ``cm_tpd_in`` and the ``cm_wr`` blocks also predate the mends of the report
-  order and address, the expected power and the DFT-s-OFDM rate. ``cm_demap_tp`` is not
-  laid out at all, so its release is timed only by synthesis, from its port.
-* Synthesis of the current RTL at full size. The rows of ``syn/README.rst`` are of the
-  commits they name, before the reset stages, except where they say otherwise.
+* Layout of the current RTL. No block has been laid out on it. The rows of
+  ``pnr/README.rst`` are of earlier commits, and each says which: most predate the border
+  budgets and the reset stages, and only ``cm_gram`` was laid out with its stage as a
+  unit. ``cm_demap_tp`` is not laid out at all, so its release is timed only by
+  synthesis, from its port.
+* Synthesis of the current RTL at full size under the border budgets. ``cm_tpd``,
+  ``cm_demap``, ``cm_demap_tp`` and ``cm_wr`` were synthesized under them
+  (``syn/README.rst``, Results per unit), the other seven units only against 500 ps at
+  every port or on earlier budget rows, so their borders are bounded by the table and
+  ``make synth-budgets`` but not yet shown to be met.
 * The net from the synchronizer's flop in ``cm_top`` to the stage flops of the 35 blocks
   is timed only against the 500 ps input budget of each block, because no layout holds
   the whole design.
-* Paths that cross the modules of ``cm_tpd`` or ``cm_wr`` are timed only by synthesis of
-  the whole unit, because both are laid out module by module (``pnr/README.rst``).
 * Whole-design synthesis runs at 4 layers, 8 antennas and 6 PRBs only, because at full
-  size it does not fit in 24 GB. Paths between units at full size are not bounded,
-  because every unit is synthesized with 500 ps of input and output delay on every port,
-  so each side of a border may use 2,000 ps (``syn/README.rst``).
+  size it does not fit in 24 GB. Paths between units, and between the modules of
+  ``cm_tpd``, are bounded instead by the border budgets of ``syn/budgets.tsv``
+  (``syn/README.rst``, Border budgets).
 * Gate-level equivalence of the whole design (``make gatesim-equiv``) gives no answer,
   because the proof's 8 GB ran out within a minute. It was not run on the current
   netlist, nor with a named reset or by Yosys and ABC.
@@ -69,6 +69,10 @@ Weaknesses found by reasoning or by probes
   so the checker finds no partner for a block's reset stage. The layout report's check
   that every clear pin is driven from the stage flop through buffers and inverters alone
   takes its place (``pnr/README.rst``, Constraints).
+* ``cm_tpd_seq`` synthesized alone at its layout size misses the clock by 4 ps in the
+  estimate of synthesis, on the 50-bit subtract of its scalar pipeline. Its layout meets
+  with 33.6 ps, and the whole ``cm_tpd`` at full size meets with 39 ps
+  (``syn/README.rst``, Deprecoder modules and border paths).
 * SINR is UQ20.12 and saturates at 60.2 dB. Half an LSB is 0.3 dB at about -27.7 dB, so
   a layer there can miss the accuracy bound by rounding alone, and no test places one.
 * The accuracy sweeps (``make accuracy``) use perfect channel estimates, so they bound the

@@ -62,9 +62,10 @@ expected power of the burst check no longer saturates at high SNR, a full-load s
 270-PRB DFT-s-OFDM allocation is 256QAM and holds the last PRB meets the slot target, and
 the reports of malformed allocations in an aborted slot carry no aborted flag. Every
 laid-out block now leaves reset through a stage flop of its own, so that its layout times
-the release. Only `cm_gram` and `cm_wr_cqe` have been laid out again since. The other
-layout rows and the full-size synthesis rows are of earlier commits, and paths between
-units at full size are not yet bounded by port budgets. These, the targets that are still
+the release, and every border between laid-out blocks has port budgets that sum to one
+period (`syn/budgets.tsv`, checked by `make synth-budgets`), with the writer laid out
+whole. No block has been laid out on the current RTL yet, and seven units have not yet
+been synthesized at full size under the budgets. These, the targets that are still
 missed (facts read from the RTL in the composed abort bound and one link of the
 exactly-once writes in the formal proofs, and whole-unit equivalence of two synthesized
 units) and every other open item are listed in [doc/known_issues.rst](doc/known_issues.rst).
@@ -150,8 +151,8 @@ listed in [tools/README.rst](tools/README.rst).
 | Formal proof at 4 layers by 8 antennas: deadline abort to completion entry within a bound | proved bound | 1,495,186 cycles for the largest slot at this size plus the wait for software, 66,624 more for CP-OFDM chunks in flight and 73,094 more for an open DFT-s-OFDM chunk, composed from unbounded proofs; the scheduler model, the one open DFT-s-OFDM chunk, the shared chunk length and some writer wiring are read from the RTL, not proved (missed) | `make formal` |
 | Write-port, completion and report order at 4 layers by 8 antennas | a bound that the specification states | a waiting burst passed by at most 7 grants, a complete slot's entry by at most 2 entries, a ready report by at most 3 x ALLOCS - 1 reports: proved unbounded, and checked at the ports in every top-level test | `make formal` (`rr_share`, `done_wait`, `rpt_order`, `ctx_order`), `make test` |
 | Deliberate faults killed or proved equivalent | 30 drawn and 10 on the MMSE-IRC lines, at most 2 waived | 32 killed, 7 proved equivalent, 1 waived (M07, whose fault the reworked noise path of `cm_cond_rx` masks, reason in `dv/mutants/waived.tsv`) | `make mutants` |
-| Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every unit at reduced sizes: eight whole, `cm_tpd` in 5 modules and `cm_wr` in 9, least setup slack 17.7 ps and hold slack 8.1 ps, 22 of 22 rows passing on the MMSE-IRC RTL. Of the current RTL only `cm_gram` and `cm_wr_cqe` are laid out (pass, with their reset stages); the other rows predate it (listed in the known issues) | `make pnr` |
-| Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | every unit meets, the closest with 4 ps to spare (`cm_tpd`). The seven units that MMSE-IRC changed meet on its RTL, the closest `cm_gram` (+5 ps) and `cm_solve` (+16 ps). The rows are of earlier commits and use 500 ps port delays, which do not bound paths between units (listed in the known issues) | `make synth` |
+| Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every row passed, least setup slack 26.4 ps and hold slack 7.3 ps, but no row is of the current RTL (rows of earlier commits in `pnr/README.rst`, listed in the known issues) | `make pnr` |
+| Synthesis at 2,500 ps, slow corner, per unit at full size | no negative slack | under the border budgets: `cm_tpd` +39 ps, `cm_demap` +9 ps, `cm_demap_tp` +18 ps, `cm_wr` +13 ps; the other seven units meet on earlier commits against 500 ps port delays only (listed in the known issues) | `make synth` |
 | Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +4 ps with the reset stages | `make gatesim-synth` (the same run as `make synth-top`) |
 | Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | nine cases pass in the same cycles as RTL (each byte written once, the six generated cases equal to the model), no unknown control output at 116,394 edges, on the MMSE-IRC netlist | `make gatesim-test`, `make gatesim-xcheck` |
 | Synthesized units equal to their RTL, small size | every unit | 9 of 11 proved whole (`cm_demap`, `cm_demap_tp` and `cm_solve` with `rst_n` named), `cm_tpd` and `cm_wr` only module by module after no answer in 1,800 s with 9 GB (missed) | `make gatesim-equiv-units`, `make gatesim-equiv-modules` |
