@@ -11,7 +11,7 @@ PNR_THREADS ?= 3
 PNR_UTILIZATION ?= 40
 PNR_EDGE_PER_PIN ?= 0.07
 # Largest first, so that a parallel run (make -j) does not end on one long layout
-PNR_UNITS ?= cm_solve cm_cond cm_wr cm_chol cm_tpd cm_demap cm_fetch cm_comb cm_ctl cm_gram
+PNR_UNITS ?= cm_solve cm_cond cm_wr cm_demap_tp cm_chol cm_tpd cm_demap cm_fetch cm_comb cm_ctl cm_gram
 
 # UNITS LAID OUT BY MODULE
 # A unit with a list PNR_BLOCKS_<unit> is laid out as those modules, each from its own
@@ -29,6 +29,9 @@ PNR_SIZE_cm_gram ?= LAYERS=4 ANTENNAS=8
 PNR_SIZE_cm_ctl ?= LAYERS=4 ANTENNAS=8 PRBS=6 ALLOCS=4
 PNR_SIZE_cm_comb ?= LAYERS=2 ANTENNAS=8 ALLOCS=4
 PNR_SIZE_cm_demap ?= LAYERS=2 ALLOCS=4
+# cm_demap_tp has no size parameter, because its eight lanes are the width of the IDFT's
+# output, so it is laid out whole at its one size.
+PNR_SIZE_cm_demap_tp ?=
 PNR_SIZE_cm_chol ?= LAYERS=2
 PNR_SIZE_cm_cond ?= LAYERS=2 ANTENNAS=8 ALLOCS=4
 PNR_SIZE_cm_solve ?= LAYERS=2 ANTENNAS=8
