@@ -832,6 +832,6 @@ beats to spare. The estimate ring fits exactly four IRC records, so a record lay
 grows by a single beat per record (125 beats) would need a deeper ring.
 
 The full-load slot with IRC on has ``K_p = 0`` on every PRB (16 layers) and reads no
-residual (178,270 cycles, ``top_irc_full_load_prod``). A slot of 12 layers on every PRB
+residual (178,357 cycles, ``top_irc_full_load_prod``). A slot of 12 layers on every PRB
 with ``K_max = 4`` and two updates keeps the combiner's 624 cycles per PRB and finishes in
-178,246 cycles (``top_irc_twelve_layers_prod``).
+178,333 cycles (``top_irc_twelve_layers_prod``).

@@ -419,7 +419,7 @@ Accuracy slot, SINR and BER (0.3 dB, 5%)            0.003 dB, 0.36% +-0.88% (QPS
 Fault scenario, 273 PRBs (10%)                      1.62% +-0.87% (64QAM), bursts 3.19% +-1.00% at 0.35   ``make robustness``
 Fault scenario, 32 PRBs (10%)                       1.17% +-0.88% (256QAM), bursts 2.84% +-2.57%          ``make test`` (``top_fault_prod_short``)
 Ten full-load slots (1,900,000 cycles)              1,750,743 cycles, no abort                            ``make ten-slots``
-Three 64-PRB slots (133,627 cycles)                 126,444 cycles, no abort                              ``make test`` (``top_back_to_back_prod_short``)
+Three 64-PRB slots (133,627 cycles)                 126,531 cycles, no abort                              ``make test`` (``top_back_to_back_prod_short``)
 SINR gap, identical columns (0.3 dB)                0.147 dB, guard not fired                             ``make test`` (``top_identical_columns``)
 Guard slots, doorbell to completion                 4,288 and 4,469 cycles                                ``make test`` (``top_guard_*_prod``)
 Largest abort progress of 23 aborted slots          10,335 of a bound of 27,932 cycles                    ``make test`` (``top_abort_random``)

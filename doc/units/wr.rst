@@ -126,7 +126,7 @@ Live LLR traffic at full load comes from one source at a time (CP-OFDM chunks, o
 DFT-s-OFDM chunks on a DFT-s-OFDM slot), so the rotation costs the live slot nothing
 there. A report or completion entry can wait behind up to seven bursts, as bounded
 above. ``make test TESTS="top_full_load top_dfts_long_prod top_back_to_back_prod_short"``
-measures 178,270, 188,046 and 126,444 cycles.
+measures 178,357, 188,115 and 126,531 cycles.
 
 Slot contexts and reports
 -------------------------

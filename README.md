@@ -122,14 +122,14 @@ listed in [tools/README.rst](tools/README.rst).
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Full-load slot (16 layers, 64 antennas, 273 PRBs, 13 data symbols), doorbell to completion | 190,000 cycles | 178,270 cycles | `make test` (`top_full_load`) |
-| Full-load slot whose 270-PRB allocation is transform-precoded | 190,000 cycles | 188,046 cycles | `make test` (`top_dfts_long_prod`) |
-| The same slot at 256QAM, with the 270-PRB allocation on PRBs 3 to 272 | 190,000 cycles | 188,458 cycles | `make test` (`top_dfts_full_256_prod`) |
-| The same slot at 256QAM, with the 270-PRB allocation on PRBs 0 to 269 | 190,000 cycles | 186,567 cycles | `make test` (`top_dfts_full_256_low_prod`) |
-| The slowest full-load slot found with a 270-PRB DFT-s-OFDM allocation at the top of the band (three 1-PRB transform-precoded allocations below it, DMRS on symbol 13, two updates, 24 allocations; eleven such cases in all) | 190,000 cycles | 188,596 cycles | `make test` (`top_tail_combined_prod`) |
-| MMSE-IRC: full-load slot with IRC on (16 layers on every PRB, so `K_p` = 0) | 190,000 cycles | 178,270 cycles | `make test` (`top_irc_full_load_prod`) |
-| MMSE-IRC: 12 layers on every PRB, `K_max` = 4, two updates | 190,000 cycles | 178,246 cycles | `make test` (`top_irc_twelve_layers_prod`) |
-| Three back-to-back production slots of 64 PRBs | no missed deadline (190,000 cycles a slot, scaled to 64 PRBs: 133,627) | 126,444 cycles | `make test` (`top_back_to_back_prod_short`) |
+| Full-load slot (16 layers, 64 antennas, 273 PRBs, 13 data symbols), doorbell to completion | 190,000 cycles | 178,357 cycles | `make test` (`top_full_load`) |
+| Full-load slot whose 270-PRB allocation is transform-precoded | 190,000 cycles | 188,115 cycles | `make test` (`top_dfts_long_prod`) |
+| The same slot at 256QAM, with the 270-PRB allocation on PRBs 3 to 272 | 190,000 cycles | 188,529 cycles | `make test` (`top_dfts_full_256_prod`) |
+| The same slot at 256QAM, with the 270-PRB allocation on PRBs 0 to 269 | 190,000 cycles | 186,608 cycles | `make test` (`top_dfts_full_256_low_prod`) |
+| The slowest of eleven full-load slots with a 270-PRB DFT-s-OFDM allocation at the top of the band (every modulation, 1-PRB transform-precoded allocations beside it, DMRS on symbol 0 or 13, two updates, 24 allocations): DMRS on symbol 0 | 190,000 cycles | 188,649 cycles | `make test` (`top_tail_dmrs0_prod`) |
+| MMSE-IRC: full-load slot with IRC on (16 layers on every PRB, so `K_p` = 0) | 190,000 cycles | 178,357 cycles | `make test` (`top_irc_full_load_prod`) |
+| MMSE-IRC: 12 layers on every PRB, `K_max` = 4, two updates | 190,000 cycles | 178,333 cycles | `make test` (`top_irc_twelve_layers_prod`) |
+| Three back-to-back production slots of 64 PRBs | no missed deadline (190,000 cycles a slot, scaled to 64 PRBs: 133,627) | 126,531 cycles | `make test` (`top_back_to_back_prod_short`) |
 | Ten back-to-back full-load slots | no missed deadline | 1,750,743 cycles, no missed deadline, every byte exact | `make ten-slots` |
 | W path interval per channel update, full size | 128 cycles | 85 cycles | `make test` (`wpath_unit_prod`) |
 | MMSE-IRC: W path interval per update with virtual columns, full size | 128 cycles | 85 cycles | `make test` (`wpath_unit_prod`) |
