@@ -35,14 +35,28 @@ Missed targets
   proof is of the current RTL (``syn/gatesim.rst``). ``cm_demap``, ``cm_demap_tp`` and
   ``cm_solve`` are now proved whole.
 
+* ``cm_solve`` misses 2,500 ps by 49 ps at full size under the port budgets (``make synth
+  SYN_UNITS=cm_solve`` on ``c7b34f6``), on the join of a split sum in an entry update of
+  a backward stage. Every other unit that was run under the budgets meets, ``cm_gram``
+  with nothing to spare. The same join met with 8 ps when its stage was synthesized
+  alone, and runs of the unit on nearly equal RTL missed by 5 ps to 83 ps on it or on
+  the scale product of a forward stage.
+
 Sign-off steps not yet run
 --------------------------
 
 * Paths that cross the modules of ``cm_tpd`` or ``cm_wr`` are timed only by synthesis of
   the whole unit, because both are laid out module by module (``pnr/README.rst``).
 * Whole-design synthesis runs at 4 layers, 8 antennas and 6 PRBs only, because at full
-  size it does not fit in 24 GB. Paths between units at full size are timed only against
-  the port budgets (``syn/README.rst``).
+  size it does not fit in 24 GB. At full size a path between units is timed in two parts,
+  each unit against its side of the border budgets of ``syn/budgets.tsv``, whose pairs
+  fit every border in one period with 200 ps of wire (``make synth-budgets``). The wire
+  allowance and the clock trees of the synthesis estimate are not checked against a
+  layout of the whole. ``cm_tpd``, ``cm_demap``, ``cm_demap_tp`` and ``cm_wr`` have not
+  been synthesized under the budgets yet (``syn/README.rst``, Results per unit).
+* No block has been laid out under the budget table. The rows of ``pnr/README.rst``
+  (Results) are of 500 ps at every port, and the outputs' minimum of -30 ps will add hold
+  buffers.
 * Gate-level equivalence of the whole design (``make gatesim-equiv``) gives no answer,
   because the proof's 8 GB ran out within a minute. It was not run on the current
   netlist, nor with a named reset or by Yosys and ABC.

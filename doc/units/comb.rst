@@ -179,8 +179,9 @@ Measured
      - hard-decision BER equal within 0.0005, signs agree on 99.65 % (the rest
        round to zero), LLR about 4 times the natural-log value
    * - Synthesis, slow corner, 2,500 ps, layout estimate: ``cm_comb`` at full size
-     - 1,013,548 cells (160,424 registers), met with 21 ps to spare, latest path the
-       gain product of the scale unit
+       under the port budgets of ``syn/budgets.tsv``
+     - 1,010,819 cells (160,443 registers), met with 7 ps to spare, latest path a
+       product of the MAC array
    * - Same for ``cm_demap``, symbol buffer in ``cm_ram_2p``
      - 293,877 cells (39,129 registers, 17 macros), met with 14 ps to spare, latest
        path the low half of an LLR core's requantization product
@@ -188,8 +189,8 @@ Measured
      - 130,587 cells (17,056 registers), met with 9 ps to spare
 
 The synthesis figures are from ``make synth SYN_UNITS=<unit> SYN_THREADS=3`` on commit
-``2661551``, except those of ``cm_comb``, which are from ``SYN_THREADS=2`` on ``63e9882``.
-The synthesis notes list each unit's latest path.
+``2661551`` with 500 ps at every port, except those of ``cm_comb``, which are from
+``SYN_THREADS=4`` on ``f220b1c``. The synthesis notes list each unit's latest path.
 
 Rules decided here
 ------------------

@@ -180,15 +180,13 @@ at the reader, so ``NA`` must be at least 5.
 Results
 -------
 
-Both units meet 2,500 ps at the slow corner when synthesized alone at full size by
-``make synth``, ``cm_gram`` with 5 ps to spare. Their cells, registers, macros and latest
-paths are in the synthesis notes (Results per unit). With the residual path, the nonzero
-flag and the expected power without saturation, ``cm_cond`` meets it with 52 ps to spare
-by the layout estimate (``make synth SYN_UNITS=cm_cond SYN_THREADS=2`` on ``63e9882``),
-with 522,325 cells, 88,516 registers and 536 macros. Its latest path is a level of the
-residual power's adder tree in ``cm_cond_racc``. Note that the latest path moves between
-runs on nearly equal RTL, and other runs of this unit have found a partial product of the
-``pa`` quotient and the factor select into the residual lanes' ``r_a gm`` product.
+Both units meet 2,500 ps at the slow corner when synthesized alone at full size under the
+port budgets by ``make synth``, ``cm_cond`` with 17 ps and ``cm_gram`` with nothing to
+spare by the layout estimate. Their cells, registers, macros, commits and latest paths are
+in the synthesis notes (Results per unit). Note that the latest path moves between runs
+on nearly equal RTL, and runs of ``cm_cond`` have found a level of the residual power's
+adder tree, a partial product of the ``pa`` quotient and the factor select into the
+residual lanes' ``r_a gm`` product.
 
 .. list-table::
    :header-rows: 1

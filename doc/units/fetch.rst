@@ -270,9 +270,9 @@ Before the directed phases were added, the production bench also passed seeds 2 
 The line and branch coverage of ``rtl/fetch`` in the top-level coverage build is in the
 coverage notes.
 
-Synthesized alone at the production size by ``make synth``, the unit is 93,562 cells
-(21,114 registers) with 384 ``fakeregfile_64x64`` macros and meets 2,500 ps with 238 ps
-to spare (synthesis notes, Results per unit). At the small size its rings take 48 such
+Synthesized alone at the production size by ``make synth`` under the port budgets, the
+unit is 94,758 cells (21,482 registers) with 384 ``fakeregfile_64x64`` macros and meets
+2,500 ps with 8 ps to spare (synthesis notes, Results per unit). At the small size its rings take 48 such
 macros, 20 for each sample ring and 8 for the estimate ring.
 
 Four faults, each applied to a copy of the RTL, show what the directed phases reach. Each
