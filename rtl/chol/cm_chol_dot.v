@@ -146,7 +146,20 @@ module cm_chol_dot #(
         end
       end
 
-      wire [P_W-1:0] joined = {hi_q, {LO_W{1'b0}}} + {{(P_W - LO_SUM_W) {lo_q[LO_SUM_W-1]}}, lo_q};
+      // The carry of the low half is a small signed number. It is added to the bottom bits of
+      // the high half, and the bits above take one of three kept values, so the join is not
+      // built as one adder across the whole high half.
+      localparam integer J_W = LO_EXTRA + 1;
+      wire [LO_EXTRA-1:0] join_carry = lo_q[LO_SUM_W-1:LO_W];
+      wire [J_W+1:0] join_low = {2'b00, hi_q[J_W-1:0]} + {{3{join_carry[LO_EXTRA-1]}}, join_carry};
+      wire [HI_W-J_W-1:0] join_up = hi_q[HI_W-1:J_W];
+      (* keep = "true" *)
+      wire [HI_W-J_W-1:0] join_up_inc = join_up + 1'b1;
+      (* keep = "true" *)
+      wire [HI_W-J_W-1:0] join_up_dec = join_up - 1'b1;
+      wire [HI_W-J_W-1:0] joined_up = join_low[J_W+1] ? join_up_dec :
+          join_low[J_W] ? join_up_inc : join_up;
+      wire [P_W-1:0] joined = {joined_up, join_low[J_W-1:0], lo_q[LO_W-1:0]};
 
       always @(posedge clk) begin
         if (en) p_q <= joined;
