@@ -35,13 +35,6 @@ Missed targets
   proof is of the current RTL (``syn/gatesim.rst``). ``cm_demap``, ``cm_demap_tp`` and
   ``cm_solve`` are now proved whole.
 
-* ``cm_solve`` misses 2,500 ps by 49 ps at full size under the port budgets (``make synth
-  SYN_UNITS=cm_solve`` on ``c7b34f6``), on the join of a split sum in an entry update of
-  a backward stage. Every other unit that was run under the budgets meets, ``cm_gram``
-  with nothing to spare. The same join met with 8 ps when its stage was synthesized
-  alone, and runs of the unit on nearly equal RTL missed by 5 ps to 83 ps on it or on
-  the scale product of a forward stage.
-
 Sign-off steps not yet run
 --------------------------
 

@@ -306,9 +306,10 @@ cycles.
 Synthesis
 ---------
 
-Both units were synthesized whole at full size by ``make synth SYN_UNITS=<unit>
-SYN_THREADS=3`` at its default medium effort, with the reciprocal chosen by ``kv``, the
-seven-cycle pivot reciprocal and the solve stage with the entry in its product sum.
+Both units were synthesized whole at full size under the port budgets of
+``syn/budgets.tsv`` by ``make synth SYN_UNITS=<unit> SYN_THREADS=4`` at its default medium
+effort on ``8fab57a``, with the reciprocal chosen by ``kv``, the seven-cycle pivot
+reciprocal and the solve stage with the entry in its product sum.
 
 .. list-table::
    :header-rows: 1
@@ -319,15 +320,15 @@ seven-cycle pivot reciprocal and the solve stage with the entry in its product s
      - Slack of the layout estimate
      - Latest path
    * - ``cm_chol``
-     - 1,016,721
-     - 146,453
-     - +62 ps
-     - the read select of the entry store to the issued pair
+     - 1,018,009
+     - 145,769
+     - +28 ps
+     - a partial product of ``T = P y`` to its sum
    * - ``cm_solve``
-     - 3,537,251
-     - 495,422
-     - +16 ps
-     - the scaled pivot of a forward stage through its fan-out to a partial product
+     - 3,595,195
+     - 496,085
+     - +2 ps
+     - a partial product of an entry update to the high half of its split sum
 
 Before these changes ``cm_solve`` missed by 4 ps on the 44-bit entry update. With only
 the borrow moved into the saturation cycle it missed by 52 ps on the scaled pivot's
@@ -337,7 +338,7 @@ The figures of the other units are in the synthesis notes (Results per unit).
 
 The module rows below show where the time goes. ``cm_solve_stage`` is the six-cycle
 stage, from ``make synth SYN_UNITS=cm_solve_stage SYN_PARAMS="LAYERS=16 ANTENNAS=64
-K=15 BACK=1"`` at medium effort with the unit constraints of ``syn/cm_top.sdc``, and
+K=15 BACK=1"`` at medium effort with 500 ps at every port, before the budget table, and
 ``cm_chol_stage`` is the pivot stage with the seven-cycle reciprocal, from ``make synth
 SYN_UNITS=cm_chol_stage SYN_PARAMS="LAYERS=16 K=9 PAIR_W=153"`` run the same way. The
 other rows were synthesized alone at speed effort with zero input delay, on RTL of these

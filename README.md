@@ -141,7 +141,7 @@ listed in [tools/README.rst](tools/README.rst).
 | Write-port, completion and report order at 4 layers by 8 antennas | a bound that the specification states | a waiting burst passed by at most 7 grants, a complete slot's entry by at most 2 entries, a ready report by at most 3 x ALLOCS - 1 reports: proved unbounded, and checked at the ports in every top-level test | `make formal` (`rr_share`, `done_wait`, `rpt_order`, `ctx_order`), `make test` |
 | Deliberate faults killed or proved equivalent | 30 drawn and 10 on the MMSE-IRC lines, at most 2 waived | 32 killed, 7 proved equivalent, 1 waived (M07, whose fault the reworked noise path of `cm_cond_rx` masks, reason in `dv/mutants/waived.tsv`) | `make mutants` |
 | Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every unit at reduced sizes: eight whole, `cm_tpd` in 5 modules and `cm_wr` in 9, least setup slack 17.7 ps and hold slack 8.1 ps, 22 of 22 rows passing. The fourteen blocks that MMSE-IRC changed or whose table port it widened were laid out again on its RTL | `make pnr` |
-| Synthesis at 2,500 ps, slow corner, per unit at full size, with border budgets that sum to one period (`syn/budgets.tsv`) | no negative slack | of the seven units run under the budgets, six meet, the closest `cm_gram` (+0 ps), and `cm_solve` misses by 49 ps inside a stage (missed). `cm_tpd`, `cm_demap`, `cm_demap_tp` and `cm_wr` were run with 500 ps at every port only, the closest `cm_tpd` (+4 ps) | `make synth`, `make synth-budgets` |
+| Synthesis at 2,500 ps, slow corner, per unit at full size, with border budgets that sum to one period (`syn/budgets.tsv`) | no negative slack | the seven units run under the budgets meet, the closest `cm_gram` (+0 ps) and `cm_solve` (+2 ps). `cm_tpd`, `cm_demap`, `cm_demap_tp` and `cm_wr` were run with 500 ps at every port only, the closest `cm_tpd` (+4 ps) | `make synth`, `make synth-budgets` |
 | Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +6 ps with MMSE-IRC | `make gatesim-synth` (the same run as `make synth-top`) |
 | Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | nine cases pass in the same cycles as RTL (each byte written once, the six generated cases equal to the model), no unknown control output at 116,394 edges, on the MMSE-IRC netlist | `make gatesim-test`, `make gatesim-xcheck` |
 | Synthesized units equal to their RTL, small size | every unit | 9 of 11 proved whole (`cm_demap`, `cm_demap_tp` and `cm_solve` with `rst_n` named), `cm_tpd` and `cm_wr` only module by module after no answer in 1,800 s with 9 GB (missed) | `make gatesim-equiv-units`, `make gatesim-equiv-modules` |
