@@ -342,7 +342,8 @@ K=15 BACK=1"`` at medium effort with 500 ps at every port, before the budget tab
 ``cm_chol_stage`` is the pivot stage with the seven-cycle reciprocal, from ``make synth
 SYN_UNITS=cm_chol_stage SYN_PARAMS="LAYERS=16 K=9 PAIR_W=153"`` run the same way. The
 other rows were synthesized alone at speed effort with zero input delay, on RTL of these
-modules that has not changed since. The scalar pipeline has changed since its module
+modules that has not changed since. The two stage rows are of the split-sum join as it
+was before ``8fab57a``. The scalar pipeline has changed since its module
 run, so it is left out here.
 
 .. list-table::
