@@ -34,18 +34,18 @@ Sign-off steps not yet run
   budgets and the reset stages, and only ``cm_gram`` was laid out with its stage as a
   unit. ``cm_demap_tp`` is not laid out at all, so its release is timed only by
   synthesis, from its port.
-* Synthesis of the current RTL at full size under the border budgets. ``cm_tpd``,
-  ``cm_demap``, ``cm_demap_tp`` and ``cm_wr`` were synthesized under them
-  (``syn/README.rst``, Results per unit), the other seven units only against 500 ps at
-  every port or on earlier budget rows, so their borders are bounded by the table and
-  ``make synth-budgets`` but not yet shown to be met.
+* Synthesis of the current RTL at full size. Every unit met under the border budgets on
+  the commit that ``syn/README.rst`` names for it, but those commits differ, and later
+  rows of the budget table and merges have changed some units since.
 * The net from the synchronizer's flop in ``cm_top`` to the stage flops of the 35 blocks
-  is timed only against the 500 ps input budget of each block, because no layout holds
+  is timed only against the input budget of each block's ``rst_in_n``, because no layout holds
   the whole design.
 * Whole-design synthesis runs at 4 layers, 8 antennas and 6 PRBs only, because at full
-  size it does not fit in 24 GB. Paths between units, and between the modules of
-  ``cm_tpd``, are bounded instead by the border budgets of ``syn/budgets.tsv``
-  (``syn/README.rst``, Border budgets).
+  size it does not fit in 24 GB. At full size a path between units is timed in two parts,
+  each unit against its side of the border budgets of ``syn/budgets.tsv``, whose pairs
+  fit every border in one period with 200 ps of wire (``make synth-budgets``). The wire
+  allowance and the clock trees of the synthesis estimate are not checked against a
+  layout of the whole.
 * Gate-level equivalence of the whole design (``make gatesim-equiv``) gives no answer,
   because the proof's 8 GB ran out within a minute. It was not run on the current
   netlist, nor with a named reset or by Yosys and ABC.
