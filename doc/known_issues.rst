@@ -25,15 +25,18 @@ Missed targets
   ``cm_wr`` reached the wall limit, so both are proved module by module only. Neither
   proof is of the current RTL (``syn/gatesim.rst``). ``cm_demap``, ``cm_demap_tp`` and
   ``cm_solve`` are now proved whole.
+* Layout sign-off of ``cm_wr``. It routes with no DRC and meets setup and hold at both
+  corners, but the layout report's reset tree check fails and the routed netlist is not
+  proved equal. The writer takes ``rst_n`` rather than ``rst_in_n``, keeps the stage
+  flops of its eight modules, and resets its DFT-s-OFDM input slice and ``dt_ready_q``
+  from the port directly, so it has no single stage and the proof job names no reset
+  (``pnr/README.rst``, Results).
 
 Sign-off steps not yet run
 --------------------------
 
-* Layout of the current RTL. No block has been laid out on it. The rows of
-  ``pnr/README.rst`` are of earlier commits, and each says which: most predate the border
-  budgets and the reset stages, and only ``cm_gram`` was laid out with its stage as a
-  unit. ``cm_demap_tp`` is not laid out at all, so its release is timed only by
-  synthesis, from its port.
+* Layout of the current RTL of ``cm_gram``, ``cm_ctl``, ``cm_comb``, ``cm_chol``,
+  ``cm_cond``, ``cm_solve`` and ``cm_fetch``. None of them has been laid out on it yet.
 * Synthesis of the current RTL at full size. Every unit met under the border budgets on
   the commit that ``syn/README.rst`` names for it, but those commits differ, and later
   rows of the budget table and merges have changed some units since.
