@@ -415,10 +415,10 @@ SINR gap at 30 dB, 521 channels (0.3 dB)            0.072 dB (Rayleigh), no laye
 Channels judged, at 27 to 30 dB (10 per SNR)        4,161, and 308 (at least 33 per SNR)                  ``make accuracy-sinr``
 BER, Rayleigh, 34 points, 19.2 million bits (5%)    1.32% +-1.65% (pi/2-BPSK at 1.04e-3)                  ``make accuracy-ber``
 BER, correlated, 23 points, 17.0 million bits (5%)  0.95% +-1.18% (256QAM at 1.23e-3)                     ``make accuracy-ber``
-Accuracy slot, SINR and BER (0.3 dB, 5%)            0.003 dB, 0.36% +-0.88% (QPSK), 178,592 cycles        ``make accuracy-slot``
+Accuracy slot, SINR and BER (0.3 dB, 5%)            0.003 dB, 0.36% +-0.88% (QPSK), 178,686 cycles        ``make accuracy-slot``
 Fault scenario, 273 PRBs (10%)                      1.62% +-0.87% (64QAM), bursts 3.19% +-1.00% at 0.35   ``make robustness``
 Fault scenario, 32 PRBs (10%)                       1.17% +-0.88% (256QAM), bursts 2.84% +-2.57%          ``make test`` (``top_fault_prod_short``)
-Ten full-load slots (1,900,000 cycles)              1,750,743 cycles, no abort                            ``make ten-slots``
+Ten full-load slots (1,900,000 cycles)              1,750,830 cycles, no abort                            ``make ten-slots``
 Three 64-PRB slots (133,627 cycles)                 126,531 cycles, no abort                              ``make test`` (``top_back_to_back_prod_short``)
 SINR gap, identical columns (0.3 dB)                0.147 dB, guard not fired                             ``make test`` (``top_identical_columns``)
 Guard slots, doorbell to completion                 4,288 and 4,469 cycles                                ``make test`` (``top_guard_*_prod``)
@@ -428,7 +428,7 @@ Zero-fill waits armed to their end                  441 of 448, 453 of 455      
 MMSE-IRC SINR, 7,376 judged trials (0.3 dB)         0.073 dB (30 dB, Rayleigh, 10 layers, ``K_max`` 12)   ``make accuracy-irc-sinr``
 MMSE-IRC BER, 184 points, 75.0 million bits (5%)    1.87% +-1.60% (Rayleigh), 1.18% +-1.52% (correlated)  ``make accuracy-irc-ber``
 MMSE-IRC benefit, 25 judged points (5%)             0.52% +-0.32%, IRC below MMSE at all 30 points        ``make accuracy-irc-benefit``
-MMSE-IRC slot, SINR and BER (0.3 dB, 5%)            0.007 dB, 0.55% +-0.61%, 178,406 cycles               ``make accuracy-irc-slot``
+MMSE-IRC slot, SINR and BER (0.3 dB, 5%)            0.007 dB, 0.55% +-0.61%, 178,490 cycles               ``make accuracy-irc-slot``
 ==================================================  ====================================================  ===============================================
 
 Formal proofs

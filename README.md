@@ -130,7 +130,7 @@ listed in [tools/README.rst](tools/README.rst).
 | MMSE-IRC: full-load slot with IRC on (16 layers on every PRB, so `K_p` = 0) | 190,000 cycles | 178,357 cycles | `make test` (`top_irc_full_load_prod`) |
 | MMSE-IRC: 12 layers on every PRB, `K_max` = 4, two updates | 190,000 cycles | 178,333 cycles | `make test` (`top_irc_twelve_layers_prod`) |
 | Three back-to-back production slots of 64 PRBs | no missed deadline (190,000 cycles a slot, scaled to 64 PRBs: 133,627) | 126,531 cycles | `make test` (`top_back_to_back_prod_short`) |
-| Ten back-to-back full-load slots | no missed deadline | 1,750,743 cycles, no missed deadline, every byte exact | `make ten-slots` |
+| Ten back-to-back full-load slots | no missed deadline | 1,750,830 cycles, no missed deadline, every byte exact | `make ten-slots` |
 | W path interval per channel update, full size | 128 cycles | 85 cycles | `make test` (`wpath_unit_prod`) |
 | MMSE-IRC: W path interval per update with virtual columns, full size | 128 cycles | 85 cycles | `make test` (`wpath_unit_prod`) |
 | W latency, H~ to W committed, empty pipeline, full size | 640 cycles (architecture budget) | 592 cycles | `make test` (`wpath_unit_prod`) |
@@ -143,7 +143,7 @@ listed in [tools/README.rst](tools/README.rst).
 | MMSE-IRC: per-layer SINR against the double IRC model, 16 layers by 64 antennas, -5 to 30 dB, interference rank 1 to 4 at 0 to 30 dB, `K_max` 1 to 12, i.i.d. and correlated | 0.3 dB | 0.073 dB worst over 7,376 trials within a 30 dB layer Gram condition (augmented condition up to 65 dB), no guard rerun or drop | `make accuracy-irc-sinr` (shorter version in `make test`) |
 | MMSE-IRC: uncoded BER against the double IRC model where BER > 1e-3, pi/2-BPSK to 256QAM, 16 layers by 64 antennas | 5% | 1.87% ± 1.60% worst on Rayleigh channels, 1.18% ± 1.52% on correlated arrays, 184 points, 75.0 million bits, no power burst | `make accuracy-irc-ber` (shorter version in `make test`) |
 | MMSE-IRC benefit: 8 layers, two interfering layers 20 dB over noise, `K_max` = 8 | double IRC BER below double MMSE BER, integer IRC within 5% of double IRC | IRC below MMSE at all 30 points (16QAM at 4 dB: MMSE 1.63e-1, IRC 2.22e-2; QPSK: 3.29e-1 and 7.39e-2), integer within 0.52% ± 0.32% | `make accuracy-irc-benefit` |
-| MMSE-IRC: the benefit slot through the RTL at full size (`K_p` = 8 on 273 PRBs), bit-exact | BER within 5% of double IRC | bit-exact, so the RTL's BER is the integer model's: within 0.55% ± 0.61%, SINR within 0.007 dB, 178,406 cycles | `make accuracy-irc-slot` |
+| MMSE-IRC: the benefit slot through the RTL at full size (`K_p` = 8 on 273 PRBs), bit-exact | BER within 5% of double IRC | bit-exact, so the RTL's BER is the integer model's: within 0.55% ± 0.61%, SINR within 0.007 dB, 178,490 cycles | `make accuracy-irc-slot` |
 | Fault scenario at full size (4 dead, 2 clipping, bursts on every fourth PRB), affected layers' BER against the double model with fault knowledge | 10% | 1.62% ± 0.87% worst per allocation, 3.19% ± 1.00% on burst symbols, every dead and clipping antenna flagged, 69 of 69 bursts counted, bit-exact | `make robustness` |
 | Line and branch coverage, small size | 90% each | 98.9% and 97.1%, every unit above 90%, every cover point of the test plan hit, 75 runs at the small size and one at 69 PRBs | `make coverage` |
 | Formal proofs at 4 layers by 8 antennas: commit ordering, exclusive ownership, LLR count and address uniqueness | proved, a bounded proof stating its depth | proved unit by unit and link by link, except that a PRB command reaches the writer's staging as one head per data symbol (missed, checked in every top-level test) | `make formal` |
