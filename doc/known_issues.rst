@@ -26,17 +26,19 @@ Missed targets
   proof is of the current RTL (``syn/gatesim.rst``). ``cm_demap``, ``cm_demap_tp`` and
   ``cm_solve`` are now proved whole.
 * Layout sign-off of ``cm_wr``. It routes with no DRC and meets setup and hold at both
-  corners, but the layout report's reset tree check fails and the routed netlist is not
-  proved equal. The writer takes ``rst_n`` rather than ``rst_in_n``, keeps the stage
-  flops of its eight modules, and resets its DFT-s-OFDM input slice and ``dt_ready_q``
-  from the port directly, so it has no single stage and the proof job names no reset
-  (``pnr/README.rst``, Results).
+  corners, but the layout report's reset tree check fails, so the flow stops before the
+  proof. The writer takes ``rst_n`` rather than ``rst_in_n``, keeps the stage flops of
+  its eight modules, and resets its DFT-s-OFDM input slice and ``dt_ready_q`` from the
+  port directly. A proof with ``rst_n`` named, run by hand, found the routed netlist
+  equal (``pnr/README.rst``, Results).
+* Layout timing of ``cm_fetch``. Setup at WC misses by 126.8 ps at ``fet_idle``, 11.1 ps
+  at ``ctl_drd_ready`` and 2.8 ps at ``ctl_cmd_ready``, each driven by gates after a
+  register whose clock arrives about 420 ps late in the layout (``pnr/README.rst``,
+  Results).
 
 Sign-off steps not yet run
 --------------------------
 
-* Layout of the current RTL of ``cm_gram``, ``cm_ctl``, ``cm_comb``, ``cm_chol``,
-  ``cm_cond``, ``cm_solve`` and ``cm_fetch``. None of them has been laid out on it yet.
 * Synthesis of the current RTL at full size. Every unit met under the border budgets on
   the commit that ``syn/README.rst`` names for it, but those commits differ, and later
   rows of the budget table and merges have changed some units since.
@@ -74,7 +76,7 @@ Weaknesses found by reasoning or by probes
   takes its place (``pnr/README.rst``, Constraints).
 * ``cm_tpd_seq`` synthesized alone at its layout size misses the clock by 4 ps in the
   estimate of synthesis, on the 50-bit subtract of its scalar pipeline. Its layout meets
-  with 33.6 ps, and the whole ``cm_tpd`` at full size meets with 39 ps
+  with 103.4 ps, and the whole ``cm_tpd`` at full size meets with 39 ps
   (``syn/README.rst``, Deprecoder modules and border paths).
 * SINR is UQ20.12 and saturates at 60.2 dB. Half an LSB is 0.3 dB at about -27.7 dB, so
   a layer there can miss the accuracy bound by rounding alone, and no test places one.
