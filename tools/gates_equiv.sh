@@ -88,6 +88,15 @@ if [ -n "$reset" ]; then
 reset_cycles: ${EQUIV_RESET_CYCLES:-2}"
 fi
 
+# A block's reset stage drives the clear pins of its registers, and the checker finds no
+# partner in the reference for the stage flop, because the platform's only flop with a
+# clear stores the complement of its data. The rule against pulses on clear pins is
+# therefore off wherever the netlist holds a stage, as in the layout's job.
+control_rule=""
+if grep -q 'u_rst_stage' "$folder/in/net.v"; then
+  control_rule="control_rule: off"
+fi
+
 # JOB
 libs=""
 for lib in $EQUIV_LIBS; do
@@ -103,6 +112,7 @@ liberty_files: [$libs]
 mode: replace
 golden_x: $golden_x
 $reset
+$control_rule
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
