@@ -171,7 +171,9 @@ GATE_EQUIV_UNITS ?= cm_gram cm_fetch cm_comb cm_ctl cm_demap cm_cond cm_demap_tp
 # own and proved. An entry is unit/module, followed by :NAME=VALUE for each parameter
 # that the unit gives the instance beyond the sizes. An entry unit/unit proves the unit's
 # own logic, with the other modules listed for that unit as black boxes.
+# GATE_EQUIV_PICK runs only the entries that it names, with the boxes of the whole list.
 GATE_EQUIV_MODULES ?=
+GATE_EQUIV_PICK ?=
 
 gatesim-equiv-units gatesim-equiv-modules: SYN_PARAMS = $(GATE_PARAMS)
 gatesim-equiv-units gatesim-equiv-modules: SYN_THREADS = $(GATE_THREADS)
@@ -224,7 +226,7 @@ gatesim-equiv-units: gatesim-snapshot-check synth-libs
 
 gatesim-equiv-modules: gatesim-snapshot-check synth-libs
 	@status=0; \
-	for entry in $(GATE_EQUIV_MODULES); do \
+	for entry in $(or $(GATE_EQUIV_PICK),$(GATE_EQUIV_MODULES)); do \
 	  spec=$${entry%%:*}; unit=$${spec%%/*}; top=$${spec#*/}; \
 	  extra=$$(echo "$$entry:" | cut -d: -f2- | tr : ' '); label=$$entry; boxes=; \
 	  if [ "$$top" = "$$unit" ]; then \
