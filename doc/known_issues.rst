@@ -20,11 +20,17 @@ Missed targets
   head per data symbol, so ``a_chunk_order``, ``a_tp_chunk_inside`` and ``cm_slot_sva``
   check them in simulation. H~ ownership is composed from unit proofs by reasoning
   (``formal/README.rst``, H~ buffer ownership).
-* Equivalence of ``cm_tpd`` and ``cm_wr`` synthesized whole. With ``rst_n`` named, 1,800 s
-  and 9 GB, ``cm_tpd`` spent its search budget with no stage usable as a hint and
-  ``cm_wr`` reached the wall limit, so both are proved module by module only. Neither
-  proof is of the current RTL (``syn/gatesim.rst``). ``cm_demap``, ``cm_demap_tp`` and
-  ``cm_solve`` are now proved whole.
+* Equivalence of ``cm_tpd`` synthesized whole. With ``rst_n`` named, 1,800 s and 9 GB,
+  the checker reached its wall limit with no stage usable as a hint, so ``cm_tpd`` is
+  proved module by module only. The other ten units are proved whole on the current RTL,
+  ``cm_demap``, ``cm_demap_tp``, ``cm_solve`` and ``cm_wr`` with their reset named
+  (``syn/gatesim.rst``).
+* Whole-design synthesis at 4 layers, 8 antennas and 6 PRBs misses the clock by 317 ps
+  (``make gatesim-synth`` on ``26e47c8``). The W data and strobe outputs of ``cm_top``
+  take the default output budget of 1,900 ps, because ``syn/budgets.tsv`` has no
+  ``cm_top`` row for them where ``cm_wr`` has 1,500 ps, and the W FIFO's read multiplexer
+  drives them after its last register. ``make synth-budgets`` checks border nets only, so
+  it does not see the chip ports (``syn/gatesim.rst``, Results).
 
 Sign-off steps not yet run
 --------------------------
@@ -50,9 +56,10 @@ Sign-off steps not yet run
   because the proof's 8 GB ran out within a minute. It was not run on the current
   netlist, nor with a named reset or by Yosys and ABC.
 * Gate-level simulation runs nine small-size cases, none with a write error or a full
-  completion queue. The 9,399 unreset register bits that synthesis makes constant are
-  outside the X check. A reading of their RTL covers them, and no check repeats it when
-  the RTL changes (``syn/gatesim.rst``).
+  completion queue. The 10,408 unreset register bits that synthesis makes constant are
+  outside the X check. A reading of their RTL covers the 9,399 of an earlier netlist, not
+  the 1,009 added since, and no check repeats it when the RTL changes
+  (``syn/gatesim.rst``).
 * Coverage exclusions name files and line numbers, so they must be moved by hand when a
   file changes above them. ``make coverage`` notices only an exclusion that lands on a
   line with no coverage point.
@@ -64,11 +71,14 @@ Sign-off steps not yet run
 Weaknesses found by reasoning or by probes
 ------------------------------------------
 
-* The layout's equivalence proof runs without the checker's rule against pulses on clear
-  pins, because the platform's only flop with a clear stores the complement of its data,
-  so the checker finds no partner for a block's reset stage. The layout report's check
-  that every clear pin is driven from the stage flop through buffers and inverters alone
-  takes its place (``pnr/README.rst``, Constraints).
+* The layout's equivalence proof and every gate-level proof of a netlist with a reset
+  stage run without the checker's rule against pulses on clear pins, because the
+  platform's only flop with a clear stores the complement of its data, so the checker
+  finds no partner for a block's reset stage. For layouts, the layout report's check that
+  every clear pin is driven from the stage flop through buffers and inverters alone takes
+  its place (``pnr/README.rst``, Constraints). The synthesized netlists have no such
+  check, and a ``cm_gram`` netlist with one register cleared around its stage gave the
+  unit proof no answer rather than a difference (``syn/gatesim.rst``, Equivalence).
 * ``cm_tpd_seq`` synthesized alone at its layout size misses the clock by 4 ps in the
   estimate of synthesis, on the 50-bit subtract of its scalar pipeline. Its layout meets
   with 33.6 ps, and the whole ``cm_tpd`` at full size meets with 39 ps

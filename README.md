@@ -153,9 +153,9 @@ listed in [tools/README.rst](tools/README.rst).
 | Deliberate faults killed or proved equivalent | 30 drawn and 10 on the MMSE-IRC lines, at most 2 waived | 32 killed, 7 proved equivalent, 1 waived (M07, whose fault the reworked noise path of `cm_cond_rx` masks, reason in `dv/mutants/waived.tsv`) | `make mutants` |
 | Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every row passed, least setup slack 26.4 ps and hold slack 7.3 ps, but no row is of the current RTL (rows of earlier commits in `pnr/README.rst`, listed in the known issues) | `make pnr` |
 | Synthesis at 2,500 ps, slow corner, per unit at full size, with border budgets that sum to one period (`syn/budgets.tsv`) | no negative slack | every unit meets under the budgets, the closest `cm_gram` (+0 ps) and `cm_solve` (+2 ps), each on the commit that `syn/README.rst` names, not yet all on the current RTL (listed in the known issues) | `make synth`, `make synth-budgets` |
-| Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +4 ps with the reset stages | `make gatesim-synth` (the same run as `make synth-top`) |
-| Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | nine cases pass in the same cycles as RTL (each byte written once, the six generated cases equal to the model), no unknown control output at 116,394 edges, on the MMSE-IRC netlist | `make gatesim-test`, `make gatesim-xcheck` |
-| Synthesized units equal to their RTL, small size | every unit | 9 of 11 proved whole (`cm_demap`, `cm_demap_tp` and `cm_solve` with `rst_n` named), `cm_tpd` and `cm_wr` only module by module after no answer in 1,800 s with 9 GB (missed) | `make gatesim-equiv-units`, `make gatesim-equiv-modules` |
+| Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | -317 ps on commit 26e47c8 (missed): the W data and strobe outputs of the chip take the default output budget, because the budget table has no `cm_top` row for them, and the W FIFO's read multiplexer drives them after its last register | `make gatesim-synth` (the same run as `make synth-top`) |
+| Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | nine cases pass with the byte ranges, cycles and measures of RTL (each byte written once, the six generated cases equal to the model), no unknown control output at 117,029 edges, on the netlist of commit 26e47c8 | `make gatesim-test`, `make gatesim-xcheck` |
+| Synthesized units equal to their RTL, small size | every unit | 10 of 11 proved whole on commit 26e47c8 (`cm_demap`, `cm_demap_tp`, `cm_solve` and `cm_wr` with their reset named), `cm_tpd` only module by module (all 11 entries proved) after no answer in 1,800 s with 9 GB (missed) | `make gatesim-equiv-units`, `make gatesim-equiv-modules` |
 
 The generated top-level tests compare every LLR and report byte with the integer model and check
 that each byte of each allocation is written exactly once, and a checker at the write
