@@ -253,38 +253,29 @@ module cm_gram #(
     end
   end
 
-  // Start of a set at the accumulators, with a copy for each accumulator of each cell. A
-  // single select would need a buffer tree over the whole array ahead of every adder.
+  // Start of a set at the accumulators, with a copy for each cell. A single select would
+  // need a buffer tree over the whole array ahead of every accumulator adder.
   (* dont_touch = "true" *)
-  reg [2*CELLS-1:0] acc_first_q;
+  reg [CELLS-1:0] acc_first_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_first_q <= {(2 * CELLS) {1'b0}};
+      acc_first_q <= {CELLS{1'b0}};
     end else if (ctl_clear) begin
-      acc_first_q <= {(2 * CELLS) {1'b0}};
+      acc_first_q <= {CELLS{1'b0}};
     end else if (arr_adv) begin
-      acc_first_q <= {(2 * CELLS) {stage_valid_q[2] && stage_first_q[2]}};
+      acc_first_q <= {CELLS{stage_valid_q[2] && stage_first_q[2]}};
     end
   end
 
-  // ROW REGISTERS
-  // Every row is held twice, so that a row bit drives at most NL / 2 + 1 cells. The first
-  // copy feeds the a operands of columns below NL / 2 and the b operands of rows below
-  // NL / 2, the second copy the rest.
-  (* dont_touch = "true" *)
+  // ROW REGISTER
   reg [NL*32-1:0] row_q;
-  (* dont_touch = "true" *)
-  reg [NL*32-1:0] row_copy_q;
 
   generate
     for (k = 0; k < NL; k = k + 1) begin : g_row
-      wire [31:0] row_next = (rd_valid_q && rd_mask_q[k]) ? cond_hrd_data[k*32+:32] : 32'd0;
-
       always @(posedge clk) begin
         if (arr_adv) begin
-          row_q[k*32+:32]      <= row_next;
-          row_copy_q[k*32+:32] <= row_next;
+          row_q[k*32+:32] <= (rd_valid_q && rd_mask_q[k]) ? cond_hrd_data[k*32+:32] : 32'd0;
         end
       end
     end
@@ -306,8 +297,6 @@ module cm_gram #(
       for (j = 0; j <= k; j = j + 1) begin : g_cell
         localparam integer CELL = k * (k + 1) / 2 + j;
         wire [ACC_W-1:0] init;
-        wire [31:0] a = (j < NL / 2) ? row_q[k*32+:32] : row_copy_q[k*32+:32];
-        wire [31:0] b = (k < NL / 2) ? row_q[j*32+:32] : row_copy_q[j*32+:32];
 
         if (j == k) begin : g_diag_init
           assign init = round_init + {{(ACC_W - CM_A_W - CM_GRAM_SHIFT) {1'b0}},
@@ -320,17 +309,16 @@ module cm_gram #(
             .DIAG (j == k ? 1 : 0),
             .ACC_W(ACC_W)
         ) u_cell (
-            .clk    (clk),
-            .adv    (arr_adv),
-            .a_i    (a[15:0]),
-            .a_q    (a[31:16]),
-            .b_i    (b[15:0]),
-            .b_q    (b[31:16]),
-            .first_i(acc_first_q[2*CELL]),
-            .first_q(acc_first_q[2*CELL+1]),
-            .init   (init),
-            .acc_i  (acc_i[CELL*ACC_W+:ACC_W]),
-            .acc_q  (acc_q[CELL*ACC_W+:ACC_W])
+            .clk  (clk),
+            .adv  (arr_adv),
+            .a_i  (row_q[k*32+:16]),
+            .a_q  (row_q[k*32+16+:16]),
+            .b_i  (row_q[j*32+:16]),
+            .b_q  (row_q[j*32+16+:16]),
+            .first(acc_first_q[CELL]),
+            .init (init),
+            .acc_i(acc_i[CELL*ACC_W+:ACC_W]),
+            .acc_q(acc_q[CELL*ACC_W+:ACC_W])
         );
       end
     end

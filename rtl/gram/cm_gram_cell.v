@@ -9,11 +9,8 @@ module cm_gram_cell #(
     input  wire [     15:0] a_q,
     input  wire [     15:0] b_i,
     input  wire [     15:0] b_q,
-    input  wire             first_i,  // row at the accumulator starts a set
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire             first_q,  // the same, for the imaginary part
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [ACC_W-1:0] init,     // rounding offset, plus the loading on the diagonal
+    input  wire             first,  // row at the accumulator starts a set
+    input  wire [ACC_W-1:0] init,   // rounding offset, plus the loading on the diagonal
     output wire [ACC_W-1:0] acc_i,
     output wire [ACC_W-1:0] acc_q
 );
@@ -36,7 +33,7 @@ module cm_gram_cell #(
       prod_ii_q <= $signed(a_i) * $signed(b_i);
       prod_qq_q <= $signed(a_q) * $signed(b_q);
       sum_i_q   <= {prod_ii_q[31], prod_ii_q} + {prod_qq_q[31], prod_qq_q};
-      acc_i_q   <= first_i ? start_i : next_i;
+      acc_i_q   <= first ? start_i : next_i;
     end
   end
 
@@ -60,7 +57,7 @@ module cm_gram_cell #(
           prod_iq_q <= $signed(a_i) * $signed(b_q);
           prod_qi_q <= $signed(a_q) * $signed(b_i);
           sum_q_q   <= {prod_iq_q[31], prod_iq_q} - {prod_qi_q[31], prod_qi_q};
-          acc_q_q   <= first_q ? start_q : next_q;
+          acc_q_q   <= first ? start_q : next_q;
         end
       end
 
