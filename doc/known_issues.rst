@@ -25,6 +25,14 @@ Missed targets
   ``cm_wr`` reached the wall limit, so both are proved module by module only. Neither
   proof is of the current RTL (``syn/gatesim.rst``). ``cm_demap``, ``cm_demap_tp`` and
   ``cm_solve`` are now proved whole.
+* Synthesis at full size and 2,500 ps (``make synth``). By the layout estimate
+  ``cm_cond`` misses by 21 ps on an add in the first level of its residual power tree,
+  ``cm_gram`` by 19 ps on a Gram cell product after the row broadcast, and ``cm_chol`` by
+  2 ps on the sum of the ``T = P y`` partial products. Synthesis at medium effort spends
+  the spare time of every path on area, so relief in the RTL tends to be taken back.
+  Holding the Gram row register twice, which halved its fan-out, left ``cm_gram`` 78 ps
+  short. At high effort ``cm_gram`` and ``cm_chol`` meet and ``cm_cond`` misses by 1 ps
+  (``syn/README.rst``, Results per unit). Two attempts were made.
 
 Sign-off steps not yet run
 --------------------------
@@ -34,9 +42,6 @@ Sign-off steps not yet run
   budgets and the reset stages, and only ``cm_gram`` was laid out with its stage as a
   unit. ``cm_demap_tp`` is not laid out at all, so its release is timed only by
   synthesis, from its port.
-* Synthesis of the current RTL at full size. Every unit met under the border budgets on
-  the commit that ``syn/README.rst`` names for it, but those commits differ, and later
-  rows of the budget table and merges have changed some units since.
 * The net from the synchronizer's flop in ``cm_top`` to the stage flops of the 35 blocks
   is timed only against the input budget of each block's ``rst_in_n``, because no layout holds
   the whole design.
@@ -71,7 +76,7 @@ Weaknesses found by reasoning or by probes
   takes its place (``pnr/README.rst``, Constraints).
 * ``cm_tpd_seq`` synthesized alone at its layout size misses the clock by 4 ps in the
   estimate of synthesis, on the 50-bit subtract of its scalar pipeline. Its layout meets
-  with 33.6 ps, and the whole ``cm_tpd`` at full size meets with 39 ps
+  with 33.6 ps, and the whole ``cm_tpd`` at full size meets with 10 ps
   (``syn/README.rst``, Deprecoder modules and border paths).
 * SINR is UQ20.12 and saturates at 60.2 dB. Half an LSB is 0.3 dB at about -27.7 dB, so
   a layer there can miss the accuracy bound by rounding alone, and no test places one.
@@ -174,9 +179,6 @@ Weaknesses found by reasoning or by probes
   landed marks of the report sums rise. That was read from ``cm_wr_alloc`` and
   ``cm_wr_sum``, not proved. ``a_rpt_grant_ready`` checks the result at every report
   grant in simulation.
-* ``cm_wr`` meets 2,500 ps at full size with 25 ps to spare by the layout estimate
-  (``make synth SYN_UNITS=cm_wr``). The latest path is the sums-RAM update, whose margin
-  moved by tens of picoseconds between netlists with unrelated changes.
 * The DFT-s-OFDM writer hazard that ``wr_tp_drain`` found (a burst granted one beat short,
   then a hang) is shown only by the proof and the writer bench. From the ports no case
   reached it in 207 runs of ``top_tp_page_cross``, because a 64-byte-aligned LLR base

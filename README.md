@@ -64,10 +64,10 @@ the reports of malformed allocations in an aborted slot carry no aborted flag. E
 laid-out block now leaves reset through a stage flop of its own, so that its layout times
 the release, and every border between laid-out blocks has port budgets that sum to one
 period (`syn/budgets.tsv`, checked by `make synth-budgets`), with the writer laid out
-whole. No block has been laid out on the current RTL yet, and seven units have not yet
-been synthesized at full size under the budgets. These, the targets that are still
-missed (facts read from the RTL in the composed abort bound and one link of the
-exactly-once writes in the formal proofs, and whole-unit equivalence of two synthesized
+whole. No block has been laid out on the current RTL yet. That, the targets that are still
+missed (three units 2 ps to 21 ps short of the clock in synthesis at full size, facts
+read from the RTL in the composed abort bound and one link of the exactly-once writes in
+the formal proofs, and whole-unit equivalence of two synthesized
 units) and every other open item are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 MMSE-IRC, the first item of later work, is in the RTL and tested at the top level with
@@ -152,7 +152,7 @@ listed in [tools/README.rst](tools/README.rst).
 | Write-port, completion and report order at 4 layers by 8 antennas | a bound that the specification states | a waiting burst passed by at most 7 grants, a complete slot's entry by at most 2 entries, a ready report by at most 3 x ALLOCS - 1 reports: proved unbounded, and checked at the ports in every top-level test | `make formal` (`rr_share`, `done_wait`, `rpt_order`, `ctx_order`), `make test` |
 | Deliberate faults killed or proved equivalent | 30 drawn and 10 on the MMSE-IRC lines, at most 2 waived | 32 killed, 7 proved equivalent, 1 waived (M07, whose fault the reworked noise path of `cm_cond_rx` masks, reason in `dv/mutants/waived.tsv`) | `make mutants` |
 | Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | every row passed, least setup slack 26.4 ps and hold slack 7.3 ps, but no row is of the current RTL (rows of earlier commits in `pnr/README.rst`, listed in the known issues) | `make pnr` |
-| Synthesis at 2,500 ps, slow corner, per unit at full size, with border budgets that sum to one period (`syn/budgets.tsv`) | no negative slack | every unit meets under the budgets, the closest `cm_gram` (+0 ps) and `cm_solve` (+2 ps), each on the commit that `syn/README.rst` names, not yet all on the current RTL (listed in the known issues) | `make synth`, `make synth-budgets` |
+| Synthesis at 2,500 ps, slow corner, per unit at full size, with border budgets that sum to one period (`syn/budgets.tsv`) | no negative slack | 8 of 11 units meet on one commit, the closest `cm_demap_tp` (+1 ps) and `cm_solve` (+2 ps). `cm_cond` (-21 ps), `cm_gram` (-19 ps) and `cm_chol` (-2 ps) miss (missed, listed in the known issues) | `make synth`, `make synth-budgets` |
 | Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +4 ps with the reset stages | `make gatesim-synth` (the same run as `make synth-top`) |
 | Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | nine cases pass in the same cycles as RTL (each byte written once, the six generated cases equal to the model), no unknown control output at 116,394 edges, on the MMSE-IRC netlist | `make gatesim-test`, `make gatesim-xcheck` |
 | Synthesized units equal to their RTL, small size | every unit | 9 of 11 proved whole (`cm_demap`, `cm_demap_tp` and `cm_solve` with `rst_n` named), `cm_tpd` and `cm_wr` only module by module after no answer in 1,800 s with 9 GB (missed) | `make gatesim-equiv-units`, `make gatesim-equiv-modules` |
