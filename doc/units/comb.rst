@@ -180,17 +180,16 @@ Measured
        round to zero), LLR about 4 times the natural-log value
    * - Synthesis, slow corner, 2,500 ps, layout estimate: ``cm_comb`` at full size
        under the port budgets of ``syn/budgets.tsv``
-     - 1,010,819 cells (160,443 registers), met with 7 ps to spare, latest path a
-       product of the MAC array
+     - 1,004,177 cells (160,475 registers), met with 55 ps to spare, latest path a
+       scale product
    * - Same for ``cm_demap``, symbol buffer in ``cm_ram_2p``
-     - 293,877 cells (39,129 registers, 17 macros), met with 14 ps to spare, latest
+     - 300,446 cells (40,076 registers, 17 macros), met with 9 ps to spare, latest
        path the low half of an LLR core's requantization product
    * - Same for ``cm_demap_tp``
-     - 130,587 cells (17,056 registers), met with 9 ps to spare
+     - 131,590 cells (17,212 registers), met with 1 ps to spare
 
-The synthesis figures are from ``make synth SYN_UNITS=<unit> SYN_THREADS=3`` on commit
-``2661551`` with 500 ps at every port, except those of ``cm_comb``, which are from
-``SYN_THREADS=4`` on ``f220b1c``. The synthesis notes list each unit's latest path.
+The synthesis figures are from ``make synth SYN_UNITS=<unit> SYN_THREADS=4`` on commit
+``de611bf``. The synthesis notes list each unit's latest path.
 
 Rules decided here
 ------------------

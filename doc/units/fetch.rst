@@ -271,8 +271,8 @@ The line and branch coverage of ``rtl/fetch`` in the top-level coverage build is
 coverage notes.
 
 Synthesized alone at the production size by ``make synth`` under the port budgets, the
-unit is 94,758 cells (21,482 registers) with 384 ``fakeregfile_64x64`` macros and meets
-2,500 ps with 8 ps to spare (synthesis notes, Results per unit). At the small size its rings take 48 such
+unit is 96,560 cells (21,489 registers) with 384 ``fakeregfile_64x64`` macros and meets
+2,500 ps with 6 ps to spare (synthesis notes, Results per unit). At the small size its rings take 48 such
 macros, 20 for each sample ring and 8 for the estimate ring.
 
 Four faults, each applied to a copy of the RTL, show what the directed phases reach. Each

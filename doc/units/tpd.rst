@@ -238,8 +238,8 @@ from an integer model of the scalar steps.
      - pass, checker quiet
    * - synthesis of ``cm_tpd`` at full size, slow corner, 2,500 ps, layout estimate,
        border budgets
-     - 564,511 cells (63,253 registers, 832 register-file macros of 190,798 um2), met
-       with 39 ps to spare, latest path from a lane's data register into its twiddle
+     - 565,559 cells (63,286 registers, 832 register-file macros of 190,798 um2), met
+       with 10 ps to spare, latest path from a lane's data register into its twiddle
        products
    * - the same at the small size (4 layers, 6 PRBs, 24 allocations)
      - 517,551 cells (60,893 registers, 208 register-file macros), met with 3 ps to
@@ -247,7 +247,8 @@ from an integer model of the scalar steps.
 
 The paired passes leave the arithmetic unchanged, so the errors are those of the earlier
 lanes and every output is bit-exact against the integer model. The synthesis figures come
-from ``make synth`` with ``cm_tpd`` as the only unit, on ``9e4b249``.
+from ``make synth`` with ``cm_tpd`` as the only unit, at full size on ``de611bf`` and at
+the small size on ``9e4b249``.
 Each lane keeps its own copy of the twiddle registers (1,872 flops more, 576 fewer in the
 sequencer), so a twiddle register drives the multipliers of one lane, where it drove 26
 across the 13 lanes. The copies are marked to be kept: without that, synthesis merged

@@ -309,7 +309,7 @@ Synthesis
 
 Both units were synthesized whole at full size under the port budgets of
 ``syn/budgets.tsv`` by ``make synth SYN_UNITS=<unit> SYN_THREADS=4`` at its default medium
-effort on ``8fab57a``, with the reciprocal chosen by ``kv``, the seven-cycle pivot
+effort on ``de611bf``, with the reciprocal chosen by ``kv``, the seven-cycle pivot
 reciprocal and the solve stage with the entry in its product sum.
 
 .. list-table::
@@ -321,15 +321,16 @@ reciprocal and the solve stage with the entry in its product sum.
      - Slack of the layout estimate
      - Latest path
    * - ``cm_chol``
-     - 1,018,009
-     - 145,769
-     - +28 ps
+     - 1,031,285
+     - 145,770
+     - -2 ps (missed)
      - a partial product of ``T = P y`` to its sum
    * - ``cm_solve``
-     - 3,595,195
-     - 496,085
+     - 3,621,154
+     - 496,108
      - +2 ps
-     - a partial product of an entry update to the high half of its split sum
+     - the slot register of the scalar pipeline through the record select to a
+       partial product of the gain
 
 Before these changes ``cm_solve`` missed by 4 ps on the 44-bit entry update. With only
 the borrow moved into the saturation cycle it missed by 52 ps on the scaled pivot's
