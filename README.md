@@ -64,11 +64,11 @@ the reports of malformed allocations in an aborted slot carry no aborted flag. E
 laid-out block now leaves reset through a stage flop of its own, so that its layout times
 the release, and every border between laid-out blocks has port budgets that sum to one
 period (`syn/budgets.tsv`, checked by `make synth-budgets`), with the writer laid out
-whole. No block has been laid out on the current RTL yet. That, the targets that are still
-missed (three units 2 ps to 21 ps short of the clock in synthesis at full size, facts
-read from the RTL in the composed abort bound and one link of the exactly-once writes in
-the formal proofs, and whole-unit equivalence of two synthesized
-units) and every other open item are listed in [doc/known_issues.rst](doc/known_issues.rst).
+whole. No block has been laid out on the current RTL yet. That, the targets that are
+still missed (three units 2 ps to 21 ps short of the clock in synthesis at full size,
+facts read from the RTL in the composed abort bound and one link of the exactly-once
+writes in the formal proofs, and whole-unit equivalence of two synthesized units) and
+every other open item are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 MMSE-IRC, the first item of later work, is in the RTL and tested at the top level with
 the rest. A PRB with no virtual column is computed exactly as in release 1.0, so every
