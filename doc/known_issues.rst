@@ -41,14 +41,14 @@ Missed targets
   at ``ctl_drd_ready`` and 2.8 ps at ``ctl_cmd_ready``, each driven by gates after a
   register whose clock arrives about 420 ps late in the layout (``pnr/README.rst``,
   Results).
-* Synthesis at full size and 2,500 ps (``make synth``). By the layout estimate
-  ``cm_cond`` misses by 21 ps on an add in the first level of its residual power tree,
-  ``cm_gram`` by 19 ps on a Gram cell product after the row broadcast, and ``cm_chol`` by
-  2 ps on the sum of the ``T = P y`` partial products. Synthesis at medium effort spends
-  the spare time of every path on area, so relief in the RTL tends to be taken back.
-  Holding the Gram row register twice, which halved its fan-out, left ``cm_gram`` 78 ps
-  short. At high effort ``cm_gram`` and ``cm_chol`` meet and ``cm_cond`` misses by 1 ps
-  (``syn/README.rst``, Results per unit). Two attempts were made.
+* Synthesis of ``cm_cond`` at full size misses 2,500 ps by 1 ps in the estimate of
+  synthesis (``make synth``), on a level of the column-norm adder tree of its first pass.
+  At medium effort it missed by 21 ps, ``cm_gram`` by 19 ps and ``cm_chol`` by 2 ps, so
+  these three run at high effort (``syn/README.rst``, Results per unit), where
+  ``cm_gram`` meets with 5 ps and ``cm_chol`` with 0 ps. Holding the Gram row register
+  twice, which halved its fan-out, left ``cm_gram`` 78 ps short at medium effort, because
+  synthesis spent the time on area. Two attempts were made. The layout of ``cm_cond`` at
+  its reduced size meets with 31.5 ps.
 
 Sign-off steps not yet run
 --------------------------

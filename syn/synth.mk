@@ -5,6 +5,9 @@ SYN_BUILD ?= build/syn
 SYN_PARAMS ?= LAYERS=16 ANTENNAS=64 PRBS=273 ALLOCS=24
 SYN_THREADS ?= $(shell nproc)
 SYN_EFFORT ?= medium
+# Units whose latest paths miss at medium effort by a few ps, because medium effort
+# spends the spare time of every path on area (syn/README.rst, Results per unit)
+SYN_EFFORT_HIGH ?= cm_cond cm_gram cm_chol
 SYN_MEMORY_MAX_BITS ?= 4096
 
 # RVT cells at the SS corner, then the macros that the RAM wrappers can choose
@@ -63,7 +66,9 @@ synth: synth-libs
 	for unit in $(SYN_UNITS); do \
 	  echo "synthesizing $$unit"; \
 	  mkdir -p $(SYN_BUILD)/$$unit; \
-	  $(SYN_ENV) SYNTH_TOP=$$unit SYNTH_OUT=$(SYN_BUILD)/$$unit \
+	  effort=$(SYN_EFFORT); \
+	  case " $(SYN_EFFORT_HIGH) " in *" $$unit "*) effort=high ;; esac; \
+	  $(SYN_ENV) SYNTH_EFFORT=$$effort SYNTH_TOP=$$unit SYNTH_OUT=$(SYN_BUILD)/$$unit \
 	    $(SYNTH_RUN) > $(SYN_BUILD)/$$unit/synth.log 2>&1 || { \
 	    echo "$$unit failed, see $(SYN_BUILD)/$$unit/synth.log"; status=1; }; \
 	done; \
