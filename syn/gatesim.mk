@@ -93,7 +93,7 @@ gatesim-synth: synth-libs gatesim-source
 # A later snapshot may drive the checks of a netlist only where the RTL, the constraints
 # and the synthesis script are the same in both commits. The make files and the wrapper
 # script are left out, so a change to the gate-level settings needs a new netlist.
-GATE_SYNTH_INPUTS := rtl syn/cm_top.sdc tools/synth.tcl
+GATE_SYNTH_INPUTS := rtl syn/cm_top.sdc syn/budgets.sdc syn/budgets.tsv tools/synth.tcl
 
 gatesim-source-check: gatesim-snapshot-check
 	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST)"; exit 1; }
