@@ -25,12 +25,6 @@ Missed targets
   proved module by module only. The other ten units are proved whole on the current RTL,
   ``cm_demap``, ``cm_demap_tp``, ``cm_solve`` and ``cm_wr`` with their reset named
   (``syn/gatesim.rst``).
-* Whole-design synthesis at 4 layers, 8 antennas and 6 PRBs misses the clock by 317 ps
-  (``make gatesim-synth`` on ``26e47c8``). The W data and strobe outputs of ``cm_top``
-  take the default output budget of 1,900 ps, because ``syn/budgets.tsv`` has no
-  ``cm_top`` row for them where ``cm_wr`` has 1,500 ps, and the W FIFO's read multiplexer
-  drives them after its last register. ``make synth-budgets`` checks border nets only, so
-  it does not see the chip ports (``syn/gatesim.rst``, Results).
 * Layout sign-off of ``cm_wr``. It routes with no DRC and meets setup and hold at both
   corners, but the layout report's reset tree check fails, so the flow stops before the
   proof. The writer takes ``rst_n`` rather than ``rst_in_n``, keeps the stage flops of
