@@ -1,6 +1,6 @@
 // Reset release checks of cm_top: one release edge for every block, and quiet ports until then.
 module cm_reset_sva #(
-    parameter integer BLOCKS = 35
+    parameter integer BLOCKS = 27
 ) (
     input wire clk,
     input wire rst_n,
@@ -70,7 +70,7 @@ module cm_reset_sva #(
 endmodule
 
 bind cm_top cm_reset_sva #(
-    .BLOCKS(35)
+    .BLOCKS(27)
 ) u_reset_sva (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -102,15 +102,7 @@ bind cm_top cm_reset_sva #(
       u_tpd.g_lane[10].u_lane.rst_n,
       u_tpd.g_lane[11].u_lane.rst_n,
       u_tpd.g_lane[12].u_lane.rst_n,
-      u_wr.u_ctx.rst_n,
-      u_wr.u_chunk.u_sched.rst_n,
-      u_wr.u_chunk.u_img.rst_n,
-      u_wr.u_stage.rst_n,
-      u_wr.u_rpt.rst_n,
-      u_wr.u_tp.rst_n,
-      u_wr.u_axi.rst_n,
-      u_wr.u_zf.rst_n,
-      u_wr.u_cqe.rst_n
+      u_wr.rst_n
     }),
     .s_axil_awready (s_axil_awready),
     .s_axil_wready  (s_axil_wready),

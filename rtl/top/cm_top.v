@@ -718,7 +718,7 @@ module cm_top #(
       .ALLOCS  (ALLOCS)
   ) u_wr (
       .clk               (clk),
-      .rst_n             (rst_sync_n),
+      .rst_in_n          (rst_sync_n),
       .ctl_clear         (ctl_clear),
       .ctl_quiesce       (ctl_quiesce),
       .wr_idle           (wr_idle),

@@ -6,7 +6,7 @@ module cm_wr #(
     parameter integer ALLOCS   = 24
 ) (
     clk,
-    rst_n,
+    rst_in_n,
     ctl_clear,
     ctl_quiesce,
     wr_idle,
@@ -89,7 +89,7 @@ module cm_wr #(
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_in_n;
   input wire ctl_clear;
   input wire ctl_quiesce;
   output wire wr_idle;
@@ -174,6 +174,15 @@ module cm_wr #(
   localparam integer BEAT = ANTENNAS;
   localparam integer DW = 8 * ANTENNAS;
 
+  // RESET STAGE
+  wire rst_n;
+
+  cm_rst_stage u_rst_stage (
+      .clk     (clk),
+      .rst_in_n(rst_in_n),
+      .rst_n   (rst_n)
+  );
+
   // STAGING
   wire                    rd_buf;
   wire                    rd_release;
@@ -185,7 +194,7 @@ module cm_wr #(
       .LAYERS(LAYERS)
   ) u_stage (
       .clk         (clk),
-      .rst_in_n    (rst_n),
+      .rst_n       (rst_n),
       .ctl_clear   (ctl_clear),
       .dm_llr_valid(dm_llr_valid),
       .dm_llr_ready(dm_llr_ready),
@@ -373,7 +382,7 @@ module cm_wr #(
       .ALLOCS  (ALLOCS)
   ) u_tp (
       .clk           (clk),
-      .rst_in_n      (rst_n),
+      .rst_n         (rst_n),
       .ctl_clear     (ctl_clear),
       .ctl_tab       (ctl_tab),
       .ctl_abort     (ctl_abort),
@@ -414,7 +423,7 @@ module cm_wr #(
       .ALLOCS  (ALLOCS)
   ) u_zf (
       .clk          (clk),
-      .rst_in_n     (rst_n),
+      .rst_n        (rst_n),
       .ctl_clear    (ctl_clear),
       .ctx_ar       (ctx_ar),
       .ctx_ndone    (ctx_ndone),
@@ -445,7 +454,7 @@ module cm_wr #(
       .ALLOCS  (ALLOCS)
   ) u_rpt (
       .clk           (clk),
-      .rst_in_n      (rst_n),
+      .rst_n         (rst_n),
       .ctl_clear     (ctl_clear),
       .ctx_ar        (ctx_ar),
       .ctx_acc       (ctx_acc),
@@ -480,7 +489,7 @@ module cm_wr #(
       .ANTENNAS(ANTENNAS)
   ) u_cqe (
       .clk          (clk),
-      .rst_in_n     (rst_n),
+      .rst_n        (rst_n),
       .ctl_clear    (ctl_clear),
       .ctl_cqe_valid(ctl_cqe_valid),
       .ctl_cqe_ready(ctl_cqe_ready),
@@ -509,7 +518,7 @@ module cm_wr #(
       .ALLOCS(ALLOCS)
   ) u_ctx (
       .clk            (clk),
-      .rst_in_n       (rst_n),
+      .rst_n          (rst_n),
       .ctl_clear      (ctl_clear),
       .tab_recs       ({ctl_tab[CM_BANK_W+:CTX_TAB_W], ctl_tab[0+:CTX_TAB_W]}),
       .ctl_abort      (ctl_abort),
@@ -603,7 +612,7 @@ module cm_wr #(
       .ANTENNAS(ANTENNAS)
   ) u_axi (
       .clk            (clk),
-      .rst_in_n       (rst_n),
+      .rst_n          (rst_n),
       .ctl_clear      (ctl_clear),
       .ctl_quiesce    (ctl_quiesce),
       .src_req_valid  (src_req_valid),

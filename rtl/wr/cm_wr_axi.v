@@ -3,7 +3,7 @@ module cm_wr_axi #(
     parameter integer ANTENNAS = 64
 ) (
     clk,
-    rst_in_n,
+    rst_n,
     ctl_clear,
     ctl_quiesce,
     src_req_valid,
@@ -47,7 +47,7 @@ module cm_wr_axi #(
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
-  input wire rst_in_n;
+  input wire rst_n;
   input wire ctl_clear;
   input wire ctl_quiesce;
 
@@ -88,15 +88,6 @@ module cm_wr_axi #(
   input wire [1:0] m_axi_w_bresp;
   input wire m_axi_w_bvalid;
   output wire m_axi_w_bready;
-
-  // RESET STAGE
-  wire rst_n;
-
-  cm_rst_stage u_rst_stage (
-      .clk     (clk),
-      .rst_in_n(rst_in_n),
-      .rst_n   (rst_n)
-  );
 
   localparam integer DW = 8 * ANTENNAS;
   localparam integer BEAT = ANTENNAS;

@@ -113,7 +113,7 @@ module cm_wr_chunk #(
       .ALLOCS  (ALLOCS)
   ) u_sched (
       .clk               (clk),
-      .rst_in_n          (rst_n),
+      .rst_n             (rst_n),
       .ctl_clear         (ctl_clear),
       .ctl_tab           (ctl_tab),
       .ctl_abort         (ctl_abort),
@@ -154,7 +154,7 @@ module cm_wr_chunk #(
       .ANTENNAS(ANTENNAS)
   ) u_img (
       .clk      (clk),
-      .rst_in_n (rst_n),
+      .rst_n    (rst_n),
       .ctl_clear(ctl_clear),
       .img_valid(img_valid),
       .img_full (img_full),

@@ -3,7 +3,7 @@ module cm_wr_cqe #(
     parameter integer ANTENNAS = 64
 ) (
     clk,
-    rst_in_n,
+    rst_n,
     ctl_clear,
     ctl_cqe_valid,
     ctl_cqe_ready,
@@ -39,7 +39,7 @@ module cm_wr_cqe #(
   localparam integer CQE_BEATS = 1 << CQE_IDX_W;
 
   input wire clk;
-  input wire rst_in_n;
+  input wire rst_n;
   input wire ctl_clear;
 
   input wire ctl_cqe_valid;
@@ -62,15 +62,6 @@ module cm_wr_cqe #(
   input wire take;
   output wire [DW-1:0] beat_data;
   output wire [BEAT-1:0] beat_strb;
-
-  // RESET STAGE
-  wire rst_n;
-
-  cm_rst_stage u_rst_stage (
-      .clk     (clk),
-      .rst_in_n(rst_in_n),
-      .rst_n   (rst_n)
-  );
 
   reg  [CQE_BEATS*DW-1:0] cqe_img_q;
   reg                     cqe_busy_q;

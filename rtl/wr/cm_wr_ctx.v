@@ -4,7 +4,7 @@ module cm_wr_ctx #(
     parameter integer ALLOCS = 24
 ) (
     clk,
-    rst_in_n,
+    rst_n,
     ctl_clear,
     tab_recs,
     ctl_abort,
@@ -99,7 +99,7 @@ module cm_wr_ctx #(
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
-  input wire rst_in_n;
+  input wire rst_n;
   input wire ctl_clear;
 
   // Each bank's slot record and its first ALLOCS allocation records, the only part of the
@@ -208,15 +208,6 @@ module cm_wr_ctx #(
   output wire [15:0] wr_done_wrerr;
   output wire [15:0] wr_done_erased;
   output wire [7:0] wr_done_flags;
-
-  // RESET STAGE
-  wire rst_n;
-
-  cm_rst_stage u_rst_stage (
-      .clk     (clk),
-      .rst_in_n(rst_in_n),
-      .rst_n   (rst_n)
-  );
 
   reg run_q;
   reg [1:0] ack_q;

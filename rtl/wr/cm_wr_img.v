@@ -3,7 +3,7 @@ module cm_wr_img #(
     parameter integer ANTENNAS = 64
 ) (
     clk,
-    rst_in_n,
+    rst_n,
     ctl_clear,
     img_valid,
     img_full,
@@ -31,7 +31,7 @@ module cm_wr_img #(
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
-  input wire rst_in_n;
+  input wire rst_n;
   input wire ctl_clear;
 
   // CHUNK IMAGE
@@ -53,15 +53,6 @@ module cm_wr_img #(
   output wire [8*ANTENNAS-1:0] beat_data;
   output wire [ANTENNAS-1:0] beat_strb;
   output wire busy;
-
-  // RESET STAGE
-  wire rst_n;
-
-  cm_rst_stage u_rst_stage (
-      .clk     (clk),
-      .rst_in_n(rst_in_n),
-      .rst_n   (rst_n)
-  );
 
   localparam integer BEAT = ANTENNAS;
   localparam integer DW = 8 * ANTENNAS;

@@ -4,7 +4,7 @@ module cm_wr_rpt #(
     parameter integer ALLOCS   = 24
 ) (
     clk,
-    rst_in_n,
+    rst_n,
     ctl_clear,
     ctx_ar,
     ctx_acc,
@@ -42,7 +42,7 @@ module cm_wr_rpt #(
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
-  input wire rst_in_n;
+  input wire rst_n;
   input wire ctl_clear;
 
   input wire [WR_CTX*ALLOCS*CM_AR_W-1:0] ctx_ar;
@@ -78,15 +78,6 @@ module cm_wr_rpt #(
   input wire take;
   output wire [8*ANTENNAS-1:0] beat_data;
   output wire [ANTENNAS-1:0] beat_strb;
-
-  // RESET STAGE
-  wire rst_n;
-
-  cm_rst_stage u_rst_stage (
-      .clk     (clk),
-      .rst_in_n(rst_in_n),
-      .rst_n   (rst_n)
-  );
 
   localparam integer BEAT = ANTENNAS;
   localparam integer DW = 8 * ANTENNAS;

@@ -5,7 +5,7 @@ module cm_wr_sched #(
     parameter integer ALLOCS   = 24
 ) (
     clk,
-    rst_in_n,
+    rst_n,
     ctl_clear,
     ctl_tab,
     ctl_abort,
@@ -49,7 +49,7 @@ module cm_wr_sched #(
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
-  input wire rst_in_n;
+  input wire rst_n;
   input wire ctl_clear;
 
   // The slot records and any records past ALLOCS are not read here.
@@ -94,15 +94,6 @@ module cm_wr_sched #(
   output wire [4:0] img_alloc;
   output wire [(384+ANTENNAS)*8-1:0] img_data;
   output wire busy;
-
-  // RESET STAGE
-  wire rst_n;
-
-  cm_rst_stage u_rst_stage (
-      .clk     (clk),
-      .rst_in_n(rst_in_n),
-      .rst_n   (rst_n)
-  );
 
   localparam integer BEAT = ANTENNAS;
   localparam integer BEAT_W = $clog2(BEAT);

@@ -3,7 +3,7 @@ module cm_wr_stage #(
     parameter integer LAYERS = 16
 ) (
     input wire clk,
-    input wire rst_in_n,
+    input wire rst_n,
     input wire ctl_clear,
 
     input  wire                 dm_llr_valid,
@@ -28,15 +28,6 @@ module cm_wr_stage #(
   /* verilator lint_off UNUSEDPARAM */
   `include "cm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
-
-  // RESET STAGE
-  wire rst_n;
-
-  cm_rst_stage u_rst_stage (
-      .clk     (clk),
-      .rst_in_n(rst_in_n),
-      .rst_n   (rst_n)
-  );
 
   localparam integer ITEM_W = LAYERS * 64;
   localparam integer JOB_W = 58 + 16 * LAYERS;

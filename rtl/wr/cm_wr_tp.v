@@ -4,7 +4,7 @@ module cm_wr_tp #(
     parameter integer ALLOCS   = 24
 ) (
     clk,
-    rst_in_n,
+    rst_n,
     ctl_clear,
     ctl_tab,
     ctl_abort,
@@ -48,7 +48,7 @@ module cm_wr_tp #(
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
-  input wire rst_in_n;
+  input wire rst_n;
   input wire ctl_clear;
 
   input wire [2*CM_BANK_W-1:0] ctl_tab;
@@ -88,15 +88,6 @@ module cm_wr_tp #(
   output wire [8*ANTENNAS-1:0] beat_data;
   output wire [ANTENNAS-1:0] beat_strb;
   output wire busy;
-
-  // RESET STAGE
-  wire rst_n;
-
-  cm_rst_stage u_rst_stage (
-      .clk     (clk),
-      .rst_in_n(rst_in_n),
-      .rst_n   (rst_n)
-  );
 
   localparam integer BEAT = ANTENNAS;
   localparam integer BEAT_W = $clog2(BEAT);

@@ -4,7 +4,7 @@ module cm_wr_zf #(
     parameter integer ALLOCS   = 24
 ) (
     clk,
-    rst_in_n,
+    rst_n,
     ctl_clear,
     ctx_ar,
     ctx_ndone,
@@ -38,7 +38,7 @@ module cm_wr_zf #(
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
-  input wire rst_in_n;
+  input wire rst_n;
   input wire ctl_clear;
 
   input wire [WR_CTX*ALLOCS*CM_AR_W-1:0] ctx_ar;
@@ -67,15 +67,6 @@ module cm_wr_zf #(
   input wire take;
   output wire [8*ANTENNAS-1:0] beat_data;
   output wire [ANTENNAS-1:0] beat_strb;
-
-  // RESET STAGE
-  wire rst_n;
-
-  cm_rst_stage u_rst_stage (
-      .clk     (clk),
-      .rst_in_n(rst_in_n),
-      .rst_n   (rst_n)
-  );
 
   localparam integer BEAT = ANTENNAS;
   localparam integer SLOTS = WR_CTX * ALLOCS;

@@ -25,6 +25,15 @@ module wr_bench #(
   logic clk = 1'b0;
   always #1 clk = ~clk;
   logic rst_n = 1'b0;
+
+  // Reset is low from time zero, so the writer's reset stage starts unknown and the
+  // registers behind it would see no falling edge before the first clock edge. The stage
+  // is pulsed once to give them one.
+  initial begin
+    force u_dut.u_rst_stage.stage_q = 1'b1;
+    #0.1 force u_dut.u_rst_stage.stage_q = 1'b0;
+    #0.1 release u_dut.u_rst_stage.stage_q;
+  end
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
   int errors = 0;
@@ -110,7 +119,7 @@ module wr_bench #(
       .ALLOCS  (ALLOCS)
   ) u_dut (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_in_n          (rst_n),
       .ctl_clear         (ctl_clear),
       .ctl_quiesce       (ctl_quiesce),
       .wr_idle           (wr_idle),
