@@ -13,8 +13,8 @@ cover: depth 16
 smtbmc yices
 
 [script]
-prove: read_slang -I . cm_rst_stage.v fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v cm_ram_2p.v cm_wr_sum.v cm_wr_alloc.v cm_wr_ctx.v cm_ctl_bank.v cm_formal_chain.sv --top cm_formal_chain
-cover: read_slang -I . cm_rst_stage.v -D COVER fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v cm_ram_2p.v cm_wr_sum.v cm_wr_alloc.v cm_wr_ctx.v cm_ctl_bank.v cm_formal_chain.sv --top cm_formal_chain
+prove: read_slang -I . fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v cm_ram_2p.v cm_wr_sum.v cm_wr_alloc.v cm_wr_ctx.v cm_ctl_bank.v cm_formal_chain.sv --top cm_formal_chain
+cover: read_slang -I . -D COVER fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v cm_ram_2p.v cm_wr_sum.v cm_wr_alloc.v cm_wr_ctx.v cm_ctl_bank.v cm_formal_chain.sv --top cm_formal_chain
 prep -top cm_formal_chain
 cutpoint w:u_ctx.done_ok
 flatten
@@ -22,7 +22,6 @@ setundef -anyseq
 opt_clean
 
 [files]
-../rtl/common/cm_rst_stage.v
 ../rtl/include/cm_defs.vh
 ../rtl/include/cm_tab.vh
 ../rtl/include/cm_wr.vh

@@ -10,7 +10,7 @@ drain: depth 14
 drain: smtbmc yices
 
 [script]
-drain: read_slang -I . cm_rst_stage.v cm_fifo.v cm_wr_axi.v cm_formal_bresp.sv --top cm_formal_bresp
+drain: read_slang -I . cm_fifo.v cm_wr_axi.v cm_formal_bresp.sv --top cm_formal_bresp
 prep -top cm_formal_bresp
 flatten
 memory_map
@@ -20,7 +20,6 @@ setundef -anyseq
 opt_clean
 
 [files]
-../rtl/common/cm_rst_stage.v
 ../rtl/include/cm_defs.vh
 ../rtl/include/cm_wr.vh
 ../rtl/common/cm_fifo.v

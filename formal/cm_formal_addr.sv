@@ -1,6 +1,6 @@
 module cm_formal_addr (
     clk,
-    rst_in_n,
+    rst_n,
     ctl_clear,
     ctl_tab,
     ctl_abort,
@@ -21,8 +21,7 @@ module cm_formal_addr (
   localparam integer JOB_W = 58 + 16 * LAYERS;
 
   input wire clk;
-  input wire rst_in_n;
-  wire rst_n = u_sched.rst_n;  // the unit's staged reset
+  input wire rst_n;
   input wire ctl_clear;
   input wire [2*CM_BANK_W-1:0] ctl_tab;
   input wire [1:0] ctl_abort;
@@ -44,7 +43,7 @@ module cm_formal_addr (
       .ALLOCS  (ALLOCS)
   ) u_sched (
       .clk               (clk),
-      .rst_in_n          (rst_in_n),
+      .rst_n             (rst_n),
       .ctl_clear         (ctl_clear),
       .ctl_tab           (ctl_tab),
       .ctl_abort         (ctl_abort),
@@ -192,8 +191,8 @@ module cm_formal_addr (
   end
 
   always @(*) begin
-    if (init_q) assume (!rst_in_n && ref_equal);
-    else assume (rst_in_n);
+    if (init_q) assume (!rst_n && ref_equal);
+    else assume (rst_n);
     if (issue) assume (on_symbol[pick]);
     if (rd_full || issue) begin
       assume (job_sym < 4'd14);

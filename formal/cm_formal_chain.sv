@@ -1,6 +1,6 @@
 module cm_formal_chain (
     clk,
-    rst_in_n,
+    rst_n,
     clear,
     cycle,
     fill_bank,
@@ -32,8 +32,7 @@ module cm_formal_chain (
   localparam integer TAB_W = CM_SR_W + ALLOCS * CM_AR_W;
 
   input wire clk;
-  input wire rst_in_n;
-  wire rst_n = u_ctx.rst_n;  // the unit's staged reset
+  input wire rst_n;
   input wire clear;
   input wire [63:0] cycle;
   input wire fill_bank;
@@ -114,7 +113,7 @@ module cm_formal_chain (
       .ALLOCS(ALLOCS)
   ) u_ctx (
       .clk            (clk),
-      .rst_in_n       (rst_in_n),
+      .rst_n          (rst_n),
       .ctl_clear      (clear),
       .tab_recs       (tab_recs),
       .ctl_abort      (ctl_abort),
@@ -243,8 +242,8 @@ module cm_formal_chain (
   integer b, c, k;
 
   always @(*) begin
-    if (init_q) assume (!rst_in_n);
-    else assume (rst_in_n);
+    if (init_q) assume (!rst_n);
+    else assume (rst_n);
     if (!init_q) begin
       assume (!clear);
       assume (!go_live || ready_valid);

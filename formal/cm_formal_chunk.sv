@@ -1,6 +1,6 @@
 module cm_formal_chunk (
     clk,
-    rst_in_n,
+    rst_n,
     ctl_clear,
     ctl_tab,
     ctl_abort,
@@ -23,8 +23,7 @@ module cm_formal_chunk (
   localparam integer JOB_W = 58 + 16 * LAYERS;
 
   input wire clk;
-  input wire rst_in_n;
-  wire rst_n = u_chunk.u_sched.rst_n;  // the unit's staged reset
+  input wire rst_n;
   input wire ctl_clear;
   input wire [2*CM_BANK_W-1:0] ctl_tab;
   input wire [1:0] ctl_abort;
@@ -49,7 +48,7 @@ module cm_formal_chunk (
       .ALLOCS  (ALLOCS)
   ) u_chunk (
       .clk               (clk),
-      .rst_n             (rst_in_n),
+      .rst_n             (rst_n),
       .ctl_clear         (ctl_clear),
       .ctl_tab           (ctl_tab),
       .ctl_abort         (ctl_abort),
@@ -169,8 +168,8 @@ module cm_formal_chunk (
   // A staged job and its table bank stay unchanged until the job is released, and a
   // context stays valid while its job runs. Writes are granted only while offered.
   always @(*) begin
-    if (init_q) assume (!rst_in_n);
-    else assume (rst_in_n);
+    if (init_q) assume (!rst_n);
+    else assume (rst_n);
     if (rst_n && !init_q && running_q) begin
       assume (rd_full);
       assume (rd_job == job_q);

@@ -1,6 +1,6 @@
 module cm_formal_cq (
     input wire        clk,
-    input wire        rst_in_n,
+    input wire        rst_n,
     input wire        clear,
     input wire [39:5] cfg_cq_base,
     input wire [ 8:0] cfg_cq_size,
@@ -21,8 +21,6 @@ module cm_formal_cq (
     input wire        resp_err,
     input wire        watch
 );
-
-  wire rst_n = u_cqe.rst_n;  // the unit's staged reset
 
   localparam integer ANTENNAS = 8;
   localparam integer ENTRY_W = 2;
@@ -92,7 +90,7 @@ module cm_formal_cq (
       .ANTENNAS(ANTENNAS)
   ) u_cqe (
       .clk          (clk),
-      .rst_in_n     (rst_in_n),
+      .rst_n        (rst_n),
       .ctl_clear    (clear),
       .ctl_cqe_valid(ctl_cqe_valid),
       .ctl_cqe_ready(ctl_cqe_ready),
@@ -121,8 +119,8 @@ module cm_formal_cq (
   end
 
   always @(*) begin
-    if (init_q) assume (!rst_in_n);
-    else assume (rst_in_n);
+    if (init_q) assume (!rst_n);
+    else assume (rst_n);
   end
 
   // CONTROL SIDE

@@ -1,6 +1,6 @@
 module cm_formal_ctx (
     clk,
-    rst_in_n,
+    rst_n,
     ctl_clear,
     ctl_abort,
     ctl_slot_valid,
@@ -21,8 +21,7 @@ module cm_formal_ctx (
   localparam integer TAB_W = CM_SR_W + ALLOCS * CM_AR_W;
 
   input wire clk;
-  input wire rst_in_n;
-  wire rst_n = u_ctx.rst_n;  // the unit's staged reset
+  input wire rst_n;
   input wire ctl_clear;
   input wire [1:0] ctl_abort;
   input wire ctl_slot_valid;
@@ -87,7 +86,7 @@ module cm_formal_ctx (
       .ALLOCS(ALLOCS)
   ) u_ctx (
       .clk            (clk),
-      .rst_in_n       (rst_in_n),
+      .rst_n          (rst_n),
       .ctl_clear      (ctl_clear),
       .tab_recs       (tab_recs),
       .ctl_abort      (ctl_abort),
@@ -179,8 +178,8 @@ module cm_formal_ctx (
   end
 
   always @(*) begin
-    if (init_q) assume (!rst_in_n);
-    else assume (rst_in_n);
+    if (init_q) assume (!rst_n);
+    else assume (rst_n);
   end
 
   // CONTEXT STATE

@@ -1,6 +1,6 @@
 module cm_formal_flight (
     clk,
-    rst_in_n,
+    rst_n,
     ctl_clear,
     ctl_tab,
     ctl_abort,
@@ -25,8 +25,7 @@ module cm_formal_flight (
   localparam integer JOB_W = 58 + 16 * LAYERS;
 
   input wire clk;
-  input wire rst_in_n;
-  wire rst_n = u_sched.rst_n;  // the unit's staged reset
+  input wire rst_n;
   input wire ctl_clear;
   input wire [2*CM_BANK_W-1:0] ctl_tab;
   input wire [1:0] ctl_abort;
@@ -54,7 +53,7 @@ module cm_formal_flight (
       .ALLOCS  (ALLOCS)
   ) u_sched (
       .clk               (clk),
-      .rst_in_n          (rst_in_n),
+      .rst_n             (rst_n),
       .ctl_clear         (ctl_clear),
       .ctl_tab           (ctl_tab),
       .ctl_abort         (ctl_abort),
@@ -94,7 +93,7 @@ module cm_formal_flight (
       .ANTENNAS(ANTENNAS)
   ) u_img (
       .clk      (clk),
-      .rst_in_n (rst_in_n),
+      .rst_n    (rst_n),
       .ctl_clear(ctl_clear),
       .img_valid(img_valid),
       .img_full (img_full),
@@ -122,8 +121,8 @@ module cm_formal_flight (
   end
 
   always @(*) begin
-    if (init_q) assume (!rst_in_n);
-    else assume (rst_in_n);
+    if (init_q) assume (!rst_n);
+    else assume (rst_n);
   end
 
   // ENVIRONMENT

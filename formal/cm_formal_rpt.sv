@@ -1,6 +1,6 @@
 module cm_formal_rpt (
     clk,
-    rst_in_n,
+    rst_n,
     ctl_clear,
     ctx_ar,
     ctx_acc,
@@ -28,8 +28,7 @@ module cm_formal_rpt (
   `include "cm_wr.vh"
 
   input wire clk;
-  input wire rst_in_n;
-  wire rst_n = u_rpt.rst_n;  // the unit's staged reset
+  input wire rst_n;
   input wire ctl_clear;
   input wire [WR_CTX*ALLOCS*CM_AR_W-1:0] ctx_ar;
   input wire [WR_CTX*ALLOCS*WR_ACC_W-1:0] ctx_acc;
@@ -58,7 +57,7 @@ module cm_formal_rpt (
       .ALLOCS  (ALLOCS)
   ) u_rpt (
       .clk          (clk),
-      .rst_in_n     (rst_in_n),
+      .rst_n        (rst_n),
       .ctl_clear    (ctl_clear),
       .ctx_ar       (ctx_ar),
       .ctx_acc      (ctx_acc),
@@ -105,8 +104,8 @@ module cm_formal_rpt (
   wire [8:0] beats_left = u_rpt.u_burst.push_q;
 
   always @(*) begin
-    if (init_q) assume (!rst_in_n);
-    else assume (rst_in_n);
+    if (init_q) assume (!rst_n);
+    else assume (rst_n);
     assume (!ctl_clear);
     if (!init_q) begin
       if (sum_grant) assume (sum_req);

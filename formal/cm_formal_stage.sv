@@ -1,6 +1,6 @@
 module cm_formal_stage (
     clk,
-    rst_in_n,
+    rst_n,
     ctl_clear,
     dm_llr_valid,
     dm_llr_kind,
@@ -18,8 +18,7 @@ module cm_formal_stage (
   localparam integer JOB_W = 58 + 16 * LAYERS;
 
   input wire clk;
-  input wire rst_in_n;
-  wire rst_n = u_stage.rst_n;  // the unit's staged reset
+  input wire rst_n;
   input wire ctl_clear;
   input wire dm_llr_valid;
   input wire [1:0] dm_llr_kind;
@@ -39,7 +38,7 @@ module cm_formal_stage (
       .LAYERS(LAYERS)
   ) u_stage (
       .clk         (clk),
-      .rst_in_n    (rst_in_n),
+      .rst_n       (rst_n),
       .ctl_clear   (ctl_clear),
       .dm_llr_valid(dm_llr_valid),
       .dm_llr_ready(dm_llr_ready),
@@ -127,8 +126,8 @@ module cm_formal_stage (
   // ENVIRONMENT
   // The reader releases only a full buffer.
   always @(*) begin
-    if (init_q) assume (!rst_in_n);
-    else assume (rst_in_n);
+    if (init_q) assume (!rst_n);
+    else assume (rst_n);
     if (rd_release) assume (rd_full);
   end
 

@@ -1,6 +1,6 @@
 module cm_formal_tpaddr (
     clk,
-    rst_in_n,
+    rst_n,
     ctl_clear,
     ctl_tab,
     ctl_abort,
@@ -21,8 +21,7 @@ module cm_formal_tpaddr (
   `include "cm_wr.vh"
 
   input wire clk;
-  input wire rst_in_n;
-  wire rst_n = u_tp.rst_n;  // the unit's staged reset
+  input wire rst_n;
   input wire ctl_clear;
   input wire [2*CM_BANK_W-1:0] ctl_tab;
   input wire [1:0] ctl_abort;
@@ -44,7 +43,7 @@ module cm_formal_tpaddr (
       .ALLOCS  (ALLOCS)
   ) u_tp (
       .clk           (clk),
-      .rst_in_n      (rst_in_n),
+      .rst_n         (rst_n),
       .ctl_clear     (ctl_clear),
       .ctl_tab       (ctl_tab),
       .ctl_abort     (ctl_abort),
@@ -134,8 +133,8 @@ module cm_formal_tpaddr (
   // A head names one of the table's allocations, and writes are granted only while
   // offered.
   always @(*) begin
-    if (init_q) assume (!rst_in_n && ref_equal);
-    else assume (rst_in_n);
+    if (init_q) assume (!rst_n && ref_equal);
+    else assume (rst_n);
     if (dt_llr_valid && dt_llr_kind == CM_KIND_HEAD) assume (head_alloc < ALLOCS);
     if (grant) assume (req_valid);
   end

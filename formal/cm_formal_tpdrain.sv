@@ -1,6 +1,6 @@
 module cm_formal_tpdrain (
     clk,
-    rst_in_n,
+    rst_n,
     ctl_tab,
     ctl_abort,
     bank_ctx_valid,
@@ -21,8 +21,7 @@ module cm_formal_tpdrain (
   `include "cm_wr.vh"
 
   input wire clk;
-  input wire rst_in_n;
-  wire rst_n = u_tp.rst_n;  // the unit's staged reset
+  input wire rst_n;
   input wire [2*CM_BANK_W-1:0] ctl_tab;
   input wire [1:0] ctl_abort;
   input wire [1:0] bank_ctx_valid;
@@ -45,7 +44,7 @@ module cm_formal_tpdrain (
       .ALLOCS  (ALLOCS)
   ) u_tp (
       .clk           (clk),
-      .rst_in_n      (rst_in_n),
+      .rst_n         (rst_n),
       .ctl_clear     (1'b0),
       .ctl_tab       (ctl_tab),
       .ctl_abort     (ctl_abort),
@@ -120,8 +119,8 @@ module cm_formal_tpdrain (
   wire data_phase = state == 3'd3;
 
   always @(*) begin
-    if (init_q) assume (!rst_in_n);
-    else assume (rst_in_n);
+    if (init_q) assume (!rst_n);
+    else assume (rst_n);
     if (dt_llr_valid && dt_llr_kind == CM_KIND_HEAD) begin
       assume (head_alloc < ALLOCS);
       assume (rec_nprb != 9'd0 && rec_nprb <= PRBS);

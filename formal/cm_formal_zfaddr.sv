@@ -1,6 +1,6 @@
 module cm_formal_zfaddr (
     clk,
-    rst_in_n,
+    rst_n,
     ctl_clear,
     ctx_ar,
     ctx_ndone,
@@ -25,8 +25,7 @@ module cm_formal_zfaddr (
   localparam integer SLOTS = WR_CTX * ALLOCS;
 
   input wire clk;
-  input wire rst_in_n;
-  wire rst_n = u_zf.rst_n;  // the unit's staged reset
+  input wire rst_n;
   input wire ctl_clear;
   input wire [SLOTS*CM_AR_W-1:0] ctx_ar;
   input wire [SLOTS*9-1:0] ctx_ndone;
@@ -51,7 +50,7 @@ module cm_formal_zfaddr (
       .ALLOCS  (ALLOCS)
   ) u_zf (
       .clk          (clk),
-      .rst_in_n     (rst_in_n),
+      .rst_n        (rst_n),
       .ctl_clear    (ctl_clear),
       .ctx_ar       (ctx_ar),
       .ctx_ndone    (ctx_ndone),
@@ -85,8 +84,8 @@ module cm_formal_zfaddr (
   end
 
   always @(*) begin
-    if (init_q) assume (!rst_in_n);
-    else assume (rst_in_n);
+    if (init_q) assume (!rst_n);
+    else assume (rst_n);
     assume (!ctl_clear);
   end
 

@@ -1,6 +1,6 @@
 module cm_formal_zfwait (
     clk,
-    rst_in_n,
+    rst_n,
     ctl_clear,
     ctl_quiesce,
     src_req_valid,
@@ -23,8 +23,7 @@ module cm_formal_zfwait (
   `include "cm_wr.vh"
 
   input wire clk;
-  input wire rst_in_n;
-  wire rst_n = u_axi.rst_n;  // the unit's staged reset
+  input wire rst_n;
   input wire ctl_clear;
   input wire ctl_quiesce;
   input wire [WR_SRCS-1:0] src_req_valid;
@@ -47,7 +46,7 @@ module cm_formal_zfwait (
       .ANTENNAS(ANTENNAS)
   ) u_axi (
       .clk            (clk),
-      .rst_in_n       (rst_in_n),
+      .rst_n          (rst_n),
       .ctl_clear      (ctl_clear),
       .ctl_quiesce    (ctl_quiesce),
       .src_req_valid  (src_req_valid),
@@ -92,8 +91,8 @@ module cm_formal_zfwait (
   end
 
   always @(*) begin
-    if (init_q) assume (!rst_in_n);
-    else assume (rst_in_n);
+    if (init_q) assume (!rst_n);
+    else assume (rst_n);
   end
 
   // SOURCES

@@ -14,8 +14,8 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-prove: read_slang -D HELP -I . cm_rst_stage.v cm_wr_pack.v cm_wr_sched.v cm_wr_burst.v cm_wr_img.v cm_formal_flight.sv --top cm_formal_flight
-cover: read_slang -D COVER -I . cm_rst_stage.v cm_wr_pack.v cm_wr_sched.v cm_wr_burst.v cm_wr_img.v cm_formal_flight.sv --top cm_formal_flight
+prove: read_slang -D HELP -I . cm_wr_pack.v cm_wr_sched.v cm_wr_burst.v cm_wr_img.v cm_formal_flight.sv --top cm_formal_flight
+cover: read_slang -D COVER -I . cm_wr_pack.v cm_wr_sched.v cm_wr_burst.v cm_wr_img.v cm_formal_flight.sv --top cm_formal_flight
 prep -top cm_formal_flight
 cutpoint w:u_sched.s4_addr_q
 flatten
@@ -26,7 +26,6 @@ setundef -anyseq
 opt_clean
 
 [files]
-../rtl/common/cm_rst_stage.v
 ../rtl/include/cm_defs.vh
 ../rtl/include/cm_tab.vh
 ../rtl/include/cm_wr.vh

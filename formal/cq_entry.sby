@@ -14,8 +14,8 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-prove: read_slang -I . cm_rst_stage.v cm_fifo.v cm_ctl_cq.v cm_wr_burst.v cm_wr_cqe.v cm_formal_cq.sv --top cm_formal_cq
-cover: read_slang -I . cm_rst_stage.v -D COVER cm_fifo.v cm_ctl_cq.v cm_wr_burst.v cm_wr_cqe.v cm_formal_cq.sv --top cm_formal_cq
+prove: read_slang -I . cm_fifo.v cm_ctl_cq.v cm_wr_burst.v cm_wr_cqe.v cm_formal_cq.sv --top cm_formal_cq
+cover: read_slang -I . -D COVER cm_fifo.v cm_ctl_cq.v cm_wr_burst.v cm_wr_cqe.v cm_formal_cq.sv --top cm_formal_cq
 prep -top cm_formal_cq
 flatten
 memory_map
@@ -24,7 +24,6 @@ setundef -anyseq
 opt_clean
 
 [files]
-../rtl/common/cm_rst_stage.v
 ../rtl/include/cm_defs.vh
 ../rtl/include/cm_ctl.vh
 ../rtl/include/cm_tab.vh

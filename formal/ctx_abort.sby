@@ -26,11 +26,11 @@ done_cover: smtbmc yices
 order: smtbmc yices
 
 [script]
-ack: read_slang -I . cm_rst_stage.v -D ACK fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v cm_ram_2p.v cm_wr_sum.v cm_wr_alloc.v cm_wr_ctx.v cm_formal_ctx.sv --top cm_formal_ctx
-ack_cover: read_slang -I . cm_rst_stage.v -D ACK fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v cm_ram_2p.v cm_wr_sum.v cm_wr_alloc.v cm_wr_ctx.v cm_formal_ctx.sv --top cm_formal_ctx
-done: read_slang -I . cm_rst_stage.v -D DONE fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v cm_ram_2p.v cm_wr_sum.v cm_wr_alloc.v cm_wr_ctx.v cm_formal_ctx.sv --top cm_formal_ctx
-order: read_slang -I . cm_rst_stage.v -D OLDER fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v cm_ram_2p.v cm_wr_sum.v cm_wr_alloc.v cm_wr_ctx.v cm_formal_ctx.sv --top cm_formal_ctx
-done_cover: read_slang -I . cm_rst_stage.v -D DONE -D COVER fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v cm_ram_2p.v cm_wr_sum.v cm_wr_alloc.v cm_wr_ctx.v cm_formal_ctx.sv --top cm_formal_ctx
+ack: read_slang -I . -D ACK fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v cm_ram_2p.v cm_wr_sum.v cm_wr_alloc.v cm_wr_ctx.v cm_formal_ctx.sv --top cm_formal_ctx
+ack_cover: read_slang -I . -D ACK fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v cm_ram_2p.v cm_wr_sum.v cm_wr_alloc.v cm_wr_ctx.v cm_formal_ctx.sv --top cm_formal_ctx
+done: read_slang -I . -D DONE fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v cm_ram_2p.v cm_wr_sum.v cm_wr_alloc.v cm_wr_ctx.v cm_formal_ctx.sv --top cm_formal_ctx
+order: read_slang -I . -D OLDER fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v cm_ram_2p.v cm_wr_sum.v cm_wr_alloc.v cm_wr_ctx.v cm_formal_ctx.sv --top cm_formal_ctx
+done_cover: read_slang -I . -D DONE -D COVER fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v cm_ram_2p.v cm_wr_sum.v cm_wr_alloc.v cm_wr_ctx.v cm_formal_ctx.sv --top cm_formal_ctx
 prep -top cm_formal_ctx
 ack: cutpoint w:u_ctx.done_ok
 ack_cover: cutpoint w:u_ctx.done_ok
@@ -42,7 +42,6 @@ setundef -anyseq
 opt_clean
 
 [files]
-../rtl/common/cm_rst_stage.v
 ../rtl/include/cm_defs.vh
 ../rtl/include/cm_tab.vh
 ../rtl/include/cm_wr.vh

@@ -13,14 +13,13 @@ order: depth 1
 smtbmc yices
 
 [script]
-prove: read_slang -I . cm_rst_stage.v cm_wr_burst.v cm_wr_rpt.v cm_formal_rpt.sv --top cm_formal_rpt
-order: read_slang -I . cm_rst_stage.v -D ORDER cm_wr_burst.v cm_wr_rpt.v cm_formal_rpt.sv --top cm_formal_rpt
+prove: read_slang -I . cm_wr_burst.v cm_wr_rpt.v cm_formal_rpt.sv --top cm_formal_rpt
+order: read_slang -I . -D ORDER cm_wr_burst.v cm_wr_rpt.v cm_formal_rpt.sv --top cm_formal_rpt
 prep -top cm_formal_rpt
 flatten
 opt_clean
 
 [files]
-../rtl/common/cm_rst_stage.v
 ../rtl/include/cm_defs.vh
 ../rtl/include/cm_tab.vh
 ../rtl/include/cm_wr.vh

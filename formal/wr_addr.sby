@@ -13,15 +13,14 @@ cover: depth 10
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -I . cm_rst_stage.v cm_wr_pack.v cm_wr_sched.v cm_formal_addr.sv --top cm_formal_addr
-cover: read_slang -D COVER -I . cm_rst_stage.v cm_wr_pack.v cm_wr_sched.v cm_formal_addr.sv --top cm_formal_addr
+prove: read_slang -I . cm_wr_pack.v cm_wr_sched.v cm_formal_addr.sv --top cm_formal_addr
+cover: read_slang -D COVER -I . cm_wr_pack.v cm_wr_sched.v cm_formal_addr.sv --top cm_formal_addr
 prep -top cm_formal_addr
 flatten
 peepopt
 opt_clean
 
 [files]
-../rtl/common/cm_rst_stage.v
 ../rtl/include/cm_defs.vh
 ../rtl/include/cm_tab.vh
 ../rtl/include/cm_wr.vh

@@ -13,8 +13,8 @@ cover: depth 14
 smtbmc yices
 
 [script]
-prove: read_slang -I . cm_rst_stage.v cm_wr_burst.v cm_wr_pack.v cm_wr_sched.v cm_wr_img.v cm_wr_chunk.v cm_formal_chunk.sv --top cm_formal_chunk
-cover: read_slang -D COVER -I . cm_rst_stage.v cm_wr_burst.v cm_wr_pack.v cm_wr_sched.v cm_wr_img.v cm_wr_chunk.v cm_formal_chunk.sv --top cm_formal_chunk
+prove: read_slang -I . cm_wr_burst.v cm_wr_pack.v cm_wr_sched.v cm_wr_img.v cm_wr_chunk.v cm_formal_chunk.sv --top cm_formal_chunk
+cover: read_slang -D COVER -I . cm_wr_burst.v cm_wr_pack.v cm_wr_sched.v cm_wr_img.v cm_wr_chunk.v cm_formal_chunk.sv --top cm_formal_chunk
 prep -top cm_formal_chunk
 cutpoint cm_wr_pack
 flatten
@@ -22,7 +22,6 @@ memory_map
 opt_clean
 
 [files]
-../rtl/common/cm_rst_stage.v
 ../rtl/include/cm_defs.vh
 ../rtl/include/cm_tab.vh
 ../rtl/include/cm_wr.vh

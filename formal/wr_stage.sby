@@ -13,15 +13,14 @@ cover: depth 12
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -I . cm_rst_stage.v cm_wr_stage.v cm_formal_stage.sv --top cm_formal_stage
-cover: read_slang -D COVER -I . cm_rst_stage.v cm_wr_stage.v cm_formal_stage.sv --top cm_formal_stage
+prove: read_slang -I . cm_wr_stage.v cm_formal_stage.sv --top cm_formal_stage
+cover: read_slang -D COVER -I . cm_wr_stage.v cm_formal_stage.sv --top cm_formal_stage
 prep -top cm_formal_stage
 flatten
 memory_map
 opt_clean
 
 [files]
-../rtl/common/cm_rst_stage.v
 ../rtl/include/cm_defs.vh
 ../rtl/include/cm_wr.vh
 ../rtl/wr/cm_wr_stage.v

@@ -13,15 +13,14 @@ cover: depth 8
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -I . cm_rst_stage.v cm_fifo.v cm_wr_burst.v cm_wr_tp.v cm_formal_tpaddr.sv --top cm_formal_tpaddr
-cover: read_slang -D COVER -I . cm_rst_stage.v cm_fifo.v cm_wr_burst.v cm_wr_tp.v cm_formal_tpaddr.sv --top cm_formal_tpaddr
+prove: read_slang -I . cm_fifo.v cm_wr_burst.v cm_wr_tp.v cm_formal_tpaddr.sv --top cm_formal_tpaddr
+cover: read_slang -D COVER -I . cm_fifo.v cm_wr_burst.v cm_wr_tp.v cm_formal_tpaddr.sv --top cm_formal_tpaddr
 prep -top cm_formal_tpaddr
 flatten
 peepopt
 opt_clean
 
 [files]
-../rtl/common/cm_rst_stage.v
 ../rtl/include/cm_defs.vh
 ../rtl/include/cm_tab.vh
 ../rtl/include/cm_wr.vh

@@ -13,8 +13,8 @@ cover: depth 40
 smtbmc yices
 
 [script]
-prove: read_slang -D TPDRAIN_GAP=4 -I . cm_rst_stage.v cm_fifo.v cm_wr_burst.v cm_wr_tp.v cm_formal_tpdrain.sv --top cm_formal_tpdrain
-cover: read_slang -D TPDRAIN_GAP=4 -D COVER -I . cm_rst_stage.v cm_fifo.v cm_wr_burst.v cm_wr_tp.v cm_formal_tpdrain.sv --top cm_formal_tpdrain
+prove: read_slang -D TPDRAIN_GAP=4 -I . cm_fifo.v cm_wr_burst.v cm_wr_tp.v cm_formal_tpdrain.sv --top cm_formal_tpdrain
+cover: read_slang -D TPDRAIN_GAP=4 -D COVER -I . cm_fifo.v cm_wr_burst.v cm_wr_tp.v cm_formal_tpdrain.sv --top cm_formal_tpdrain
 prep -top cm_formal_tpdrain
 flatten
 memory_map
@@ -24,7 +24,6 @@ setundef -anyseq
 opt_clean
 
 [files]
-../rtl/common/cm_rst_stage.v
 ../rtl/include/cm_defs.vh
 ../rtl/include/cm_tab.vh
 ../rtl/include/cm_wr.vh

@@ -16,15 +16,14 @@ steps_cover: depth 30
 smtbmc yices
 
 [script]
-prove: read_slang -I . cm_rst_stage.v cm_wr_burst.v cm_wr_zf.v cm_formal_zfaddr.sv --top cm_formal_zfaddr
-steps: read_slang -I . cm_rst_stage.v -D STEPS cm_wr_burst.v cm_wr_zf.v cm_formal_zfaddr.sv --top cm_formal_zfaddr
-steps_cover: read_slang -I . cm_rst_stage.v -D STEPS -D COVER cm_wr_burst.v cm_wr_zf.v cm_formal_zfaddr.sv --top cm_formal_zfaddr
+prove: read_slang -I . cm_wr_burst.v cm_wr_zf.v cm_formal_zfaddr.sv --top cm_formal_zfaddr
+steps: read_slang -I . -D STEPS cm_wr_burst.v cm_wr_zf.v cm_formal_zfaddr.sv --top cm_formal_zfaddr
+steps_cover: read_slang -I . -D STEPS -D COVER cm_wr_burst.v cm_wr_zf.v cm_formal_zfaddr.sv --top cm_formal_zfaddr
 prep -top cm_formal_zfaddr
 flatten
 opt_clean
 
 [files]
-../rtl/common/cm_rst_stage.v
 ../rtl/include/cm_defs.vh
 ../rtl/include/cm_tab.vh
 ../rtl/include/cm_wr.vh

@@ -20,11 +20,11 @@ fair_cover: smtbmc yices
 grant: smtbmc yices
 
 [script]
-push: read_slang -I . cm_rst_stage.v -D PUSH cm_fifo.v cm_wr_axi.v cm_formal_zfwait.sv --top cm_formal_zfwait
-grant: read_slang -I . cm_rst_stage.v -D GRANT cm_fifo.v cm_wr_axi.v cm_formal_zfwait.sv --top cm_formal_zfwait
-share: read_slang -I . cm_rst_stage.v -D SHARE cm_fifo.v cm_wr_axi.v cm_formal_zfwait.sv --top cm_formal_zfwait
-fair: read_slang -I . cm_rst_stage.v -D FAIR cm_fifo.v cm_wr_axi.v cm_formal_zfwait.sv --top cm_formal_zfwait
-fair_cover: read_slang -I . cm_rst_stage.v -D FAIR -D COVER cm_fifo.v cm_wr_axi.v cm_formal_zfwait.sv --top cm_formal_zfwait
+push: read_slang -I . -D PUSH cm_fifo.v cm_wr_axi.v cm_formal_zfwait.sv --top cm_formal_zfwait
+grant: read_slang -I . -D GRANT cm_fifo.v cm_wr_axi.v cm_formal_zfwait.sv --top cm_formal_zfwait
+share: read_slang -I . -D SHARE cm_fifo.v cm_wr_axi.v cm_formal_zfwait.sv --top cm_formal_zfwait
+fair: read_slang -I . -D FAIR cm_fifo.v cm_wr_axi.v cm_formal_zfwait.sv --top cm_formal_zfwait
+fair_cover: read_slang -I . -D FAIR -D COVER cm_fifo.v cm_wr_axi.v cm_formal_zfwait.sv --top cm_formal_zfwait
 prep -top cm_formal_zfwait
 push: cutpoint w:u_axi.bt_in_ready
 flatten
@@ -35,7 +35,6 @@ setundef -anyseq
 opt_clean
 
 [files]
-../rtl/common/cm_rst_stage.v
 ../rtl/include/cm_defs.vh
 ../rtl/include/cm_wr.vh
 ../rtl/common/cm_fifo.v

@@ -1,6 +1,6 @@
 module cm_miter_wr_tp (
     clk,
-    rst_in_n,
+    rst_n,
     ctl_clear,
     ctl_tab,
     ctl_abort,
@@ -31,8 +31,7 @@ module cm_miter_wr_tp (
   localparam [2:0] ST_IDLE = 3'd0;
 
   input wire clk;
-  input wire rst_in_n;
-  wire rst_n = u_gold.rst_n;  // the unit's staged reset
+  input wire rst_n;
   input wire ctl_clear;
   input wire [2*CM_BANK_W-1:0] ctl_tab;
   input wire [1:0] ctl_abort;
@@ -61,7 +60,7 @@ module cm_miter_wr_tp (
       .ALLOCS  (ALLOCS)
   ) u_gold (
       .clk           (clk),
-      .rst_in_n      (rst_in_n),
+      .rst_n         (rst_n),
       .ctl_clear     (ctl_clear),
       .ctl_tab       (ctl_tab),
       .ctl_abort     (ctl_abort),
@@ -102,7 +101,7 @@ module cm_miter_wr_tp (
       .ALLOCS  (ALLOCS)
   ) u_gate (
       .clk           (clk),
-      .rst_in_n      (rst_in_n),
+      .rst_n         (rst_n),
       .ctl_clear     (ctl_clear),
       .ctl_tab       (ctl_tab),
       .ctl_abort     (ctl_abort),
@@ -148,7 +147,7 @@ module cm_miter_wr_tp (
 
   always @(*) begin
     if (init_q) begin
-      assume (!rst_in_n);
+      assume (!rst_n);
       assume (u_gold.bank_q == u_gate.bank_q);
       assume (u_gold.ctx_q == u_gate.ctx_q);
       assume (u_gold.alloc_q == u_gate.alloc_q);

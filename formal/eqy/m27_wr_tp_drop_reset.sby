@@ -7,13 +7,12 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang -I . cm_rst_stage.v cm_fifo.v cm_wr_burst.v cm_wr_tp.v cm_wr_tp_mutant.v cm_miter_wr_tp.sv --top cm_miter_wr_tp
+read_slang -I . cm_fifo.v cm_wr_burst.v cm_wr_tp.v cm_wr_tp_mutant.v cm_miter_wr_tp.sv --top cm_miter_wr_tp
 prep -top cm_miter_wr_tp
 flatten
 opt_clean
 
 [files]
-@GOLD@/rtl/common/cm_rst_stage.v
 @GOLD@/rtl/include/cm_defs.vh
 @GOLD@/rtl/include/cm_tab.vh
 @GOLD@/rtl/include/cm_wr.vh
