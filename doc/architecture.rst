@@ -9,8 +9,8 @@ symbols are demapped to 8-bit max-log LLRs and written in codeword order. Single
 DFT-s-OFDM allocations pass through an IDFT store before demapping.
 
 There is one clock and one active-low asynchronous reset, synchronized on deassertion by
-``cm_rst_sync``. Every block that is laid out on its own (each unit, and each module of
-``cm_tpd`` and ``cm_wr``) passes the synchronized reset through one more flop,
+``cm_rst_sync``. Every block that is laid out on its own (each unit, ``cm_wr`` whole and
+each module of ``cm_tpd``) passes the synchronized reset through one more flop,
 ``cm_rst_stage``, whose output is the block's internal ``rst_n``. The stage clears at once
 and releases on the next clock edge, so every block leaves reset on the same edge, three
 edges after ``rst_n`` is sampled high, and each layout times the release from its own
@@ -284,8 +284,9 @@ bank, set at the deadline until the bank is released). Signals are named after t
 unit that drives them.
 
 A unit takes the synchronized reset on ``rst_in_n`` and resets itself from its own stage.
-``cm_tpd`` and ``cm_wr`` take it on ``rst_n`` and pass it unchanged to the ``rst_in_n`` of
-each of their blocks.
+``cm_wr`` does the same at its top and gives the staged ``rst_n`` to all of its modules.
+``cm_tpd`` takes the reset on ``rst_n`` and passes it unchanged to the ``rst_in_n`` of
+each of its blocks.
 
 .. list-table:: Control, fetch and write
    :header-rows: 1

@@ -37,7 +37,7 @@ Sign-off steps not yet run
 * Synthesis of the current RTL at full size. Every unit met under the border budgets on
   the commit that ``syn/README.rst`` names for it, but those commits differ, and later
   rows of the budget table and merges have changed some units since.
-* The net from the synchronizer's flop in ``cm_top`` to the stage flops of the 35 blocks
+* The net from the synchronizer's flop in ``cm_top`` to the stage flops of the 27 blocks
   is timed only against the input budget of each block's ``rst_in_n``, because no layout holds
   the whole design.
 * Whole-design synthesis runs at 4 layers, 8 antennas and 6 PRBs only, because at full
@@ -194,8 +194,8 @@ Weaknesses found by reasoning or by probes
 * The reset checks of ``cm_axi_sva`` and the unit checkers skip the first clock edge of a
   run, and those of ``cm_reset_sva`` the first two, because a two-state random start can
   hold the synchronized reset or a block's reset stage low with no edge to clear the
-  registers (seeds 3 and 12 of ``cm_top``). The fetch and W-path benches pulse their
-  units' reset stages at time zero for the same reason.
+  registers (seeds 3 and 12 of ``cm_top``). The fetch, W-path and writer benches pulse
+  their units' reset stages at time zero for the same reason.
 * The abort bound of ``cm_slot_sva`` rests on architecture budgets (W latency, 128-cycle
   interval, writer rate), not on interface promises, and is loose (the largest count is
   0.37 of it).

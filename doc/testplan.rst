@@ -32,7 +32,7 @@ Testbench
   reset checks start at the second clock edge, because a random two-state start can hold
   the synchronized reset with no edge to reset the registers behind it.
 * ``cm_reset_sva`` is bound into ``cm_top`` and checks from the third clock edge that the
-  internal reset of each of the 35 laid-out blocks equals the synchronizer's output
+  internal reset of each of the 27 laid-out blocks equals the synchronizer's output
   delayed by one edge (``reset_same_edge``), that no valid or ready output is high while
   any block is in reset (``reset_ports_quiet``), and that the register port's ready
   outputs stay low until the third edge at which ``rst_n`` is sampled high

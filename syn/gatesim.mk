@@ -242,7 +242,7 @@ gatesim-equiv-modules: gatesim-snapshot-check synth-libs
 # Where the checker gives no answer, Yosys and ABC prove the netlist that
 # gatesim-equiv-units kept for the unit, against the RTL of the same snapshot, with the
 # macros compared at their pins. Both designs start with every register at 0 and hold
-# the unit's reset port (rst_in_n, or rst_n on cm_tpd and cm_wr) low for two cycles, and
+# the unit's reset port (rst_in_n, or rst_n on cm_tpd) low for two cycles, and
 # the claim starts after that. An output bit counts only where the RTL gives it a known
 # value (syn/gatesim.rst).
 GATE_DSEC_UNITS ?= cm_demap cm_demap_tp cm_solve cm_wr cm_tpd
