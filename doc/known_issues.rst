@@ -31,16 +31,6 @@ Missed targets
   ``cm_top`` row for them where ``cm_wr`` has 1,500 ps, and the W FIFO's read multiplexer
   drives them after its last register. ``make synth-budgets`` checks border nets only, so
   it does not see the chip ports (``syn/gatesim.rst``, Results).
-* Layout sign-off of ``cm_wr``. It routes with no DRC and meets setup and hold at both
-  corners, but the layout report's reset tree check fails, so the flow stops before the
-  proof. The writer takes ``rst_n`` rather than ``rst_in_n``, keeps the stage flops of
-  its eight modules, and resets its DFT-s-OFDM input slice and ``dt_ready_q`` from the
-  port directly. A proof with ``rst_n`` named, run by hand, found the routed netlist
-  equal (``pnr/README.rst``, Results).
-* Layout timing of ``cm_fetch``. Setup at WC misses by 126.8 ps at ``fet_idle``, 11.1 ps
-  at ``ctl_drd_ready`` and 2.8 ps at ``ctl_cmd_ready``, each driven by gates after a
-  register whose clock arrives about 420 ps late in the layout (``pnr/README.rst``,
-  Results).
 * Synthesis of ``cm_cond`` at full size misses 2,500 ps by 1 ps in the estimate of
   synthesis (``make synth``), on a level of the column-norm adder tree of its first pass.
   At medium effort it missed by 21 ps, ``cm_gram`` by 19 ps and ``cm_chol`` by 2 ps, so

@@ -61,12 +61,11 @@ until it is granted, a report address that is not 64-byte aligned gets no report
 expected power of the burst check no longer saturates at high SNR, a full-load slot whose
 270-PRB DFT-s-OFDM allocation is 256QAM and holds the last PRB meets the slot target, and
 the reports of malformed allocations in an aborted slot carry no aborted flag. Every
-laid-out block but the writer now leaves reset through a stage flop of its own, so that
+laid-out block now leaves reset through a stage flop of its own, so that
 its layout times the release, and every border between laid-out blocks has port budgets
 that sum to one period (`syn/budgets.tsv`, checked by `make synth-budgets`), with the
-writer laid out whole. Every block has been laid out on the current RTL, and two miss:
-`cm_fetch` on setup at three outputs and `cm_wr` on the reset tree check. `cm_cond`
-misses synthesis at full size by 1 ps.
+writer laid out whole. Every block has been laid out on the current RTL and passes, and
+`cm_cond` misses synthesis at full size by 1 ps.
 These, the targets that are still missed (facts read from the RTL in the composed abort
 bound and one link of the exactly-once writes in the formal proofs, and whole-unit
 equivalence of two synthesized units) and every other open item are listed in
@@ -153,8 +152,8 @@ listed in [tools/README.rst](tools/README.rst).
 | Formal proof at 4 layers by 8 antennas: deadline abort to completion entry within a bound | proved bound | 1,495,186 cycles for the largest slot at this size plus the wait for software, 66,624 more for CP-OFDM chunks in flight and 73,094 more for an open DFT-s-OFDM chunk, composed from unbounded proofs; the scheduler model, the one open DFT-s-OFDM chunk, the shared chunk length and some writer wiring are read from the RTL, not proved (missed) | `make formal` |
 | Write-port, completion and report order at 4 layers by 8 antennas | a bound that the specification states | a waiting burst passed by at most 7 grants, a complete slot's entry by at most 2 entries, a ready report by at most 3 x ALLOCS - 1 reports: proved unbounded, and checked at the ports in every top-level test | `make formal` (`rr_share`, `done_wait`, `rpt_order`, `ctx_order`), `make test` |
 | Deliberate faults killed or proved equivalent | 30 drawn and 10 on the MMSE-IRC lines, at most 2 waived | 32 killed, 7 proved equivalent, 1 waived (M07, whose fault the reworked noise path of `cm_cond_rx` masks, reason in `dv/mutants/waived.tsv`) | `make mutants` |
-| Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | 13 of 15 blocks pass, with least setup slack 16.0 ps and hold slack 7.4 ps. Every block routes with no DRC. `cm_fetch` misses setup at WC by 126.8 ps, and `cm_wr` fails the reset tree check, so its proof is not run (missed, `pnr/README.rst`) | `make pnr` (`make pnr-<block>`, then `make pnr-table`) |
-| Synthesis at 2,500 ps, slow corner, per unit at full size, with border budgets that sum to one period (`syn/budgets.tsv`) | no negative slack | 10 of 11 units meet on one commit, the closest `cm_chol` (+0 ps, high effort), `cm_demap_tp` (+1 ps) and `cm_solve` (+2 ps). `cm_cond` misses by 1 ps at high effort (missed, listed in the known issues) | `make synth`, `make synth-budgets` |
+| Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | 15 of 15 blocks on the current RTL at reduced sizes (nine units whole, `cm_tpd` in 5 modules, `cm_wr` and `cm_demap_tp` whole), least setup slack 25.2 ps and hold slack 7.4 ps, every reset tree driven from its block's stage | `make pnr` (`make pnr-<block>`, then `make pnr-table`) |
+| Synthesis at 2,500 ps, slow corner, per unit at full size, with border budgets that sum to one period (`syn/budgets.tsv`) | no negative slack | 10 of 11 units meet on the current RTL (commits in `syn/README.rst`), the closest `cm_chol` (+0 ps, high effort), `cm_demap_tp` (+1 ps) and `cm_solve` (+2 ps). `cm_cond` misses by 1 ps at high effort (missed, listed in the known issues) | `make synth`, `make synth-budgets` |
 | Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | -317 ps on commit 26e47c8 (missed): the W data and strobe outputs of the chip take the default output budget, because the budget table has no `cm_top` row for them, and the W FIFO's read multiplexer drives them after its last register | `make gatesim-synth` (the same run as `make synth-top`) |
 | Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | nine cases pass with the byte ranges, cycles and measures of RTL (each byte written once, the six generated cases equal to the model), no unknown control output at 117,029 edges, on the netlist of commit 26e47c8 | `make gatesim-test`, `make gatesim-xcheck` |
 | Synthesized units equal to their RTL, small size | every unit | 10 of 11 proved whole on commit 26e47c8 (`cm_demap`, `cm_demap_tp`, `cm_solve` and `cm_wr` with their reset named), `cm_tpd` only module by module (all 11 entries proved) after no answer in 1,800 s with 9 GB (missed) | `make gatesim-equiv-units`, `make gatesim-equiv-modules` |
