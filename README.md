@@ -55,21 +55,20 @@ layers flagged as dropped, every array index in range by construction, and a DFT
 writer hazard that a proof found. Every feature above is in the RTL and tested at the top
 level, and the known-issues list holds no data corruption or hang.
 
-Since the release layout, these faults have been mended in the RTL, each with tests that
-fail before the mend: a report's first burst waits for the write responses of its slot
-until it is granted, a report address that is not 64-byte aligned gets no report, the
-expected power of the burst check no longer saturates at high SNR, a full-load slot whose
-270-PRB DFT-s-OFDM allocation is 256QAM and holds the last PRB meets the slot target, and
-the reports of malformed allocations in an aborted slot carry no aborted flag. Every
-laid-out block now leaves reset through a stage flop of its own, so that
-its layout times the release, and every border between laid-out blocks has port budgets
-that sum to one period (`syn/budgets.tsv`, checked by `make synth-budgets`), with the
-writer laid out whole. Every block has been laid out on the current RTL and passes, and
-`cm_cond` misses synthesis at full size by 1 ps.
-These, the targets that are still missed (facts read from the RTL in the composed abort
-bound and one link of the exactly-once writes in the formal proofs, and whole-unit
-equivalence of two synthesized units) and every other open item are listed in
-[doc/known_issues.rst](doc/known_issues.rst).
+Since the release, these faults have been mended in the RTL, each with tests that fail
+before the mend: a report's first burst waits for the write responses of its slot until
+it is granted, a report address that is not 64-byte aligned gets no report, the expected
+power of the burst check no longer saturates at high SNR, a full-load slot whose 270-PRB
+DFT-s-OFDM allocation is 256QAM and holds the last PRB meets the slot target, and the
+reports of malformed allocations in an aborted slot carry no aborted flag. Every laid-out
+block leaves reset through a stage flop of its own, so that its layout times the release,
+and every border between laid-out blocks has port budgets that sum to one period
+(`syn/budgets.tsv`, checked by `make synth-budgets`), with the writer laid out whole.
+Every block has been laid out on the current RTL and passes. `cm_cond` misses synthesis
+at full size by 1 ps. That, the other targets that are still missed (facts read from the
+RTL in the composed abort bound and one link of the exactly-once writes in the formal
+proofs, and whole-unit equivalence of `cm_tpd` synthesized) and every other open item
+are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 MMSE-IRC, the first item of later work, is in the RTL and tested at the top level with
 the rest. A PRB with no virtual column is computed exactly as in release 1.0, so every
