@@ -76,6 +76,10 @@ Weaknesses found by reasoning or by probes
 * ``cm_tpd_seq`` synthesized alone at its layout size misses the clock by 4 ps in the
   estimate of synthesis, on the 50-bit subtract of its scalar pipeline. Its layout meets
   (``syn/README.rst``, Deprecoder modules and border paths).
+* ``make synth-budgets`` pairs border nets only. The rows of the chip ports in
+  ``syn/budgets.tsv`` (``cm_top``) are not compared with the rows of the unit that drives
+  or reads each port, so a missing ``cm_top`` row shows only in the whole-design synthesis
+  at the small size, as the W channel's did before its row was added.
 * SINR is UQ20.12 and saturates at 60.2 dB. Half an LSB is 0.3 dB at about -27.7 dB, so
   a layer there can miss the accuracy bound by rounding alone, and no test places one.
 * The accuracy sweeps (``make accuracy``) use perfect channel estimates, so they bound the
