@@ -180,9 +180,9 @@ at the reader, so ``NA`` must be at least 5.
 Results
 -------
 
-Synthesized alone at full size under the port budgets by ``make synth``, ``cm_cond``
-misses 2,500 ps at the slow corner by 21 ps and ``cm_gram`` by 19 ps in the layout
-estimate, as the known issues list. Their cells, registers, macros, commits and latest paths are
+Synthesized alone at full size under the port budgets and at high effort by ``make
+synth``, ``cm_cond`` misses 2,500 ps at the slow corner by 1 ps in the layout estimate, as
+the known issues list, and ``cm_gram`` meets with 5 ps. Their cells, registers, macros, commits and latest paths are
 in the synthesis notes (Results per unit). Note that the latest path moves between runs
 on nearly equal RTL, and runs of ``cm_cond`` have found a level of the residual power's
 adder tree, a partial product of the ``pa`` quotient and the factor select into the

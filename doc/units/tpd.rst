@@ -271,13 +271,7 @@ layout notes (``pnr/README.rst``, Results). ``cm_tpd_seq`` is past the 40,000 ce
 block should stay under, which we accept rather than split its state machine from the
 plan, scalar and pass logic.
 
-The blocks are timed against the port budgets of the constraints (500 ps at each side),
-not against one another, so a path that passes through more than one block without a
-register is not timed end to end. The store write acknowledge is one: ``in_ack`` is
-formed in ``cm_tpd_seq`` from the request of ``cm_tpd_addr`` and goes back through
-``cm_tpd_addr``, as the write enables of the lanes and as ``re_ready``, into the lane
-stores, the item step of ``cm_tpd_in`` and its ``comb_t_ready``. Only synthesis of the
-whole unit times it, with the output budget on ``comb_t_ready``.
+
 Each block is timed against its rows of the border budgets (``syn/budgets.tsv``, see
 ``syn/README.rst``), so a path that crosses several blocks fits in one period when every
 border on it keeps to the pairing rule. Three kinds of path pass through a block without
@@ -286,8 +280,8 @@ a register, and their rows leave room for them:
 * ``cm_tpd_seq`` forms ``engine_busy`` and ``store_fence`` from ``owner_bank`` of
   ``cm_tpd_in``.
 * ``cm_tpd_in`` forms ``tpd_bank_busy`` from ``engine_busy``, the offered head and the
-  store's busy flags, and ``comb_t_ready`` from ``engine_held``, the clear and the
-  offered kind.
+  store's busy flags, and ``comb_t_ready`` from ``engine_held``, the clear, the offered
+  kind and the store's ready ``re_ready``, which leaves a register of ``cm_tpd_addr``.
 * ``cm_tpd_out`` drives ``tpd_x_kind``, ``tpd_x_chk`` and ``tpd_x_data`` through the read
   select of its queue.
 
