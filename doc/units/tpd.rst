@@ -271,7 +271,6 @@ layout notes (``pnr/README.rst``, Results). ``cm_tpd_seq`` is past the 40,000 ce
 block should stay under, which we accept rather than split its state machine from the
 plan, scalar and pass logic.
 
-
 Each block is timed against its rows of the border budgets (``syn/budgets.tsv``, see
 ``syn/README.rst``), so a path that crosses several blocks fits in one period when every
 border on it keeps to the pairing rule. Three kinds of path pass through a block without
