@@ -113,8 +113,8 @@ make ten-slots  # ten back-to-back full-load slots through the RTL
 `make lint` also fails on any RTL file that Verible would format differently.
 `bash .ci/run` installs the Python packages and runs lint, elab, test, formal, mutants
 and coverage, with one job per core and at most one proof per 4 GB of memory. It took
-2,003 s on 8 cores shared with layout and synthesis runs (commit 8130dcc), and 732 s on an
-idle machine before the reset stages, budgets and new cases (commit ea98eac). `make synth`,
+1,558 s on 8 cores (commit 4d74aa7), and 732 s before the reset stages, budgets and new
+cases (commit ea98eac). `make synth`,
 `make gatesim`, `make pnr`, `make accuracy`, `make accuracy-irc`, `make robustness` and
 `make ten-slots` run outside CI. The tools and their versions are listed in
 [tools/README.rst](tools/README.rst).
