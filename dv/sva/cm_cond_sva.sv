@@ -479,7 +479,9 @@ module cm_cond_irc_sva #(
     input wire                      p1_done,
     input wire [               1:0] p1_done_slot,
     input wire                      p1_rdone,
-    input wire [               1:0] p1_rdone_slot
+    input wire [               1:0] p1_rdone_slot,
+    input wire                      p1_norm_add,
+    input wire                      p1_fin
 );
 
   // The intake predicts from the group sums that some virtual entry will be nonzero, and the
@@ -524,6 +526,16 @@ module cm_cond_irc_sva #(
   a_power_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) pow_valid |-> res_busy);
 
+  // NORM RESULTS
+  // ST_FIN takes the rounded norms two registers behind the norm accumulators, so it must
+  // come three cycles or more after the last norm update.
+  a_norm_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_fin |-> !p1_norm_add && !$past(p1_norm_add) && !$past(p1_norm_add, 2));
+
+  c_norm_tight :
+  cover property (@(posedge clk) disable iff (!rst_n) p1_fin && $past(p1_norm_add, 3));
+
   c_virtual_set :
   cover property (@(posedge clk) disable iff (!rst_n) set_valid && virt_on && (kv == 4'd12));
 
@@ -553,5 +565,7 @@ bind cm_cond_est cm_cond_irc_sva #(
     .p1_done      (p1_done),
     .p1_done_slot (p1_done_slot),
     .p1_rdone     (p1_rdone),
-    .p1_rdone_slot(p1_rdone_slot)
+    .p1_rdone_slot(p1_rdone_slot),
+    .p1_norm_add  (u_p1.norm_add),
+    .p1_fin       (u_p1.fin)
 );

@@ -79,8 +79,11 @@ module cm_cond_p1 #(
   localparam integer PRES_W = CM_COND_PRES_W;
   localparam integer W2_W = CM_COND_W2_W;
   localparam integer E_W = 36;  // antenna energy, Q.16, terms clipped at 2^32 - 1
+  localparam integer LO_W = CM_COND_W2_LO_W;
+  localparam integer HI_W = W2_W - LO_W;
   localparam integer N_W = W2_W + $clog2(NA);  // column norm, Q.16
-  localparam integer BS_W = W2_W + $clog2(Q);  // norm of one beat
+  localparam integer NLO_W = LO_W + $clog2(NA) + 1;  // low part and the rounding half
+  localparam integer NHI_W = HI_W + $clog2(NA);
   localparam integer TREE = $clog2(Q);
   localparam integer PIPE = 8 + TREE;  // stages from the read to the norm update
   localparam integer IRC_W = NA * 4 + 2 * CM_KP_W + 1 + CM_GM_W + CM_GEXP_W;
@@ -202,6 +205,7 @@ module cm_cond_p1 #(
   wire [NL-1:0] act = meta[CM_HDR_LMASK_LO+:NL];
   wire [NA-1:0] hc = meta[CM_COND_SM_HC+:NA];
   wire issue = state_q == ST_RUN;
+  wire fin = state_q == ST_FIN;
   wire last_issue = beat_q == H_BEATS[J_W-1:0] - 1'b1;
   wire [CM_KP_W-1:0] kv = irc[IRC_KV_LO+:CM_KP_W];
   wire with_res = kv != {CM_KP_W{1'b0}};
@@ -232,7 +236,7 @@ module cm_cond_p1 #(
   wire res_due = rbusy_q && (rslot_q == ptr_q);
   wire start = (state_q == ST_IDLE) && filled[ptr_q] && !res_due;
 
-  assign done = (start && skip) || ((state_q == ST_FIN) && !with_res);
+  assign done = (start && skip) || (fin && !with_res);
   assign done_slot = ptr_q;
   assign rdone = pow_valid;
   assign rdone_slot = rslot_q;
@@ -386,7 +390,8 @@ module cm_cond_p1 #(
   wire rd_odd = rd_j[2];
 
   wire [Q*32-1:0] lane_en;
-  wire [Q*W2_W-1:0] lane_w2_live;
+  wire [Q*LO_W-1:0] lane_lo;
+  wire [Q*HI_W-1:0] lane_hi;
   wire [Q*8-1:0] lane_l;
   wire [Q-1:0] lane_elig;
   wire [Q-1:0] lane_live;
@@ -479,7 +484,10 @@ module cm_cond_p1 #(
       // The dead test compares with a 32-bit threshold, so a clipped term decides the same
       assign lane_en[g*32+:32] = (w2_q[W2_W-1:32] != {(W2_W - 32) {1'b0}}) ? 32'hFFFF_FFFF :
           w2_q[31:0];
-      assign lane_w2_live[g*W2_W+:W2_W] = live_q[6] ? w2_q : {W2_W{1'b0}};
+      wire [W2_W-1:0] w2_live = live_q[6] ? w2_q : {W2_W{1'b0}};
+
+      assign lane_lo[g*LO_W+:LO_W] = w2_live[LO_W-1:0];
+      assign lane_hi[g*HI_W+:HI_W] = w2_live[W2_W-1:LO_W];
       assign lane_l[g*8+:8] = l6_q;
       assign lane_elig[g] = elig6_q;
       assign lane_live[g] = live_q[6];
@@ -502,17 +510,31 @@ module cm_cond_p1 #(
   end
 
   // BEAT NORM OF LIVE-BY-MASK ANTENNAS
-  wire [BS_W-1:0] beat_norm;
+  // The low and high parts of the energies are summed and accumulated apart, so that no
+  // adder spans the whole width.
+  wire [LO_W+TREE-1:0] beat_lo;
+  wire [HI_W+TREE-1:0] beat_hi;
 
   cm_cond_sum #(
       .COUNT(Q),
-      .IN_W (W2_W),
-      .OUT_W(BS_W)
-  ) u_norm (
+      .IN_W (LO_W),
+      .OUT_W(LO_W + TREE)
+  ) u_norm_lo (
       .clk     (clk),
       .adv     (1'b1),
-      .in_terms(lane_w2_live),
-      .out_sum (beat_norm)
+      .in_terms(lane_lo),
+      .out_sum (beat_lo)
+  );
+
+  cm_cond_sum #(
+      .COUNT(Q),
+      .IN_W (HI_W),
+      .OUT_W(HI_W + TREE)
+  ) u_norm_hi (
+      .clk     (clk),
+      .adv     (1'b1),
+      .in_terms(lane_hi),
+      .out_sum (beat_hi)
   );
 
   // ACCUMULATORS
@@ -520,9 +542,11 @@ module cm_cond_p1 #(
   wire [K_W-1:0] k6 = j6[J_W-1:2];
   wire [1:0] qtr6 = j6[1:0];
   wire [K_W-1:0] kn = jn[J_W-1:2];
+  wire norm_add = pipe_v_q[6+TREE];
 
   reg [E_W-1:0] energy_q[0:NA-1];
-  reg [N_W-1:0] norm_q[0:NL-1];
+  reg [NLO_W-1:0] norm_lo_q[0:NL-1];
+  reg [NHI_W-1:0] norm_hi_q[0:NL-1];
   reg signed [7:0] colmax_q[0:NL-1];
   reg [NL-1:0] colany_q;
 
@@ -531,9 +555,12 @@ module cm_cond_p1 #(
       for (i = 0; i < NA; i = i + 1) begin
         energy_q[i] <= {E_W{1'b0}};
       end
+      // The low part starts at 128, the rounding half of the Q.8 norm, so the rounding
+      // needs no add of its own.
       for (i = 0; i < NL; i = i + 1) begin
-        norm_q[i]   <= {N_W{1'b0}};
-        colmax_q[i] <= -8'sd128;
+        norm_lo_q[i] <= {{(NLO_W - 8) {1'b0}}, 8'd128};
+        norm_hi_q[i] <= {NHI_W{1'b0}};
+        colmax_q[i]  <= -8'sd128;
       end
       colany_q <= {NL{1'b0}};
     end else begin
@@ -548,8 +575,9 @@ module cm_cond_p1 #(
         end
         colany_q[k6] <= colany_q[k6] | beat_any;
       end
-      if (pipe_v_q[6+TREE]) begin
-        norm_q[kn] <= norm_q[kn] + {{(N_W - BS_W) {1'b0}}, beat_norm};
+      if (norm_add) begin
+        norm_lo_q[kn] <= norm_lo_q[kn] + {{(NLO_W - LO_W - TREE) {1'b0}}, beat_lo};
+        norm_hi_q[kn] <= norm_hi_q[kn] + {{(NHI_W - HI_W - TREE) {1'b0}}, beat_hi};
       end
     end
   end
@@ -569,35 +597,47 @@ module cm_cond_p1 #(
     for (g = 0; g < NA; g = g + 1) begin : g_dead
       assign fin_dead[g] = !hc[g] && (energy_q[g] < {{(E_W - 32) {1'b0}}, dead_thresh});
     end
+
+    // Two free-running stages join the norm parts and cut the mantissa. The last norm update
+    // comes at least three cycles before ST_FIN, because the drain waits for the pipeline to
+    // empty and the residual reads take longer, so ST_FIN sees the final value.
     for (g = 0; g < NL; g = g + 1) begin : g_col
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [N_W:0] rounded = {1'b0, norm_q[g]} + {{(N_W - 7) {1'b0}}, 8'd128};
+      wire [NLO_W-1:0] norm_lo = norm_lo_q[g];  // bits below 8 are rounded off
       /* verilator lint_on UNUSEDSIGNAL */
+      wire [N_W-LO_W:0] rounded_hi = {1'b0, norm_hi_q[g]} +
+          {{(N_W + 1 - NLO_W) {1'b0}}, norm_lo[NLO_W-1:LO_W]};
       wire [CM_COND_FL_MAN_W-1:0] nq_man;
       wire [CM_COND_FL_EXP_W-1:0] nq_exp;
+      reg [N_W-8:0] rounded_q;  // Q.8
+      reg [NQ_W-1:0] nq_q;
 
       cm_cond_fl #(
           .IN_W (N_W - 7),
           .MAN_W(CM_COND_FL_MAN_W),
           .EXP_W(CM_COND_FL_EXP_W)
       ) u_nq (
-          .in_value(rounded[N_W:8]),
+          .in_value(rounded_q),
           .out_man (nq_man),
           .out_exp (nq_exp)
       );
 
+      always @(posedge clk) begin
+        rounded_q <= {rounded_hi, norm_lo[LO_W-1:8]};
+        nq_q      <= {nq_exp, nq_man};
+      end
+
       assign fin_dexp[g*8+:8] = !act[g] ? 8'sd0 :
           (!colany_q[g] || (colmax_q[g] < dexp_min)) ? dexp_min : colmax_q[g];
-      assign fin_nq[g*NQ_W+:NQ_W] = act[g] ? {nq_exp, nq_man} : {NQ_W{1'b0}};
+      assign fin_nq[g*NQ_W+:NQ_W] = act[g] ? nq_q : {NQ_W{1'b0}};
     end
   endgenerate
 
   wire [NA-1:0] live_now = ~hc & ~fin_dead;
-  wire on_slot = (state_q == ST_RGAP) || (state_q == ST_RES) || (state_q == ST_RTAIL) ||
-      (state_q == ST_FIN);
+  wire on_slot = (state_q == ST_RGAP) || (state_q == ST_RES) || (state_q == ST_RTAIL) || fin;
 
   always @(posedge clk) begin
-    if ((state_q == ST_FIN) && with_res) begin
+    if (fin && with_res) begin
       live_hold_q <= live_now;
     end
   end
@@ -632,7 +672,7 @@ module cm_cond_p1 #(
       res_live_q[ptr_q] <= {NA{1'b0}};
       res_dead_q[ptr_q] <= {NA{1'b0}};
       res_nq_q[ptr_q]   <= {(NL * NQ_W) {1'b0}};
-    end else if (state_q == ST_FIN) begin
+    end else if (fin) begin
       res_dexp_q[ptr_q] <= fin_dexp;
       res_live_q[ptr_q] <= ~hc & ~fin_dead;
       res_dead_q[ptr_q] <= fin_dead;

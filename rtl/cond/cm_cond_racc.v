@@ -23,7 +23,8 @@ module cm_cond_racc #(
     sum_waddr,
     sum_wdata,
     done,
-    sres,
+    sres_lo,
+    sres_hi,
     vexp_flat,
     vlive
 );
@@ -44,9 +45,11 @@ module cm_cond_racc #(
   localparam integer U_W = 20;  // group sum per part
   localparam integer PV_W = 36;  // group sum times the scaled factor
   localparam integer W2_W = CM_COND_W2_W;
-  localparam integer SRES_W = W2_W + $clog2(12 * NA);  // residual power, Q.16
+  localparam integer LO_W = CM_COND_W2_LO_W;
+  localparam integer HI_W = W2_W - LO_W;
+  localparam integer SLO_W = LO_W + $clog2(12 * NA);
+  localparam integer SHI_W = HI_W + $clog2(12 * NA);
   localparam integer TREE = $clog2(Q);
-  localparam integer BS_W = W2_W + TREE;  // power of one beat
   localparam integer PIPE = 6 + TREE;  // beat in to the power update
   localparam integer KEEP_MIN = CM_COND_DEXP_MIN - CM_COND_Q_FRAC;
 
@@ -79,7 +82,8 @@ module cm_cond_racc #(
 
   // RESULTS
   output wire done;
-  output wire [SRES_W-1:0] sres;
+  output wire [SLO_W-1:0] sres_lo;  // residual power, Q.16, in two parts split at bit LO_W
+  output wire [SHI_W-1:0] sres_hi;
   output wire [GROUPS*8-1:0] vexp_flat;
   output wire vlive;  // some virtual column keeps a nonzero entry
 
@@ -169,7 +173,8 @@ module cm_cond_racc #(
   wire [Q*8-1:0] lane_length;
   wire [Q-1:0] lane_elig;
   wire [Q-1:0] lane_keep;
-  wire [Q*W2_W-1:0] lane_power;
+  wire [Q*LO_W-1:0] lane_power_lo;
+  wire [Q*HI_W-1:0] lane_power_hi;
 
   generate
     for (g = 0; g < Q; g = g + 1) begin : g_lane
@@ -320,7 +325,8 @@ module cm_cond_racc #(
         power6_q <= live5_q ? (sq_sum5 << {f5_q, 1'b0}) : {W2_W{1'b0}};
       end
 
-      assign lane_power[g*W2_W+:W2_W] = power6_q;
+      assign lane_power_lo[g*LO_W+:LO_W] = power6_q[LO_W-1:0];
+      assign lane_power_hi[g*HI_W+:HI_W] = power6_q[W2_W-1:LO_W];
     end
   endgenerate
 
@@ -380,29 +386,47 @@ module cm_cond_racc #(
   endgenerate
 
   // RESIDUAL POWER
-  wire [BS_W-1:0] beat_power;
+  // The low and high parts are summed and accumulated apart, so that no adder spans the
+  // whole width, and cm_cond_rpow joins them.
+  wire [LO_W+TREE-1:0] beat_lo;
+  wire [HI_W+TREE-1:0] beat_hi;
 
   cm_cond_sum #(
       .COUNT(Q),
-      .IN_W (W2_W),
-      .OUT_W(BS_W)
-  ) u_power (
+      .IN_W (LO_W),
+      .OUT_W(LO_W + TREE)
+  ) u_power_lo (
       .clk     (clk),
       .adv     (1'b1),
-      .in_terms(lane_power),
-      .out_sum (beat_power)
+      .in_terms(lane_power_lo),
+      .out_sum (beat_lo)
   );
 
-  reg [SRES_W-1:0] sres_q;
+  cm_cond_sum #(
+      .COUNT(Q),
+      .IN_W (HI_W),
+      .OUT_W(HI_W + TREE)
+  ) u_power_hi (
+      .clk     (clk),
+      .adv     (1'b1),
+      .in_terms(lane_power_hi),
+      .out_sum (beat_hi)
+  );
+
+  reg [SLO_W-1:0] sres_lo_q;
+  reg [SHI_W-1:0] sres_hi_q;
 
   always @(posedge clk) begin
     if (start) begin
-      sres_q <= {SRES_W{1'b0}};
+      sres_lo_q <= {SLO_W{1'b0}};
+      sres_hi_q <= {SHI_W{1'b0}};
     end else if (pipe_v_q[PIPE-1]) begin
-      sres_q <= sres_q + {{(SRES_W - BS_W) {1'b0}}, beat_power};
+      sres_lo_q <= sres_lo_q + {{(SLO_W - LO_W - TREE) {1'b0}}, beat_lo};
+      sres_hi_q <= sres_hi_q + {{(SHI_W - HI_W - TREE) {1'b0}}, beat_hi};
     end
   end
 
-  assign sres = sres_q;
+  assign sres_lo = sres_lo_q;
+  assign sres_hi = sres_hi_q;
 
 endmodule

@@ -8,7 +8,8 @@ module cm_cond_rpow #(
     clear,
     in_valid,
     in_read,
-    in_sres,
+    in_sres_lo,
+    in_sres_hi,
     in_live,
     out_valid,
     out_pres,
@@ -23,7 +24,10 @@ module cm_cond_rpow #(
 
   localparam integer NA = ANTENNAS;
   localparam integer N_W = $clog2(ANTENNAS + 1);
+  localparam integer LO_W = CM_COND_W2_LO_W;
   localparam integer SRES_W = CM_COND_W2_W + $clog2(12 * NA);
+  localparam integer SLO_W = LO_W + $clog2(12 * NA);
+  localparam integer SHI_W = SRES_W - LO_W;
   localparam integer PROD_W = SRES_W + 12;
   localparam integer VAL_W = PROD_W - 23;  // P_res before its mantissa is cut
   localparam integer PRES_W = CM_COND_PRES_W;
@@ -37,7 +41,8 @@ module cm_cond_rpow #(
 
   input wire in_valid;
   input wire in_read;  // a residual record was read for the set
-  input wire [SRES_W-1:0] in_sres;
+  input wire [SLO_W-1:0] in_sres_lo;  // Sres, Q.16, in two parts split at bit LO_W
+  input wire [SHI_W-1:0] in_sres_hi;
   input wire [NA-1:0] in_live;
 
   output wire out_valid;
@@ -105,21 +110,26 @@ module cm_cond_rpow #(
     end
   endfunction
 
-  reg [PROD_W-1:0] prod1_q;
+  // The low product carries the rounding half of P_res, at bit 22
+  reg [SLO_W+11:0] prod_lo1_q;
+  reg [SHI_W+11:0] prod_hi1_q;
   reg [N_W-1:0] count1_q;
   reg read1_q;
 
   always @(posedge clk) begin
-    prod1_q  <= in_sres * THIRD_OF_1024;
-    count1_q <= popcount(in_live);
-    read1_q  <= in_read;
+    prod_lo1_q <= in_sres_lo * THIRD_OF_1024 + {{(SLO_W - 11) {1'b0}}, 1'b1, 22'd0};
+    prod_hi1_q <= in_sres_hi * THIRD_OF_1024;
+    count1_q   <= popcount(in_live);
+    read1_q    <= in_read;
   end
 
   // STAGE 2: P_RES AND RECIPROCAL
   // From 2^30 up P_res has a nonzero exponent and pa saturates for every live count, so the
   // quotient takes the low 32 bits only.
+  wire [SHI_W+11:0] round_hi = prod_hi1_q +
+      {{(SHI_W - SLO_W + LO_W) {1'b0}}, prod_lo1_q[SLO_W+11:LO_W]};
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PROD_W-1:0] prod_round = prod1_q + {{(PROD_W - 23) {1'b0}}, 1'b1, 22'd0};
+  wire [PROD_W-1:0] prod_round = {round_hi, prod_lo1_q[LO_W-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [VAL_W-1:0] pres_value = prod_round[PROD_W-1:23];
 

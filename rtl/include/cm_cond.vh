@@ -6,6 +6,7 @@ localparam integer CM_COND_SEXP_HEAD = 16;  // block exponent above the largest 
 localparam integer CM_COND_V_SHIFT = 8;  // energy values in Q.8
 localparam integer CM_COND_Q_FRAC = 15;  // H~ mantissas in Q1.15
 localparam integer CM_COND_W2_W = 79;  // entry energy, Q.16
+localparam integer CM_COND_W2_LO_W = 40;  // low part of a split energy sum
 localparam integer CM_COND_FL_MAN_W = 30;  // mantissa of a norm or residual power
 localparam integer CM_COND_FL_EXP_W = 6;  // and its exponent, above the mantissa
 localparam integer CM_COND_NQ_W = CM_COND_FL_MAN_W + CM_COND_FL_EXP_W;  // rounded column norm, UQ.8
