@@ -49,9 +49,6 @@ module cm_cond_smp #(
   localparam integer CNT_W = $clog2(CM_COND_PFIFO_DEPTH + 1);
   localparam integer GROUPS = (NA >= 8) ? NA / 8 : 1;
   localparam integer GROUP = NA / GROUPS;
-  localparam integer TREE = $clog2(NL);
-  localparam integer ALIGN = 4 - TREE;  // norm sum reaches stage 6 with the exponent item
-  localparam integer SUM_W = VAL_W + TREE + 1;  // expected power before its mantissa is cut
   localparam integer OUT_W = 2 + CM_HDR_W + CM_SEXP_W + CM_POW_W + DW;
   localparam integer LIVE_W = ($clog2(NA + 1) > 5) ? $clog2(NA + 1) : 5;
 
@@ -250,7 +247,7 @@ module cm_cond_smp #(
   reg [NA*C_W-1:0] s2_shift_q;
   reg [NA-1:0] s2_live_q;
   reg [NL*VAL_W-1:0] s2_nq_q;
-  reg [VAL_W-1:0] pres_q[2:6];  // residual power of the symbol's update, stages 2 to 6
+  reg [VAL_W-1:0] s2_pres_q;  // residual power of the symbol's update
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -275,49 +272,13 @@ module cm_cond_smp #(
       s2_keep_q   <= par_erase ? {Q{1'b0}} : par_live[s1_qtr_q*Q+:Q];
       s2_shift_q  <= par_shift;
       s2_live_q   <= par_erase ? {NA{1'b0}} : par_live;
-      pres_q[2]   <= par_erase ? {VAL_W{1'b0}} : fl_value(par_pres);
-      for (i = 3; i <= 6; i = i + 1) begin
-        pres_q[i] <= pres_q[i-1];
-      end
+      s2_pres_q   <= par_erase ? {VAL_W{1'b0}} : fl_value(par_pres);
       for (i = 0; i < NL; i = i + 1) begin
         s2_nq_q[i*VAL_W+:VAL_W] <= (s1_sel_q[i] && !par_erase && (s1_kind_q == CM_KIND_EXP)) ?
             fl_value(par_nq[i*NQ_W+:NQ_W]) : {VAL_W{1'b0}};
       end
     end
   end
-
-  // EXPECTED POWER OF THE SYMBOL'S LAYERS
-  wire [VAL_W+TREE-1:0] nq_sum;
-
-  cm_cond_sum #(
-      .COUNT(NL),
-      .IN_W (VAL_W),
-      .OUT_W(VAL_W + TREE)
-  ) u_nq_sum (
-      .clk     (clk),
-      .adv     (adv),
-      .in_terms(s2_nq_q),
-      .out_sum (nq_sum)
-  );
-
-  wire [VAL_W+TREE-1:0] nq_aligned;
-
-  generate
-    if (ALIGN > 0) begin : g_align
-      reg [VAL_W+TREE-1:0] delay_q[1:ALIGN];
-      always @(posedge clk) begin
-        if (adv) begin
-          delay_q[1] <= nq_sum;
-          for (i = 2; i <= ALIGN; i = i + 1) begin
-            delay_q[i] <= delay_q[i-1];
-          end
-        end
-      end
-      assign nq_aligned = delay_q[ALIGN];
-    end else begin : g_direct
-      assign nq_aligned = nq_sum;
-    end
-  endgenerate
 
   // STAGE 3: ANTENNA SHIFTS
   reg s3_valid_q;
@@ -528,26 +489,19 @@ module cm_cond_smp #(
   reg [1:0] side_kind_q[0:2];
   reg [CM_HDR_W-1:0] side_hdr_q[0:2];
   reg [7:0] side_sexp_q[0:2];
-  reg [SUM_W-1:0] side_sum_q;
-  reg [CM_POW_W-1:0] side_epow_q;
-  reg [LIVE_W-1:0] s6_count_q;
+  wire [CM_POW_W-1:0] side_epow;
 
-  // Expected power. The noise term is the larger of the live count and the residual power,
-  // which is zero without a residual record.
-  wire [VAL_W-1:0] live_power = {{(VAL_W - LIVE_W - 8) {1'b0}}, s6_count_q, 8'd0};
-  wire [VAL_W-1:0] noise_term = (pres_q[6] > live_power) ? pres_q[6] : live_power;
-  wire [SUM_W-1:0] epow_sum = {1'b0, nq_aligned} + {{(TREE + 1) {1'b0}}, noise_term};
-  wire [CM_POW_MAN_W-1:0] epow_man;
-  wire [CM_POW_EXP_W-1:0] epow_exp;
-
-  cm_cond_fl #(
-      .IN_W (SUM_W),
-      .MAN_W(CM_POW_MAN_W),
-      .EXP_W(CM_POW_EXP_W)
+  // Expected power
+  cm_cond_epow #(
+      .LAYERS  (LAYERS),
+      .ANTENNAS(ANTENNAS)
   ) u_epow (
-      .in_value(side_sum_q),
-      .out_man (epow_man),
-      .out_exp (epow_exp)
+      .clk     (clk),
+      .adv     (adv),
+      .in_norms(s2_nq_q),
+      .in_pres (s2_pres_q),
+      .in_count(s5_count_q),
+      .out_epow(side_epow)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -565,15 +519,12 @@ module cm_cond_smp #(
       side_kind_q[0] <= s5_kind_q;
       side_hdr_q[0]  <= s5_hdr_q;
       side_sexp_q[0] <= s5_sexp_q;
-      s6_count_q     <= s5_count_q;
       side_kind_q[1] <= side_kind_q[0];
       side_hdr_q[1]  <= side_hdr_q[0];
       side_sexp_q[1] <= side_sexp_q[0];
-      side_sum_q     <= epow_sum;
       side_kind_q[2] <= side_kind_q[1];
       side_hdr_q[2]  <= side_hdr_q[1];
       side_sexp_q[2] <= side_sexp_q[1];
-      side_epow_q    <= {epow_exp, epow_man};
     end
   end
 
@@ -594,7 +545,7 @@ module cm_cond_smp #(
         side_kind_q[2],
         side_hdr_q[2],
         is_exp ? side_sexp_q[2] : 8'd0,
-        is_exp ? side_epow_q : {CM_POW_W{1'b0}},
+        is_exp ? side_epow : {CM_POW_W{1'b0}},
         lane_out
       }),
       .out_valid(out_valid),

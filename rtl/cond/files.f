@@ -13,5 +13,6 @@ cm_cond_p2.v
 cm_cond_est.v
 cm_cond_hbuf.v
 cm_cond_pfifo.v
+cm_cond_epow.v
 cm_cond_smp.v
 cm_cond.v
