@@ -167,7 +167,13 @@ Test                                  Checks
 ``tpd_unit_prod``                     ``cm_tpd`` at 16 layers, the DFT-s-OFDM tail and the input rate
 ``cond_set_power_small``, ``_prod``   high whitened power (one layer with antenna 3 at 5e4 to 1e6 noise units,
                                       every layer at 46 dB, full scale, DMRS interference at 50 dB): expected
-                                      power, ``P_res`` and ``pa`` bit-exact, each entry energy within its bound
+                                      power, rounded norms, ``P_res`` and ``pa`` bit-exact, each entry energy
+                                      within its bound
+``cond_set_carry_small``, ``_prod``   column norms, ``Sres`` and expected power that carry at every bit from 16 up
+                                      (entries of one level just below a power of two, sums at or just below a
+                                      power-of-two edge of their rounded value, big and small sums in turn, every
+                                      entry at the largest energy with ``K`` = 0, 1 and 12, every antenna live),
+                                      bit-exact, and the bits at which a dropped, doubled or late carry would show
 ``wpath_unit_small``                  W sets, scalars and tags of ``cm_gram``, ``cm_chol`` and ``cm_solve``, H~ ownership,
                                       direct factors with column shifts 9 and 10, layers on each side of the drop bound
                                       sets with and without virtual columns, reciprocal chosen by ``kv`` as in the model

@@ -14,6 +14,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 import cm_int as ci  # noqa: E402  pylint: disable=wrong-import-position
 import cm_irc as irc  # noqa: E402  pylint: disable=wrong-import-position
+import cond_carry as cc  # noqa: E402  pylint: disable=wrong-import-position
 import cond_power as cp  # noqa: E402  pylint: disable=wrong-import-position
 
 GAMMA_CODES = (1, 4096, 65535)
@@ -160,12 +161,13 @@ def power_record(rng, layers, antennas, index):
                 res_re=res_re, res_im=res_im, res_exp=res_exp)
 
 
-def make_set(rng, layers, antennas, index, stream=None, power=False):
+def make_set(rng, layers, antennas, index, stream=None, power=False, cover=None):
     """One estimate record with its residual record, and the H~ set in position order.
 
     A stream of sets shares one bank, so its sets share gamma, the dead threshold and the health mask.
     With power, every layer of the set has data on the symbol, and the records are those of
-    power_record.
+    power_record. With a cond_carry.Cover, the same holds for the records of
+    cond_carry.carry_record, and the set's sums go into the cover.
     """
     while True:
         layer_mask = int(rng.integers(1, 1 << layers))
@@ -176,16 +178,20 @@ def make_set(rng, layers, antennas, index, stream=None, power=False):
         if room > 0 or index % 8 == 0:
             break
     kp = min(int(rng.integers(0, 13)), room, 12) if index % 5 else min(room, 12)
-    record = power_record(rng, layers, antennas, index) if power else None
+    record = None
     if power:
+        record = power_record(rng, layers, antennas, index)
+    elif cover is not None:
+        record = cc.carry_record(rng, layers, antennas, index)
+    if record is not None:
         layer_mask, kp = record["layer_mask"], record["kp"]
     if stream:
         layer_mask = (1 << (layers // 4)) - 1
         kp = min(12, layers - layers // 4) if stream == "irc" or (stream == "mixed" and index % 3 == 0) else 0
     # Two erased records behind each set with residuals take the other two record slots
     # while the residual path of the first one drains
-    erased = (not stream and not power and index % 11 == 6) or (stream == "mixed" and index % 3 != 0)
-    fallback = bool(kp) and index % 7 == 3 and not erased and not power
+    erased = (not stream and record is None and index % 11 == 6) or (stream == "mixed" and index % 3 != 0)
+    fallback = bool(kp) and index % 7 == 3 and not erased and record is None
     kv = 0 if fallback or erased else kp
     gamma_code = 4096 if stream else int(rng.integers(1, 65536))
     gm, gexp = irc.gamma_scale(gamma_code)
@@ -209,10 +215,11 @@ def make_set(rng, layers, antennas, index, stream=None, power=False):
     kind = "tiny" if tiny else ("random", "zero", "full", "sparse")[index % 4]
     res_re, res_im = residuals(rng, antennas, kind)
     res_exp = rng.integers(0, 4 if tiny else 16, antennas)
-    if power:
+    if record is not None:
         est_re, est_im, est_exp, codes = (record[k] for k in ("est_re", "est_im", "est_exp", "codes"))
         res_re, res_im, res_exp = (record[k] for k in ("res_re", "res_im", "res_exp"))
-        hc, dead_thresh = np.zeros(antennas, bool), 0x100
+        # A zero dead threshold keeps every antenna of the carry sets live, however small its entries
+        hc, dead_thresh = np.zeros(antennas, bool), 0x100 if power else 0
     hset = ci.cond_estimate(est_re, est_im, est_exp, codes, layer_mask, hc, dead_thresh, 1, erased)
     q, dexp, cmap, p_res, pa = hset.q, list(hset.dexp), list(range(layers)), (0, 0), 0
     if kv:
@@ -228,19 +235,22 @@ def make_set(rng, layers, antennas, index, stream=None, power=False):
             q, dexp = pset.q, list(pset.dexp)
         else:
             kv = 0
-    epow = (0, 0)
+    epow, nq = (0, 0), [(0, 0)] * layers
     if not erased:
         live, nq = cp.set_power(est_re, est_im, est_exp, hset.r, hset.c, layer_mask, hc, dead_thresh)
         assert live == [bool(v) for v in hset.live]
         assert [cp.fl_value(v) for v in nq] == [int(v) for v in hset.nq]
-        with_data = [k for k in range(layers) if (layer_mask >> k) & 1] if power else []
+        with_data = [k for k in range(layers) if (layer_mask >> k) & 1] if record is not None else []
         epow = cp.expected_power(nq, with_data, live, p_res)
         assert ci.expected_power(hset, with_data, cp.fl_value(p_res)) == cp.fl_pack(epow, cp.POW_MAN_W)
+        if cover is not None:
+            cover.add_set(est_re, est_im, est_exp, hset.r, hset.c, layer_mask, hc, live, nq, with_data, p_res,
+                          (res_re, res_im, res_exp) if kp and not fallback else None)
     p_res, epow = cp.fl_pack(p_res, cp.MAN_W), cp.fl_pack(epow, cp.POW_MAN_W)
     return dict(layer_mask=layer_mask, kp=kp, kv=kv, fallback=int(fallback), erased=int(erased), gm=gm, gexp=gexp,
                 dead_thresh=dead_thresh, p_res=p_res, pa=pa, epow=epow, hc=hc, est_re=est_re, est_im=est_im,
                 est_exp=est_exp, codes=codes, res_exp=res_exp, res_re=res_re, res_im=res_im, q=q, dexp=dexp,
-                cmap=cmap)
+                cmap=cmap, nq=[cp.fl_pack(v, cp.MAN_W) for v in nq])
 
 
 def write_set(out, case, layers, antennas):
@@ -259,6 +269,7 @@ def write_set(out, case, layers, antennas):
         out.write("\n")
     out.write(" ".join(str(int(d)) for d in case["dexp"]) + "\n")
     out.write(" ".join(str(int(c)) for c in case["cmap"]) + "\n")
+    out.write(" ".join(str(v) for v in case["nq"]) + "\n")
     for a in range(antennas):
         out.write(" ".join(f"{int(case['q'][a, k, 0])} {int(case['q'][a, k, 1])}" for k in range(layers)))
         out.write("\n")
@@ -277,16 +288,25 @@ def main():
                         " with K_p > 0 and two erased")
     parser.add_argument("--power", action="store_true",
                         help="sets of high whitened power, with every layer carrying data")
+    parser.add_argument("--carry", action="store_true",
+                        help="sets whose norm, residual and power sums carry at every bit position, with"
+                        " every layer carrying data, and a report of the carries they show")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
+    cover = cc.Cover() if args.carry else None
     with open(args.out, "w", encoding="ascii") as out:
         out.write(f"{args.cases}\n")
         for index in range(args.cases):
             if args.sets:
-                write_set(out, make_set(rng, args.sets, args.antennas, index, args.stream, args.power), args.sets,
-                          args.antennas)
+                write_set(out, make_set(rng, args.sets, args.antennas, index, args.stream, args.power, cover),
+                          args.sets, args.antennas)
             else:
                 write_case(out, make_case(rng, args.antennas, index), args.antennas)
+    if cover is not None:
+        lines, gaps = cover.report()
+        print("\n".join(lines))
+        if gaps:
+            sys.exit("carry sets that miss bits: " + ", ".join(gaps))
 
 
 if __name__ == "__main__":

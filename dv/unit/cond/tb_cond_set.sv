@@ -139,6 +139,7 @@ module tb_cond_set;
     logic [DW-1:0] beats[$];
     int dexp[NL];
     int cmap[NL];
+    longint nq[NL];
     logic [NL*32-1:0] rows[NA];
   } case_t;
 
@@ -211,6 +212,7 @@ module tb_cond_set;
     end
     for (k = 0; k < NL; k++) code = $fscanf(fd, "%d", c.dexp[k]);
     for (k = 0; k < NL; k++) code = $fscanf(fd, "%d", c.cmap[k]);
+    for (k = 0; k < NL; k++) code = $fscanf(fd, "%d", c.nq[k]);
     for (a = 0; a < NA; a++) begin
       c.rows[a] = '0;
       for (k = 0; k < NL; k++) begin
@@ -267,8 +269,9 @@ module tb_cond_set;
   endtask
 
   // One data symbol of zero samples. No allocation owns a layer in the empty table, so the
-  // expected power of the symbol is its noise term alone. With +power=1 allocation 0 owns
-  // every layer and has data on the symbol, so the power adds the norms of the layer mask.
+  // expected power of the symbol is its noise term alone. With +power=1 or +carry=1
+  // allocation 0 owns every layer and has data on the symbol, so the power adds the norms of
+  // the layer mask.
   task automatic send_samples(input int n);
     int b;
     fet_smp_valid <= 1'b1;
@@ -344,11 +347,21 @@ module tb_cond_set;
     last_progress = cycle;
   endtask
 
-  // RESIDUAL POWER AT THE PARAMETER AND REPORT RECORDS
+  // NORMS AND RESIDUAL POWER AT THE PARAMETER AND REPORT RECORDS
   int pres_seen = 0;
 
   always @(posedge clk) begin
     if (rst_n && dut.par_push && dut.par_space) begin
+      // Rounded column norms of update 0, the only update that the headers use
+      if (!cases[pres_seen].erased)
+        for (int k = 0; k < NL; k++) begin
+          if (dut.par_push_data[CM_COND_PE_N0+k*CM_COND_NQ_W+:CM_COND_NQ_W] !=
+              cases[pres_seen].nq[k][CM_COND_NQ_W-1:0])
+            fail($sformatf("case %0d layer %0d: rounded norm %0d, model %0d", pres_seen, k,
+                           dut.par_push_data[CM_COND_PE_N0+k*CM_COND_NQ_W+:CM_COND_NQ_W],
+                           cases[pres_seen].nq[k]));
+          checks++;
+        end
       if (dut.par_push_data[PE_W+:CM_COND_PRES_W] != cases[pres_seen].pres[CM_COND_PRES_W-1:0])
         fail($sformatf("case %0d: P_res %0d, model %0d", pres_seen, dut.par_push_data[PE_W+:CM_COND_PRES_W],
                        cases[pres_seen].pres));
@@ -365,6 +378,7 @@ module tb_cond_set;
   string vec;
   int stream = 0;
   int power = 0;
+  int carry = 0;
 
   initial begin
     int code, n;
@@ -388,12 +402,13 @@ module tb_cond_set;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("stream=%d", stream));
     void'($value$plusargs("power=%d", power));
+    void'($value$plusargs("carry=%d", carry));
     vec = "cond_set_vectors.txt";
     code = $system($sformatf(
-        "python3 %s/dv/unit/cond/cond_vectors.py %s --antennas %0d --sets %0d --cases %0d --seed %0d%s%s",
+        "python3 %s/dv/unit/cond/cond_vectors.py %s --antennas %0d --sets %0d --cases %0d --seed %0d%s%s%s",
         root, vec, ANTENNAS, LAYERS, CASES, seed,
         (stream == 1) ? " --stream irc" : (stream == 2) ? " --stream base" :
-        (stream == 3) ? " --stream mixed" : "", power ? " --power" : ""));
+        (stream == 3) ? " --stream mixed" : "", power ? " --power" : "", carry ? " --carry" : ""));
     if (code != 0) begin
       $error("vector generation failed");
       $finish;
@@ -408,7 +423,7 @@ module tb_cond_set;
     for (n = 0; n < ncases; n++) read_case(cases[n]);
     $fclose(fd);
 
-    if (power) ctl_tab[CM_SR_W+CM_AR_BITMAP_LO] = 1'b1;
+    if (power || carry) ctl_tab[CM_SR_W+CM_AR_BITMAP_LO] = 1'b1;
 
     repeat (4) @(posedge clk);
     #0.1 rst_n = 1'b1;
