@@ -242,8 +242,8 @@ starts until it is released.
 A bank is released when its slot completes normally, or, after an abort, when three
 things have happened: ``cm_wr`` has captured the zero-fill context
 (``wr_abort_ack``), ``cm_wr`` has retired every PRB that the scheduler issued for the
-slot (``wr_prb_retire``), and ``cm_tpd`` no longer holds data of the bank
-(``tpd_bank_busy``). Erased PRBs therefore never read a table that a later descriptor has
+slot (``wr_prb_retire``), and ``cm_tpd`` holds no data of the bank (``tpd_bank_busy``
+low). Erased PRBs therefore never read a table that a later descriptor has
 overwritten.
 
 The descriptor reader's address register (``ctl_drd_addr``) is loaded on every transition
@@ -419,13 +419,14 @@ A transform-precoded allocation can be transformed only when its last PRB has be
 combined, because every output sample of a data symbol depends on every subcarrier. When
 such an allocation holds the slot's last PRB, the deprecoder's work after the last store
 write adds to the combiner's time, so this tail sets the slot time. A full-load slot
-without one completes in about 178,300 cycles (``top_full_load``), which leaves about
-11,700 cycles to the 190,000-cycle target, and we budget 11,000 cycles from the last store
-write to the last LLR write. The passes of a 3,240-point allocation take about 4,600 of
-them. At 256QAM every output item of the readout is one write beat, 5,265 in all, so the
-budget holds only while the writer keeps at least 0.85 beats a cycle within a chunk with
-``wready`` high 90% of cycles. The unit bench checks the budget up to the deprecoder's
-last output item, and the writer's production bench checks the rate (``wr_unit_prod``).
+without one completes in about 178,300 cycles (``make test``, ``top_full_load``), which
+leaves about 11,700 cycles to the 190,000-cycle target, and we budget 11,000 cycles from
+the last store write to the last LLR write. The passes of a 3,240-point allocation take
+about 4,600 of them. At 256QAM every output item of the readout is one write beat, 5,265
+in all, so the budget holds only while the writer keeps at least 0.85 beats a cycle within
+a chunk with ``wready`` high 90% of cycles. The unit bench checks the budget up to the
+deprecoder's last output item, and the writer's production bench checks the rate
+(``wr_unit_prod``).
 
 ``cm_tpd`` keeps one symbol memory per data symbol, eight banks each, and runs the 13
 transforms in lockstep, one butterfly issue per cycle on every lane. The tail of a
@@ -444,10 +445,11 @@ after the first issues two butterflies a cycle:
   through a second shift-only output, and its other outputs use the twiddle multipliers
   that a radix-3 or radix-2 butterfly leaves free.
 
-This takes the passes of 3,240 points from 7,398 to 4,428 butterfly cycles, with the same
-arithmetic, so every output is bit-exact as before. The tail measured in the unit bench
-is 9,842 cycles (``make test``, ``tpd_unit_prod``), against 12,811 without the pairs.
-Two other ways were weighed by estimate only, not built. A readout of 16 REs a cycle
+With the pairs the passes of 3,240 points take 4,428 butterfly cycles, against 7,398 at
+one butterfly a cycle. A pair uses the arithmetic of two single butterflies, so the
+outputs are the same bit for bit. The tail measured in the unit bench is 9,842 cycles
+(``make test``, ``tpd_unit_prod``), against 12,811 without the pairs.
+Two other ways are not built, and their figures are estimates. A readout of 16 REs a cycle
 would save about 2,300 cycles in a 16QAM slot, because the write port then limits it,
 but it widens the chunk demapper and the writer's packer. Issuing the PRBs of
 transform-precoded allocations first helps only where other PRBs remain to be combined,
@@ -556,8 +558,8 @@ We split the per-allocation state by who updates it:
   cycle. A record's allocations are distinct and records are separated by a cycle, so no
   step reads a word that the step before it is writing.
 
-The W set and antenna reports are registered where they enter the writer, so the sums no
-longer sit behind the input budget of ``sol_rpt``.
+The W set and antenna reports are registered where they enter the writer, so the sums do
+not sit behind the input budget of ``sol_rpt``.
 
 The DFT-s-OFDM chunk writer loads its drop flag with every head it takes and reads it only
 while it packs a chunk. Before the first head after a reset its window holds fewer bytes
@@ -617,7 +619,7 @@ the pivot stages, within the Cholesky pass of the base.
    :header-rows: 1
 
    * - Unit
-     - Change
+     - Addition for MMSE-IRC
    * - ``cm_ctl``
      - validates words 12 to 14, forms ``gm`` and ``gexp`` with a ``cm_rsqrt`` cell of
        its own, and puts ``K_p`` (4 bits) in every PRB header
@@ -627,7 +629,7 @@ the pivot stages, within the Cholesky pass of the base.
        a fallback bit in the PRB header instead of erasing the PRB, and the residual beats
        still leave on ``fet_est``, so the item count stays fixed by the header
    * - ``cm_cond``
-     - group sums, residual power, virtual columns, the position map and the new
+     - group sums, residual power, virtual columns, the position map and the MMSE-IRC
        expected-power rule
    * - ``cm_gram``
      - position mask in place of ``layer_mask``, and the loading clamp of virtual
@@ -639,16 +641,16 @@ the pivot stages, within the Cholesky pass of the base.
      - writes W rows and scalars through the position map, zero scalars for layers
        outside the mask, dropped virtual count on ``sol_rpt``
    * - ``cm_comb``, ``cm_demap``, ``cm_tpd``
-     - none, they see the layer mask and the expected power as before
+     - none, because the layer mask and the expected power keep their formats
    * - ``cm_wr``
-     - the new report fields and completion flag
+     - the MMSE-IRC report fields and completion flag
 
 IRC streams
 ~~~~~~~~~~~
 
-The new fields use bits that are zero with MMSE-IRC off, so a unit that ignores them
-behaves as before. Their offsets and widths are in ``rtl/include/cm_defs.vh`` and
-``rtl/include/cm_tab.vh``.
+The MMSE-IRC fields use bits that are zero with MMSE-IRC off, so a unit that ignores them
+works as in the base detector. Their offsets and widths are in ``rtl/include/cm_defs.vh``
+and ``rtl/include/cm_tab.vh``.
 
 Slot constants travel in a record of their own after the last allocation record of each
 table bank (``CM_IR_LO``), so the slot record keeps its layout. ``cm_ctl`` writes them at
@@ -683,9 +685,9 @@ then 12 REs of four beats). Every item is of kind data, and the count follows fr
 header alone. ``cm_fetch`` sends the residual beats right behind the estimate beats with no
 idle cycle while ``fet_est_ready`` is high, so a consumer that takes one beat per cycle
 sees 123 beats in 123 cycles at full size. The residual beats are zero when ``fallback``
-is set, and every beat is zero on an erased PRB, as before.
+is set, and every beat is zero on an erased PRB.
 
-The H~ set record grows to ``CM_INFO_IRC_W`` bits. The base record stays in the low
+The H~ set record is ``CM_INFO_IRC_W`` bits wide. The base record sits in the low
 ``CM_INFO_W`` bits, and the fields below sit above it.
 
 .. list-table::
@@ -732,14 +734,14 @@ neither ``fallback`` nor erase, so no valid bit travels with ``pa``.
 Estimate path of ``cm_cond``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The residual beats follow the noise beats of the same record, so the receive stage can no
-longer hold ``fet_est_ready`` low while the noise lanes work (16 cycles per record
-today). It must keep both noise beats in registers and run the lanes while the residual
-beats arrive, so that it takes one beat per cycle. The first pass starts when the
+The residual beats follow the noise beats of the same record. So that the receive stage
+takes one beat per cycle, it keeps both noise beats in registers and runs the noise lanes
+(16 cycles per record) while the residual beats arrive, rather than holding
+``fet_est_ready`` low while the lanes work. The first pass starts when the
 whitening factors are ready, reads the ``4 NL`` H beats and then the 48 residual beats
 that have landed meanwhile, and accumulates the group sums and the residual power on the
 way. The second pass writes the layer columns and the virtual columns of the set in
-position order, at most ``4 NL`` layer-quarters as before.
+position order, at most ``4 NL`` layer-quarters, as for a set without virtual columns.
 
 .. list-table:: Added storage at 16 layers and 64 antennas
    :header-rows: 1
@@ -779,15 +781,15 @@ Budgets
      - 113 and at most 64 cycles per set
      - ``4 NL`` H beats plus 49 residual beats, and at most ``4 NL`` writes
    * - Gram, Cholesky, solve intervals
-     - unchanged: 64, 83 and 85 cycles per set measured
+     - as in the base: 64, 83 and 85 cycles per set measured
      - ``L_p + K_p <= NL``, so every set has the base size
    * - W latency, H~ set to commit
-     - 592 cycles measured with and without virtual columns (``wpath_unit_prod``),
-       against the 640-cycle budget
+     - 592 cycles measured with and without virtual columns (``make test``,
+       ``wpath_unit_prod``), against the 640-cycle budget
      - the pivot reciprocal takes 7 cycles, so the Cholesky pass stays at 224
    * - Estimate head to first H~ set
      - 303 cycles measured for a lone PRB, 53 more than the 250 of the base
-       (``cond_set_prod``)
+       (``make test``, ``cond_set_prod``)
      - the first pass reads 49 more beats after the H beats
    * - W latency, estimate head to commit
      - 53 cycles more than the base
@@ -824,15 +826,15 @@ ring needs at least ``0.510 T + 343`` beats.
 
 Both columns use the 640-cycle bound of the W latency rather than the measured 592, and
 the 224-cycle Cholesky pass for the rerun. The IRC column adds the measured 303 cycles
-from estimate head to set. The estimate ring must hold the records of
-the PRB whose heads are next and of the PRB after it, two updates each. A record taken by
-``cm_cond`` frees space for the records two PRBs ahead, which land within 400 + 123
-cycles, well before their heads at least 1,248 cycles later in a full-load slot. Today's
-1,280-beat sample rings and 512-beat estimate ring therefore suffice, with 112 beats and 20
-beats to spare. The estimate ring fits exactly four IRC records, so a record layout that
-grows by a single beat per record (125 beats) would need a deeper ring.
+from estimate head to set. The estimate ring must hold the records of the PRB whose heads
+are next and of the PRB after it, two updates each. A record taken by ``cm_cond`` frees
+space for the records two PRBs ahead, which land within 400 + 123 cycles, well before
+their heads at least 1,248 cycles later in a full-load slot. The 1,280-beat sample rings
+and the 512-beat estimate ring therefore suffice, with 112 beats and 20 beats to spare.
+The estimate ring fits exactly four IRC records, so a record layout that grows by a single
+beat per record (125 beats) would need a deeper ring.
 
 The full-load slot with IRC on has ``K_p = 0`` on every PRB (16 layers) and reads no
-residual (178,357 cycles, ``top_irc_full_load_prod``). A slot of 12 layers on every PRB
-with ``K_max = 4`` and two updates keeps the combiner's 624 cycles per PRB and finishes in
-178,333 cycles (``top_irc_twelve_layers_prod``).
+residual (178,357 cycles, ``make test``, ``top_irc_full_load_prod``). A slot of 12 layers
+on every PRB with ``K_max = 4`` and two updates keeps the combiner's 624 cycles per PRB
+and finishes in 178,333 cycles (``make test``, ``top_irc_twelve_layers_prod``).

@@ -95,8 +95,7 @@ First review
      - Pass latency at most 224 cycles with interleaved matrices for a 128-cycle interval,
        W latency at most 640, an 8-set H~ buffer and 1,280-beat rings.
      - ``wpath_unit_small`` and ``wpath_unit_prod`` (interval 85 and latency 592 cycles
-       at full size); ``top_full_load``; ``make synth`` (``cm_chol`` meets with 17 ps to
-       spare)
+       at full size); ``top_full_load``; ``make synth`` of ``cm_chol``
    * - B2
      - An abort with 40% of the LLRs unissued blocks the next slot for 26,000 cycles of
        zero-fill and the aborts cascade.
@@ -110,7 +109,7 @@ First review
      - major
      - Clip counts are taken as beats land and power is summed on the combine path, so
        each ring has one write and one read.
-     - ``top_full_load`` (178,271 cycles); ring assertions in the fetch checker
+     - ``top_full_load``; ring assertions in the fetch checker
    * - B4
      - Update symbols 1 and 2 leave fewer than two symbols on one side, and the combiner
        waits up to about 64 cycles per PRB.
@@ -174,8 +173,8 @@ Second review
 Release review
 --------------
 
-Release 1.0 was read again as a design review would read it, and a proof written in that
-work found one more fault. Each row was fixed in the design.
+The release design was read again as a design review would read it. V5 comes from a
+proof written in that reading. Each row is fixed in the design.
 
 .. list-table::
    :header-rows: 1
@@ -270,7 +269,7 @@ Every test named below is in the regression list and passes.
        columns, with the other words unchanged.
      - ``make accuracy-irc`` (rank 1 to 4 at 0 to 30 dB, K_max 1 to 12, augmented
        condition up to 65 dB, 0.073 dB worst) and ``make synth`` of ``cm_chol`` at full
-       size (+62 ps)
+       size
    * - I4
      - gamma = 0 with K_max = 4 left set: residuals are still read, an unset
        residual_base rejects the slot, and a decode error flags a fallback on every PRB.
@@ -288,7 +287,7 @@ Every test named below is in the regression list and passes.
        ``ctl_kp`` in ``make formal``
 
 The experiment script of the MMSE-IRC numerics does not reproduce the breakdowns of I3
-with the release arithmetic: none of 300 such matrices reruns the guard, and the largest
+with the base word widths: none of 300 such matrices reruns the guard, and the largest
 SINR error is 0.02 dB, because the noise in the residuals keeps every virtual pivot 30 to
 37 dB below its diagonal and well above its loading. The width that the numerics derive
 comes from the collapsed columns of I2 instead. In the same experiment the collapsed

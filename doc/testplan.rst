@@ -347,7 +347,7 @@ The zero-fill checks of ``cm_formal_zfwait_sva`` assume a port ready one cycle i
 that answers within four cycles. Planted in a copy of the checker, a wait bound of 40
 cycles fails ``top_cov_zf_wait`` twice, one of 1 cycle fails it in 10,958 cycles and
 ``top_abort_partial`` in 497, a push bound of 3 cycles fails ``top_cov_zf_wait_gaps`` 11
-times, and a grant bound of 1 cycle fails nothing, because no request waited for a grant.
+times, and a grant bound of 1 cycle fails nothing, because no request waits for a grant.
 
 Deprecoder states of ``cov_tpd_abort``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -140,7 +140,7 @@ interference on the DMRS raises the expected power at any level. Where every res
 entry has ``L <= 7`` (parts below 128 noise standard deviations), ``Sres`` is below
 ``2^41`` and the exponent of ``P_res`` is zero.
 
-The expected power of data symbol ``l`` becomes
+With MMSE-IRC the expected power of data symbol ``l`` is
 
 .. code-block:: text
 
@@ -432,7 +432,7 @@ latencies and on sets sent back to back for the interval.
 Accuracy
 ~~~~~~~~
 
-The figures below are from the experiment script that set the widths. The bit-exact
+The figures below come from the experiment script that sizes the words. The bit-exact
 model's figures against the double IRC model are those of ``make accuracy-irc`` in the
 test plan (Results). The script runs the Gram, Cholesky and solve steps above in integers at 16 positions and 64
 antennas (4 and 8 in the small build), with the layer and virtual columns quantized by
@@ -489,14 +489,14 @@ channels, and ``gamma`` of 1 or, in 40% of trials, from 1/16 to 16.
 
 Each entry is the largest per-layer SINR difference over the layers of every trial.
 Where two trial counts are given, the first is for the base words. Up to the last
-row, a wider ``A`` (F26 or F28) changed no figure by more than 0.001 dB, and a wider
-reciprocal square root changed none.
+row, a wider ``A`` (F26 or F28) changes no figure by more than 0.001 dB, and a wider
+reciprocal square root changes none.
 
 The last row lies beyond the 50 dB bound, and there the error grows as ``eps kappa``. A
 collapsed virtual column stays within 0.3 dB up to a condition of about 52 dB, that is up
 to ``gamma = 2`` for a residual equal to a 30 dB layer. At 60 dB (``gamma = 16``) the same
-experiment needed both F28 words for ``A``, the Schur entries and ``L`` (38 bits) and a
-30-bit reciprocal taken on the whole pivot to reach 0.14 dB. The 30-bit reciprocal with
-F22 words left 2.3 dB, and F28 words with the 24-bit reciprocal 2.6 dB. We do not take
+experiment reaches 0.14 dB only with both F28 words for ``A``, the Schur entries and ``L``
+(38 bits) and a 30-bit reciprocal taken on the whole pivot. The 30-bit reciprocal with
+F22 words leaves 2.3 dB, and F28 words with the 24-bit reciprocal 2.6 dB. We do not take
 them, because they widen every product of the three arrays for a case outside the range of
 the requirements, where a layer is nulled by its own residual anyway.

@@ -248,11 +248,11 @@ test, so a layer that misses it has an input with a nonzero LLR.
 
 Only ``llr_shift = 31`` can meet the test, because below it ``llr_mult`` is at least
 ``2^15``. The SINR column lists the codes of the UQ20.12 field for which the steps of the
-LLR multiplier meet the test. It was found by running those steps over every code below
-``2^16``, and the RTL uses this form. A layer with ``mu_k = 0`` always meets the test,
-because ``m24_k < 2^7`` gives ``num_k = 0``, so ``SINR_k = 0`` and ``llr_mult = 0``.
-Every layer outside the set's layer mask has a zero H~ column and gain 0, so it is
-flagged as well. No allocation reads the flags of those layers.
+LLR multiplier meet the test. The codes come from running those steps over every code
+below ``2^16``, and the RTL uses this form. A layer with ``mu_k = 0`` always meets the
+test, because ``m24_k < 2^7`` gives ``num_k = 0``, so ``SINR_k = 0`` and ``llr_mult = 0``.
+Every layer outside the set's layer mask has a zero H~ column and gain 0, so it is flagged
+as well. No allocation reads the flags of those layers.
 
 The drop changes no other scalar. ``mu_k``, ``SINR_k`` and the rest of the layer's fields
 and W row are written as computed, the ``SINR`` and ``mu`` fields of ``sol_rpt`` carry

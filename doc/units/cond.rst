@@ -77,7 +77,8 @@ otherwise writes the set with ``kv = 0`` (MMSE-IRC numerics, Virtual columns). W
 ascending order (read from the record store at their own layer), then the ``kv`` virtual
 columns (from ``cm_cond_vcol``), then zero columns. The set record carries
 ``dexp`` in position order and the IRC fields (``cmap``, ``kv``, ``kp``, ``fb``) above the
-base record. With ``kv = 0`` every write is as before and ``cmap`` is the identity.
+base record. With ``kv = 0`` every write is that of the base order and ``cmap`` is the
+identity.
 
 The parameter set of a PRB also carries ``P_res`` of each update, and the sample path
 takes ``max(256 N_live, P_res)`` as the noise term of the expected power. The flag report
@@ -183,10 +184,9 @@ Results
 Synthesized alone at full size under the port budgets and at high effort by ``make
 synth``, ``cm_cond`` misses 2,500 ps at the slow corner by 1 ps in the layout estimate, as
 the known issues list, and ``cm_gram`` meets with 5 ps. Their cells, registers, macros, commits and latest paths are
-in the synthesis notes (Results per unit). Note that the latest path moves between runs
-on nearly equal RTL, and runs of ``cm_cond`` have found a level of the residual power's
-adder tree, a partial product of the ``pa`` quotient and the factor select into the
-residual lanes' ``r_a gm`` product.
+in the synthesis notes (Results per unit). Note that nearly equal RTL can move the latest
+path of ``cm_cond`` between a level of the residual power's adder tree, a partial product
+of the ``pa`` quotient and the factor select into the residual lanes' ``r_a gm`` product.
 
 .. list-table::
    :header-rows: 1

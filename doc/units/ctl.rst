@@ -201,15 +201,15 @@ the layer union it registers
 
   ``kp = min(K_max, LAYERS - popcount(layer_mask), 12)``
 
-so ``kp`` is ready together with the used-update mask, and the command rate does not
-change. ``kp`` is zero whenever ``K_max`` is zero, which covers MMSE-IRC off. The bound
+so ``kp`` is ready together with the used-update mask and costs the command rate
+nothing. ``kp`` is zero whenever ``K_max`` is zero, which covers MMSE-IRC off. The bound
 checker recomputes it for every command (``a_cmd_kp_rule``), checks that the fallback bit
 of a command is clear, and covers a command whose ``kp`` is cut by the free room. It also
 compares every ``gm 2^gexp`` written to a bank with ``sqrt(gamma/12)`` in double precision
 (``a_gamma_scale``, relative error below ``2.5e-5``).
 
 The completion flag 6 (a PRB fell back) comes from ``wr_done_flags`` like the writer's
-other flags, so ``cm_ctl_cq`` needs no change for it.
+other flags, and ``cm_ctl_cq`` passes it on with them.
 
 Soft reset
 ----------

@@ -237,10 +237,11 @@ unaimed descriptor burst can expire behind the residual traffic of manager C und
    * - Figure
      - Small
      - Production
-   * - Seeds run with the directed phases, all passing
-     - 1 to 40, each also from a random start state, before the last-beat case was added;
-       1 to 12 with it
-     - 1, from a random start state (``fetch_unit_prod``)
+   * - Seeds run, all passing
+     - 1 to 12 with every directed phase, and 1 to 40, each also from a random start
+       state, with every directed phase but the last-beat case
+     - 1 with every directed phase, from a random start state (``fetch_unit_prod``), and
+       2 to 10 without the directed phases
    * - Last beats that land in the scan window after their deadline, per run
      - 56 to 89
      - 219
@@ -265,8 +266,6 @@ unaimed descriptor burst can expire behind the residual traffic of manager C und
      - 0
      - 0
 
-Before the directed phases were added, the production bench also passed seeds 2 to 10.
-
 The line and branch coverage of ``rtl/fetch`` in the top-level coverage build is in the
 coverage notes.
 
@@ -285,7 +284,7 @@ there by the random traffic too, and by the clip case at every seed run.
 
    * - Fault
      - Caught by
-   * - the expiry of an entry no longer gives way to its last beat
+   * - the expiry of an entry does not give way to its last beat
        (``cm_fetch_rdm``)
      - timeout edge, progress watchdog
    * - the estimate head goes without waiting for the clip counts (``cm_fetch_est_out``)
@@ -295,7 +294,7 @@ there by the random traffic too, and by the clip case at every seed run.
    * - the skip condition loses the live ``ctl_abort`` term (``cm_fetch_ctx``)
      - abort released early, reads under abort
 
-These faults were run before the last-beat case was added and have not been run with it.
+These faults have been run without the last-beat case only.
 
 Six faults in the residual path, each applied to a copy of the RTL, are all caught by
 ``fetch_unit_small`` at seed 1: a residual error that erases the PRB, a residual timeout

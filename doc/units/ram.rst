@@ -20,10 +20,10 @@ A flop array whose depth is not a power of two still has a read mux over every a
 An address past the last word reads the word that the mux tree reaches when each address
 bit that can only lead past the end is ignored (of 28 words, addresses 28 to 31 read
 words 24 to 27). Every tool then builds the same read, with no logic beyond the mux of the
-real words. Zero there cost ``cm_chol`` 53 ps at full size (``make synth
+real words. Reading zero there costs ``cm_chol`` 53 ps at full size (``make synth
 SYN_UNITS=cm_chol``). A write past the last word is dropped. No user addresses past the
 end in operation. The flop FIFO ``cm_fifo`` reads zero past its last word instead,
-because the folded read slowed the proofs of the write arbiter (``rr_share``) from seconds
+because the folded read slows the proofs of the write arbiter (``rr_share``) from seconds
 to past five minutes.
 
 The tile is the macro that gives the least total Liberty area for the array, counting
@@ -79,13 +79,13 @@ platform's LEF files:
      - 59 of 92
 
 Only the two smaller register files have every pin clear of the rails. A layout of
-``cm_fetch`` with 24 ``fakeregfile_128x64`` macros still had 4,388 violations at the
-fifth optimization iteration of detailed routing, 3,348 of them M4 spacing at the macros'
-pin edges, and was stopped there. The same unit with 48 ``fakeregfile_64x64`` macros
-routed with none (``make pnr-cm_fetch``). ``cm_ram_2p`` therefore tiles from the 128-word
-file only where its ``TILE_DEPTH_MAX`` is raised to 128, and no instance does so. The
-default of 64 costs macro area at full size: the fetch rings take about 88,000 um2 instead
-of 53,000, and the deprecoder symbol stores about 190,800 um2 instead of 114,500.
+``cm_fetch`` with 24 ``fakeregfile_128x64`` macros has 4,388 violations at the fifth
+optimization iteration of detailed routing, 3,348 of them M4 spacing at the macros' pin
+edges. The same unit with 48 ``fakeregfile_64x64`` macros routes with none (``make
+pnr-cm_fetch``). ``cm_ram_2p`` therefore tiles from the 128-word file only where its
+``TILE_DEPTH_MAX`` is raised to 128, and no instance does so. The default of 64 costs
+macro area at full size: the fetch rings take about 88,000 um2 instead of 53,000, and the
+deprecoder symbol stores about 190,800 um2 instead of 114,500.
 
 Simulation models
 -----------------
@@ -183,4 +183,4 @@ two-port.
 
 This comes to 1,725 macros and about 327,900 um2 of macro area. At 4 layers and 8 antennas
 the conditioning arrays fit in flops, while the rings, the demapper buffer and the
-symbol stores still use macros.
+symbol stores use macros.

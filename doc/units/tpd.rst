@@ -245,16 +245,17 @@ from an integer model of the scalar steps.
      - 517,551 cells (60,893 registers, 208 register-file macros), met with 3 ps to
        spare, latest path from a lane's data register into its twiddle products
 
-The paired passes leave the arithmetic unchanged, so the errors are those of the earlier
-lanes and every output is bit-exact against the integer model. The synthesis figures come
-from ``make synth`` with ``cm_tpd`` as the only unit, at full size on ``de611bf`` and at
-the small size on ``9e4b249``.
-Each lane keeps its own copy of the twiddle registers (1,872 flops more, 576 fewer in the
-sequencer), so a twiddle register drives the multipliers of one lane, where it drove 26
-across the 13 lanes. The copies are marked to be kept: without that, synthesis merged
-them into one and the small size missed by 20 ps. Tiling the store from 64-word register
-files doubled its macros and raised their area at full size from 114,478 um2 to 190,798
-um2.
+A paired pass uses the arithmetic of two single butterflies, so the errors are the same
+with and without pairs, and every output is bit-exact against the integer model. The
+synthesis figures come from ``make synth`` with ``cm_tpd`` as the only unit, at full size
+on ``de611bf`` and at the small size on ``9e4b249``.
+
+Each lane keeps its own copy of the twiddle registers, so a twiddle register drives the
+multipliers of one lane rather than 26 across the 13 lanes. The copies cost 1,872 flops
+in the lanes and save 576 in the sequencer. They are marked to be kept, because synthesis
+otherwise merges them into one and the small size misses by 20 ps. Tiled from 64-word
+register files, the store takes twice the macros of 128-word files, and 190,798 um2 of
+macro area at full size against 114,478 um2.
 
 Layout
 ------

@@ -125,11 +125,11 @@ constant can join the sum for free. A product and the addition that consumes it 
 never share a cycle. The cells keep their 18 x 20 products in single stages and register
 each product before the sum that follows it.
 
-The dot products of the pivot stages take a third cycle (``SPLIT``). Their 67-bit sum of
-eight partial products missed the clock at the slow corner, so the second cycle
+The dot products of the pivot stages take a third cycle (``SPLIT``), because their 67-bit
+sum of eight partial products does not fit one cycle at the slow corner. The second cycle
 adds the low 32 bits and the high bits of every term apart, and the third joins the two
 with one short carry. The result is the same integer. The 65 x 18 product that follows
-is now the latest path of the unit.
+is the latest path of the unit.
 
 Solve arrays
 ------------
@@ -183,8 +183,8 @@ last W column.
      - 298 cycles
      - timestamps added to a copy of the ``wpath_unit_prod`` bench
 
-The two-cycle entry update added one cycle to each of the 32 stages, so every latency
-above is 32 cycles longer than before it, and the interval is unchanged.
+The second cycle of the entry update puts 32 cycles into every latency above, one in
+each of the 32 stages, and nothing into the interval.
 
 Storage
 ~~~~~~~
@@ -258,8 +258,8 @@ simulation (``a_llr_drop``).
 
 The flag is written into the layer's scalar word, and the commit ORs it with the guard's
 drop of the slot record into ``CM_SC_DROP``. The ``drop`` field of ``sol_rpt`` is taken
-from the committed scalars, so it always agrees with what the demappers see. The pipeline
-depth and every figure of the timing table are unchanged.
+from the committed scalars, so it always agrees with what the demappers see. The test
+adds no pipeline stage, and the figures of the timing table include it.
 
 Unit bench
 ~~~~~~~~~~
@@ -307,10 +307,9 @@ cycles.
 Synthesis
 ---------
 
-Both units were synthesized whole at full size under the port budgets of
-``syn/budgets.tsv`` by ``make synth SYN_UNITS=<unit> SYN_THREADS=4`` at its default medium
-effort on ``de611bf``, with the reciprocal chosen by ``kv``, the seven-cycle pivot
-reciprocal and the solve stage with the entry in its product sum.
+Both units are synthesized whole at full size under the port budgets of
+``syn/budgets.tsv`` by ``make synth SYN_UNITS=<unit> SYN_THREADS=4``. The table gives the
+runs at the default medium effort on ``de611bf``.
 
 .. list-table::
    :header-rows: 1
@@ -332,21 +331,21 @@ reciprocal and the solve stage with the entry in its product sum.
      - the slot register of the scalar pipeline through the record select to a
        partial product of the gain
 
-Before these changes ``cm_solve`` missed by 4 ps on the 44-bit entry update. With only
-the borrow moved into the saturation cycle it missed by 52 ps on the scaled pivot's
-fan-out, which the 8-bit chunks then cleared. They cost ``cm_solve`` 48,000 registers
-(11%) and 7.5% of its area, mostly the split sums and the wider set of partial products.
-The figures of the other units are in the synthesis notes (Results per unit).
+At medium effort ``cm_chol`` misses by 2 ps, so ``make synth`` runs it at high effort,
+where it meets (synthesis notes, Results per unit). The entry in the product sum, the
+8-bit chunks and the split sums cost ``cm_solve`` 48,000 registers (11%) and 7.5% of its
+area, mostly the split sums and the wider set of partial products. The figures of the
+other units are in the synthesis notes (Results per unit).
 
 The module rows below show where the time goes. ``cm_solve_stage`` is the six-cycle
 stage, from ``make synth SYN_UNITS=cm_solve_stage SYN_PARAMS="LAYERS=16 ANTENNAS=64
-K=15 BACK=1"`` at medium effort with 500 ps at every port, before the budget table, and
-``cm_chol_stage`` is the pivot stage with the seven-cycle reciprocal, from ``make synth
-SYN_UNITS=cm_chol_stage SYN_PARAMS="LAYERS=16 K=9 PAIR_W=153"`` run the same way. The
-other rows were synthesized alone at speed effort with zero input delay, on RTL of these
-modules that has not changed since. The two stage rows are of the split-sum join as it
-was before ``8fab57a``. The scalar pipeline has changed since its module
-run, so it is left out here.
+K=15 BACK=1"`` at medium effort with 500 ps at every port rather than the budget table,
+and ``cm_chol_stage`` is the pivot stage with the seven-cycle reciprocal, from ``make
+synth SYN_UNITS=cm_chol_stage SYN_PARAMS="LAYERS=16 K=9 PAIR_W=153"`` run the same way.
+Both stage rows are of the parent of ``8fab57a`` and do not include its split-sum join.
+The other rows are from synthesis alone at speed effort with zero input delay, and the
+RTL of those modules is the same as in that run. The scalar pipeline is left out, because
+its RTL differs from the one synthesized alone.
 
 .. list-table::
    :header-rows: 1
@@ -391,7 +390,7 @@ works.
 * The position map of a set is decoded once, when its factor head reaches the solve store
   (the position of every layer, the layers outside the mask, the virtual positions). The
   W columns and scalars are then routed by a multiplexer per layer with a registered
-  select, in the cycles that already form them, so the W latency does not change.
+  select, in the cycles that already form them, so the map adds nothing to the W latency.
 * A layer outside the mask of a set with virtual columns is written with its ``drop`` flag
   set, as the LLR-scale rule gives for its zero multiplier.
 

@@ -120,7 +120,7 @@ specification follow from these rules:
   seven grants pass it.
 * Each other grant adds at least one beat to the credit, so a waiting zero-fill burst is
   passed by at most three grants. It is the fourth burst or earlier, which keeps the
-  share of one write beat in four from the design review fix B2.
+  share of one write beat in four (design review, B2).
 
 Live LLR traffic at full load comes from one source at a time (CP-OFDM chunks, or
 DFT-s-OFDM chunks on a DFT-s-OFDM slot), so the rotation costs the live slot nothing
@@ -152,9 +152,9 @@ four layer counts.
 The counts of a chunk (saturated and forced-zero LLRs, power and distance flags, erased
 PRB) and of a DFT-s-OFDM walk are registered in the context and added in the cycle after
 the issue. Without that register the path from the scheduler's staging buffer select
-through the staged side item into a counter met the clock with no time to spare. Issue
-progress and the count of chunks in flight still follow the issue itself, and a report
-reads the counters only after the chunk's B response, so the extra cycle is never seen.
+through the staged side item into a counter meets the clock with no time to spare. Issue
+progress and the count of chunks in flight follow the issue itself, and a report reads the
+counters only after the chunk's B response, so the extra cycle is never seen.
 
 The report sums (four SINR and four gain sums, the W set count, the dropped-layer flags,
 the clip, dead-energy and noise-floor ORs and the MMSE-IRC fields below, 556 bits) are
@@ -178,28 +178,26 @@ The OR of the dropped-layer flags of each context is kept in a flop for the comp
 flags.
 
 A report is built when the allocation is complete (or malformed), no chunk of the context
-is between the scheduler and the arbiter, and every LLR and zero-fill burst of the
-context has its B response. The last condition makes the write error count final. The
-count of chunks in flight takes a CP-OFDM chunk and a DFT-s-OFDM head of the same context
-in one cycle as two. The builder reads the allocation's sums word when no record is being
-walked (record intake waits for that read), runs nine restoring dividers in parallel for
-43 cycles, assembles the 128 bytes and writes them as one or two bursts. Eight of them
-divide by the W set count and the ninth divides the residual power sum by its own set
-count. The sums of a
-set are written one cycle per allocation hit, plus a few cycles, after the records ahead
-of it. The report relies on ordering here, as it did with the sums in flops: the
-allocation's chunks on the set's PRB are combined only after the set's commit, then
-demapped, staged, written and answered, which takes far longer, so the report starts
-after its sets are summed. We do not rely on that margin. The sums RAM keeps, per
-context, a landed mark for update 0, update 1 and the antenna records. A mark is one
-more than the PRB of the last record of its kind whose update has been written. Records
-of a slot come in PRB order, and the sets of one PRB in update order, so a mark at
-``p0 + N`` means that every record of that kind on the allocation's PRBs has landed.
-Erased sets count as landed although they add nothing. Each allocation registers
-``sums_landed`` when the marks of the updates it uses and the antenna mark reach
-``p0 + N``, and an admitted allocation that was not aborted is ready for its report only
-with that bit. The marks return to zero when the context starts a slot. An aborted
-context takes no more records, so its reports do not wait on the marks.
+is between the scheduler and the arbiter, and every LLR and zero-fill burst of the context
+has its B response. The last condition makes the write error count final. The count of
+chunks in flight takes a CP-OFDM chunk and a DFT-s-OFDM head of the same context in one
+cycle as two. The builder reads the allocation's sums word when no record is being walked
+(record intake waits for that read), runs nine restoring dividers in parallel for 43
+cycles, assembles the 128 bytes and writes them as one or two bursts. Eight of them divide
+by the W set count and the ninth divides the residual power sum by its own set count. The
+sums of a set are written one cycle per allocation hit, plus a few cycles, after the
+records ahead of it. Ordering alone would make the report start after its sets are summed,
+because the allocation's chunks on the set's PRB are combined only after the set's commit,
+then demapped, staged, written and answered, which takes far longer. We do not rely on
+that margin. The sums RAM keeps, per context, a landed mark for update 0, update 1 and the
+antenna records. A mark is one more than the PRB of the last record of its kind whose
+update has been written. Records of a slot come in PRB order, and the sets of one PRB in
+update order, so a mark at ``p0 + N`` means that every record of that kind on the
+allocation's PRBs has landed. Erased sets count as landed although they add nothing. Each
+allocation registers ``sums_landed`` when the marks of the updates it uses and the antenna
+mark reach ``p0 + N``, and an admitted allocation that was not aborted is ready for its
+report only with that bit. The marks return to zero when the context starts a slot. An
+aborted context takes no more records, so its reports do not wait on the marks.
 
 The ready term is tested when the builder takes a report and again at the grant of its
 first burst, because the slot can start LLR writes or be aborted in the 47 cycles of the
@@ -223,10 +221,10 @@ lowest allocation index. The contexts keep their start order in a 3 x 3 matrix
 report, and an older context cannot start a new slot before all its reports are written,
 so a ready report waits for at most the ``2 x ALLOCS`` reports of the two older slots and
 the ``ALLOCS - 1`` of its own slot with a lower index. A report that gives way is not
-written then, so it passes a ready report only when it is taken again and written. We
-first rotated over the contexts, which has the same bound, but it interleaved the
-reports of two finishing slots and held back the first slot's completion and the release
-of its table bank.
+written then, so it passes a ready report only when it is taken again and written. A
+rotation over the contexts would have the same bound, but it interleaves the reports of
+two finishing slots and holds back the first slot's completion and the release of its
+table bank.
 
 The context presents ``wr_done`` when its last PRB is retired (or the slot is empty or
 aborted), every report is written, no zero-fill is pending, no record of the context is
@@ -398,8 +396,8 @@ fires and the run ends on the watchdog.
 Two of every three slots run with MMSE-IRC on. The bench draws ``K_p`` (up to the free
 layers of the PRB), the fallback bit, ``pa`` of both updates (one in eight at
 ``2^32 - 1``, so that the 42-bit sum is needed) and ``sol_rpt_vdrop`` from a hash of slot,
-PRB and update, so the rest of the stimulus is the same as before for each seed. Slots
-with MMSE-IRC off still send random ``pa``, which the writer must not count. Half of the
+PRB and update, so these draws take nothing from the random stream of a seed. Slots
+with MMSE-IRC off send random ``pa`` as well, which the writer must not count. Half of the
 erased PRBs have ``K_p = 0`` and the rest fall back, so a ``K_p`` or fallback taken from
 an erased PRB changes a report. The bench predicts the flags, the smallest ``K_p``, the
 mean residual power, the fallback and dropped-column counts and completion flag 6 on its
@@ -481,8 +479,8 @@ never read the sums RAM in the same cycle, and a report read is granted within
 For a proof at the unit level, the marks are ``u_sum.landed_q`` (three 9-bit fields per
 context: update 0, update 1, antenna records) and the condition of each allocation is
 ``sums_landed_q`` in ``cm_wr_alloc``. The report-ready term is
-``complete && llr_quiet && sums_landed_q``. With the fixed priority of the earlier
-arbiter the unit bench trips ``a_rr_once`` and ``a_rr_bound`` at both sizes.
+``complete && llr_quiet && sums_landed_q``. A fixed-priority arbiter in place of the
+rotation trips ``a_rr_once`` and ``a_rr_bound`` in the unit bench at both sizes.
 
 .. list-table:: Measured at the production size (seed 1, both AXI ready signals 90%)
    :header-rows: 1
@@ -498,12 +496,12 @@ arbiter the unit bench trips ``a_rr_once`` and ``a_rr_bound`` at both sizes.
      - 25.1
 
 Synthesis at the slow corner with the 2,500 ps clock (``make synth SYN_UNITS=cm_wr
-SYN_PARAMS=...``, see ``syn/README.rst``) gives the figures below. The full size was
+SYN_PARAMS=...``, see ``syn/README.rst``) gives the figures below. The full size is
 measured on commit abce495 under the port budgets of ``syn/budgets.tsv``. The small sizes
-were measured on commit ee69130 with 500 ps port delays, which has the registered chunk
-counts and the registered fresh flag of the sums RAM but not the later changes (the
-narrower table input of the contexts, the split sums RAM, the DFT-s-OFDM input slice and
-the registered readies). Slack is the tool's layout estimate.
+are measured on commit ee69130 with 500 ps port delays. That RTL has the registered chunk
+counts and the registered fresh flag of the sums RAM, and lacks the narrower table input
+of the contexts, the split sums RAM, the DFT-s-OFDM input slice and the registered
+readies. Slack is the tool's layout estimate.
 
 .. list-table::
    :header-rows: 1
@@ -525,26 +523,23 @@ the registered readies). Slack is the tool's layout estimate.
      - 32,413
      - 0
 
-Before the report sums moved into the RAM the unit was 797,006 cells at full size and
-missed the clock by 9 ps on ``sol_rpt_sinr``. Before the chunk counts were registered
-the latest path ran from the staging buffer select of the chunk scheduler through the
-staged side item into a per-allocation counter, with no time to spare at the small size.
-That path is gone. At both small sizes the latest path runs from the update stage of the
-sums RAM into its write data, through a 42-bit SINR sum that synthesis builds as a
-ripple-carry chain because it still meets the clock. At full size the latest path by the
-layout estimate runs from the walk register of the sums intake to ``sol_rpt_ready``
-against its output budget, and the latest internal paths run into a per-allocation
-counter from the registered chunk counts and from the DFT-s-OFDM input slice, each with
-about 50 ps to spare. The two sums RAMs are 39 register-file macros of 32 words by 46
-bits there.
+With the report sums in flops the unit would be 797,006 cells at full size and miss the
+clock by 9 ps on ``sol_rpt_sinr``. At both small sizes the latest path runs from the
+update stage of the sums RAM into its write data, through a 42-bit SINR sum that synthesis
+builds as a ripple-carry chain, which is enough to meet the clock. At full size the latest
+path by the layout estimate runs from the walk register of the sums intake to
+``sol_rpt_ready`` against its output budget, and the latest internal paths run into a
+per-allocation counter from the registered chunk counts and from the DFT-s-OFDM input
+slice, each with about 50 ps to spare. The two sums RAMs are 39 register-file macros of 32
+words by 46 bits there.
 
-The contexts are still the largest block. Each of the ``3 x ALLOCS`` allocations keeps
-its table record (the fields that are read, about 190 bits), 205 bits of counters and
-the 117-bit DFT-s-OFDM distance tally in flops. The two small builds differ by 60 such
-allocations, 185,283 cells and 32,481 registers, so at 24 allocations the per-allocation
-state and the logic that selects it are over half of the cells and half of the
-registers. The staging buffers (24,576 bits at production) and the four chunk images
-(14,336 bits) are the other large blocks.
+The contexts are the largest block. Each of the ``3 x ALLOCS`` allocations keeps its table
+record (the fields that are read, about 190 bits), 205 bits of counters and the 117-bit
+DFT-s-OFDM distance tally in flops. The two small builds differ by 60 such allocations,
+185,283 cells and 32,481 registers, so at 24 allocations the per-allocation state and the
+logic that selects it are over half of the cells and half of the registers. The staging
+buffers (24,576 bits at production) and the four chunk images (14,336 bits) are the other
+large blocks.
 
 Layout
 ------
@@ -558,6 +553,6 @@ Results).
 
 At 4 allocations the two sums RAMs are built from flops. At 24 allocations they are 39
 register-file macros, whose clock pins pull the clock tree's latency at every flop to
-440 to 495 ps. When the sums were macros at the layout size, hold at the ports of the
-contexts missed by up to 326 ps and hold repair could not close it, so a layout at 24
+440 to 495 ps. With the sums in macros at the layout size, hold at the ports of the
+contexts misses by up to 326 ps, which hold repair cannot close, so a layout at 24
 allocations needs input minimum delays that allow for that latency.

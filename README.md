@@ -47,35 +47,30 @@ written in Verilog-2005 for one 400 MHz clock on ASAP7.
 - A bit-exact integer model and a double-precision model in Python; the RTL matches the
   integer model byte for byte in every generated top-level test.
 
-## Release 1.0 and MMSE-IRC
+## Status
 
-This is release 1.0 with the fixes of its design review: round-robin write arbitration
-and completion order with stated bounds, reports that wait for their sums by count, gain-0
-layers flagged as dropped, every array index in range by construction, and a DFT-s-OFDM
-writer hazard that a proof found. Every feature above is in the RTL and tested at the top
-level, and the known-issues list holds no data corruption or hang.
+Every feature above is in the RTL and tested at the top level, and the known-issues list
+holds no data corruption or hang. The faults found in the design reviews and their fixes
+are in [doc/design_review.rst](doc/design_review.rst).
 
-Since the release, these faults have been mended in the RTL, each with tests that fail
-before the mend: a report's first burst waits for the write responses of its slot until
-it is granted, a report address that is not 64-byte aligned gets no report, the expected
-power of the burst check no longer saturates at high SNR, a full-load slot whose 270-PRB
-DFT-s-OFDM allocation is 256QAM and holds the last PRB meets the slot target, and the
-reports of malformed allocations in an aborted slot carry no aborted flag. Every laid-out
-block leaves reset through a stage flop of its own, so that its layout times the release,
-and every border between laid-out blocks has port budgets that sum to one period
-(`syn/budgets.tsv`, checked by `make synth-budgets`), with the writer laid out whole.
-Every block has been laid out on the current RTL and passes. `cm_cond` misses synthesis
-at full size by 1 ps. That, the other targets that are still missed (facts read from the
-RTL in the composed abort bound and one link of the exactly-once writes in the formal
-proofs, and whole-unit equivalence of `cm_tpd` synthesized) and every other open item
-are listed in [doc/known_issues.rst](doc/known_issues.rst).
+Beyond what the interface specifies:
 
-MMSE-IRC, the first item of later work, is in the RTL and tested at the top level with
-the rest. A PRB with no virtual column is computed exactly as in release 1.0, so every
-base figure below holds with the feature on. Its figures are the MMSE-IRC rows of the
-table below. Two of its checks fall short and are listed: no top-level case drops a
-virtual column, because the numerics never fail a raised virtual pivot, and the set count
-per PRB is proved stage by stage rather than end to end.
+- The expected power of the burst check never saturates, so it follows the whitened
+  channel over the whole legal input range (Conditioning numerics, Expected power).
+- Every array index is in range by construction, and `make elab` fails on a read that
+  can pass the end of its array.
+- Every laid-out block (each unit, and for `cm_tpd` each of its five modules) leaves
+  reset through a stage flop of its own, so its layout times the release from that flop.
+- Every border between laid-out blocks has port budgets that sum to one period
+  (`syn/budgets.tsv`, checked by `make synth-budgets`). The writer is laid out whole, so
+  only its ports carry budgets.
+
+MMSE-IRC extends the base detector of release 1.0. A PRB with no virtual column is
+computed exactly as by the base detector, so every base figure below holds with the
+feature on, and the MMSE-IRC rows give the figures of the feature itself.
+
+Missed targets and every other open item are listed, each with its reason, in
+[doc/known_issues.rst](doc/known_issues.rst).
 
 ## Layout
 
