@@ -268,8 +268,8 @@ class Factor:
 def chol_pass(AI, AQ, load0, load, wide=False):
     """One factor pass. wide selects the 24-bit pivot reciprocal of sets with virtual columns.
 
-    The release reciprocal y1 with shift 17 + e equals y1 2^6 with shift 23 + e, so a set
-    without virtual columns gets the release factor bit for bit.
+    The base reciprocal y1 with shift 17 + e equals y1 2^6 with shift 23 + e, so a set
+    without virtual columns gets the base factor bit for bit.
     """
     n = len(AI)
     step = 23 if wide else 17

@@ -381,7 +381,7 @@ def w_path(est, residual, layer_mask, hc, mods, kp, gm, gexp, dead_thresh=0x100,
     pa = residual_power_report(p_res, hset, read)
 
     # Virtual columns that are all zero after the scale and alignment leave the set without
-    # any, so it takes the base order and the release reciprocal and equals MMSE-IRC off.
+    # any, so it takes the base order and the base reciprocal and equals MMSE-IRC off.
     if not read or not virtual_q.any():
         AI, AQ, load = ci.gram(hset)
         factor = ci.cholesky(AI, AQ, load, erased)

@@ -98,7 +98,8 @@ def scenario_power_hot_antenna(case, rng, prbs, channel_power):
 
 
 def scenario_power_hot_antenna_two(case, rng):
-    # 3e5 over i + 1 on PRBs 0 to 5 spans 5e4 to 3e5, across the old threshold near 6.5e4
+    # 3e5 over i + 1 on PRBs 0 to 5 spans 5e4 to 3e5, across 6.5e4, where a saturating
+    # expected power would flag a burst
     scenario_power_hot_antenna(case, rng, 6, 3e5)
 
 

@@ -132,7 +132,7 @@ def full_scale_set(rng, pairs):
 
 def test_guard_reruns_on_full_scale_identical_columns():
     # Whitened entries near 128 with the loading at its floor of 2^-14 leave the pivots of
-    # identical columns within the release reciprocal's error, so the guard has to rerun.
+    # identical columns within the base reciprocal's error, so the guard has to rerun.
     rng = np.random.default_rng(1)
     pairs = ((0, 1), (2, 3), (4, 5), (6, 7))
     passes = []

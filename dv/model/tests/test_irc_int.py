@@ -275,7 +275,7 @@ def _same_factor(first, second):
 
 
 def test_zero_residuals_keep_the_base_guard_rerun():
-    # Twelve identical layers at the loading floor rerun the guard with the release reciprocal.
+    # Twelve identical layers at the loading floor rerun the guard with the base reciprocal.
     # Zero residuals leave no virtual column, so the set is the base set, rerun included.
     gm, gexp = irc.gamma_scale(GAMMA_ONE)
     mods = [lay.MOD_QAM16] * PARAMS.layers

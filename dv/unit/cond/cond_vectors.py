@@ -115,7 +115,7 @@ def quantize(rng, power, shape, shared_exponent=False):
 
 
 def power_record(rng, layers, antennas, index):
-    """Estimates and residuals of high power, where the Q.8 entries of release 1.0 saturate.
+    """Estimates and residuals of high power, where Q.8 entries would saturate.
 
     Kinds, by index: one layer at 20 dB with antenna 3 at 5e4 to 1e6 noise units after
     whitening; every layer at 46 dB; full-scale entries at the top of the whitened range

@@ -343,7 +343,7 @@ module wr_bench #(
   endfunction
 
   // The MMSE-IRC inputs are drawn from a hash of their place rather than from $urandom, so
-  // the rest of the stimulus stays as it was for each seed.
+  // these draws take nothing from the seed's random stream.
   function automatic int unsigned irc_draw(int s, int p, int u, int field);
     int unsigned x = 32'h9e37_79b9 * (s + 1) ^ 32'h85eb_ca6b * (p + 7) ^ 32'hc2b2_ae35 * (u * 5 + field + 3);
     x ^= x >> 15;
