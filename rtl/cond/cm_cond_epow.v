@@ -24,8 +24,8 @@ module cm_cond_epow #(
   localparam integer SUM_W = VAL_W + TREE + 1;  // expected power before its mantissa is cut
   localparam integer LIVE_W = ($clog2(ANTENNAS + 1) > 5) ? $clog2(ANTENNAS + 1) : 5;
   localparam integer SMALL_W = LIVE_W + 8;  // 256 N_live is below 2^SMALL_W
-  localparam integer PART_W = 26;
-  localparam integer PARTS = (VAL_W + PART_W - 1) / PART_W;
+  localparam integer PARTS = CM_COND_PARTS;
+  localparam integer PART_W = (VAL_W + PARTS - 1) / PARTS;
   localparam integer TREE_W = PART_W + TREE;  // part of the norm sum
   localparam integer PSUM_W = TREE_W + 1;  // part of the expected power
 
@@ -37,58 +37,37 @@ module cm_cond_epow #(
   output wire [CM_POW_W-1:0] out_epow;  // stage 8
 
   genvar p;
-  genvar g;
   integer i;
 
-  function automatic [PART_W-1:0] part_of(input [VAL_W-1:0] value, input integer index);
-    reg [PARTS*PART_W-1:0] wide;
-    begin
-      wide = {(PARTS * PART_W) {1'b0}};
-      wide[VAL_W-1:0] = value;
-      part_of = wide[index*PART_W+:PART_W];
-    end
-  endfunction
-
   // NORM SUMS
-  // Each part of PART_W bits has its own tree, so no add of a tree is wider than 30 bits.
-  // Synthesis builds adds that short as ripple chains with room to spare in the cycle,
-  // while an add of 40 bits or more becomes a chain that fills the cycle and can miss it.
+  wire [PARTS*TREE_W-1:0] tree_sums;
   wire [PARTS*TREE_W-1:0] norm_sum;
 
+  cm_cond_psum #(
+      .COUNT(NL),
+      .IN_W (VAL_W),
+      .PARTS(PARTS)
+  ) u_norm_sum (
+      .clk     (clk),
+      .adv     (adv),
+      .in_terms(in_norms),
+      .out_sums(tree_sums)
+  );
+
   generate
-    for (p = 0; p < PARTS; p = p + 1) begin : g_part
-      wire [NL*PART_W-1:0] terms;
-      wire [TREE_W-1:0] tree_sum;
-
-      for (g = 0; g < NL; g = g + 1) begin : g_term
-        assign terms[g*PART_W+:PART_W] = part_of(in_norms[g*VAL_W+:VAL_W], p);
-      end
-
-      cm_cond_sum #(
-          .COUNT(NL),
-          .IN_W (PART_W),
-          .OUT_W(TREE_W)
-      ) u_sum (
-          .clk     (clk),
-          .adv     (adv),
-          .in_terms(terms),
-          .out_sum (tree_sum)
-      );
-
-      if (ALIGN > 0) begin : g_align
-        reg [TREE_W-1:0] delay_q[1:ALIGN];
-        always @(posedge clk) begin
-          if (adv) begin
-            delay_q[1] <= tree_sum;
-            for (i = 2; i <= ALIGN; i = i + 1) begin
-              delay_q[i] <= delay_q[i-1];
-            end
+    if (ALIGN > 0) begin : g_align
+      reg [PARTS*TREE_W-1:0] delay_q[1:ALIGN];
+      always @(posedge clk) begin
+        if (adv) begin
+          delay_q[1] <= tree_sums;
+          for (i = 2; i <= ALIGN; i = i + 1) begin
+            delay_q[i] <= delay_q[i-1];
           end
         end
-        assign norm_sum[p*TREE_W+:TREE_W] = delay_q[ALIGN];
-      end else begin : g_direct
-        assign norm_sum[p*TREE_W+:TREE_W] = tree_sum;
       end
+      assign norm_sum = delay_q[ALIGN];
+    end else begin : g_direct
+      assign norm_sum = tree_sums;
     end
   endgenerate
 
@@ -119,14 +98,20 @@ module cm_cond_epow #(
   wire [VAL_W-1:0] noise = {pres_q[6][VAL_W-1:SMALL_W], pres_wins ? pres_small : live_power};
 
   // STAGE 7: PARTS OF THE EXPECTED POWER
+  wire [PARTS*PART_W-1:0] noise_parts;
   reg [PARTS*PSUM_W-1:0] part_q;
 
   generate
+    assign noise_parts[VAL_W-1:0] = noise;
+    if (PARTS * PART_W > VAL_W) begin : g_noise_pad
+      assign noise_parts[PARTS*PART_W-1:VAL_W] = {(PARTS * PART_W - VAL_W) {1'b0}};
+    end
+
     for (p = 0; p < PARTS; p = p + 1) begin : g_psum
       always @(posedge clk) begin
         if (adv) begin
           part_q[p*PSUM_W+:PSUM_W] <= {1'b0, norm_sum[p*TREE_W+:TREE_W]} +
-              {{(TREE + 1) {1'b0}}, part_of(noise, p)};
+              {{(TREE + 1) {1'b0}}, noise_parts[p*PART_W+:PART_W]};
         end
       end
     end

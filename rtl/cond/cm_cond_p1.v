@@ -79,12 +79,13 @@ module cm_cond_p1 #(
   localparam integer PRES_W = CM_COND_PRES_W;
   localparam integer W2_W = CM_COND_W2_W;
   localparam integer E_W = 36;  // antenna energy, Q.16, terms clipped at 2^32 - 1
-  localparam integer LO_W = CM_COND_W2_LO_W;
-  localparam integer HI_W = W2_W - LO_W;
   localparam integer N_W = W2_W + $clog2(NA);  // column norm, Q.16
-  localparam integer NLO_W = LO_W + $clog2(NA) + 1;  // low part and the rounding half
-  localparam integer NHI_W = HI_W + $clog2(NA);
   localparam integer TREE = $clog2(Q);
+  localparam integer PARTS = CM_COND_PARTS;
+  localparam integer PART_W = (W2_W + PARTS - 1) / PARTS;
+  localparam integer BP_W = PART_W + TREE;  // part of the norm of one beat
+  localparam integer NP_W = PART_W + $clog2(NA);  // part of a column norm, NA terms
+  localparam integer NJ_W = NP_W + 1;  // and the lowest part, which holds the rounding half
   localparam integer PIPE = 8 + TREE;  // stages from the read to the norm update
   localparam integer IRC_W = NA * 4 + 2 * CM_KP_W + 1 + CM_GM_W + CM_GEXP_W;
   localparam integer IRC_KV_LO = NA * 4;
@@ -154,6 +155,7 @@ module cm_cond_p1 #(
   output wire [SLOTS-1:0] res_copy;  // group-sum copy of the slot
 
   genvar g;
+  genvar p;
   integer i;
 
   // STATES
@@ -380,6 +382,17 @@ module cm_cond_p1 #(
     end
   endgenerate
 
+  // Bits of a lane's sum of squares that land at 2^32 or above, and inside the energy, once
+  // shifted by 2f
+  function automatic [30:0] clip_bits(input [4:0] f);
+    integer b;
+    begin
+      for (b = 0; b < 31; b = b + 1) begin
+        clip_bits[b] = (b + 2 * f >= 32) && (b + 2 * f < W2_W);
+      end
+    end
+  endfunction
+
   // LANES
   // pipe stage s holds the registers written at the end of cycle s after the read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -390,8 +403,7 @@ module cm_cond_p1 #(
   wire rd_odd = rd_j[2];
 
   wire [Q*32-1:0] lane_en;
-  wire [Q*LO_W-1:0] lane_lo;
-  wire [Q*HI_W-1:0] lane_hi;
+  wire [Q*W2_W-1:0] lane_w2_live;
   wire [Q*8-1:0] lane_l;
   wire [Q-1:0] lane_elig;
   wire [Q-1:0] lane_live;
@@ -469,25 +481,23 @@ module cm_cond_p1 #(
       end
 
       // STAGE 6: ENERGY
-      wire [W2_W-1:0] sq_sum = {{(W2_W - 31) {1'b0}}, {1'b0, sq_i_q} + {1'b0, sq_q_q}};
+      wire [30:0] sq_sum = {1'b0, sq_i_q} + {1'b0, sq_q_q};
 
       reg [W2_W-1:0] w2_q;
+      reg clip6_q;
       reg signed [7:0] l6_q;
       reg elig6_q;
 
       always @(posedge clk) begin
-        w2_q    <= sq_sum << {f5_q, 1'b0};
+        w2_q    <= {{(W2_W - 31) {1'b0}}, sq_sum} << {f5_q, 1'b0};
+        clip6_q <= (sq_sum & clip_bits(f5_q)) != 31'd0;
         l6_q    <= l5_q;
         elig6_q <= elig5_q;
       end
 
       // The dead test compares with a 32-bit threshold, so a clipped term decides the same
-      assign lane_en[g*32+:32] = (w2_q[W2_W-1:32] != {(W2_W - 32) {1'b0}}) ? 32'hFFFF_FFFF :
-          w2_q[31:0];
-      wire [W2_W-1:0] w2_live = live_q[6] ? w2_q : {W2_W{1'b0}};
-
-      assign lane_lo[g*LO_W+:LO_W] = w2_live[LO_W-1:0];
-      assign lane_hi[g*HI_W+:HI_W] = w2_live[W2_W-1:LO_W];
+      assign lane_en[g*32+:32] = clip6_q ? 32'hFFFF_FFFF : w2_q[31:0];
+      assign lane_w2_live[g*W2_W+:W2_W] = live_q[6] ? w2_q : {W2_W{1'b0}};
       assign lane_l[g*8+:8] = l6_q;
       assign lane_elig[g] = elig6_q;
       assign lane_live[g] = live_q[6];
@@ -510,75 +520,85 @@ module cm_cond_p1 #(
   end
 
   // BEAT NORM OF LIVE-BY-MASK ANTENNAS
-  // The low and high parts of the energies are summed and accumulated apart, so that no
-  // adder spans the whole width.
-  wire [LO_W+TREE-1:0] beat_lo;
-  wire [HI_W+TREE-1:0] beat_hi;
+  wire [PARTS*BP_W-1:0] beat_norm;
 
-  cm_cond_sum #(
+  cm_cond_psum #(
       .COUNT(Q),
-      .IN_W (LO_W),
-      .OUT_W(LO_W + TREE)
-  ) u_norm_lo (
+      .IN_W (W2_W),
+      .PARTS(PARTS)
+  ) u_norm (
       .clk     (clk),
       .adv     (1'b1),
-      .in_terms(lane_lo),
-      .out_sum (beat_lo)
+      .in_terms(lane_w2_live),
+      .out_sums(beat_norm)
   );
 
-  cm_cond_sum #(
-      .COUNT(Q),
-      .IN_W (HI_W),
-      .OUT_W(HI_W + TREE)
-  ) u_norm_hi (
-      .clk     (clk),
-      .adv     (1'b1),
-      .in_terms(lane_hi),
-      .out_sum (beat_hi)
-  );
-
-  // ACCUMULATORS
-  wire [J_W-1:0] j6 = pipe_j_q[6];
-  wire [K_W-1:0] k6 = j6[J_W-1:2];
-  wire [1:0] qtr6 = j6[1:0];
+  // COLUMN EXPONENTS
+  wire [K_W-1:0] k6 = pipe_j_q[6][J_W-1:2];
   wire [K_W-1:0] kn = jn[J_W-1:2];
   wire norm_add = pipe_v_q[6+TREE];
 
-  reg [E_W-1:0] energy_q[0:NA-1];
-  reg [NLO_W-1:0] norm_lo_q[0:NL-1];
-  reg [NHI_W-1:0] norm_hi_q[0:NL-1];
   reg signed [7:0] colmax_q[0:NL-1];
   reg [NL-1:0] colany_q;
 
   always @(posedge clk) begin
     if (start) begin
-      for (i = 0; i < NA; i = i + 1) begin
-        energy_q[i] <= {E_W{1'b0}};
-      end
-      // The low part starts at 128, the rounding half of the Q.8 norm, so the rounding
-      // needs no add of its own.
       for (i = 0; i < NL; i = i + 1) begin
-        norm_lo_q[i] <= {{(NLO_W - 8) {1'b0}}, 8'd128};
-        norm_hi_q[i] <= {NHI_W{1'b0}};
-        colmax_q[i]  <= -8'sd128;
+        colmax_q[i] <= -8'sd128;
       end
       colany_q <= {NL{1'b0}};
-    end else begin
-      if (pipe_v_q[6]) begin
-        for (i = 0; i < Q; i = i + 1) begin
-          if (act[k6]) begin
-            energy_q[qtr6*Q+i] <= energy_q[qtr6*Q+i] + {{(E_W - 32) {1'b0}}, lane_en[i*32+:32]};
+    end else if (pipe_v_q[6]) begin
+      if (beat_any && (beat_max > colmax_q[k6])) begin
+        colmax_q[k6] <= beat_max;
+      end
+      colany_q[k6] <= colany_q[k6] | beat_any;
+    end
+  end
+
+  // COLUMN NORMS
+  // The lowest part starts at 128, the rounding half of the Q.8 norm, so the rounding needs
+  // no add of its own.
+  wire [NL*PARTS*NJ_W-1:0] norm_parts;  // column g, part p at (g PARTS + p) NJ_W
+
+  generate
+    for (p = 0; p < PARTS; p = p + 1) begin : g_norm
+      localparam integer ACC_W = (p == 0) ? NJ_W : NP_W;
+      wire [ACC_W-1:0] init = {{(ACC_W - 8) {1'b0}}, (p == 0) ? 8'd128 : 8'd0};
+      reg [ACC_W-1:0] norm_q[0:NL-1];
+
+      always @(posedge clk) begin
+        if (start) begin
+          for (i = 0; i < NL; i = i + 1) begin
+            norm_q[i] <= init;
           end
+        end else if (norm_add) begin
+          norm_q[kn] <= norm_q[kn] + {{(ACC_W - BP_W) {1'b0}}, beat_norm[p*BP_W+:BP_W]};
         end
-        if (beat_any && (beat_max > colmax_q[k6])) begin
-          colmax_q[k6] <= beat_max;
+      end
+
+      for (g = 0; g < NL; g = g + 1) begin : g_col
+        assign norm_parts[(g*PARTS+p)*NJ_W+:ACC_W] = norm_q[g];
+        if (ACC_W < NJ_W) begin : g_pad
+          assign norm_parts[(g*PARTS+p)*NJ_W+ACC_W] = 1'b0;
         end
-        colany_q[k6] <= colany_q[k6] | beat_any;
       end
-      if (norm_add) begin
-        norm_lo_q[kn] <= norm_lo_q[kn] + {{(NLO_W - LO_W - TREE) {1'b0}}, beat_lo};
-        norm_hi_q[kn] <= norm_hi_q[kn] + {{(NHI_W - HI_W - TREE) {1'b0}}, beat_hi};
-      end
+    end
+  endgenerate
+
+  // ANTENNA ENERGIES
+  // Each antenna adds its lane's term when the quarter enable, registered at stage 5, names
+  // its quarter. The layer mask is taken a cycle early, which is safe because the slot does
+  // not change while beats are in the pipeline.
+  wire [J_W-1:0] j5 = pipe_j_q[5];
+  reg [3:0] qtr_en_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qtr_en_q <= 4'd0;
+    end else if (clear) begin
+      qtr_en_q <= 4'd0;
+    end else begin
+      qtr_en_q <= (pipe_v_q[5] && act[j5[J_W-1:2]]) ? (4'd1 << j5[1:0]) : 4'd0;
     end
   end
 
@@ -594,8 +614,18 @@ module cm_cond_p1 #(
   wire signed [7:0] dexp_min = CM_COND_DEXP_MIN[7:0];
 
   generate
-    for (g = 0; g < NA; g = g + 1) begin : g_dead
-      assign fin_dead[g] = !hc[g] && (energy_q[g] < {{(E_W - 32) {1'b0}}, dead_thresh});
+    for (g = 0; g < NA; g = g + 1) begin : g_ant
+      reg [E_W-1:0] energy_q;
+
+      always @(posedge clk) begin
+        if (start) begin
+          energy_q <= {E_W{1'b0}};
+        end else if (qtr_en_q[g/Q]) begin
+          energy_q <= energy_q + {{(E_W - 32) {1'b0}}, lane_en[(g%Q)*32+:32]};
+        end
+      end
+
+      assign fin_dead[g] = !hc[g] && (energy_q < {{(E_W - 32) {1'b0}}, dead_thresh});
     end
 
     // Two free-running stages join the norm parts and cut the mantissa. The last norm update
@@ -603,10 +633,17 @@ module cm_cond_p1 #(
     // empty and the residual reads take longer, so ST_FIN sees the final value.
     for (g = 0; g < NL; g = g + 1) begin : g_col
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [NLO_W-1:0] norm_lo = norm_lo_q[g];  // bits below 8 are rounded off
+      reg [N_W:0] rounded;  // bits below 8 are rounded off
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [N_W-LO_W:0] rounded_hi = {1'b0, norm_hi_q[g]} +
-          {{(N_W + 1 - NLO_W) {1'b0}}, norm_lo[NLO_W-1:LO_W]};
+
+      always @(*) begin
+        rounded = {(N_W + 1) {1'b0}};
+        for (i = 0; i < PARTS; i = i + 1) begin
+          rounded = rounded + ({{(N_W + 1 - NJ_W) {1'b0}}, norm_parts[(g*PARTS+i)*NJ_W+:NJ_W]} <<
+              (i * PART_W));
+        end
+      end
+
       wire [CM_COND_FL_MAN_W-1:0] nq_man;
       wire [CM_COND_FL_EXP_W-1:0] nq_exp;
       reg [N_W-8:0] rounded_q;  // Q.8
@@ -623,7 +660,7 @@ module cm_cond_p1 #(
       );
 
       always @(posedge clk) begin
-        rounded_q <= {rounded_hi, norm_lo[LO_W-1:8]};
+        rounded_q <= rounded[N_W:8];
         nq_q      <= {nq_exp, nq_man};
       end
 

@@ -23,8 +23,7 @@ module cm_cond_racc #(
     sum_waddr,
     sum_wdata,
     done,
-    sres_lo,
-    sres_hi,
+    sres,
     vexp_flat,
     vlive
 );
@@ -45,10 +44,10 @@ module cm_cond_racc #(
   localparam integer U_W = 20;  // group sum per part
   localparam integer PV_W = 36;  // group sum times the scaled factor
   localparam integer W2_W = CM_COND_W2_W;
-  localparam integer LO_W = CM_COND_W2_LO_W;
-  localparam integer HI_W = W2_W - LO_W;
-  localparam integer SLO_W = LO_W + $clog2(12 * NA);
-  localparam integer SHI_W = HI_W + $clog2(12 * NA);
+  localparam integer PARTS = CM_COND_PARTS;
+  localparam integer PART_W = (W2_W + PARTS - 1) / PARTS;
+  localparam integer BP_W = PART_W + $clog2(Q);  // part of the power of one beat
+  localparam integer SP_W = PART_W + $clog2(12 * NA);  // part of Sres, 12 NA terms
   localparam integer TREE = $clog2(Q);
   localparam integer PIPE = 6 + TREE;  // beat in to the power update
   localparam integer KEEP_MIN = CM_COND_DEXP_MIN - CM_COND_Q_FRAC;
@@ -82,8 +81,7 @@ module cm_cond_racc #(
 
   // RESULTS
   output wire done;
-  output wire [SLO_W-1:0] sres_lo;  // residual power, Q.16, in two parts split at bit LO_W
-  output wire [SHI_W-1:0] sres_hi;
+  output wire [PARTS*SP_W-1:0] sres;  // residual power, Q.16, part p weighs 2^(p PART_W)
   output wire [GROUPS*8-1:0] vexp_flat;
   output wire vlive;  // some virtual column keeps a nonzero entry
 
@@ -173,8 +171,7 @@ module cm_cond_racc #(
   wire [Q*8-1:0] lane_length;
   wire [Q-1:0] lane_elig;
   wire [Q-1:0] lane_keep;
-  wire [Q*LO_W-1:0] lane_power_lo;
-  wire [Q*HI_W-1:0] lane_power_hi;
+  wire [Q*W2_W-1:0] lane_power;
 
   generate
     for (g = 0; g < Q; g = g + 1) begin : g_lane
@@ -325,8 +322,7 @@ module cm_cond_racc #(
         power6_q <= live5_q ? (sq_sum5 << {f5_q, 1'b0}) : {W2_W{1'b0}};
       end
 
-      assign lane_power_lo[g*LO_W+:LO_W] = power6_q[LO_W-1:0];
-      assign lane_power_hi[g*HI_W+:HI_W] = power6_q[W2_W-1:LO_W];
+      assign lane_power[g*W2_W+:W2_W] = power6_q;
     end
   endgenerate
 
@@ -386,47 +382,34 @@ module cm_cond_racc #(
   endgenerate
 
   // RESIDUAL POWER
-  // The low and high parts are summed and accumulated apart, so that no adder spans the
-  // whole width, and cm_cond_rpow joins them.
-  wire [LO_W+TREE-1:0] beat_lo;
-  wire [HI_W+TREE-1:0] beat_hi;
+  wire [PARTS*BP_W-1:0] beat_power;
 
-  cm_cond_sum #(
+  cm_cond_psum #(
       .COUNT(Q),
-      .IN_W (LO_W),
-      .OUT_W(LO_W + TREE)
-  ) u_power_lo (
+      .IN_W (W2_W),
+      .PARTS(PARTS)
+  ) u_power (
       .clk     (clk),
       .adv     (1'b1),
-      .in_terms(lane_power_lo),
-      .out_sum (beat_lo)
+      .in_terms(lane_power),
+      .out_sums(beat_power)
   );
 
-  cm_cond_sum #(
-      .COUNT(Q),
-      .IN_W (HI_W),
-      .OUT_W(HI_W + TREE)
-  ) u_power_hi (
-      .clk     (clk),
-      .adv     (1'b1),
-      .in_terms(lane_power_hi),
-      .out_sum (beat_hi)
-  );
+  reg [PARTS*SP_W-1:0] sres_q;
 
-  reg [SLO_W-1:0] sres_lo_q;
-  reg [SHI_W-1:0] sres_hi_q;
-
-  always @(posedge clk) begin
-    if (start) begin
-      sres_lo_q <= {SLO_W{1'b0}};
-      sres_hi_q <= {SHI_W{1'b0}};
-    end else if (pipe_v_q[PIPE-1]) begin
-      sres_lo_q <= sres_lo_q + {{(SLO_W - LO_W - TREE) {1'b0}}, beat_lo};
-      sres_hi_q <= sres_hi_q + {{(SHI_W - HI_W - TREE) {1'b0}}, beat_hi};
+  generate
+    for (g = 0; g < PARTS; g = g + 1) begin : g_sres
+      always @(posedge clk) begin
+        if (start) begin
+          sres_q[g*SP_W+:SP_W] <= {SP_W{1'b0}};
+        end else if (pipe_v_q[PIPE-1]) begin
+          sres_q[g*SP_W+:SP_W] <= sres_q[g*SP_W+:SP_W] +
+              {{(SP_W - BP_W) {1'b0}}, beat_power[g*BP_W+:BP_W]};
+        end
+      end
     end
-  end
+  endgenerate
 
-  assign sres_lo = sres_lo_q;
-  assign sres_hi = sres_hi_q;
+  assign sres = sres_q;
 
 endmodule

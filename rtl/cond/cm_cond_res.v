@@ -53,8 +53,9 @@ module cm_cond_res #(
   localparam integer GROUPS = 12;
   localparam integer U_W = 20;
   localparam integer SUM_W = Q * 2 * U_W;
-  localparam integer SLO_W = CM_COND_W2_LO_W + $clog2(12 * NA);  // residual power, low part
-  localparam integer SHI_W = CM_COND_W2_W - CM_COND_W2_LO_W + $clog2(12 * NA);  // and high part
+  localparam integer PART_W = (CM_COND_W2_W + CM_COND_PARTS - 1) / CM_COND_PARTS;
+  localparam integer SP_W = PART_W + $clog2(12 * NA);  // part of the residual power
+  localparam integer SRES_W = CM_COND_PARTS * SP_W;
 
   input wire clk;
   input wire rst_n;
@@ -105,8 +106,7 @@ module cm_cond_res #(
   wire acc_we;
   wire [5:0] acc_waddr;
   wire [SUM_W-1:0] acc_wdata;
-  wire [SLO_W-1:0] acc_sres_lo;
-  wire [SHI_W-1:0] acc_sres_hi;
+  wire [SRES_W-1:0] acc_sres;
 
   cm_cond_racc #(
       .ANTENNAS(ANTENNAS)
@@ -131,8 +131,7 @@ module cm_cond_res #(
       .sum_waddr(acc_waddr),
       .sum_wdata(acc_wdata),
       .done     (acc_done),
-      .sres_lo  (acc_sres_lo),
-      .sres_hi  (acc_sres_hi),
+      .sres     (acc_sres),
       .vexp_flat(acc_vexp_flat),
       .vlive    (acc_vlive)
   );
@@ -141,17 +140,16 @@ module cm_cond_res #(
       .LAYERS  (LAYERS),
       .ANTENNAS(ANTENNAS)
   ) u_rpow (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (clear),
-      .in_valid  (acc_done),
-      .in_read   (1'b1),
-      .in_sres_lo(acc_sres_lo),
-      .in_sres_hi(acc_sres_hi),
-      .in_live   (acc_live),
-      .out_valid (pow_valid),
-      .out_pres  (pow_pres),
-      .out_pa    (pow_pa)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (acc_done),
+      .in_read  (1'b1),
+      .in_sres  (acc_sres),
+      .in_live  (acc_live),
+      .out_valid(pow_valid),
+      .out_pres (pow_pres),
+      .out_pa   (pow_pa)
   );
 
   // GROUP SUM STORE

@@ -8,8 +8,7 @@ module cm_cond_rpow #(
     clear,
     in_valid,
     in_read,
-    in_sres_lo,
-    in_sres_hi,
+    in_sres,
     in_live,
     out_valid,
     out_pres,
@@ -24,10 +23,11 @@ module cm_cond_rpow #(
 
   localparam integer NA = ANTENNAS;
   localparam integer N_W = $clog2(ANTENNAS + 1);
-  localparam integer LO_W = CM_COND_W2_LO_W;
+  localparam integer PARTS = CM_COND_PARTS;
+  localparam integer PART_W = (CM_COND_W2_W + PARTS - 1) / PARTS;
   localparam integer SRES_W = CM_COND_W2_W + $clog2(12 * NA);
-  localparam integer SLO_W = LO_W + $clog2(12 * NA);
-  localparam integer SHI_W = SRES_W - LO_W;
+  localparam integer SP_W = PART_W + $clog2(12 * NA);  // part of Sres
+  localparam integer PP_W = SP_W + 12;  // part of Sres times 2731
   localparam integer PROD_W = SRES_W + 12;
   localparam integer VAL_W = PROD_W - 23;  // P_res before its mantissa is cut
   localparam integer PRES_W = CM_COND_PRES_W;
@@ -41,8 +41,7 @@ module cm_cond_rpow #(
 
   input wire in_valid;
   input wire in_read;  // a residual record was read for the set
-  input wire [SLO_W-1:0] in_sres_lo;  // Sres, Q.16, in two parts split at bit LO_W
-  input wire [SHI_W-1:0] in_sres_hi;
+  input wire [PARTS*SP_W-1:0] in_sres;  // Sres, Q.16, part p weighs 2^(p PART_W)
   input wire [NA-1:0] in_live;
 
   output wire out_valid;
@@ -50,6 +49,7 @@ module cm_cond_rpow #(
   output wire [31:0] out_pa;  // UQ16.16
 
   genvar g;
+  integer i;
 
   // RECIPROCAL TABLE
   // Long division at elaboration, so no divider is built.
@@ -110,27 +110,40 @@ module cm_cond_rpow #(
     end
   endfunction
 
-  // The low product carries the rounding half of P_res, at bit 22
-  reg [SLO_W+11:0] prod_lo1_q;
-  reg [SHI_W+11:0] prod_hi1_q;
+  // The lowest product carries the rounding half of P_res, at bit 22
+  reg [PARTS*PP_W-1:0] prod1_q;
   reg [N_W-1:0] count1_q;
   reg read1_q;
 
+  generate
+    for (g = 0; g < PARTS; g = g + 1) begin : g_prod
+      wire [PP_W-1:0] rounding = (g == 0) ? {{(PP_W - 23) {1'b0}}, 1'b1, 22'd0} : {PP_W{1'b0}};
+
+      always @(posedge clk) begin
+        prod1_q[g*PP_W+:PP_W] <= in_sres[g*SP_W+:SP_W] * THIRD_OF_1024 + rounding;
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    prod_lo1_q <= in_sres_lo * THIRD_OF_1024 + {{(SLO_W - 11) {1'b0}}, 1'b1, 22'd0};
-    prod_hi1_q <= in_sres_hi * THIRD_OF_1024;
-    count1_q   <= popcount(in_live);
-    read1_q    <= in_read;
+    count1_q <= popcount(in_live);
+    read1_q  <= in_read;
   end
 
   // STAGE 2: P_RES AND RECIPROCAL
   // From 2^30 up P_res has a nonzero exponent and pa saturates for every live count, so the
   // quotient takes the low 32 bits only.
-  wire [SHI_W+11:0] round_hi = prod_hi1_q +
-      {{(SHI_W - SLO_W + LO_W) {1'b0}}, prod_lo1_q[SLO_W+11:LO_W]};
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PROD_W-1:0] prod_round = {round_hi, prod_lo1_q[LO_W-1:0]};
+  reg [PROD_W-1:0] prod_round;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    prod_round = {PROD_W{1'b0}};
+    for (i = 0; i < PARTS; i = i + 1) begin
+      prod_round = prod_round + ({{(PROD_W - PP_W) {1'b0}}, prod1_q[i*PP_W+:PP_W]} << (i * PART_W));
+    end
+  end
+
   wire [VAL_W-1:0] pres_value = prod_round[PROD_W-1:23];
 
   reg [VAL_W-1:0] value2_q;

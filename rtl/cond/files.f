@@ -2,6 +2,7 @@ cm_cond_seed.v
 cm_cond_rsqrt.v
 cm_cond_scale.v
 cm_cond_sum.v
+cm_cond_psum.v
 cm_cond_fl.v
 cm_cond_racc.v
 cm_cond_vcol.v

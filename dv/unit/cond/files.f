@@ -2,6 +2,7 @@
 -F ${CM_ROOT}/rtl/common/files.f
 ${CM_ROOT}/rtl/cond/cm_cond_scale.v
 ${CM_ROOT}/rtl/cond/cm_cond_sum.v
+${CM_ROOT}/rtl/cond/cm_cond_psum.v
 ${CM_ROOT}/rtl/cond/cm_cond_fl.v
 ${CM_ROOT}/rtl/cond/cm_cond_racc.v
 ${CM_ROOT}/rtl/cond/cm_cond_vcol.v
