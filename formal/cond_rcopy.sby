@@ -18,9 +18,9 @@ cover: smtbmc yices
 restart: abc bmc3
 
 [script]
-prove: read_slang -I . cm_cond_scale.v cm_cond_sum.v cm_cond_psum.v cm_cond_fl.v cm_cond_p1.v cm_formal_rcopy.sv --top cm_formal_rcopy
-cover: read_slang -D COVER -I . cm_cond_scale.v cm_cond_sum.v cm_cond_psum.v cm_cond_fl.v cm_cond_p1.v cm_formal_rcopy.sv --top cm_formal_rcopy
-restart: read_slang -D REAL_RES -I . cm_ram_2p.v cm_recip.v cm_cond_scale.v cm_cond_sum.v cm_cond_psum.v cm_cond_fl.v cm_cond_racc.v cm_cond_rpow.v cm_cond_vcol.v cm_cond_res.v cm_cond_p1.v cm_formal_rcopy.sv --top cm_formal_rcopy
+prove: read_slang -I . cm_cond_scale.v cm_cond_sum.v cm_cond_psum.v cm_cond_fl.v cm_cond_norm.v cm_cond_p1.v cm_formal_rcopy.sv --top cm_formal_rcopy
+cover: read_slang -D COVER -I . cm_cond_scale.v cm_cond_sum.v cm_cond_psum.v cm_cond_fl.v cm_cond_norm.v cm_cond_p1.v cm_formal_rcopy.sv --top cm_formal_rcopy
+restart: read_slang -D REAL_RES -I . cm_ram_2p.v cm_recip.v cm_cond_scale.v cm_cond_sum.v cm_cond_psum.v cm_cond_fl.v cm_cond_racc.v cm_cond_rpow.v cm_cond_vcol.v cm_cond_res.v cm_cond_norm.v cm_cond_p1.v cm_formal_rcopy.sv --top cm_formal_rcopy
 prep -top cm_formal_rcopy
 flatten
 memory_map
@@ -34,6 +34,7 @@ opt_clean
 ../rtl/cond/cm_cond_sum.v
 ../rtl/cond/cm_cond_psum.v
 ../rtl/cond/cm_cond_fl.v
+../rtl/cond/cm_cond_norm.v
 ../rtl/cond/cm_cond_p1.v
 ../rtl/common/cm_ram_2p.v
 ../rtl/common/cm_recip.v

@@ -79,13 +79,10 @@ module cm_cond_p1 #(
   localparam integer PRES_W = CM_COND_PRES_W;
   localparam integer W2_W = CM_COND_W2_W;
   localparam integer E_W = 36;  // antenna energy, Q.16, terms clipped at 2^32 - 1
-  localparam integer N_W = W2_W + $clog2(NA);  // column norm, Q.16
   localparam integer TREE = $clog2(Q);
   localparam integer PARTS = CM_COND_PARTS;
   localparam integer PART_W = (W2_W + PARTS - 1) / PARTS;
   localparam integer BP_W = PART_W + TREE;  // part of the norm of one beat
-  localparam integer NP_W = PART_W + $clog2(NA);  // part of a column norm, NA terms
-  localparam integer NJ_W = NP_W + 1;  // and the lowest part, which holds the rounding half
   localparam integer PIPE = 8 + TREE;  // stages from the read to the norm update
   localparam integer IRC_W = NA * 4 + 2 * CM_KP_W + 1 + CM_GM_W + CM_GEXP_W;
   localparam integer IRC_KV_LO = NA * 4;
@@ -155,7 +152,6 @@ module cm_cond_p1 #(
   output wire [SLOTS-1:0] res_copy;  // group-sum copy of the slot
 
   genvar g;
-  genvar p;
   integer i;
 
   // STATES
@@ -556,34 +552,19 @@ module cm_cond_p1 #(
   end
 
   // COLUMN NORMS
-  // The lowest part starts at 128, the rounding half of the Q.8 norm, so the rounding needs
-  // no add of its own.
-  wire [NL*PARTS*NJ_W-1:0] norm_parts;  // column g, part p at (g PARTS + p) NJ_W
+  wire [NL*NQ_W-1:0] norm_nq;
 
-  generate
-    for (p = 0; p < PARTS; p = p + 1) begin : g_norm
-      localparam integer ACC_W = (p == 0) ? NJ_W : NP_W;
-      wire [ACC_W-1:0] init = {{(ACC_W - 8) {1'b0}}, (p == 0) ? 8'd128 : 8'd0};
-      reg [ACC_W-1:0] norm_q[0:NL-1];
-
-      always @(posedge clk) begin
-        if (start) begin
-          for (i = 0; i < NL; i = i + 1) begin
-            norm_q[i] <= init;
-          end
-        end else if (norm_add) begin
-          norm_q[kn] <= norm_q[kn] + {{(ACC_W - BP_W) {1'b0}}, beat_norm[p*BP_W+:BP_W]};
-        end
-      end
-
-      for (g = 0; g < NL; g = g + 1) begin : g_col
-        assign norm_parts[(g*PARTS+p)*NJ_W+:ACC_W] = norm_q[g];
-        if (ACC_W < NJ_W) begin : g_pad
-          assign norm_parts[(g*PARTS+p)*NJ_W+ACC_W] = 1'b0;
-        end
-      end
-    end
-  endgenerate
+  cm_cond_norm #(
+      .LAYERS  (LAYERS),
+      .ANTENNAS(ANTENNAS)
+  ) u_norm_acc (
+      .clk      (clk),
+      .start    (start),
+      .add      (norm_add),
+      .column   (kn),
+      .beat_sums(beat_norm),
+      .nq_flat  (norm_nq)
+  );
 
   // ANTENNA ENERGIES
   // Each antenna adds its lane's term when the quarter enable, registered at stage 5, names
@@ -628,45 +609,13 @@ module cm_cond_p1 #(
       assign fin_dead[g] = !hc[g] && (energy_q < {{(E_W - 32) {1'b0}}, dead_thresh});
     end
 
-    // Two free-running stages join the norm parts and cut the mantissa. The last norm update
-    // comes at least three cycles before ST_FIN, because the drain waits for the pipeline to
-    // empty and the residual reads take longer, so ST_FIN sees the final value.
+    // The norms lag their last update by two cycles. ST_FIN comes three cycles or more
+    // after it, because the drain waits for the pipeline to empty and the residual reads
+    // take longer.
     for (g = 0; g < NL; g = g + 1) begin : g_col
-      /* verilator lint_off UNUSEDSIGNAL */
-      reg [N_W:0] rounded;  // bits below 8 are rounded off
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      always @(*) begin
-        rounded = {(N_W + 1) {1'b0}};
-        for (i = 0; i < PARTS; i = i + 1) begin
-          rounded = rounded + ({{(N_W + 1 - NJ_W) {1'b0}}, norm_parts[(g*PARTS+i)*NJ_W+:NJ_W]} <<
-              (i * PART_W));
-        end
-      end
-
-      wire [CM_COND_FL_MAN_W-1:0] nq_man;
-      wire [CM_COND_FL_EXP_W-1:0] nq_exp;
-      reg [N_W-8:0] rounded_q;  // Q.8
-      reg [NQ_W-1:0] nq_q;
-
-      cm_cond_fl #(
-          .IN_W (N_W - 7),
-          .MAN_W(CM_COND_FL_MAN_W),
-          .EXP_W(CM_COND_FL_EXP_W)
-      ) u_nq (
-          .in_value(rounded_q),
-          .out_man (nq_man),
-          .out_exp (nq_exp)
-      );
-
-      always @(posedge clk) begin
-        rounded_q <= rounded[N_W:8];
-        nq_q      <= {nq_exp, nq_man};
-      end
-
       assign fin_dexp[g*8+:8] = !act[g] ? 8'sd0 :
           (!colany_q[g] || (colmax_q[g] < dexp_min)) ? dexp_min : colmax_q[g];
-      assign fin_nq[g*NQ_W+:NQ_W] = act[g] ? nq_q : {NQ_W{1'b0}};
+      assign fin_nq[g*NQ_W+:NQ_W] = act[g] ? norm_nq[g*NQ_W+:NQ_W] : {NQ_W{1'b0}};
     end
   endgenerate
 

@@ -4,6 +4,7 @@ cm_cond_scale.v
 cm_cond_sum.v
 cm_cond_psum.v
 cm_cond_fl.v
+cm_cond_norm.v
 cm_cond_racc.v
 cm_cond_vcol.v
 cm_cond_rpow.v

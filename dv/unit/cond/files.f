@@ -4,6 +4,7 @@ ${CM_ROOT}/rtl/cond/cm_cond_scale.v
 ${CM_ROOT}/rtl/cond/cm_cond_sum.v
 ${CM_ROOT}/rtl/cond/cm_cond_psum.v
 ${CM_ROOT}/rtl/cond/cm_cond_fl.v
+${CM_ROOT}/rtl/cond/cm_cond_norm.v
 ${CM_ROOT}/rtl/cond/cm_cond_racc.v
 ${CM_ROOT}/rtl/cond/cm_cond_vcol.v
 ${CM_ROOT}/rtl/cond/cm_cond_rpow.v
