@@ -7,7 +7,7 @@ SYN_THREADS ?= $(shell nproc)
 SYN_EFFORT ?= medium
 # Units whose latest paths miss at medium effort by a few ps, because medium effort
 # spends the spare time of every path on area (syn/README.rst, Results per unit)
-SYN_EFFORT_HIGH ?= cm_cond cm_gram cm_chol
+SYN_EFFORT_HIGH ?= cm_gram cm_chol
 SYN_MEMORY_MAX_BITS ?= 4096
 
 # RVT cells at the SS corner, then the macros that the RAM wrappers can choose
