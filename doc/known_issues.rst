@@ -9,7 +9,7 @@ Missed targets
 
 * Abort bound at 4 layers by 8 antennas, composed from unbounded proofs: 1,495,186 cycles
   for the largest slot at the small size plus the wait for software, 66,624 more for
-  CP-OFDM chunks in flight and 73,094 more for an open DFT-s-OFDM chunk. It still reads
+  CP-OFDM chunks in flight and 73,094 more for an open DFT-s-OFDM chunk. It reads
   from the RTL, not from a proof, the scheduler model inside ``abort_chain``, that at most
   one DFT-s-OFDM chunk is open at the abort and is issued to its end, that the readout,
   chunk demapper and writer count the same N, the arbiter's grant and take rules that
@@ -25,15 +25,6 @@ Missed targets
   proved module by module only. The other ten units are proved whole on the current RTL,
   ``cm_demap``, ``cm_demap_tp``, ``cm_solve`` and ``cm_wr`` with their reset named
   (``syn/gatesim.rst``).
-* Synthesis of ``cm_cond`` at full size misses 2,500 ps by 1 ps in the estimate of
-  synthesis (``make synth``), on a level of the column-norm adder tree of its first pass.
-  At medium effort it missed by 21 ps, ``cm_gram`` by 19 ps and ``cm_chol`` by 2 ps, so
-  these three run at high effort (``syn/README.rst``, Results per unit), where
-  ``cm_gram`` meets with 5 ps and ``cm_chol`` with 0 ps. Holding the Gram row register
-  twice, which halved its fan-out, left ``cm_gram`` 78 ps short at medium effort, because
-  synthesis spent the time on area. Two attempts were made. The layout of ``cm_cond`` at
-  its reduced size meets with 31.5 ps.
-
 Sign-off steps not yet run
 --------------------------
 
@@ -71,7 +62,7 @@ Weaknesses found by reasoning or by probes
   finds no partner for a block's reset stage. For layouts, the layout report's check that
   every clear pin is driven from the stage flop through buffers and inverters alone takes
   its place (``pnr/README.rst``, Constraints). The synthesized netlists have no such
-  check, and a ``cm_gram`` netlist with one register cleared around its stage gave the
+  check, and a ``cm_gram`` netlist with one register cleared around its stage gives the
   unit proof no answer rather than a difference (``syn/gatesim.rst``, Equivalence).
 * ``cm_tpd_seq`` synthesized alone at its layout size misses the clock by 4 ps in the
   estimate of synthesis, on the 50-bit subtract of its scalar pipeline. Its layout meets
@@ -79,7 +70,7 @@ Weaknesses found by reasoning or by probes
 * ``make synth-budgets`` pairs border nets only. The rows of the chip ports in
   ``syn/budgets.tsv`` (``cm_top``) are not compared with the rows of the unit that drives
   or reads each port, so a missing ``cm_top`` row shows only in the whole-design synthesis
-  at the small size, as the W channel's did before its row was added.
+  at the small size.
 * SINR is UQ20.12 and saturates at 60.2 dB. Half an LSB is 0.3 dB at about -27.7 dB, so
   a layer there can miss the accuracy bound by rounding alone, and no test places one.
 * The accuracy sweeps (``make accuracy``) use perfect channel estimates, so they bound the
@@ -171,7 +162,7 @@ Weaknesses found by reasoning or by probes
   a later LLR burst of its slot starts only at some B response times, and a change of the
   writer's timing can move them out of it without a failure. The port check itself runs
   in every top-level case.
-* An ``RD_TIMEOUT`` of 0x400 erased 4 of 6 PRBs per slot at the small size with no fault,
+* An ``RD_TIMEOUT`` of 0x400 erases 4 of 6 PRBs per slot at the small size with no fault,
   and 0x800 none. The interface states no lower limit for it.
 * ``sum_land`` assumes one W set per PRB and update and one antenna record per PRB, which
   upstream guarantees but no proof shows. That each report is built once per slot rests
@@ -181,8 +172,8 @@ Weaknesses found by reasoning or by probes
   landed marks of the report sums rise. That was read from ``cm_wr_alloc`` and
   ``cm_wr_sum``, not proved. ``a_rpt_grant_ready`` checks the result at every report
   grant in simulation.
-* The DFT-s-OFDM writer hazard that ``wr_tp_drain`` found (a burst granted one beat short,
-  then a hang) is shown only by the proof and the writer bench. From the ports no case
+* The DFT-s-OFDM writer hazard (a burst granted one beat short, then a hang) is shown
+  only by ``wr_tp_drain`` and the writer bench. From the ports no case
   reached it in 207 runs of ``top_tp_page_cross``, because a 64-byte-aligned LLR base
   cannot start a chunk 2 bytes into a beat.
 * ``seed=N`` in ``dv/tests.list`` does not change a generated case. The generator always
@@ -209,10 +200,10 @@ Weaknesses found by reasoning or by probes
   ``cm_tpd`` at full size (``doc/units/ram.rst``).
 * A module whose flops share a clock tree with register-file macros and take port inputs
   directly can miss hold, because the tree gives the flops about 450 ps of latency
-  against a 20 ps minimum input delay. The writer's contexts with eleven macros missed by
-  326 ps at WC, and at 4 allocations their sums sit in flops and ``cm_wr`` meets whole.
-* ``zf_push`` took 789 s in ``make formal`` on a loaded machine (3.3 to 5 minutes alone),
-  so its limit was raised from 900 s to 1,800 s.
+  against a 20 ps minimum input delay. With eleven macros the writer's contexts miss hold by
+  326 ps at WC, so at 4 allocations their sums sit in flops and ``cm_wr`` meets whole.
+* ``zf_push`` takes up to 789 s in ``make formal`` on a loaded machine (3.3 to 5 minutes
+  alone), so its limit is 1,800 s.
 
 MMSE-IRC
 --------
@@ -223,18 +214,18 @@ MMSE-IRC
 * MMSE-IRC counts white noise ``1 + gamma`` times, so its reported SINR is conservative
   by up to ``10 log10(1 + gamma)`` dB where noise dominates. The double model has the
   same property.
-* Finding I3 did not reproduce at the base word widths in the experiment (no guard
-  rerun in 300 trials, 0.018 dB worst error), so the widths follow from finding I2.
+* Finding I3 does not show at the base word widths (no guard rerun in 300 trials,
+  0.018 dB worst error), so the widths follow from finding I2.
 * The estimate ring has 20 beats to spare with MMSE-IRC (four 123-beat records in 512).
 * The MMSE-IRC accuracy sweeps (``make accuracy-irc``) have no dead or masked antennas, no
   guard rerun and no collapsed residual. Those are reached only by the ``top_irc_*``
-  cases, bit-exact against the integer model. A planted doubled ``gamma`` moved the SINR
-  too little to fail the sweep, so its planted fault is a conjugated virtual column.
+  cases, bit-exact against the integer model. A doubled ``gamma`` moves the SINR too little
+  to fail the sweep, so the sweep's planted fault is a conjugated virtual column.
 * ``top_irc_full_load_prod`` forms no virtual column, because ``K_p`` is 0 on PRBs with
   16 layers. ``top_irc_twelve_layers_prod`` and ``top_irc_accuracy_prod`` carry the IRC
   load at full size.
 * ``cond_set_stream_mixed_small`` catches the first-pass restart that ``cond_restart``
-  found at 4 layers by 8 antennas only. At 16 by 64 the same stream does not reach it.
+  checks at 4 layers by 8 antennas only. At 16 by 64 the same stream does not reach it.
 * No top-level case drops a virtual column. With the 24-bit reciprocal, rounding cannot
   fail a raised virtual pivot, so ``top_irc_residual_equals_layer`` expects a dropped
   count of zero, as the model gives. Report field 0x3C [31:16] and flag 13 are checked
@@ -248,8 +239,8 @@ MMSE-IRC
   bounded to 80 cycles.
 * That validation writes ``K_max`` = 0 when ``gamma`` is 0, and that the fetch managers
   mark residual beats correctly, were read from the RTL and are not proved.
-* Mutant M07 (``cm_cond_rx.v``, ``step_busy_q`` set on a clear) is waived. Since the noise
-  beats are kept instead of stalled, the noise step that it starts after a clear only
+* Mutant M07 (``cm_cond_rx.v``, ``step_busy_q`` set on a clear) is waived. Because the receive
+  stage keeps the noise beats in registers, the noise step that it starts after a clear only
   rewrites factor entries that the next record's own step writes again. No test catches
   it and it has not been proved equivalent.
 * Two cover properties of the conditioning checker (``c_twelve_groups``,

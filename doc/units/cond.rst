@@ -156,12 +156,33 @@ per cycle.
   and the beats ahead of it have already gone.
 * Stages 6 to 8 are the three ``cm_cond_scale`` stages of each lane (product, rounding
   bias, shift and saturation). The expected power is summed alongside: stage 2 expands
-  the norms and ``P_res`` from mantissa and exponent, the adder tree brings their sum to
-  stage 6, where the noise term is added, and stage 8 cuts the sum to the 32-bit mantissa
-  and 6-bit exponent of ``cond_smp_epow``.
+  the norms and ``P_res`` from mantissa and exponent, the adder trees bring the parts of
+  their sum to stage 6, where the noise term is added, and stage 8 joins the parts and
+  cuts the sum to the 32-bit mantissa and 6-bit exponent of ``cond_smp_epow``.
 
 A PRB's head enters stage 1 only when its parameter set is in the FIFO, and the set is
 popped when the PRB's last item moves on to stage 2.
+
+Wide sums
+---------
+
+An entry energy has up to 79 bits (Q.16), so a column norm, ``Sres`` and the expected
+power are sums of up to 89 bits. Each term is cut into three parts of 27 bits (26 for the
+78-bit terms of the expected power), and each part has its own adder tree and
+accumulator (``cm_cond_psum``), so no tree or accumulator adds more than 37 bits.
+Synthesis builds an add that it finds room for as a ripple chain, and from about 40 bits
+such a chain fills the cycle. The parts are joined only where the sum is cut to mantissa
+and exponent:
+
+* Column norms (``cm_cond_norm``). The lowest part starts at 128, the rounding half of the
+  Q.8 norm. Two free-running registers join the parts and cut the sum, and ``ST_FIN``
+  reads them three cycles or more after the last update (``a_norm_settled``).
+* ``Sres``. ``cm_cond_rpow`` multiplies each part by 2731 in its first stage, with the
+  rounding term 2^22 in the lowest, and joins the products in its second.
+* Expected power (``cm_cond_epow``). The noise term is added to each part at stage 6,
+  and stage 8 joins the parts and cuts the sum. ``P_res`` is compared with ``256 N_live`` at stage 6
+  on the low bits that ``256 N_live`` can reach, with a flag for its higher bits
+  registered at stage 3.
 
 Gram array
 ----------
@@ -181,12 +202,12 @@ at the reader, so ``NA`` must be at least 5.
 Results
 -------
 
-Synthesized alone at full size under the port budgets and at high effort by ``make
-synth``, ``cm_cond`` misses 2,500 ps at the slow corner by 1 ps in the layout estimate, as
-the known issues list, and ``cm_gram`` meets with 5 ps. Their cells, registers, macros, commits and latest paths are
-in the synthesis notes (Results per unit). Note that nearly equal RTL can move the latest
-path of ``cm_cond`` between a level of the residual power's adder tree, a partial product
-of the ``pa`` quotient and the factor select into the residual lanes' ``r_a gm`` product.
+Synthesized alone at full size under the port budgets and at medium effort by ``make
+synth``, ``cm_cond`` meets 2,500 ps at the slow corner with 13 ps in the layout estimate,
+and ``cm_gram``, at high effort, with 5 ps. Their cells, registers, macros, commits and
+latest paths are in the synthesis notes (Results per unit). The latest paths of
+``cm_cond`` are the factor select into the residual lanes' ``r_a gm`` product and the
+virtual-column bias, and no path of the wide sums is among the latest four.
 
 .. list-table::
    :header-rows: 1
