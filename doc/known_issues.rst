@@ -38,12 +38,13 @@ Sign-off steps not yet run
   allowance and the clock trees of the synthesis estimate are not checked against a
   layout of the whole.
 * Gate-level equivalence of the whole design (``make gatesim-equiv``) gives no answer,
-  because the proof's 8 GB ran out within a minute. It was not run on the current
+  because the proof's 8 GB run out within a minute. It is not run on the current
   netlist, nor with a named reset or by Yosys and ABC.
 * Gate-level simulation runs nine small-size cases, none with a write error or a full
-  completion queue. The 10,408 unreset register bits that synthesis makes constant are
-  outside the X check. A reading of their RTL covers the 9,399 of an earlier netlist, not
-  the 1,009 added since, and no check repeats it when the RTL changes
+  completion queue. The 10,416 unreset register bits that synthesis makes constant are
+  outside the X check. A reading of their RTL covers 9,399 of them, those of the netlist
+  of ``dd58a49``. The other 1,017 are not read, and no check repeats the reading when the
+  RTL changes
   (``syn/gatesim.rst``).
 * Coverage exclusions name files and line numbers, so they must be moved by hand when a
   file changes above them. ``make coverage`` notices only an exclusion that lands on a

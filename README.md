@@ -149,8 +149,8 @@ cases (commit ea98eac). `make synth`,
 | Deliberate faults killed or proved equivalent | 30 drawn and 10 on the MMSE-IRC lines, at most 2 waived | 32 killed, 7 proved equivalent, 1 waived (M07, whose fault the noise path of `cm_cond_rx` masks, reason in `dv/mutants/waived.tsv`) | `make mutants` |
 | Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | 15 of 15 blocks on the current RTL at reduced sizes (nine units whole, `cm_tpd` in 5 modules, `cm_wr` and `cm_demap_tp` whole), least setup slack 25.2 ps and hold slack 7.4 ps, every reset tree driven from its block's stage | `make pnr` (`make pnr-<block>`, then `make pnr-table`) |
 | Synthesis at 2,500 ps, slow corner, per unit at full size, with border budgets that sum to one period (`syn/budgets.tsv`) | no negative slack | 11 of 11 units meet on the current RTL (commits in `syn/README.rst`), the closest `cm_chol` (+0 ps, high effort), `cm_demap_tp` (+1 ps) and `cm_solve` (+2 ps), and `cm_cond` with +13 ps | `make synth`, `make synth-budgets` |
-| Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +3 ps on commit 807afd5, with the reset stages and the border budgets | `make gatesim-synth` (the same run as `make synth-top`) |
-| Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | nine cases pass with the byte ranges, cycles and measures of RTL (each byte written once, the six generated cases equal to the model), no unknown control output at 117,029 edges, on the netlist of commit 807afd5 | `make gatesim-test`, `make gatesim-xcheck` |
+| Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +5 ps on commit e8094f7 | `make gatesim-synth` (the same run as `make synth-top`) |
+| Synthesized netlist at the small size, from unknown values | one top-level test passes, every control output known after reset | nine cases pass with the byte ranges, cycles and measures of RTL (each byte written once, the six generated cases equal to the model), no unknown control output at 117,029 edges, on the netlist of commit e8094f7 | `make gatesim-test`, `make gatesim-xcheck` |
 | Synthesized units equal to their RTL, small size | every unit | 10 of 11 proved whole on the current RTL (`cm_demap`, `cm_demap_tp`, `cm_solve` and `cm_wr` with their reset named), `cm_tpd` only module by module (all 11 entries proved) after no answer in 1,800 s with 9 GB (missed) | `make gatesim-equiv-units`, `make gatesim-equiv-modules` |
 
 The generated top-level tests compare every LLR and report byte with the integer model and check
