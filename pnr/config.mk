@@ -38,9 +38,9 @@ export IO_PLACER_V = M5 M7
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
-# The repairs work on estimated wires, and routing then took up to 10 ps from paths that
-# they had closed, so they keep 20 ps in hand.
-export SETUP_SLACK_MARGIN = 20
+# The repairs work on estimated wires, and routing can take up to 10 ps from paths that
+# they have closed, so they keep 20 ps in hand, or the block's PNR_SETUP_MARGIN_<module>.
+export SETUP_SLACK_MARGIN = $(or $(PNR_SETUP_MARGIN),20)
 
 # Reset recovery and removal are timed from clock tree synthesis on, once placement has
 # buffered the reset nets.

@@ -49,6 +49,12 @@ PNR_SIZE_cm_tpd_addr ?= PRBS=6
 PNR_SIZE_cm_tpd_seq ?= PRBS=6 ALLOCS=24
 PNR_SIZE_cm_tpd_out ?=
 
+# SETUP MARGIN
+# The estimates place the clock tree of cm_cond 60 ps to 80 ps later than extraction does.
+# Hold buffers on its inputs into u_hbuf then cost that much setup once the block is
+# routed, so its repairs keep 80 ps in hand.
+PNR_SETUP_MARGIN_cm_cond ?= 80
+
 # Libraries of the equivalence check, the slow corner's as in synthesis
 PNR_PLATFORM = $(FLOW_HOME)/platforms/asap7
 PNR_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
@@ -61,7 +67,8 @@ PNR_RESULTS = $(call PNR_WORK,$(1))/results/asap7/$(1)/base
 # The flow runs its own steps one at a time, also under make -j.
 PNR_FLOW = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CM_ROOT)/pnr/config.mk WORK_HOME=$(call PNR_WORK,$(1)) DESIGN_NAME=$(1) \
-  PNR_PARAMS="$(PNR_SIZE_$(1))" PNR_RTL=$(PNR_RTL) NUM_CORES=$(PNR_THREADS)
+  PNR_PARAMS="$(PNR_SIZE_$(1))" PNR_SETUP_MARGIN=$(PNR_SETUP_MARGIN_$(1)) PNR_RTL=$(PNR_RTL) \
+  NUM_CORES=$(PNR_THREADS)
 
 .PHONY: pnr pnr-flow pnr-table
 
