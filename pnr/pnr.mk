@@ -50,10 +50,10 @@ PNR_SIZE_cm_tpd_seq ?= PRBS=6 ALLOCS=24
 PNR_SIZE_cm_tpd_out ?=
 
 # SETUP MARGIN
-# The estimates place the clock tree of cm_cond 60 ps to 80 ps later than extraction does,
-# so its inputs into u_hbuf, which carry many hold buffers, lose up to 95 ps of setup once
-# routed. Its repairs keep 80 ps in hand to cover most of that.
-PNR_SETUP_MARGIN_cm_cond ?= 80
+# The repairs see the clock of cm_cond's H~ buffer registers about 80 ps later than
+# extraction does, so its paths from gram_hrd_en into u_hbuf, which carry many hold
+# buffers, lose up to 95 ps of setup once routed. Its repairs keep 100 ps in hand.
+PNR_SETUP_MARGIN_cm_cond ?= 100
 
 # Libraries of the equivalence check, the slow corner's as in synthesis
 PNR_PLATFORM = $(FLOW_HOME)/platforms/asap7
