@@ -72,6 +72,11 @@ Weaknesses found by reasoning or by probes
   ``syn/budgets.tsv`` (``cm_top``) are not compared with the rows of the unit that drives
   or reads each port, so a missing ``cm_top`` row shows only in the whole-design synthesis
   at the small size.
+* No legal entry energy reaches 2^77 (2 x 32765^2 x 4^23 at most), so the top bits of the
+  widest part of a column norm (bits 83 and 84), of ``Sres`` (87 and 88) and of the
+  expected-power sum (79 to 81) are never set, and a part one or two bits too narrow at
+  the top would pass every test. ``cond_set_carry_small`` and ``_prod`` reach every
+  bit below those.
 * SINR is UQ20.12 and saturates at 60.2 dB. Half an LSB is 0.3 dB at about -27.7 dB, so
   a layer there can miss the accuracy bound by rounding alone, and no test places one.
 * The accuracy sweeps (``make accuracy``) use perfect channel estimates, so they bound the
