@@ -108,7 +108,7 @@ make ten-slots  # ten back-to-back full-load slots through the RTL
 `make lint` also fails on any RTL file that Verible would format differently.
 `bash .ci/run` installs the Python packages and runs lint, elab, test, formal, mutants
 and coverage, with one job per core and at most one proof per 4 GB of memory. It takes
-2,103 s on 8 cores shared with a layout and gate-level runs (commit 687827b). `make synth`,
+1,834 s on 8 cores (commit 91901f6). `make synth`,
 `make gatesim`, `make pnr`, `make accuracy`, `make accuracy-irc`, `make robustness` and
 `make ten-slots` run outside CI. The tools and their versions are listed in
 [tools/README.rst](tools/README.rst).
