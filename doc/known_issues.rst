@@ -25,6 +25,7 @@ Missed targets
   proved module by module only. The other ten units are proved whole on the current RTL,
   ``cm_demap``, ``cm_demap_tp``, ``cm_solve`` and ``cm_wr`` with their reset named
   (``syn/gatesim.rst``).
+
 Sign-off steps not yet run
 --------------------------
 
