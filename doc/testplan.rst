@@ -187,6 +187,8 @@ Test                                  Checks
 ``top_bad_header``                    five invalid headers, zero-fill once (one range across 4 KB), reason 22, status 4
 ``top_rejected``                      reasons 17, 18 and 19, zero-fill of the full count, flag 4
 ``top_cq_full``                       a two-entry queue with three slots, ``STATUS.CQ_WAIT`` while full
+``top_cq_full_idle``                  ``STATUS.CQ_WAIT`` clear while the queue is full and no completion waits,
+                                      then set when the third slot's completion meets the full queue
 ``top_conflict_zero_input``           a layer taken twice (reason 16) beside all-zero inputs, no hang
 ``top_soft_reset_mid``                soft resets in the first reads and with a zero-fill burst half sent
 ``top_hard_reset_mid``                the same with hard resets
