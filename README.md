@@ -140,7 +140,7 @@ and coverage, with one job per core and at most one proof per 4 GB of memory. It
 | MMSE-IRC benefit: 8 layers, two interfering layers 20 dB over noise, `K_max` = 8 | double IRC BER below double MMSE BER, integer IRC within 5% of double IRC | IRC below MMSE at all 30 points (16QAM at 4 dB: MMSE 1.63e-1, IRC 2.22e-2; QPSK: 3.29e-1 and 7.39e-2), integer within 0.52% ± 0.32% | `make accuracy-irc-benefit` |
 | MMSE-IRC: the benefit slot through the RTL at full size (`K_p` = 8 on 273 PRBs), bit-exact | BER within 5% of double IRC | bit-exact, so the RTL's BER is the integer model's: within 0.55% ± 0.61%, SINR within 0.007 dB, 178,490 cycles | `make accuracy-irc-slot` |
 | Fault scenario at full size (4 dead, 2 clipping, bursts on every fourth PRB), affected layers' BER against the double model with fault knowledge | 10% | 1.62% ± 0.87% worst per allocation, 3.19% ± 1.00% on burst symbols, every dead and clipping antenna flagged, 69 of 69 bursts counted, bit-exact | `make robustness` |
-| Line and branch coverage, small size | 90% each | 98.9% and 97.3%, every unit above 90%, every cover point of the test plan hit, 75 runs at the small size and one at 69 PRBs | `make coverage` |
+| Line and branch coverage, small size | 90% each | 98.9% and 97.3%, every unit above 90%, every cover point of the test plan hit, 90 runs at the small size and one at 69 PRBs | `make coverage` |
 | Formal proofs at 4 layers by 8 antennas: commit ordering, exclusive ownership, LLR count and address uniqueness | proved, a bounded proof stating its depth | proved unit by unit and link by link, except that a PRB command reaches the writer's staging as one head per data symbol (missed, checked in every top-level test) | `make formal` |
 | Formal proofs with MMSE-IRC on at 4 layers by 8 antennas: W sets in order with IRC sets, H~ and group-sum copy ownership, one set per used update, fallback never erases, dropped virtual columns within `kv` | proved | 79 of 79 proofs and covers pass; the set count per PRB is proved stage by stage, not end to end (missed) | `make formal` |
 | Formal proof at 4 layers by 8 antennas: deadline abort to completion entry within a bound | proved bound | 1,495,186 cycles for the largest slot at this size plus the wait for software, 66,624 more for CP-OFDM chunks in flight and 73,094 more for an open DFT-s-OFDM chunk, composed from unbounded proofs; the scheduler model, the one open DFT-s-OFDM chunk, the shared chunk length and some writer wiring are read from the RTL, not proved (missed) | `make formal` |
