@@ -145,7 +145,7 @@ and coverage, with one job per core and at most one proof per 4 GB of memory. It
 | Formal proofs with MMSE-IRC on at 4 layers by 8 antennas: W sets in order with IRC sets, H~ and group-sum copy ownership, one set per used update, fallback never erases, dropped virtual columns within `kv` | proved | 79 of 79 proofs and covers pass; the set count per PRB is proved stage by stage, not end to end (missed) | `make formal` |
 | Formal proof at 4 layers by 8 antennas: deadline abort to completion entry within a bound | proved bound | 1,495,186 cycles for the largest slot at this size plus the wait for software, 66,624 more for CP-OFDM chunks in flight and 73,094 more for an open DFT-s-OFDM chunk, composed from unbounded proofs; the scheduler model, the one open DFT-s-OFDM chunk, the shared chunk length and some writer wiring are read from the RTL, not proved (missed) | `make formal` |
 | Write-port, completion and report order at 4 layers by 8 antennas | a bound that the specification states | a waiting burst passed by at most 7 grants, a complete slot's entry by at most 2 entries, a ready report by at most 3 x ALLOCS - 1 reports: proved unbounded, and checked at the ports in every top-level test | `make formal` (`rr_share`, `done_wait`, `rpt_order`, `ctx_order`), `make test` |
-| Deliberate faults killed or proved equivalent | 30 drawn, 10 on the MMSE-IRC lines and 1 on the `CQ_WAIT` status bit, at most 2 waived | 33 killed, 7 proved equivalent, 1 waived (M07, whose fault the noise path of `cm_cond_rx` masks, reason in `dv/mutants/waived.tsv`) | `make mutants` |
+| Deliberate faults killed or proved equivalent | 30 drawn and 10 on the MMSE-IRC lines, at most 2 waived | 33 killed (M42, the `CQ_WAIT` fault of a review, added to the table by hand and not drawn, among them), 7 proved equivalent, 1 waived (M07, whose fault the noise path of `cm_cond_rx` masks, reason in `dv/mutants/waived.tsv`) | `make mutants` |
 | Routed units, no DRC, no negative slack at WC and BC, equivalent | every unit | 15 of 15 blocks on the current RTL at reduced sizes (nine units whole, `cm_tpd` in 5 modules, `cm_wr` and `cm_demap_tp` whole), least setup slack 10.1 ps and hold slack 11.5 ps, every reset tree driven from its block's stage | `make pnr` (`make pnr-<block>`, then `make pnr-table`) |
 | Synthesis at 2,500 ps, slow corner, per unit at full size, with border budgets that sum to one period (`syn/budgets.tsv`) | no negative slack | 11 of 11 units meet on the current RTL (commits in `syn/README.rst`), the closest `cm_chol` (+0 ps, high effort), `cm_demap_tp` (+1 ps) and `cm_solve` (+2 ps), and `cm_cond` with +13 ps | `make synth`, `make synth-budgets` |
 | Synthesis of the whole design at 4 layers, 8 antennas, 6 PRBs, slow corner | no negative slack | +5 ps on commit e8094f7 | `make gatesim-synth` (the same run as `make synth-top`) |
