@@ -209,8 +209,10 @@ Weaknesses found by reasoning or by probes
   directly can miss hold, because the tree gives the flops about 450 ps of latency
   against a 20 ps minimum input delay. With eleven macros the writer's contexts miss hold by
   326 ps at WC, so at 4 allocations their sums sit in flops and ``cm_wr`` meets whole.
-* ``zf_push`` takes up to 789 s in ``make formal`` on a loaded machine (3.3 to 5 minutes
-  alone), so its limit is 1,800 s.
+* abc pdr's time on ``zf_push`` varies widely between runs of the same model (83 to 338 s
+  alone, and once undecided at the 1,800 s limit in ``make formal``). Three pdr settings
+  run at once and the first answer counts, which narrows the spread but does not bound
+  it: a run in which all three stall fails ``make formal`` by time-out.
 
 MMSE-IRC
 --------

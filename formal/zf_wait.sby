@@ -14,6 +14,8 @@ fair_cover: depth 30
 
 [engines]
 push: abc pdr
+push: abc pdr -y
+push: abc pdr -r
 share: abc pdr
 fair: abc pdr
 fair_cover: smtbmc yices
